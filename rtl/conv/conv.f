@@ -1,0 +1,1 @@
+rtl/conv/dpk_conv_pkg.sv
