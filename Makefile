@@ -18,9 +18,15 @@ MUTANT_UNITS :=
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants venv clean
+
+.PHONY: ci all lint lint-verilator lint-slang test elab mutants venv clean
 
 all: lint test elab
+
+ci: venv
+	$(MAKE) lint elab
+	$(MAKE) -j2 test
+	$(MAKE) mutants
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/requirements.txt
@@ -31,18 +37,18 @@ $(VENV)/.done: dv/requirements.txt
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_LIST)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(RTL_LIST)
 
 lint-slang:
 	slang --quiet --top $(TOP) -f $(RTL_LIST)
 
 elab:
-	$(call ELAB_CMD,$(TOP),$(RTL_LIST))
+	$(call ELAB_CMD,$(TOP),rtl/dpk_syn.f)
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
-mutants:
-	dv/mutants/run.sh $(MUTANT_UNITS)
+mutants: venv
+	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

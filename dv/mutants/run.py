@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the given units to a copy of the tree and run its catching test."""
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WAIVED = ROOT / "dv/mutants/waived.tsv"
+WORK = ROOT / "build/mutants"
+COPY = ["rtl", "dv", "tools", "Makefile"]
+
+
+def build_ok(tree, unit):
+    lst = tree / f"rtl/{unit}/{unit}.f"
+    cmd = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "-f", "rtl/lib/lib.f", "-f", str(lst.relative_to(tree))]
+    return subprocess.run(cmd, cwd=tree, capture_output=True).returncode == 0
+
+
+def main():
+    units = sys.argv[1:]
+    rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
+    waived = set()
+    if WAIVED.exists():
+        waived = {l.split("\t")[0] for l in WAIVED.read_text().splitlines()[1:] if l.strip()}
+    rows = [r for r in rows if r[1] in units]
+    if units and not rows:
+        sys.exit(f"no mutants in the table for {' '.join(units)}")
+    venv = ROOT / "build/venv"
+    survivors = []
+    for mid, unit, path, line, kind, op, old, new, test in rows:
+        tree = WORK / mid
+        if tree.exists():
+            shutil.rmtree(tree)
+        tree.mkdir(parents=True)
+        for item in COPY:
+            src = ROOT / item
+            if src.is_dir():
+                shutil.copytree(src, tree / item)
+            else:
+                shutil.copy2(src, tree / item)
+        (tree / "build").mkdir()
+        if venv.exists():
+            (tree / "build/venv").symlink_to(venv)
+        target = tree / path
+        lines = target.read_text().splitlines(keepends=True)
+        n = int(line) - 1
+        if n >= len(lines) or lines[n].strip() != old:
+            sys.exit(f"{mid}: line {path}:{line} no longer reads '{old}'")
+        lines[n] = lines[n].replace(old, new, 1)
+        target.write_text("".join(lines))
+        if not build_ok(tree, unit):
+            sys.exit(f"{mid}: the mutant does not build; remove its row with a note")
+        result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True)
+        killed = result.returncode != 0
+        status = "killed" if killed else ("waived" if mid in waived else "SURVIVED")
+        print(f"{mid} {unit} {path}:{line} {op}: {status}")
+        if not killed and mid not in waived:
+            survivors.append(mid)
+        shutil.rmtree(tree)
+    if survivors:
+        sys.exit(f"surviving mutants: {' '.join(survivors)}")
+    print(f"PASS mutants {' '.join(units)}")
+
+
+if __name__ == "__main__":
+    main()

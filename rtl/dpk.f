@@ -1,0 +1,2 @@
+-f rtl/lib/macro/macro.f
+-f rtl/dpk_syn.f

@@ -1,0 +1,8 @@
+-f rtl/lib/lib.f
+-f rtl/host/host.f
+rtl/seq/dpk_seq_pkg.sv
+rtl/seq/dpk_seq_rom.sv
+rtl/seq/dpk_seq.sv
+rtl/top/dpk_route_reader.sv
+rtl/top/dpk_route.sv
+rtl/top/dpk_top.sv

@@ -1,0 +1,503 @@
+module dpk_seq
+  import dpk_pkg::*;
+  import dpk_seq_pkg::*;
+(
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             alarm_i,
+
+  // host
+  input  logic             host_seq_start_i,
+  input  dpk_desc_t        host_seq_desc_i,
+  input  dpk_param_t       host_seq_param_i,
+  input  logic [CtxW-1:0]  host_seq_ctx_i,
+  input  logic             host_seq_abort_i,
+  output logic             seq_host_done_o,
+  output dpk_status_e      seq_host_status_o,
+  output logic             seq_host_ready_o,
+  output logic             seq_host_zeroizing_o,
+
+  // units
+  output dpk_param_t       seq_all_param_o,
+  output dpk_unit_vec_t    seq_all_en_o,
+  output dpk_unit_vec_t    seq_all_start_o,
+  output dpk_unit_vec_t    seq_all_clear_o,
+  input  dpk_unit_vec_t    all_seq_done_i,
+  output dpk_keccak_cmd_t  seq_keccak_cmd_o,
+  output dpk_samp_cmd_t    seq_samp_cmd_o,
+  output dpk_mul_cmd_t     seq_mul_cmd_o,
+  output dpk_draw_cmd_t    seq_prng_draw_cmd_o,
+
+  // prng
+  output logic             seq_prng_reseed_o,
+  input  logic             prng_seq_ready_i,
+  output logic             seq_prng_boundary_o,
+  input  logic             prng_seq_err_i,
+
+  // dma
+  output logic             seq_dma_cmd_valid_o,
+  output dpk_dma_cmd_t     seq_dma_cmd_o,
+  input  logic             dma_seq_cmd_ready_i,
+  input  logic             dma_seq_done_i,
+  input  logic [1:0]       dma_seq_err_i,
+  output logic             seq_dma_drain_o,
+  input  logic             dma_seq_idle_i,
+
+  // routes and zeroization
+  output dpk_route_cfg_t   seq_route_cfg_o,
+  output logic             seq_route_zero_o,
+  output logic             seq_route_zero_all_o,
+  output logic [CtAddrW-1:0] seq_route_zero_addr_o
+);
+
+  typedef enum logic [3:0] {
+    StReset,
+    StIdle,
+    StReseed,
+    StIssue,
+    StWait,
+    StNext,
+    StDrain,
+    StClear,
+    StSweep,
+    StReport
+  } dpk_seq_state_e;
+
+  localparam dpk_unit_vec_t BuiltUnits = (dpk_unit_vec_t'(1) << UnitDma)
+      | (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitKeccak)
+      | (dpk_unit_vec_t'(1) << UnitConv) | (dpk_unit_vec_t'(1) << UnitSamp)
+      | (dpk_unit_vec_t'(1) << UnitMul) | (dpk_unit_vec_t'(1) << UnitRoute);
+  localparam dpk_unit_vec_t KeepUnits = (dpk_unit_vec_t'(1) << UnitDma)
+      | (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitRoute);
+
+  dpk_seq_state_e state_q, state_d;
+  logic [PcW-1:0] pc_q;
+  dpk_desc_t desc_q;
+  dpk_param_t param_q;
+  dpk_status_e status_q;
+  logic stop_q;
+  dpk_unit_vec_t pending_q;
+  logic [CtAddrW:0] sweep_q;
+  logic sweep_all_q;
+  logic [2:0] clear_count_q;
+  logic dma_cmd_sent_q;
+  logic dma_busy_q;
+  logic alarm_seen_q;
+  logic job_q;
+
+  dpk_step_t step;
+  logic step_valid;
+
+  dpk_seq_rom u_rom (
+    .opcode_i(desc_q.opcode),
+    .pc_i    (pc_q),
+    .valid_o (step_valid),
+    .step_o  (step)
+  );
+
+  // stop requests
+  logic stop_alarm, stop_abort, stop_entropy, stop_dma;
+  dpk_status_e stop_status;
+  assign stop_alarm = alarm_i && job_q && !stop_q;
+  assign stop_abort = host_seq_abort_i && job_q && !stop_q;
+  assign stop_entropy = prng_seq_err_i && job_q && !stop_q;
+  assign stop_dma = dma_seq_done_i && (dma_seq_err_i != 2'b00) && job_q && !stop_q;
+
+  always_comb begin
+    stop_status = status_q;
+    if (stop_alarm) stop_status = StAlarm;
+    else if (stop_abort) stop_status = StAbort;
+    else if (stop_dma) stop_status = dma_seq_err_i[1] ? StWindow : StBus;
+    else if (stop_entropy) stop_status = StEntropy;
+  end
+
+  logic in_step;
+  assign in_step = (state_q == StIssue) || (state_q == StWait) || (state_q == StReseed)
+      || (state_q == StNext);
+
+  logic stop_now;
+  assign stop_now = in_step && (stop_alarm || stop_abort || stop_entropy || stop_dma);
+
+  logic all_done;
+  assign all_done = ((pending_q & ~all_seq_done_i) == '0);
+
+  logic sweep_end;
+  assign sweep_end = sweep_all_q ? (sweep_q == (CtAddrW + 1)'(ResetSweepWords - 1))
+                                 : (sweep_q == (CtAddrW + 1)'(ZeroSweepWords - 1));
+
+  // next state
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StReset: state_d = StClear;
+      StIdle: begin
+        if (alarm_i && !alarm_seen_q) state_d = StClear;
+        else if (host_seq_start_i) state_d = StReseed;
+      end
+      StReseed: begin
+        if (stop_now) state_d = StDrain;
+        else if (prng_seq_ready_i) state_d = step_valid ? StIssue : StDrain;
+      end
+      StIssue: state_d = stop_now ? StDrain : StWait;
+      StWait: begin
+        if (stop_now) state_d = StDrain;
+        else if (all_done && !dma_busy_q) state_d = StNext;
+      end
+      StNext: begin
+        if (stop_now) state_d = StDrain;
+        else state_d = step.last ? StClear : StIssue;
+      end
+      StDrain: if (dma_seq_idle_i) state_d = StClear;
+      StClear: if (clear_count_q == 3'(ClearCycles - 1)) state_d = StSweep;
+      StSweep: if (sweep_end) state_d = job_q ? StReport : StIdle;
+      StReport: state_d = StIdle;
+      default: state_d = StReset;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) state_q <= StReset;
+    else if (state_d != state_q) state_q <= state_d;
+  end
+
+  // job registers, loaded at admission only
+  logic job_load;
+  assign job_load = (state_q == StIdle) && host_seq_start_i && !(alarm_i && !alarm_seen_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_q <= '0;
+      param_q <= '0;
+    end else if (job_load) begin
+      desc_q <= host_seq_desc_i;
+      param_q <= host_seq_param_i;
+    end
+  end
+
+  logic job_d, job_en;
+  always_comb begin
+    job_d = job_q;
+    job_en = 1'b0;
+    if (job_load) begin
+      job_d = 1'b1;
+      job_en = 1'b1;
+    end else if (state_q == StReport) begin
+      job_d = 1'b0;
+      job_en = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_q <= 1'b0;
+    else if (job_en) job_q <= job_d;
+  end
+
+  // status of the running job
+  logic status_en;
+  dpk_status_e status_d;
+  always_comb begin
+    status_en = 1'b0;
+    status_d = status_q;
+    if (job_load) begin
+      status_en = 1'b1;
+      status_d = StOk;
+    end else if (stop_now) begin
+      status_en = 1'b1;
+      status_d = stop_status;
+    end else if ((state_q == StReseed) && prng_seq_ready_i && !step_valid) begin
+      status_en = 1'b1;
+      status_d = StDesc;
+    end else if (job_q && alarm_i && ((state_q == StClear) || (state_q == StSweep))) begin
+      status_en = status_q != StAlarm;
+      status_d = StAlarm;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) status_q <= StOk;
+    else if (status_en) status_q <= status_d;
+  end
+
+  logic stop_en, stop_d;
+  assign stop_en = job_load || stop_now || (state_q == StReport);
+  assign stop_d = stop_now;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stop_q <= 1'b0;
+    else if (stop_en) stop_q <= stop_d;
+  end
+
+  // the alarm is acted on once per assertion
+  logic alarm_seen_en;
+  assign alarm_seen_en = alarm_seen_q != alarm_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alarm_seen_q <= 1'b0;
+    else if (alarm_seen_en) alarm_seen_q <= alarm_i;
+  end
+
+  // program counter
+  logic pc_en;
+  logic [PcW-1:0] pc_d;
+  always_comb begin
+    pc_en = 1'b0;
+    pc_d = pc_q;
+    if (job_load) begin
+      pc_en = 1'b1;
+      pc_d = '0;
+    end else if (state_q == StNext) begin
+      pc_en = 1'b1;
+      pc_d = pc_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pc_q <= '0;
+    else if (pc_en) pc_q <= pc_d;
+  end
+
+  // done pulses still owed by the current step
+  logic pending_en;
+  dpk_unit_vec_t pending_d;
+  always_comb begin
+    pending_en = 1'b0;
+    pending_d = pending_q;
+    if (state_q == StIssue) begin
+      pending_en = 1'b1;
+      pending_d = step.wait_done;
+    end else if ((state_q == StWait) && ((pending_q & all_seq_done_i) != '0)) begin
+      pending_en = 1'b1;
+      pending_d = pending_q & ~all_seq_done_i;
+    end else if ((state_q == StNext) || (state_q == StDrain)) begin
+      pending_en = pending_q != '0;
+      pending_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pending_q <= '0;
+    else if (pending_en) pending_q <= pending_d;
+  end
+
+  // dma command of the step
+  logic dma_step;
+  assign dma_step = step.start[UnitDma];
+
+  logic [AxiAddrW-1:0] dma_base;
+  always_comb begin
+    unique case (step.dma_buf)
+      BufEk: dma_base = desc_q.ek_addr;
+      BufDk0: dma_base = desc_q.dk0_addr;
+      BufDk1: dma_base = desc_q.dk1_addr;
+      BufCt: dma_base = desc_q.ct_addr;
+      BufKey0: dma_base = desc_q.key0_addr;
+      BufKey1: dma_base = desc_q.key1_addr;
+      default: dma_base = '0;
+    endcase
+  end
+
+  function automatic logic [ByteLenW-1:0] len_bytes(input dpk_len_e len,
+                                                    input logic [WordCountW-1:0] m,
+                                                    input logic [WordCountW-1:0] l_words,
+                                                    input logic [7:0] k);
+    unique case (len)
+      LenSeed: return ByteLenW'(SeedBytes);
+      LenSeed2: return ByteLenW'(2 * SeedBytes);
+      LenDense: return ByteLenW'({m, 3'b000});
+      LenEk: return ByteLenW'(SeedBytes) + ByteLenW'({m, 3'b000});
+      LenTrunc: return ByteLenW'({l_words, 3'b000});
+      LenSalt: return ByteLenW'(SaltBytes);
+      LenMsg: return ByteLenW'(k);
+      default: return '0;
+    endcase
+  endfunction
+
+  logic dma_sent_en, dma_sent_d;
+  always_comb begin
+    dma_sent_en = 1'b0;
+    dma_sent_d = dma_cmd_sent_q;
+    if (state_q == StIssue) begin
+      dma_sent_en = 1'b1;
+      dma_sent_d = 1'b0;
+    end else if (seq_dma_cmd_valid_o && dma_seq_cmd_ready_i) begin
+      dma_sent_en = 1'b1;
+      dma_sent_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dma_cmd_sent_q <= 1'b0;
+    else if (dma_sent_en) dma_cmd_sent_q <= dma_sent_d;
+  end
+
+  assign seq_dma_cmd_valid_o = (state_q == StWait) && dma_step && !dma_cmd_sent_q && !stop_q;
+  always_comb begin
+    seq_dma_cmd_o = '0;
+    seq_dma_cmd_o.write = step.dma_write;
+    seq_dma_cmd_o.share = step.dma_share;
+    seq_dma_cmd_o.addr = dma_base + AxiAddrW'({step.dma_offset_words, 3'b000});
+    seq_dma_cmd_o.bytes = len_bytes(step.dma_len, param_q.m, param_q.l_words, param_q.k);
+  end
+
+  // dma commands accepted and not yet done
+  logic dma_busy_en, dma_busy_d;
+  always_comb begin
+    dma_busy_en = 1'b0;
+    dma_busy_d = dma_busy_q;
+    if (seq_dma_cmd_valid_o && dma_seq_cmd_ready_i) begin
+      dma_busy_en = 1'b1;
+      dma_busy_d = 1'b1;
+    end else if (dma_seq_done_i || (state_q == StClear)) begin
+      dma_busy_en = 1'b1;
+      dma_busy_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dma_busy_q <= 1'b0;
+    else if (dma_busy_en) dma_busy_q <= dma_busy_d;
+  end
+
+  // clear and sweep counters
+  logic clear_en;
+  assign clear_en = (state_q == StClear) || (clear_count_q != '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) clear_count_q <= '0;
+    else if (clear_en) clear_count_q <= (state_q == StClear) ? clear_count_q + 1'b1 : '0;
+  end
+
+  logic sweep_en;
+  assign sweep_en = (state_q == StSweep) || (sweep_q != '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sweep_q <= '0;
+    else if (sweep_en) sweep_q <= ((state_q == StSweep) && !sweep_end) ? sweep_q + 1'b1 : '0;
+  end
+
+  logic sweep_all_en, sweep_all_d;
+  always_comb begin
+    sweep_all_en = 1'b0;
+    sweep_all_d = sweep_all_q;
+    if (state_q == StReset) begin
+      sweep_all_en = 1'b1;
+      sweep_all_d = 1'b1;
+    end else if ((state_q == StSweep) && sweep_end) begin
+      sweep_all_en = 1'b1;
+      sweep_all_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sweep_all_q <= 1'b1;
+    else if (sweep_all_en) sweep_all_q <= sweep_all_d;
+  end
+
+  // unit controls
+  always_comb begin
+    seq_all_en_o = '0;
+    seq_all_start_o = '0;
+    seq_all_clear_o = '0;
+    unique case (state_q)
+      StReseed: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
+      StIssue: begin
+        seq_all_en_o = step.en;
+        seq_all_start_o = step.start & ~(dpk_unit_vec_t'(1) << UnitDma);
+      end
+      StWait: seq_all_en_o = step.en;
+      StNext: begin
+        seq_all_en_o = step.en;
+        seq_all_clear_o = step.en & ~KeepUnits;
+      end
+      StDrain: seq_all_en_o = dpk_unit_vec_t'(1) << UnitDma;
+      StClear: begin
+        seq_all_en_o = BuiltUnits;
+        seq_all_clear_o = BuiltUnits;
+      end
+      StSweep: seq_all_en_o = dpk_unit_vec_t'(1) << UnitRoute;
+      default: ;
+    endcase
+  end
+
+  assign seq_prng_reseed_o = (state_q == StIdle) && job_load;
+  assign seq_prng_boundary_o = (state_q == StNext);
+  assign seq_dma_drain_o = (state_q == StDrain);
+
+  // unit commands
+  function automatic logic [CoefAddrW-1:0] coef_base(input dpk_coef_base_e base,
+                                                     input logic [7:0] omega,
+                                                     input logic [7:0] omega_r);
+    unique case (base)
+      CoefOmega: return CoefAddrW'(omega);
+      CoefOmegaR: return CoefAddrW'(omega_r);
+      CoefOmegaR2: return CoefAddrW'({omega_r, 1'b0});
+      default: return '0;
+    endcase
+  endfunction
+
+  logic [7:0] dom;
+  always_comb begin
+    unique case (step.keccak_dom)
+      DomG: dom = param_q.dom_g;
+      DomH: dom = param_q.dom_h;
+      DomI: dom = param_q.dom_i;
+      DomJ: dom = param_q.dom_j;
+      default: dom = param_q.dom_xof;
+    endcase
+  end
+
+  always_comb begin
+    seq_keccak_cmd_o.absorb_bytes = len_bytes(step.keccak_absorb_len, param_q.m, param_q.l_words, param_q.k);
+    seq_keccak_cmd_o.dom = dom;
+    seq_keccak_cmd_o.squeeze_bytes = len_bytes(step.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
+    seq_keccak_cmd_o.public_out = step.keccak_public;
+
+    seq_samp_cmd_o.mode = step.samp_mode;
+    seq_samp_cmd_o.vectors = step.samp_vectors;
+    seq_samp_cmd_o.weight = step.samp_weight_r ? param_q.omega_r : param_q.omega;
+    seq_samp_cmd_o.base = coef_base(step.samp_base, param_q.omega, param_q.omega_r);
+
+    seq_mul_cmd_o.sparse1_base = coef_base(step.mul_sparse1, param_q.omega, param_q.omega_r);
+    seq_mul_cmd_o.sparse2_base = coef_base(step.mul_sparse2, param_q.omega, param_q.omega_r);
+    seq_mul_cmd_o.weight = step.mul_weight_r ? param_q.omega_r : param_q.omega;
+    seq_mul_cmd_o.insert = step.mul_insert;
+
+    seq_prng_draw_cmd_o.words = step.draw_words;
+    seq_prng_draw_cmd_o.secret = step.draw_secret;
+  end
+
+  // route configuration, static while a step runs
+  logic [MaxLanes-1:0] lanes;
+  always_comb begin
+    unique case (param_q.lanes_log2)
+      2'd1: lanes = 4'b0011;
+      2'd2: lanes = 4'b1111;
+      default: lanes = 4'b0001;
+    endcase
+  end
+
+  always_comb begin
+    seq_route_cfg_o.absorb_src = step.absorb_src;
+    seq_route_cfg_o.scratch_src = step.scratch_src;
+    seq_route_cfg_o.dma_wr_src = step.dma_wr_src;
+    seq_route_cfg_o.dense_from_samp = step.dense_from_samp;
+    seq_route_cfg_o.coef_to_mul = step.en[UnitMul];
+    seq_route_cfg_o.acc_to_mul = step.en[UnitMul];
+    seq_route_cfg_o.dense_to_mul = step.en[UnitMul];
+    seq_route_cfg_o.scratch_rd_base = step.scratch_rd_base;
+    seq_route_cfg_o.scratch_rd_words = step.scratch_rd_words;
+    seq_route_cfg_o.scratch_rd_pass = step.scratch_rd_pass;
+    seq_route_cfg_o.scratch_wr_base = step.scratch_wr_base;
+    seq_route_cfg_o.acc_rd_pass = step.acc_rd_pass;
+    seq_route_cfg_o.acc_rd_words = param_q.m;
+    seq_route_cfg_o.lanes = lanes;
+  end
+
+  assign seq_route_zero_o = (state_q == StSweep);
+  assign seq_route_zero_all_o = sweep_all_q;
+  assign seq_route_zero_addr_o = sweep_q[CtAddrW-1:0];
+
+  // host side
+  assign seq_all_param_o = param_q;
+  assign seq_host_ready_o = (state_q == StIdle) && !(alarm_i && !alarm_seen_q);
+  assign seq_host_zeroizing_o = (state_q == StClear) || (state_q == StSweep);
+  assign seq_host_done_o = (state_q == StReport);
+  assign seq_host_status_o = status_q;
+
+endmodule

@@ -1,0 +1,531 @@
+module dpk_top
+  import dpk_pkg::*;
+  import dpk_seq_pkg::*;
+(
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  input  logic                alarm_i,
+
+  // registers
+  input  logic                s_axil_awvalid_i,
+  output logic                s_axil_awready_o,
+  input  logic [RegAddrW-1:0] s_axil_awaddr_i,
+  input  logic [2:0]          s_axil_awprot_i,
+  input  logic                s_axil_wvalid_i,
+  output logic                s_axil_wready_o,
+  input  logic [31:0]         s_axil_wdata_i,
+  input  logic [3:0]          s_axil_wstrb_i,
+  output logic                s_axil_bvalid_o,
+  input  logic                s_axil_bready_i,
+  output logic [1:0]          s_axil_bresp_o,
+  input  logic                s_axil_arvalid_i,
+  output logic                s_axil_arready_o,
+  input  logic [RegAddrW-1:0] s_axil_araddr_i,
+  input  logic [2:0]          s_axil_arprot_i,
+  output logic                s_axil_rvalid_o,
+  input  logic                s_axil_rready_i,
+  output logic [31:0]         s_axil_rdata_o,
+  output logic [1:0]          s_axil_rresp_o,
+
+  // memory
+  output logic                m_axi_awvalid_o,
+  input  logic                m_axi_awready_i,
+  output logic [AxiIdW-1:0]   m_axi_awid_o,
+  output logic [AxiAddrW-1:0] m_axi_awaddr_o,
+  output logic [7:0]          m_axi_awlen_o,
+  output logic [2:0]          m_axi_awsize_o,
+  output logic [1:0]          m_axi_awburst_o,
+  output logic [3:0]          m_axi_awcache_o,
+  output logic [2:0]          m_axi_awprot_o,
+  output logic                m_axi_wvalid_o,
+  input  logic                m_axi_wready_i,
+  output logic [WordW-1:0]    m_axi_wdata_o,
+  output logic [StrbW-1:0]    m_axi_wstrb_o,
+  output logic                m_axi_wlast_o,
+  input  logic                m_axi_bvalid_i,
+  output logic                m_axi_bready_o,
+  input  logic [AxiIdW-1:0]   m_axi_bid_i,
+  input  logic [1:0]          m_axi_bresp_i,
+  output logic                m_axi_arvalid_o,
+  input  logic                m_axi_arready_i,
+  output logic [AxiIdW-1:0]   m_axi_arid_o,
+  output logic [AxiAddrW-1:0] m_axi_araddr_o,
+  output logic [7:0]          m_axi_arlen_o,
+  output logic [2:0]          m_axi_arsize_o,
+  output logic [1:0]          m_axi_arburst_o,
+  output logic [3:0]          m_axi_arcache_o,
+  output logic [2:0]          m_axi_arprot_o,
+  input  logic                m_axi_rvalid_i,
+  output logic                m_axi_rready_o,
+  input  logic [AxiIdW-1:0]   m_axi_rid_i,
+  input  logic [WordW-1:0]    m_axi_rdata_i,
+  input  logic [1:0]          m_axi_rresp_i,
+  input  logic                m_axi_rlast_i,
+
+  // entropy source
+  input  logic                entropy_valid_i,
+  output logic                entropy_ready_o,
+  input  logic [WordW-1:0]    entropy_data_i,
+
+  // private key port
+  output logic                key_valid_o,
+  input  logic                key_ready_i,
+  output logic [KeyW-1:0]     key_data_o,
+  output logic [CtxW-1:0]     key_ctx_o,
+  output logic                key_share_o,
+
+  output logic                irq_o
+);
+
+  logic rst_n;
+  logic alarm;
+
+  // host and sequencer
+  logic host_seq_start;
+  dpk_desc_t host_seq_desc;
+  dpk_param_t host_seq_param;
+  logic [CtxW-1:0] host_seq_ctx;
+  logic host_seq_abort;
+  logic seq_host_done;
+  dpk_status_e seq_host_status;
+  logic seq_host_ready;
+  logic seq_host_zeroizing;
+  logic [7:0] host_prng_cutoff;
+  logic [15:0] host_prng_reseed_limit;
+
+  dpk_param_t seq_all_param;
+  dpk_unit_vec_t seq_all_unit_en;
+  dpk_unit_vec_t seq_all_start;
+  dpk_unit_vec_t seq_all_clear;
+  dpk_unit_vec_t all_seq_done;
+  dpk_keccak_cmd_t seq_keccak_cmd;
+  dpk_samp_cmd_t seq_samp_cmd;
+  dpk_mul_cmd_t seq_mul_cmd;
+  dpk_draw_cmd_t seq_prng_draw_cmd;
+  dpk_route_cfg_t seq_route_cfg;
+  logic seq_route_zero;
+  logic seq_route_zero_all;
+  logic [CtAddrW-1:0] seq_route_zero_addr;
+
+  // dma
+  logic host_dma_cmd_valid;
+  dpk_dma_cmd_t host_dma_cmd;
+  logic dma_host_cmd_ready;
+  logic dma_host_done;
+  logic [1:0] dma_host_err;
+  dpk_window_t host_dma_window;
+  dpk_strm_t dma_host_strm;
+  logic host_dma_ready;
+  dpk_strm_t host_dma_strm;
+  logic dma_host_ready;
+  logic host_dma_owner;
+  logic seq_dma_cmd_valid;
+  dpk_dma_cmd_t seq_dma_cmd;
+  logic dma_seq_cmd_ready;
+  logic dma_seq_done;
+  logic [1:0] dma_seq_err;
+  logic seq_dma_drain;
+  logic dma_seq_idle;
+  logic route_dma_cmd_valid;
+  dpk_dma_cmd_t route_dma_cmd;
+  logic dma_route_cmd_ready;
+  logic dma_route_done;
+  logic [1:0] dma_route_err;
+  dpk_strm_t dma_rd_strm0, dma_rd_strm1;
+  logic route_dma_rd_ready0, route_dma_rd_ready1;
+  dpk_strm_t route_dma_wr_strm0, route_dma_wr_strm1;
+  logic dma_wr_ready0, dma_wr_ready1;
+
+  // prng
+  logic seq_prng_reseed;
+  logic prng_seq_ready;
+  logic seq_prng_boundary;
+  logic prng_seq_err;
+  dpk_strm_t prng_draw_strm0, prng_draw_strm1;
+  logic draw_prng_ready;
+
+  // keccak
+  dpk_strm_t route_keccak_abs_strm0, route_keccak_abs_strm1;
+  logic keccak_abs_ready;
+  dpk_strm_t keccak_sqz_strm0, keccak_sqz_strm1;
+  logic sqz_ready;
+
+  // samplers
+  dpk_strm_t keccak_samp_strm0, keccak_samp_strm1;
+  logic samp_keccak_ready;
+  dpk_coef_req_t samp_coef0_req, samp_coef1_req;
+  dpk_dense_req_t samp_dense_req;
+
+  // multiplier
+  dpk_coef_req_t mul_coef0_req, mul_coef1_req;
+  dpk_dense_req_t mul_dense_req[MaxLanes];
+  dpk_acc_rd_req_t mul_acc0_rd, mul_acc1_rd;
+  dpk_acc_wr_req_t mul_acc0_wr, mul_acc1_wr;
+
+  // rams
+  dpk_coef_req_t coef0_req, coef1_req;
+  logic [CoefW-1:0] coef0_rdata, coef1_rdata;
+  dpk_dense_req_t dense_req[MaxLanes];
+  logic [WordW-1:0] dense_rdata[MaxLanes];
+  dpk_acc_rd_req_t acc0_rd, acc1_rd;
+  dpk_acc_wr_req_t acc0_wr, acc1_wr;
+  logic [WordW-1:0] acc0_rdata, acc1_rdata;
+  dpk_scratch_req_t scratch0_req, scratch1_req;
+  logic [WordW-1:0] scratch0_rdata, scratch1_rdata;
+  dpk_ct_req_t ct_req;
+  logic [WordW-1:0] ct_rdata;
+  logic ram_any_cs;
+
+  dpk_host u_host (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .alarm_i               (alarm_i),
+    .s_axil_awvalid_i      (s_axil_awvalid_i),
+    .s_axil_awready_o      (s_axil_awready_o),
+    .s_axil_awaddr_i       (s_axil_awaddr_i),
+    .s_axil_awprot_i       (s_axil_awprot_i),
+    .s_axil_wvalid_i       (s_axil_wvalid_i),
+    .s_axil_wready_o       (s_axil_wready_o),
+    .s_axil_wdata_i        (s_axil_wdata_i),
+    .s_axil_wstrb_i        (s_axil_wstrb_i),
+    .s_axil_bvalid_o       (s_axil_bvalid_o),
+    .s_axil_bready_i       (s_axil_bready_i),
+    .s_axil_bresp_o        (s_axil_bresp_o),
+    .s_axil_arvalid_i      (s_axil_arvalid_i),
+    .s_axil_arready_o      (s_axil_arready_o),
+    .s_axil_araddr_i       (s_axil_araddr_i),
+    .s_axil_arprot_i       (s_axil_arprot_i),
+    .s_axil_rvalid_o       (s_axil_rvalid_o),
+    .s_axil_rready_i       (s_axil_rready_i),
+    .s_axil_rdata_o        (s_axil_rdata_o),
+    .s_axil_rresp_o        (s_axil_rresp_o),
+    .irq_o                 (irq_o),
+    .host_all_rst_n_o      (rst_n),
+    .host_all_alarm_o      (alarm),
+    .host_dma_cmd_valid_o  (host_dma_cmd_valid),
+    .host_dma_cmd_o        (host_dma_cmd),
+    .dma_host_cmd_ready_i  (dma_host_cmd_ready),
+    .dma_host_done_i       (dma_host_done),
+    .dma_host_err_i        (dma_host_err),
+    .dma_host_strm_i       (dma_host_strm),
+    .host_dma_ready_o      (host_dma_ready),
+    .host_dma_strm_o       (host_dma_strm),
+    .dma_host_ready_i      (dma_host_ready),
+    .host_dma_window_o     (host_dma_window),
+    .host_dma_owner_o      (host_dma_owner),
+    .host_seq_start_o      (host_seq_start),
+    .host_seq_desc_o       (host_seq_desc),
+    .host_seq_param_o      (host_seq_param),
+    .host_seq_ctx_o        (host_seq_ctx),
+    .host_seq_abort_o      (host_seq_abort),
+    .seq_host_done_i       (seq_host_done),
+    .seq_host_status_i     (seq_host_status),
+    .seq_host_ready_i      (seq_host_ready),
+    .seq_host_zeroizing_i  (seq_host_zeroizing),
+    .host_prng_cutoff_o    (host_prng_cutoff),
+    .host_prng_reseed_limit_o(host_prng_reseed_limit)
+  );
+
+  dpk_seq u_seq (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .alarm_i              (alarm),
+    .host_seq_start_i     (host_seq_start),
+    .host_seq_desc_i      (host_seq_desc),
+    .host_seq_param_i     (host_seq_param),
+    .host_seq_ctx_i       (host_seq_ctx),
+    .host_seq_abort_i     (host_seq_abort),
+    .seq_host_done_o      (seq_host_done),
+    .seq_host_status_o    (seq_host_status),
+    .seq_host_ready_o     (seq_host_ready),
+    .seq_host_zeroizing_o (seq_host_zeroizing),
+    .seq_all_param_o      (seq_all_param),
+    .seq_all_en_o         (seq_all_unit_en),
+    .seq_all_start_o      (seq_all_start),
+    .seq_all_clear_o      (seq_all_clear),
+    .all_seq_done_i       (all_seq_done),
+    .seq_keccak_cmd_o     (seq_keccak_cmd),
+    .seq_samp_cmd_o       (seq_samp_cmd),
+    .seq_mul_cmd_o        (seq_mul_cmd),
+    .seq_prng_draw_cmd_o  (seq_prng_draw_cmd),
+    .seq_prng_reseed_o    (seq_prng_reseed),
+    .prng_seq_ready_i     (prng_seq_ready),
+    .seq_prng_boundary_o  (seq_prng_boundary),
+    .prng_seq_err_i       (prng_seq_err),
+    .seq_dma_cmd_valid_o  (seq_dma_cmd_valid),
+    .seq_dma_cmd_o        (seq_dma_cmd),
+    .dma_seq_cmd_ready_i  (dma_seq_cmd_ready),
+    .dma_seq_done_i       (dma_seq_done),
+    .dma_seq_err_i        (dma_seq_err),
+    .seq_dma_drain_o      (seq_dma_drain),
+    .dma_seq_idle_i       (dma_seq_idle),
+    .seq_route_cfg_o      (seq_route_cfg),
+    .seq_route_zero_o     (seq_route_zero),
+    .seq_route_zero_all_o (seq_route_zero_all),
+    .seq_route_zero_addr_o(seq_route_zero_addr)
+  );
+
+  dpk_route u_route (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_n),
+    .seq_all_en_i            (seq_all_unit_en),
+    .seq_route_start_i       (seq_all_start[UnitRoute]),
+    .seq_route_clear_i       (seq_all_clear[UnitRoute]),
+    .route_seq_done_o        (all_seq_done[UnitRoute]),
+    .seq_route_cfg_i         (seq_route_cfg),
+    .seq_route_zero_i        (seq_route_zero),
+    .seq_route_zero_all_i    (seq_route_zero_all),
+    .seq_route_zero_addr_i   (seq_route_zero_addr),
+    .host_dma_cmd_valid_i    (host_dma_cmd_valid),
+    .host_dma_cmd_i          (host_dma_cmd),
+    .dma_host_cmd_ready_o    (dma_host_cmd_ready),
+    .dma_host_done_o         (dma_host_done),
+    .dma_host_err_o          (dma_host_err),
+    .seq_dma_cmd_valid_i     (seq_dma_cmd_valid),
+    .seq_dma_cmd_i           (seq_dma_cmd),
+    .dma_seq_cmd_ready_o     (dma_seq_cmd_ready),
+    .dma_seq_done_o          (dma_seq_done),
+    .dma_seq_err_o           (dma_seq_err),
+    .route_dma_cmd_valid_o   (route_dma_cmd_valid),
+    .route_dma_cmd_o         (route_dma_cmd),
+    .dma_route_cmd_ready_i   (dma_route_cmd_ready),
+    .dma_route_done_i        (dma_route_done),
+    .dma_route_err_i         (dma_route_err),
+    .dma_rd_strm0_i          (dma_rd_strm0),
+    .dma_rd_strm1_i          (dma_rd_strm1),
+    .route_dma_rd_ready0_o   (route_dma_rd_ready0),
+    .route_dma_rd_ready1_o   (route_dma_rd_ready1),
+    .route_dma_wr_strm0_o    (route_dma_wr_strm0),
+    .route_dma_wr_strm1_o    (route_dma_wr_strm1),
+    .dma_wr_ready0_i         (dma_wr_ready0),
+    .dma_wr_ready1_i         (dma_wr_ready1),
+    .dma_host_strm_o         (dma_host_strm),
+    .host_dma_ready_i        (host_dma_ready),
+    .host_dma_strm_i         (host_dma_strm),
+    .dma_host_ready_o        (dma_host_ready),
+    .prng_draw_strm0_i       (prng_draw_strm0),
+    .prng_draw_strm1_i       (prng_draw_strm1),
+    .draw_prng_ready_o       (draw_prng_ready),
+    .route_keccak_abs_strm0_o(route_keccak_abs_strm0),
+    .route_keccak_abs_strm1_o(route_keccak_abs_strm1),
+    .keccak_abs_ready_i      (keccak_abs_ready),
+    .keccak_sqz_strm0_i      (keccak_sqz_strm0),
+    .keccak_sqz_strm1_i      (keccak_sqz_strm1),
+    .sqz_ready_o             (sqz_ready),
+    .keccak_samp_strm0_o     (keccak_samp_strm0),
+    .keccak_samp_strm1_o     (keccak_samp_strm1),
+    .samp_keccak_ready_i     (samp_keccak_ready),
+    .samp_coef0_req_i        (samp_coef0_req),
+    .samp_coef1_req_i        (samp_coef1_req),
+    .samp_dense_req_i        (samp_dense_req),
+    .mul_coef0_req_i         (mul_coef0_req),
+    .mul_coef1_req_i         (mul_coef1_req),
+    .mul_dense_req_i         (mul_dense_req),
+    .mul_acc0_rd_i           (mul_acc0_rd),
+    .mul_acc0_wr_i           (mul_acc0_wr),
+    .mul_acc1_rd_i           (mul_acc1_rd),
+    .mul_acc1_wr_i           (mul_acc1_wr),
+    .coef0_req_o             (coef0_req),
+    .coef1_req_o             (coef1_req),
+    .dense_req_o             (dense_req),
+    .acc0_rd_o               (acc0_rd),
+    .acc0_wr_o               (acc0_wr),
+    .acc1_rd_o               (acc1_rd),
+    .acc1_wr_o               (acc1_wr),
+    .acc0_rdata_i            (acc0_rdata),
+    .acc1_rdata_i            (acc1_rdata),
+    .scratch0_req_o          (scratch0_req),
+    .scratch1_req_o          (scratch1_req),
+    .scratch0_rdata_i        (scratch0_rdata),
+    .scratch1_rdata_i        (scratch1_rdata),
+    .ct_req_o                (ct_req)
+  );
+
+
+  // dma not landed: idle
+  assign dma_route_cmd_ready = 1'b0;
+  assign dma_route_done = 1'b0;
+  assign dma_route_err = '0;
+  assign dma_rd_strm0 = '0;
+  assign dma_rd_strm1 = '0;
+  assign dma_wr_ready0 = 1'b0;
+  assign dma_wr_ready1 = 1'b0;
+  assign dma_seq_idle = 1'b1;
+  assign all_seq_done[UnitDma] = 1'b0;
+  assign m_axi_awvalid_o = 1'b0;
+  assign m_axi_awid_o = '0;
+  assign m_axi_awaddr_o = '0;
+  assign m_axi_awlen_o = '0;
+  assign m_axi_awsize_o = '0;
+  assign m_axi_awburst_o = '0;
+  assign m_axi_awcache_o = '0;
+  assign m_axi_awprot_o = '0;
+  assign m_axi_wvalid_o = 1'b0;
+  assign m_axi_wdata_o = '0;
+  assign m_axi_wstrb_o = '0;
+  assign m_axi_wlast_o = 1'b0;
+  assign m_axi_bready_o = 1'b0;
+  assign m_axi_arvalid_o = 1'b0;
+  assign m_axi_arid_o = '0;
+  assign m_axi_araddr_o = '0;
+  assign m_axi_arlen_o = '0;
+  assign m_axi_arsize_o = '0;
+  assign m_axi_arburst_o = '0;
+  assign m_axi_arcache_o = '0;
+  assign m_axi_arprot_o = '0;
+  assign m_axi_rready_o = 1'b0;
+
+  // prng not landed: idle
+  assign entropy_ready_o = 1'b0;
+  assign prng_seq_ready = 1'b0;
+  assign prng_seq_err = 1'b0;
+  assign prng_draw_strm0 = '0;
+  assign prng_draw_strm1 = '0;
+  assign all_seq_done[UnitPrng] = 1'b0;
+
+  // keccak not landed: idle
+  assign keccak_abs_ready = 1'b0;
+  assign keccak_sqz_strm0 = '0;
+  assign keccak_sqz_strm1 = '0;
+  assign all_seq_done[UnitKeccak] = 1'b0;
+
+  // conv not landed: idle
+  assign all_seq_done[UnitConv] = 1'b0;
+
+  // samp not landed: idle
+  assign samp_keccak_ready = 1'b0;
+  assign samp_coef0_req = '0;
+  assign samp_coef1_req = '0;
+  assign samp_dense_req = '0;
+  assign all_seq_done[UnitSamp] = 1'b0;
+
+  // mul not landed: idle
+  assign mul_coef0_req = '0;
+  assign mul_coef1_req = '0;
+  assign mul_acc0_rd = '0;
+  assign mul_acc1_rd = '0;
+  assign mul_acc0_wr = '0;
+  assign mul_acc1_wr = '0;
+  for (genvar lane = 0; lane < MaxLanes; lane++) begin : g_mul_idle
+    assign mul_dense_req[lane] = '0;
+  end
+  assign all_seq_done[UnitMul] = 1'b0;
+
+  // units still to come drive idle outputs
+  assign all_seq_done[UnitRm] = 1'b0;
+  assign all_seq_done[UnitRs] = 1'b0;
+  assign all_seq_done[UnitCmp] = 1'b0;
+  assign key_valid_o = 1'b0;
+  assign key_data_o = '0;
+  assign key_ctx_o = '0;
+  assign key_share_o = 1'b0;
+
+  // shared rams
+  dpk_ram_1p #(
+    .Depth(CoefDepth),
+    .Width(CoefW)
+  ) u_coef0 (
+    .clk_i  (clk_i),
+    .cs_i   (coef0_req.cs),
+    .we_i   (coef0_req.we),
+    .addr_i (coef0_req.addr),
+    .wdata_i(coef0_req.wdata),
+    .rdata_o(coef0_rdata)
+  );
+
+  dpk_ram_1p #(
+    .Depth(CoefDepth),
+    .Width(CoefW)
+  ) u_coef1 (
+    .clk_i  (clk_i),
+    .cs_i   (coef1_req.cs),
+    .we_i   (coef1_req.we),
+    .addr_i (coef1_req.addr),
+    .wdata_i(coef1_req.wdata),
+    .rdata_o(coef1_rdata)
+  );
+
+  for (genvar lane = 0; lane < MaxLanes; lane++) begin : g_dense
+    dpk_ram_1p #(
+      .Depth(DenseDepth),
+      .Width(WordW)
+    ) u_dense (
+      .clk_i  (clk_i),
+      .cs_i   (dense_req[lane].cs),
+      .we_i   (dense_req[lane].we),
+      .addr_i (dense_req[lane].addr),
+      .wdata_i(dense_req[lane].wdata),
+      .rdata_o(dense_rdata[lane])
+    );
+  end
+
+  dpk_ram_1r1w #(
+    .Depth(AccDepth),
+    .Width(WordW)
+  ) u_acc0 (
+    .clk_i    (clk_i),
+    .rd_cs_i  (acc0_rd.cs),
+    .rd_addr_i(acc0_rd.addr),
+    .rd_data_o(acc0_rdata),
+    .wr_cs_i  (acc0_wr.cs),
+    .wr_addr_i(acc0_wr.addr),
+    .wr_data_i(acc0_wr.wdata)
+  );
+
+  dpk_ram_1r1w #(
+    .Depth(AccDepth),
+    .Width(WordW)
+  ) u_acc1 (
+    .clk_i    (clk_i),
+    .rd_cs_i  (acc1_rd.cs),
+    .rd_addr_i(acc1_rd.addr),
+    .rd_data_o(acc1_rdata),
+    .wr_cs_i  (acc1_wr.cs),
+    .wr_addr_i(acc1_wr.addr),
+    .wr_data_i(acc1_wr.wdata)
+  );
+
+  dpk_ram_1p #(
+    .Depth(ScratchDepth),
+    .Width(WordW)
+  ) u_scratch0 (
+    .clk_i  (clk_i),
+    .cs_i   (scratch0_req.cs),
+    .we_i   (scratch0_req.we),
+    .addr_i (scratch0_req.addr),
+    .wdata_i(scratch0_req.wdata),
+    .rdata_o(scratch0_rdata)
+  );
+
+  dpk_ram_1p #(
+    .Depth(ScratchDepth),
+    .Width(WordW)
+  ) u_scratch1 (
+    .clk_i  (clk_i),
+    .cs_i   (scratch1_req.cs),
+    .we_i   (scratch1_req.we),
+    .addr_i (scratch1_req.addr),
+    .wdata_i(scratch1_req.wdata),
+    .rdata_o(scratch1_rdata)
+  );
+
+  dpk_ram_1p #(
+    .Depth(CtDepth),
+    .Width(WordW)
+  ) u_ct (
+    .clk_i  (clk_i),
+    .cs_i   (ct_req.cs),
+    .we_i   (ct_req.we),
+    .addr_i (ct_req.addr),
+    .wdata_i(ct_req.wdata),
+    .rdata_o(ct_rdata)
+  );
+
+  // observed by the idle test
+  always_comb begin
+    ram_any_cs = coef0_req.cs | coef1_req.cs | acc0_rd.cs | acc0_wr.cs | acc1_rd.cs | acc1_wr.cs
+        | scratch0_req.cs | scratch1_req.cs | ct_req.cs;
+    for (int lane = 0; lane < MaxLanes; lane++) ram_any_cs |= dense_req[lane].cs;
+  end
+
+endmodule
