@@ -1,0 +1,43 @@
+module dpk_seq_chk
+  import dpk_pkg::*;
+(
+  input logic          clk_i,
+  input logic          rst_ni,
+  input dpk_unit_vec_t seq_all_en_o,
+  input dpk_unit_vec_t seq_all_start_o,
+  input dpk_unit_vec_t seq_all_clear_o,
+  input logic          seq_host_done_o,
+  input logic          seq_host_ready_o,
+  input logic          host_seq_start_i,
+  input logic          seq_host_zeroizing_o
+);
+
+  // one consumer of the sampling field at a time
+  logic [3:0] samp_field_users;
+  assign samp_field_users = {seq_all_en_o[UnitSamp], seq_all_en_o[UnitRm], seq_all_en_o[UnitRs],
+                             seq_all_en_o[UnitCmp]};
+
+  a_samp_field_one: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(samp_field_users));
+
+  // starts and clears reach enabled units only
+  a_start_enabled: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (seq_all_start_o & ~seq_all_en_o) == '0);
+  a_clear_enabled: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (seq_all_clear_o & ~seq_all_en_o) == '0);
+
+  // admission only when ready, and no unit runs while ready
+  a_start_when_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    host_seq_start_i |-> seq_host_ready_o);
+  a_idle_quiet: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_host_ready_o |-> (seq_all_en_o == '0));
+  a_done_not_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_host_done_o |-> !seq_host_ready_o);
+
+  // zeroization ends within the budget of the architecture
+  a_zeroize_budget: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(seq_host_zeroizing_o) |-> ##[1:2100] !seq_host_zeroizing_o);
+
+endmodule
+
+bind dpk_seq dpk_seq_chk u_dpk_seq_chk (.*);
