@@ -1,0 +1,1207 @@
+Dupion-KEM interface specification
+==================================
+
+Dupion-KEM is a first-order masked key-encapsulation engine with the structure of HQC. It runs key
+generation, encapsulation and decapsulation, one job at a time, on behalf of sixteen job contexts.
+Firmware places 128-byte descriptors in per-context rings in system memory and writes a doorbell
+register. The block fetches each descriptor and the parameter block it names through its AXI4
+manager, runs the job, writes the outputs and a completion record to memory, and raises its
+interrupt. Secrets enter and leave as two Boolean shares in separate buffers. A shared secret can also
+leave through the key port to a neighbouring cipher, still in two shares.
+
+Masking follows "Sparse Secrets, Dense Problems: Efficiently Masking HQC in Hardware" (the masked
+HQC paper below). The hash domain bytes and the code sizes are set per job, and conformance to the
+published HQC known-answer tests is not claimed. This document gives everything that can be seen at
+the ports, in the registers and in memory, so that a reference model and a testbench can be written
+from it alone.
+
+Ports
+-----
+
+Every port is synchronous to ``clk_i`` except ``rst_ni`` and ``alarm_i``.
+
+.. list-table:: Clock, reset, alarm and interrupt
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 384 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active-low asynchronous reset, also ARESETn of both AXI interfaces
+   * - ``alarm_i``
+     - in
+     - 1
+     - Asynchronous alarm, active high, synchronized inside the block
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, active-high level
+
+.. list-table:: AXI4-Lite subordinate (registers)
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``s_axil_awvalid_i``, ``s_axil_awready_o``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``s_axil_awaddr_i``
+     - in
+     - 12
+     - Write byte address
+   * - ``s_axil_awprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_wvalid_i``, ``s_axil_wready_o``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_axil_wdata_i``
+     - in
+     - 32
+     - Write data
+   * - ``s_axil_wstrb_i``
+     - in
+     - 4
+     - Byte strobes, honoured per byte
+   * - ``s_axil_bvalid_o``, ``s_axil_bready_i``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_axil_bresp_o``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``s_axil_arvalid_i``, ``s_axil_arready_o``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``s_axil_araddr_i``
+     - in
+     - 12
+     - Read byte address
+   * - ``s_axil_arprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_rvalid_o``, ``s_axil_rready_i``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``s_axil_rdata_o``
+     - out
+     - 32
+     - Read data
+   * - ``s_axil_rresp_o``
+     - out
+     - 2
+     - OKAY or SLVERR
+
+.. list-table:: AXI4 manager (memory)
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``m_axi_awid_o``
+     - out
+     - 4
+     - Write ID, ``{3'b000, share}``
+   * - ``m_axi_awaddr_o``
+     - out
+     - 32
+     - Write byte address, 8-byte aligned
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - ``m_axi_awsize_o``
+     - out
+     - 3
+     - Always 3 (8 bytes)
+   * - ``m_axi_awburst_o``
+     - out
+     - 2
+     - Always INCR (``2'b01``)
+   * - ``m_axi_awcache_o``
+     - out
+     - 4
+     - Always ``4'b0010``
+   * - ``m_axi_awprot_o``
+     - out
+     - 3
+     - Always ``3'b000``
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``m_axi_wdata_o``
+     - out
+     - 64
+     - Write data, zero while ``m_axi_wvalid_o`` is low
+   * - ``m_axi_wstrb_o``
+     - out
+     - 8
+     - ``8'hFF`` on data beats, ``8'h00`` on drained beats and while ``m_axi_wvalid_o`` is low
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``m_axi_bid_i``
+     - in
+     - 4
+     - Write response ID
+   * - ``m_axi_bresp_i``
+     - in
+     - 2
+     - Write response, SLVERR or DECERR gives BUS
+   * - ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``m_axi_arid_o``
+     - out
+     - 4
+     - Read ID, ``{3'b000, share}``
+   * - ``m_axi_araddr_o``
+     - out
+     - 32
+     - Read byte address, 8-byte aligned
+   * - ``m_axi_arlen_o``
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - ``m_axi_arsize_o``, ``m_axi_arburst_o``, ``m_axi_arcache_o``, ``m_axi_arprot_o``
+     - out
+     - 3, 2, 4, 3
+     - As on the write address channel
+   * - ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``m_axi_rid_i``
+     - in
+     - 4
+     - Read data ID, steers the beat to its share domain
+   * - ``m_axi_rdata_i``
+     - in
+     - 64
+     - Read data
+   * - ``m_axi_rresp_i``
+     - in
+     - 2
+     - Read response, SLVERR or DECERR gives BUS
+   * - ``m_axi_rlast_i``
+     - in
+     - 1
+     - Last beat of a burst
+
+.. list-table:: Entropy and key ports
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``entropy_valid_i``, ``entropy_ready_o``
+     - in, out
+     - 1
+     - Entropy word handshake
+   * - ``entropy_data_i``
+     - in
+     - 64
+     - Entropy word
+   * - ``key_valid_o``, ``key_ready_i``
+     - out, in
+     - 1
+     - Key share handshake
+   * - ``key_data_o``
+     - out
+     - 256
+     - One share of the shared secret K, byte i in bits [8i+7:8i]
+   * - ``key_ctx_o``
+     - out
+     - 4
+     - Context of the job that produced the key
+   * - ``key_share_o``
+     - out
+     - 1
+     - Share index of the beat
+
+Every valid/ready pair transfers on a rising edge of ``clk_i`` at which both are high. A source holds
+its valid and data until the transfer, with the exception of the key port under abort and alarm.
+
+Clock and reset
+---------------
+
+The block has one clock domain. Because of this, a reset of one domain alone is a pulse on ``rst_ni``
+alone, and the testbench resets its memory model, register driver, entropy source and key sink with
+it. ``rst_ni`` is the ARESETn of the AXI4-Lite and AXI4 interfaces, so the interconnect on both must
+be reset together with the block.
+
+Assertion of ``rst_ni`` acts at once. Its release is synchronized inside the block and takes effect two
+rising edges of ``clk_i`` after ``rst_ni`` rises. Until then no port accepts a transfer. The ready
+outputs (``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``, ``m_axi_rready_o``,
+``m_axi_bready_o``, ``entropy_ready_o``) and the valid outputs (``s_axil_bvalid_o``,
+``s_axil_rvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_arvalid_o``, ``key_valid_o``)
+are low, and so is ``irq_o``. A request presented in the first cycle after reset is held by its
+sender and accepted once the block has left reset.
+
+A transaction in flight when reset is asserted is lost on both sides. An AXI4-Lite write or read that
+was accepted before the reset gets no response. Outstanding AXI4 bursts are dropped, so the memory
+model must discard them when it is reset. Entropy words and key beats not yet transferred are lost.
+Every register returns to its reset value.
+
+After reset the sequencer zeroizes every internal RAM before it admits the first job, because a reset
+can arrive in the middle of a job with secrets held inside. During this sweep global STATUS bit 3
+(``ZEROIZING``) is set, registers can be read and written, and doorbells are recorded. Admission starts
+once bit 3 clears. Tests must poll bit 3 rather than count cycles.
+
+Registers
+---------
+
+The AXI4-Lite register space is 4 KB with 32-bit registers. Address bits [1:0] are ignored. Global
+registers start at 0x000. Context c (0 to 15) has a block of registers at 0x100 + 0x40 * c.
+
+.. list-table:: AXI4-Lite responses
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Result
+   * - Read of a mapped register
+     - OKAY with the register value
+   * - Write to a read-write or write-action register
+     - OKAY, bytes with WSTRB set are written
+   * - Write to a read-only register
+     - OKAY, ignored
+   * - Read of an unmapped address
+     - SLVERR with read data zero
+   * - Write to an unmapped address
+     - SLVERR, ignored
+
+Unmapped addresses are 0x01C to 0x0FF, offsets 0x34 to 0x3F of every context block, and 0x500 to
+0xFFF. The write address and write data may arrive in either order or together. Bits that are not
+listed read as zero and ignore writes. A read accepted in the same cycle as a write to the same
+register returns the value before the write.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 16 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x44504B4D
+     - Block identifier ("DPKM")
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - STATUS
+     - RO
+     - 0x00000008
+     - See below
+   * - 0x00C
+     - ALARM_CLEAR
+     - W1
+     - 0x00000000
+     - [0] writing 1 clears the alarm state if the synchronized ``alarm_i`` is low, otherwise the
+       write is ignored. Reads as zero.
+   * - 0x010
+     - IRQ_STATUS
+     - RO
+     - 0x00000000
+     - [15:0] bit c is set while context c's IRQ register is nonzero, whatever its IRQ_EN.
+       [16] alarm latched.
+   * - 0x014
+     - ENTROPY_CUTOFF
+     - RW
+     - 0x00000010
+     - [7:0] repetition cutoff of the entropy health test. 0 and 1 act as 2.
+   * - 0x018
+     - RESEED_LIMIT
+     - RW
+     - 0x00001000
+     - [15:0] PRNG steps between reseeds. 0 means no reseed within a job.
+
+.. list-table:: Global STATUS fields
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 0
+     - ALARM
+     - Alarm latched. Set when the synchronized ``alarm_i`` is seen high, cleared by ALARM_CLEAR.
+   * - 1
+     - ALARM_IN
+     - Synchronized level of ``alarm_i``
+   * - 2
+     - BUSY
+     - A job has been admitted and its completion record is not yet written
+   * - 3
+     - ZEROIZING
+     - The sequencer is clearing the RAMs after reset or after an alarm
+   * - 11:8
+     - ACTIVE_CTX
+     - Context of the job in progress, zero while BUSY is 0
+
+Context registers
+~~~~~~~~~~~~~~~~~
+
+Offsets are relative to 0x100 + 0x40 * c. Ring indices are 16 bits wide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - DESC_BASE
+     - RW
+     - 0
+     - [31:7] descriptor ring base, 128-byte aligned. [6:0] read as zero.
+   * - 0x04
+     - DESC_SIZE
+     - RW
+     - 0
+     - [15:0] descriptor ring entries. A ring with fewer than 2 entries is never admitted.
+   * - 0x08
+     - DESC_TAIL
+     - RW
+     - 0
+     - [15:0] producer index (doorbell), the next free slot, written by firmware
+   * - 0x0C
+     - DESC_HEAD
+     - RO
+     - 0
+     - [15:0] consumer index, advanced by the block when it fetches a descriptor
+   * - 0x10
+     - CPL_BASE
+     - RW
+     - 0
+     - [31:4] completion ring base, 16-byte aligned. [3:0] read as zero.
+   * - 0x14
+     - CPL_SIZE
+     - RW
+     - 0
+     - [15:0] completion ring entries. A ring with fewer than 2 entries is never admitted.
+   * - 0x18
+     - CPL_TAIL
+     - RO
+     - 0
+     - [15:0] producer index, advanced by the block after each completion record
+   * - 0x1C
+     - CPL_HEAD
+     - RW
+     - 0
+     - [15:0] consumer index, written by firmware once it has read a record
+   * - 0x20
+     - WIN_BASE
+     - RW
+     - 0
+     - [31:3] first byte of the context's address window. [2:0] read as zero.
+   * - 0x24
+     - WIN_END
+     - RW
+     - 0
+     - [31:3] first byte past the window. [2:0] read as zero.
+   * - 0x28
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE, [1] ABORT (write 1, reads 1 until the abort has been handled), [2] IRQ_EN
+   * - 0x2C
+     - STATUS
+     - RO
+     - 0x00000004
+     - See below
+   * - 0x30
+     - IRQ
+     - W1C
+     - 0
+     - [0] DONE, set when a completion record has been written. [1] FAULT, set on a ring fault.
+
+.. list-table:: Context STATUS fields
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 0
+     - RUNNING
+     - The context's job has been admitted and its completion record is not yet written
+   * - 1
+     - PENDING
+     - DESC_HEAD differs from DESC_TAIL
+   * - 2
+     - CPL_FULL
+     - next(CPL_TAIL) equals CPL_HEAD, so the completion ring has no free record
+   * - 3
+     - RING_FAULT
+     - A ring fault disabled the context. Cleared by a CTRL write that sets ENABLE.
+   * - 15:8
+     - LAST_STATUS
+     - Status code of the context's last completion record
+
+Ring indices advance with next(i), which is 0 when i + 1 is at least the ring size and i + 1 otherwise.
+With a ring size below 2, next(i) is always 0, which is why CPL_FULL reads 1 after reset.
+DESC_HEAD, CPL_TAIL and RING_FAULT change only by reset and by the block. Ring registers should be
+set up while ENABLE is 0 and the rings are empty. A DESC_TAIL at or above DESC_SIZE never equals
+DESC_HEAD, so the context stays pending until firmware corrects it.
+
+Jobs
+----
+
+Admission
+~~~~~~~~~
+
+A context is eligible when all of the following hold:
+
+* CTRL.ENABLE is 1,
+* DESC_HEAD differs from DESC_TAIL,
+* DESC_SIZE and CPL_SIZE are both at least 2,
+* the completion ring has a free record (STATUS.CPL_FULL is 0),
+* the alarm is not latched and the sequencer is ready (no job running, ZEROIZING is 0).
+
+The block admits one eligible context at a time, round robin. The search starts at the context after
+the last one admitted, and at context 0 after reset. A context whose completion ring is full is
+skipped and stays pending, so no descriptor is lost and no error is raised.
+
+On admission the block snapshots the context's registers and the global ENTROPY_CUTOFF and
+RESEED_LIMIT for the whole job. It then checks that the descriptor slot
+[DESC_BASE + 128 * DESC_HEAD, +128) and the completion slot [CPL_BASE + 16 * CPL_TAIL, +16) both lie in
+the window. If either does not, a ring fault is raised. Nothing is fetched, DESC_HEAD is unchanged,
+ENABLE is cleared, STATUS.RING_FAULT and IRQ.FAULT are set, and no completion record is written.
+
+Otherwise the descriptor is fetched as one 16-beat burst with ID 0, and DESC_HEAD advances to
+next(DESC_HEAD). A SLVERR or DECERR on this fetch is also a ring fault, with DESC_HEAD already
+advanced.
+
+The window check used everywhere is base <= addr and addr + bytes <= end, computed without
+wrapping. A window with WIN_END at or below WIN_BASE contains nothing.
+
+Admission checks
+~~~~~~~~~~~~~~~~
+
+The fetched descriptor goes through these checks in this order. The first that fails ends the job
+with its status and no datapath activity, and a completion record is written.
+
+1. DESC on the descriptor words.
+2. WINDOW on the parameter block, [w1, w1 + 128).
+3. The parameter block is fetched (16 words, ID 0). A bus error gives BUS.
+4. PARAM on the parameter block and the descriptor flags together.
+5. WINDOW on every buffer the opcode uses, with the lengths given below.
+
+A job that passes them starts in the sequencer. Its first action is a PRNG reseed from 24 entropy
+words.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 128 bytes, 16 little-endian 64-bit words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Word
+     - Bits
+     - Field
+   * - w0
+     - [7:0]
+     - Opcode (1 key generation, 2 encapsulation, 3 decapsulation)
+   * - w0
+     - [15:8]
+     - Flags, see below
+   * - w0
+     - [31:16]
+     - Zero
+   * - w0
+     - [63:32]
+     - Tag, copied to the completion record
+   * - w1
+     - [31:0]
+     - Parameter block address
+   * - w2
+     - [31:0]
+     - ek buffer address
+   * - w3
+     - [31:0]
+     - dk share 0 buffer address
+   * - w4
+     - [31:0]
+     - dk share 1 buffer address
+   * - w5
+     - [31:0]
+     - Ciphertext buffer address
+   * - w6
+     - [31:0]
+     - K share 0 buffer address
+   * - w7
+     - [31:0]
+     - K share 1 buffer address
+   * - w1 to w7
+     - [63:32]
+     - Zero
+   * - w8 to w15
+     - [63:0]
+     - Zero
+
+.. list-table:: Descriptor flags (w0 bits [15:8])
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Flag bit
+     - Name
+     - Meaning
+   * - 1:0
+     - LANES
+     - Multiplier lanes as a power of two, 0, 1 and 2 giving 1, 2 and 4 lanes. 3 is invalid.
+   * - 2
+     - HIDING
+     - Two-segment randomized sweep in the multiplier
+   * - 3
+     - KEY_MEM
+     - Write K as two shares to the buffers at w6 and w7
+   * - 4
+     - KEY_PORT
+     - Send K as two shares through the key port
+   * - 7:5
+     - Zero
+     -
+
+The DESC check fails when any of these holds:
+
+* the opcode is not 1, 2 or 3,
+* LANES is 3,
+* a zero field of w0 to w15 is nonzero,
+* any of the address words w1 to w7 is not 8-byte aligned, whether the opcode uses it or not,
+* key generation has KEY_MEM or KEY_PORT set,
+* encapsulation or decapsulation has neither KEY_MEM nor KEY_PORT set.
+
+The buffers that an opcode uses, and the bytes checked against the window, are given in the next
+table, where m = ceil(n/64) and lw = l/64. Address words that the opcode does not use are not checked
+against the window and are never accessed.
+
+.. list-table:: Buffers
+   :header-rows: 1
+   :widths: 20 14 18 48
+
+   * - Opcode
+     - Buffer
+     - Access
+     - Bytes
+   * - Key generation
+     - ek
+     - write
+     - 32 + 8m
+   * -
+     - dk share 0, dk share 1
+     - write
+     - 96 each
+   * - Encapsulation
+     - ek
+     - read
+     - 32 + 8m
+   * -
+     - ciphertext
+     - write
+     - 8m + 8lw + 16
+   * -
+     - K share 0, K share 1
+     - write
+     - 32 each, only with KEY_MEM
+   * - Decapsulation
+     - ek
+     - read
+     - 32 + 8m
+   * -
+     - dk share 0, dk share 1
+     - read
+     - 64 each (seed_dk and sigma)
+   * -
+     - ciphertext
+     - read
+     - 8m + 8lw + 16
+   * -
+     - K share 0, K share 1
+     - write
+     - 32 each, only with KEY_MEM
+
+Parameter block
+~~~~~~~~~~~~~~~
+
+The parameter block is 128 bytes, 16 little-endian 64-bit words, at an 8-byte aligned address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 16 60
+
+   * - Word
+     - Bits
+     - Name
+     - Meaning
+   * - w0
+     - [15:0]
+     - n
+     - Ring length, vectors live in GF(2)[X]/(X^n - 1)
+   * - w0
+     - [23:16]
+     - omega
+     - Weight of x and y
+   * - w0
+     - [31:24]
+     - omega_r
+     - Weight of r1, r2 and e
+   * - w0
+     - [47:32]
+     - l
+     - Truncation length in bits
+   * - w1
+     - [23:0]
+     - n_mu
+     - Barrett constant, floor(2^24 / n)
+   * - w1
+     - [55:32]
+     - threshold
+     - Rejection threshold of the key sampler, n_mu * n
+   * - w2
+     - [7:0]
+     - n1
+     - Reed-Solomon code length in bytes
+   * - w2
+     - [15:8]
+     - k
+     - Message length in bytes
+   * - w2
+     - [23:16]
+     - delta
+     - Reed-Solomon correction capacity
+   * - w2
+     - [31:24]
+     - rm_dup
+     - Copies of each Reed-Muller codeword
+   * - w2
+     - [39:32]
+     - field_poly
+     - Low byte of the GF(2^8) field polynomial, x^8 implied
+   * - w3
+     - [7:0], [15:8], [23:16], [31:24], [39:32]
+     - dom_G, dom_H, dom_I, dom_J, dom_XOF
+     - Domain bytes of the hash functions
+   * - w4 to w11
+     - byte j of the 64
+     - g_j
+     - Generator polynomial coefficient g_j for j < 2 * delta. g_(2 * delta) = 1 is implied.
+
+Every other bit and byte of w0 to w15 is zero, including generator bytes j >= 2 * delta and words w12
+to w15. The PARAM check fails when any of these rules is broken:
+
+* 64 <= n <= 65535,
+* n_mu * n <= 2^24 < (n_mu + 1) * n, and threshold = n_mu * n,
+* 1 <= omega and 2 * omega + 64 <= 512,
+* 1 <= omega_r and 3 * omega_r + 64 <= 512,
+* 1 <= l <= n and l = n1 * 128 * rm_dup,
+* n1 <= 128, 1 <= delta <= 32, 1 <= k <= 32 and n1 - k = 2 * delta,
+* rm_dup >= 1,
+* bit 0 of field_poly is set, and g_0 is nonzero,
+* every reserved bit and byte is zero,
+* HIDING is not set when m = ceil(n/64) is below 16.
+
+The decoder finds the errors at the roots alpha^1 to alpha^(2 * delta) of the generator polynomial,
+where alpha is the class of x in GF(2^8). The block does not check that g is that product or that
+field_poly is primitive. With any other g, encapsulation still follows the definitions below, but
+decapsulation of a valid ciphertext is not guaranteed to return K.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+Every fetched descriptor gets one completion record of 16 bytes at CPL_BASE + 16 * CPL_TAIL, written
+as one 2-beat burst with ID 0. The address is fixed at admission. The record is written after the job
+has stopped, its RAMs have been zeroized and every write response of its outputs has returned. When
+the record's own write response returns, CPL_TAIL advances to next(CPL_TAIL), STATUS.LAST_STATUS takes
+the status and IRQ.DONE is set. The next admission follows after that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Word
+     - Bits
+     - Field
+   * - w0
+     - [31:0]
+     - Tag from the descriptor
+   * - w0
+     - [39:32]
+     - Status code
+   * - w0
+     - [47:40]
+     - Opcode byte from the descriptor, as fetched
+   * - w0
+     - [51:48]
+     - Context
+   * - w0
+     - [63:52]
+     - Zero
+   * - w1
+     - [31:0]
+     - Cycles from admission to the issue of the record write, saturating at 0xFFFFFFFF
+   * - w1
+     - [47:32]
+     - Descriptor index, the DESC_HEAD value the descriptor was fetched from
+   * - w1
+     - [63:48]
+     - Zero
+
+A SLVERR or DECERR on the record write is a ring fault. CPL_TAIL still advances and IRQ.DONE is still
+set, and in addition ENABLE is cleared and STATUS.RING_FAULT and IRQ.FAULT are set.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 38 42
+
+   * - Code
+     - Name
+     - Cause
+     - Effect
+   * - 0
+     - OK
+     - Job finished
+     - Outputs written, record written
+   * - 1
+     - DESC
+     - Descriptor check failed
+     - No datapath activity, record written
+   * - 2
+     - PARAM
+     - Parameter check failed
+     - No datapath activity, record written
+   * - 3
+     - WINDOW
+     - A buffer or the parameter block is outside the window
+     - No datapath activity at admission. A failure of the DMA's own check during the job stops the
+       job before the access, then zeroize and record.
+   * - 4
+     - BUS
+     - SLVERR or DECERR on a parameter-block read or on any beat of a job
+     - The job stops at the next step boundary after the DMA has drained, then zeroize and record
+   * - 5
+     - ENTROPY
+     - Entropy health test failed
+     - The job stops, then zeroize and record
+   * - 6
+     - ABORT
+     - CTRL.ABORT written while the context's job runs
+     - The job stops, then zeroize and record. ENABLE is cleared.
+   * - 7
+     - ALARM
+     - Alarm seen while the job runs or before its record is written
+     - See Alarm
+
+Only ABORT and ring faults clear ENABLE. After any other status the context goes on with its next
+descriptor. When a job stops early, the DMA finishes its outstanding bursts as in the alarm drain
+(read data discarded, remaining write beats sent with WDATA and WSTRB zero), and output buffers may
+be partly written. If several stop causes are seen in the same cycle, the larger status code is
+reported. A cause seen after the status is fixed does not change it, except an alarm, which
+replaces the status of any record whose write response has not yet returned.
+
+Abort
+~~~~~
+
+Writing 1 to CTRL.ABORT always clears CTRL.ENABLE, also when the same write sets ENABLE. If the
+context's job is running (from admission until its status is fixed), the job stops and completes with
+ABORT, and the ABORT bit reads 1 until then. On a context with no running job the abort only clears
+ENABLE, the pending descriptors stay in the ring, no record is written, and ABORT reads 0 from the
+next cycle. Clearing ENABLE by a plain CTRL write lets a running job finish and stops further
+admissions of the context.
+
+Memory interface
+----------------
+
+The AXI4 manager moves descriptors, parameter blocks, buffers and completion records. Every request
+of a job is checked against the context's window before it is issued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Attribute
+     - Value
+   * - IDs
+     - ARID and AWID are ``{3'b000, share}``. Public data and the host's own accesses use ID 0,
+       share-1 buffers use ID 1.
+   * - Size and burst
+     - AxSIZE 3 (8 bytes), INCR, 1 to 16 beats
+   * - Cache and protection
+     - AxCACHE ``4'b0010``, AxPROT ``3'b000``
+   * - 4 KB boundary
+     - No burst crosses a 4 KB boundary
+   * - Reads in flight
+     - Up to 8 read bursts, all of one ID
+   * - Change of read ID
+     - A read of the other ID is issued only after the last beat of every outstanding read of the
+       current ID, plus at least one idle cycle
+   * - Write data between domains
+     - WVALID low with WDATA and WSTRB zero for at least one cycle between a beat of ID 0 and a
+       beat of ID 1
+   * - Write strobes
+     - ``8'hFF`` on every data beat, zero on drained beats
+   * - RREADY
+     - A read is issued only when its buffer has room for the whole burst, so RREADY stays high
+       under zero-wait memory
+   * - Responses
+     - SLVERR and DECERR give BUS (or a ring fault on ring accesses). EXOKAY is treated as OKAY.
+
+Responses of one ID return in order and responses of different IDs may interleave. W beats may
+reach the memory before, with or after their AW handshake, as AXI4 allows. The memory model must
+not assume an upper limit on outstanding write bursts.
+
+Because the block keeps share domains apart in time only on its own outputs, the read data bus
+between memory and the block carries both share domains at different times. An integrator who
+needs that bus protected must make the interconnect return the bus to zero between bursts of
+different IDs.
+
+Entropy port
+------------
+
+The entropy port is used only while a job runs. ``entropy_ready_o`` is high when the PRNG wants a
+word, and every transferred word is used in the order received. A job uses the words as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Job
+     - Entropy words in order
+   * - Every job that passes admission
+     - w0 to w23, the PRNG reseed
+   * - Key generation
+     - w24 to w31 for seed_KEM, then w32 to w39 for sigma
+   * - Encapsulation
+     - 2W words for m with W = ceil(k/8), then 2 words for the salt
+   * - Decapsulation
+     - No draws
+
+A secret of W words takes 2W consecutive words v_0 to v_(2W-1). Share 0 word j is v_j and share 1
+word j is v_(W+j), so the secret's word j is v_j XOR v_(W+j). The salt takes 2 words as they come,
+word 0 first. Message m is the first k bytes of its W words, and any further bytes are discarded.
+
+Further reseeds of 24 words each are taken when RESEED_LIMIT PRNG steps have passed since the last
+one, at the next step or multiplier chunk boundary. They come after the draws in the table, consume
+words that only feed masks, and so do not change any result. The entropy source in a test must
+supply words for as long as the job asks.
+
+The health test counts runs of identical consecutive words over every word a job receives. The run
+count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2) words, the job stops with
+ENTROPY.
+
+Key port
+--------
+
+With KEY_PORT set, K leaves in two beats after the memory writes of the job. Share 0 goes first with
+``key_share_o`` 0, then share 1 with ``key_share_o`` 1. ``key_ctx_o`` carries the context. Between the
+two beats ``key_valid_o`` is low and ``key_data_o`` is zero for at least one cycle. While
+``key_valid_o`` is low, ``key_data_o``, ``key_ctx_o`` and ``key_share_o`` are zero. Each beat is held
+until ``key_ready_i``, and the job waits for the consumer, so a stalled consumer holds the engine.
+
+An abort or an alarm withdraws a beat that has not been taken, so ``key_valid_o`` falls and
+``key_data_o`` goes to zero without a transfer. A consumer that has taken share 0 but sees no share 1
+of the same context before the next share 0 must discard it. The completion status tells firmware
+which keys were delivered.
+
+Interrupt
+---------
+
+``irq_o`` is high while, for any context c, IRQ[c] is nonzero and CTRL[c].IRQ_EN is 1, or while the
+alarm is latched. Firmware clears IRQ bits by writing 1 to them. A W1C write and an event that sets
+the same bit in the same cycle leave the bit set.
+
+Operations
+----------
+
+Conventions
+~~~~~~~~~~~
+
+Byte strings are little-endian. A 64-bit word contributes its bytes 0 to 7 in order, byte b being bits
+[8b+7:8b]. Bit i of a vector is bit (i mod 64) of word floor(i/64). A vector of n bits is held in
+m = ceil(n/64) words, a vector of l bits in lw = l/64 words, and the block writes the bits at and
+above n (or l) of the last word as zero. Products are in GF(2)[X]/(X^n - 1) and sums are XOR.
+
+SHAKE256(X, b) denotes the first b bytes of SHAKE256 over the byte string X. Every hash input ends
+with a single domain byte from the parameter block.
+
+.. list-table:: Hash functions
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Name
+     - Definition
+   * - I
+     - (seed_dk, seed_ek) = SHAKE256(seed_KEM || dom_I, 64), seed_dk being bytes 0 to 31
+   * - H
+     - H(ek) = SHAKE256(ek || dom_H, 32), over ek as it was read or written (32 + 8m bytes)
+   * - G
+     - (K, theta) = SHAKE256(H(ek) || m || salt || dom_G, 64), K being bytes 0 to 31. m has k bytes,
+       salt 16 bytes.
+   * - J
+     - K_bar = SHAKE256(H(ek) || sigma || c || dom_J, 32)
+   * - XOF
+     - XOF(seed) = SHAKE256(seed || dom_XOF) as one continuous output stream
+
+Samplers
+~~~~~~~~
+
+SampleVect(seed_ek) gives h as the first 8m bytes of XOF(seed_ek), taken as m words, with the bits at
+and above n cleared.
+
+SampleFixedWeightVect$ gives y, and in key generation also x, from XOF(seed_dk). The stream is read 3
+bytes at a time as a 24-bit little-endian value v. When v < threshold, v mod n is an accepted sample,
+otherwise v is rejected. y is the set of the first omega distinct accepted samples, a sample equal to
+one already in y being skipped. x is the set of the next omega distinct accepted samples after the one
+that completed y. The samples of x are distinct from each other but may equal samples of y.
+
+SampleFixedWeightVect gives r2, e and r1, in that order, from one continuous stream XOF(theta). Each
+vector has weight omega_r and takes the next omega_r 32-bit little-endian words r_0 to r_(omega_r-1)
+of the stream. For i = 0 to omega_r - 1, support[i] = i + ((r_i * (n - i)) >> 32), computed in 64
+bits. Then for i = omega_r - 1 down to 0, if support[i] equals any support[j] with j > i, support[i]
+becomes i. The vector has bit support[i] set for every i.
+
+Both samplers compare candidates in banks of four. Each candidate is resolved against the final
+values of the bank members before it, including a member just replaced or accepted, so the result is
+always that of the sequential rules above.
+
+Codes
+~~~~~
+
+Encode(m) maps k bytes to an l-bit vector.
+
+The Reed-Solomon code works over GF(2^8) with the polynomial x^8 + field_poly, bit t of a byte being
+the coefficient of x^t. With m(x) = m_0 + m_1 x + ... + m_(k-1) x^(k-1) and
+g(x) = g_0 + ... + g_(2delta-1) x^(2delta-1) + x^(2delta), the codeword is
+c(x) = x^(2delta) m(x) + (x^(2delta) m(x) mod g(x)). Symbol i of the codeword is the coefficient of
+x^i, so symbols 0 to 2 * delta - 1 are the parity bytes and symbols 2 * delta to n1 - 1 are the
+message bytes m_0 to m_(k-1).
+
+The Reed-Muller code RM(1,7) maps a byte b to 128 bits c_0 to c_127 with
+c_j = b_7 XOR (b_0 AND j_0) XOR ... XOR (b_6 AND j_6), where b_t and j_t are bit t of b and of j.
+Symbol i of the Reed-Solomon codeword is encoded into rm_dup copies, copy r occupying vector bits
+128 * (i * rm_dup + r) to 128 * (i * rm_dup + r) + 127.
+
+Decode(w) maps an l-bit vector to k bytes. For each symbol i the decoder sums the copies,
+S_j = sum over r of bit 128 * (i * rm_dup + r) + j of w, takes the Hadamard transform
+T[x] = sum over j of (-1)^popcount(x AND j) * S_j for x = 0 to 127, and subtracts 64 * rm_dup from
+T[0]. The symbol is the smallest x at which the absolute value of T[x] is largest, with bit 7 set
+when T[x] >= 0. The
+Reed-Solomon decoder then corrects up to delta symbol errors, with syndromes at alpha^1 to
+alpha^(2 * delta), a Berlekamp-Massey run of 2 * delta iterations, a Chien search over the n1
+positions and Forney's formula, and returns symbols 2 * delta to n1 - 1. With more than delta symbol
+errors the returned bytes are not specified. The final key does not depend on them, because a
+message decoded wrongly does not re-encrypt to the ciphertext.
+
+Truncate(a, l) keeps bits 0 to l - 1 of a.
+
+Key generation
+~~~~~~~~~~~~~~
+
+1. seed_KEM and sigma, 32 bytes each, are drawn from entropy as secrets of 4 words.
+2. (seed_dk, seed_ek) = I(seed_KEM).
+3. y, then x, by SampleFixedWeightVect$ from XOF(seed_dk).
+4. h = SampleVect(seed_ek).
+5. s = x + h * y.
+6. The ek buffer receives seed_ek (4 words) then s (m words). dk share b receives share b of seed_dk,
+   sigma and seed_KEM, 4 words each in that order.
+
+The shares written are random, and only their XOR is defined.
+
+Encapsulation
+~~~~~~~~~~~~~
+
+The ek buffer is read exactly once per job. Its words are absorbed into H(ek) and captured at the same
+time in an internal public RAM. seed_ek is kept in the scratch and s is later loaded from the internal
+copy, so a bus master that rewrites ek during the job changes nothing. The bits at and above n of s's
+last word enter H(ek) as read and are cleared before s is used in a product.
+
+1. m (k bytes, secret) and the salt (16 bytes) are drawn from entropy.
+2. ek is read and H(ek) is computed.
+3. (K, theta) = G(H(ek) || m || salt).
+4. (r2, e, r1) = SampleFixedWeightVect(theta).
+5. h = SampleVect(seed_ek).
+6. u = r1 + h * r2 is written to ciphertext words 0 to m - 1.
+7. v = Encode(m) + Truncate(s * r2 + e, l) is written to ciphertext words m to m + lw - 1.
+8. The salt is written to ciphertext words m + lw and m + lw + 1.
+9. K leaves as two shares, to the K buffers with KEY_MEM (share 0 buffer first) and then through the
+   key port with KEY_PORT.
+
+Decapsulation
+~~~~~~~~~~~~~
+
+The ciphertext c = (u, v, salt) and the ek buffer are each read exactly once, in the order
+ciphertext, dk share 0, dk share 1, ek. u and v go to an internal ciphertext RAM and the salt to the
+scratch. ek is captured as in encapsulation. u enters the product u * y with its bits at and above n
+cleared, while the compare and J see every bit as read.
+
+1. H(ek) is computed while ek is read.
+2. y by SampleFixedWeightVect$ from XOF(seed_dk), as in key generation.
+3. m' = Decode(v + Truncate(u * y, l)).
+4. (K', theta') = G(H(ek) || m' || salt).
+5. (r2', e', r1') = SampleFixedWeightVect(theta').
+6. h = SampleVect(seed_ek).
+7. u' = r1' + h * r2' is compared with u, word by word over m words.
+8. v' = Encode(m') + Truncate(s * r2' + e', l) is compared with v, word by word over lw words.
+9. K_bar = J(H(ek) || sigma || c), with c = u || v || salt exactly as held in the ciphertext RAM and
+   the scratch (8m + 8lw + 16 bytes).
+10. K is K' when both compares match and K_bar otherwise. It leaves as in encapsulation.
+
+The rejection key depends on the ciphertext, not on theta', so a tampered ciphertext gives a key
+unrelated to the valid one. A mismatch is not reported, and the status is OK either way. For the same
+ek, dk, entropy words and port timing, decapsulation takes the same number of cycles and the same RAM
+address sequence for a valid ciphertext and for any tampered one.
+
+Byte layouts
+------------
+
+The requirements make byte layouts programmable. This build fixes one layout, and programmable
+layouts are not yet provided (known issue). In the fixed layout s, u and v are stored as whole
+little-endian 64-bit words (8m or 8lw bytes), with the bits above n or l zero when the block writes
+them. Seeds, sigma, theta, H(ek), K and the salt are plain byte strings. Each hash input is the
+concatenation of its fields with the domain byte after the input.
+
+Lanes and hiding
+----------------
+
+A descriptor asks for 1, 2 or 4 multiplier lanes and may ask for the hiding mode. Neither changes any
+result, only the cycle count. LANES = 3 fails with DESC, and HIDING with m below 16 fails with PARAM,
+because the sweep's jitter could then bring its second segment back to the start of the first.
+
+Alarm
+-----
+
+``alarm_i`` is asynchronous and passes through a two-flop synchronizer, so it is seen two or three
+cycles after it rises. When it is seen:
+
+* the alarm is latched (STATUS.ALARM, IRQ_STATUS bit 16, ``irq_o``),
+* every unit stops,
+* the DMA drains its outstanding bursts, discarding read data and finishing write bursts in flight
+  with WDATA zero and WSTRB zero,
+* every RAM, the scratch, the PRNG state, the Keccak state and every datapath register are zeroized
+  (STATUS.ZEROIZING),
+* the key port drops its beat as described under Key port.
+
+The interrupted job completes with ALARM. So does every job whose completion record has not had
+its write response when the alarm is seen, including one that failed an admission check. Its record
+is written after the drain to the slot fixed at admission, and CPL_TAIL advances once. Admission is
+refused until ``alarm_i`` is low and firmware writes 1 to ALARM_CLEAR. Context registers keep their
+values, and pending descriptors stay in their rings.
+
+Ordering
+--------
+
+The table gives the outcome wherever two requests can meet on one register, address or resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Outcome
+   * - Doorbell write to DESC_TAIL in the cycle the admission logic reads it
+     - The order is free. A descriptor the admission misses is seen in a later round.
+   * - ABORT and a completion of the same context in one cycle
+     - The completion wins and the record keeps the job's own status. ENABLE is cleared.
+   * - ABORT on a context with no running job
+     - ENABLE is cleared, pending descriptors stay, no record is written
+   * - ABORT and ENABLE set by the same CTRL write
+     - ENABLE ends cleared
+   * - Register write while a job runs
+     - Takes effect for later jobs. The job keeps its admission snapshot of the window, the ring
+       slot addresses and the global PRNG settings.
+   * - Descriptor or parameter block rewritten in memory while the job runs
+     - No effect, both are read once at admission
+   * - Input buffer rewritten in memory while the job runs
+     - Each input is read once. A rewrite after its read has no effect, a rewrite before it is seen.
+   * - Output buffers of one job overlapping each other
+     - The order of their writes is free, so the contents are not specified
+   * - Buffers of two contexts overlapping
+     - No isolation beyond the windows. Jobs run one after the other and a job's writes complete
+       before its record, so a later job reads what an earlier one wrote.
+   * - Alarm and a completion record write
+     - A record whose write response has returned stands. Otherwise the record is written again with
+       ALARM after the drain.
+   * - Reset and an outstanding AXI4 or AXI4-Lite transaction
+     - Lost on both sides, an accepted AXI4-Lite write gets no response
+   * - CPL_HEAD write and a completion in one cycle
+     - Both take effect. The next admission uses the new CPL_HEAD and CPL_TAIL.
+   * - ALARM_CLEAR while the synchronized ``alarm_i`` is high
+     - Ignored, the alarm stays latched until a later ALARM_CLEAR with the input low
+   * - ALARM_CLEAR in the cycle the synchronized ``alarm_i`` rises
+     - The clear acts, and the alarm is latched again in the next cycle
+   * - W1C write to IRQ and a new event on the same bit in one cycle
+     - The bit stays set
+   * - AXI4-Lite read and write of one register in one cycle
+     - The read returns the value before the write
+   * - Several stop causes in one cycle
+     - The larger status code is reported
+   * - Alarm during the zeroization after reset
+     - The alarm is latched, the zeroization completes, and admission waits for ALARM_CLEAR
+
+Power and observability
+-----------------------
+
+With every ring empty, only the host logic and the reset and alarm synchronizers have enabled flops,
+the PRNG does not step and no RAM has its chip select high. Two signals in ``dpk_top`` show this to
+the idle test, ``seq_all_unit_en`` (one enable bit per unit under the sequencer) and ``ram_any_cs``
+(the OR of every RAM chip select). Both are zero whenever no job runs and no zeroization is in
+progress. The idle test checks them over 10,000 cycles.
+
+Known issues
+------------
+
+* Byte layouts are fixed as described under Byte layouts. Programmable layouts are not yet provided.
+* For k <= 8 the message is drawn as W = 1 word, so its two shares come from adjacent entropy words.
+  The HQC parameter sets use k of 16 or more.
