@@ -1,0 +1,275 @@
+#ifndef DPK_REGS_H
+#define DPK_REGS_H
+
+#include <stdint.h>
+
+/* global registers */
+#define DPK_REG_ID             0x000u
+#define DPK_REG_VERSION        0x004u
+#define DPK_REG_STATUS         0x008u
+#define DPK_REG_ALARM_CLEAR    0x00Cu
+#define DPK_REG_IRQ_STATUS     0x010u
+#define DPK_REG_ENTROPY_CUTOFF 0x014u
+#define DPK_REG_RESEED_LIMIT   0x018u
+
+#define DPK_ID_VALUE      0x44504B4Du
+#define DPK_VERSION_VALUE 0x00010000u
+
+/* global register fields */
+#define DPK_STATUS_ALARM              (1u << 0)
+#define DPK_STATUS_ALARM_IN           (1u << 1)
+#define DPK_STATUS_BUSY               (1u << 2)
+#define DPK_STATUS_ZEROIZING          (1u << 3)
+#define DPK_STATUS_ACTIVE_CTX_SHIFT   8u
+#define DPK_STATUS_ACTIVE_CTX_MASK    (0xFu << DPK_STATUS_ACTIVE_CTX_SHIFT)
+#define DPK_ALARM_CLEAR_CLEAR         (1u << 0)
+#define DPK_IRQ_STATUS_CTX(c)         (1u << (c))
+#define DPK_IRQ_STATUS_CTX_MASK       0x0000FFFFu
+#define DPK_IRQ_STATUS_ALARM          (1u << 16)
+#define DPK_ENTROPY_CUTOFF_MASK       0xFFu
+#define DPK_ENTROPY_CUTOFF_RESET      16u
+#define DPK_RESEED_LIMIT_MASK         0xFFFFu
+#define DPK_RESEED_LIMIT_RESET        4096u
+
+/* context register blocks */
+#define DPK_NUM_CTX          16u
+#define DPK_CTX_BASE         0x100u
+#define DPK_CTX_STRIDE       0x40u
+#define DPK_CTX_REG(c, off)  (DPK_CTX_BASE + DPK_CTX_STRIDE * (uint32_t)(c) + (off))
+
+#define DPK_CTX_DESC_BASE 0x00u
+#define DPK_CTX_DESC_SIZE 0x04u
+#define DPK_CTX_DESC_TAIL 0x08u
+#define DPK_CTX_DESC_HEAD 0x0Cu
+#define DPK_CTX_CPL_BASE  0x10u
+#define DPK_CTX_CPL_SIZE  0x14u
+#define DPK_CTX_CPL_TAIL  0x18u
+#define DPK_CTX_CPL_HEAD  0x1Cu
+#define DPK_CTX_WIN_BASE  0x20u
+#define DPK_CTX_WIN_END   0x24u
+#define DPK_CTX_CTRL      0x28u
+#define DPK_CTX_STATUS    0x2Cu
+#define DPK_CTX_IRQ       0x30u
+
+/* context register fields */
+#define DPK_DESC_BASE_MASK 0xFFFFFF80u
+#define DPK_CPL_BASE_MASK  0xFFFFFFF0u
+#define DPK_WIN_MASK       0xFFFFFFF8u
+#define DPK_RING_IDX_MASK  0xFFFFu
+#define DPK_RING_MIN_SIZE  2u
+
+#define DPK_CTRL_ENABLE (1u << 0)
+#define DPK_CTRL_ABORT  (1u << 1)
+#define DPK_CTRL_IRQ_EN (1u << 2)
+
+#define DPK_CTX_STATUS_RUNNING           (1u << 0)
+#define DPK_CTX_STATUS_PENDING           (1u << 1)
+#define DPK_CTX_STATUS_CPL_FULL          (1u << 2)
+#define DPK_CTX_STATUS_RING_FAULT        (1u << 3)
+#define DPK_CTX_STATUS_LAST_STATUS_SHIFT 8u
+#define DPK_CTX_STATUS_LAST_STATUS_MASK  (0xFFu << DPK_CTX_STATUS_LAST_STATUS_SHIFT)
+
+#define DPK_CTX_IRQ_DONE  (1u << 0)
+#define DPK_CTX_IRQ_FAULT (1u << 1)
+
+/* ring index step, 0 once the index reaches the ring size */
+#define DPK_RING_NEXT(idx, size) \
+  ((((uint32_t)(idx) + 1u) >= (uint32_t)(size)) ? 0u : ((uint32_t)(idx) + 1u))
+
+/* opcodes and status codes */
+#define DPK_OP_KEYGEN 1u
+#define DPK_OP_ENCAPS 2u
+#define DPK_OP_DECAPS 3u
+
+#define DPK_ST_OK      0u
+#define DPK_ST_DESC    1u
+#define DPK_ST_PARAM   2u
+#define DPK_ST_WINDOW  3u
+#define DPK_ST_BUS     4u
+#define DPK_ST_ENTROPY 5u
+#define DPK_ST_ABORT   6u
+#define DPK_ST_ALARM   7u
+
+/* descriptor */
+#define DPK_DESC_BYTES 128u
+#define DPK_DESC_WORDS 16u
+
+#define DPK_DESC_W_HEAD  0u
+#define DPK_DESC_W_PARAM 1u
+#define DPK_DESC_W_EK    2u
+#define DPK_DESC_W_DK0   3u
+#define DPK_DESC_W_DK1   4u
+#define DPK_DESC_W_CT    5u
+#define DPK_DESC_W_KEY0  6u
+#define DPK_DESC_W_KEY1  7u
+
+#define DPK_DESC_OPCODE_SHIFT 0u
+#define DPK_DESC_OPCODE_MASK  UINT64_C(0xFF)
+#define DPK_DESC_FLAGS_SHIFT  8u
+#define DPK_DESC_FLAGS_MASK   UINT64_C(0xFF)
+#define DPK_DESC_TAG_SHIFT    32u
+#define DPK_DESC_TAG_MASK     UINT64_C(0xFFFFFFFF)
+
+#define DPK_FLAG_LANES_SHIFT 0u
+#define DPK_FLAG_LANES_MASK  0x3u
+#define DPK_FLAG_LANES_1     0x0u
+#define DPK_FLAG_LANES_2     0x1u
+#define DPK_FLAG_LANES_4     0x2u
+#define DPK_FLAG_HIDING      (1u << 2)
+#define DPK_FLAG_KEY_MEM     (1u << 3)
+#define DPK_FLAG_KEY_PORT    (1u << 4)
+#define DPK_FLAG_RESERVED    0xE0u
+
+#define DPK_DESC_HEAD(op, flags, tag)                                        \
+  ((((uint64_t)(op) & DPK_DESC_OPCODE_MASK) << DPK_DESC_OPCODE_SHIFT) |      \
+   (((uint64_t)(flags) & DPK_DESC_FLAGS_MASK) << DPK_DESC_FLAGS_SHIFT) |     \
+   (((uint64_t)(tag) & DPK_DESC_TAG_MASK) << DPK_DESC_TAG_SHIFT))
+
+/* address words hold a 32-bit byte address, 8-byte aligned, upper half zero */
+#define DPK_ADDR_ALIGN 8u
+#define DPK_ADDR_WORD(addr) ((uint64_t)(uint32_t)(addr))
+
+/* parameter block */
+#define DPK_PARAM_BYTES 128u
+#define DPK_PARAM_WORDS 16u
+
+#define DPK_PARAM_N_SHIFT       0u
+#define DPK_PARAM_N_MASK        UINT64_C(0xFFFF)
+#define DPK_PARAM_OMEGA_SHIFT   16u
+#define DPK_PARAM_OMEGA_MASK    UINT64_C(0xFF)
+#define DPK_PARAM_OMEGA_R_SHIFT 24u
+#define DPK_PARAM_OMEGA_R_MASK  UINT64_C(0xFF)
+#define DPK_PARAM_L_SHIFT       32u
+#define DPK_PARAM_L_MASK        UINT64_C(0xFFFF)
+
+#define DPK_PARAM_N_MU_SHIFT      0u
+#define DPK_PARAM_N_MU_MASK       UINT64_C(0xFFFFFF)
+#define DPK_PARAM_THRESHOLD_SHIFT 32u
+#define DPK_PARAM_THRESHOLD_MASK  UINT64_C(0xFFFFFF)
+
+#define DPK_PARAM_N1_SHIFT         0u
+#define DPK_PARAM_K_SHIFT          8u
+#define DPK_PARAM_DELTA_SHIFT      16u
+#define DPK_PARAM_RM_DUP_SHIFT     24u
+#define DPK_PARAM_FIELD_POLY_SHIFT 32u
+
+#define DPK_PARAM_DOM_G_SHIFT   0u
+#define DPK_PARAM_DOM_H_SHIFT   8u
+#define DPK_PARAM_DOM_I_SHIFT   16u
+#define DPK_PARAM_DOM_J_SHIFT   24u
+#define DPK_PARAM_DOM_XOF_SHIFT 32u
+
+#define DPK_PARAM_BYTE_MASK UINT64_C(0xFF)
+
+#define DPK_PARAM_W0(n, omega, omega_r, l)                                   \
+  ((((uint64_t)(n) & DPK_PARAM_N_MASK) << DPK_PARAM_N_SHIFT) |               \
+   (((uint64_t)(omega) & DPK_PARAM_OMEGA_MASK) << DPK_PARAM_OMEGA_SHIFT) |   \
+   (((uint64_t)(omega_r) & DPK_PARAM_OMEGA_R_MASK) << DPK_PARAM_OMEGA_R_SHIFT) | \
+   (((uint64_t)(l) & DPK_PARAM_L_MASK) << DPK_PARAM_L_SHIFT))
+
+#define DPK_PARAM_W1(n_mu, threshold)                                        \
+  ((((uint64_t)(n_mu) & DPK_PARAM_N_MU_MASK) << DPK_PARAM_N_MU_SHIFT) |      \
+   (((uint64_t)(threshold) & DPK_PARAM_THRESHOLD_MASK) << DPK_PARAM_THRESHOLD_SHIFT))
+
+#define DPK_PARAM_W2(n1, k, delta, rm_dup, field_poly)                       \
+  ((((uint64_t)(n1) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_N1_SHIFT) |          \
+   (((uint64_t)(k) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_K_SHIFT) |            \
+   (((uint64_t)(delta) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DELTA_SHIFT) |    \
+   (((uint64_t)(rm_dup) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_RM_DUP_SHIFT) |  \
+   (((uint64_t)(field_poly) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_FIELD_POLY_SHIFT))
+
+#define DPK_PARAM_W3(dom_g, dom_h, dom_i, dom_j, dom_xof)                    \
+  ((((uint64_t)(dom_g) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_G_SHIFT) |    \
+   (((uint64_t)(dom_h) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_H_SHIFT) |    \
+   (((uint64_t)(dom_i) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_I_SHIFT) |    \
+   (((uint64_t)(dom_j) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_J_SHIFT) |    \
+   (((uint64_t)(dom_xof) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_XOF_SHIFT))
+
+#define DPK_PARAM_W_GEN_POLY   4u
+#define DPK_PARAM_GEN_POLY_BYTES 64u
+
+/* byte j of the generator polynomial lives in word 4 + j / 8 */
+#define DPK_PARAM_GEN_POLY_BYTE(g, j) \
+  (((uint64_t)(g) & DPK_PARAM_BYTE_MASK) << (8u * ((uint32_t)(j) % 8u)))
+
+/* parameter limits */
+#define DPK_N_MIN              64u
+#define DPK_N_MAX              65535u
+#define DPK_COEF_SLOTS         512u
+#define DPK_SPARE_COEFS        64u
+#define DPK_N1_MAX             128u
+#define DPK_DELTA_MAX          32u
+#define DPK_K_MAX              32u
+#define DPK_RM_BITS            128u
+#define DPK_HIDING_MIN_WORDS   16u
+
+/* completion record */
+#define DPK_CPL_BYTES 16u
+#define DPK_CPL_WORDS 2u
+
+#define DPK_CPL_TAG_SHIFT     0u
+#define DPK_CPL_TAG_MASK      UINT64_C(0xFFFFFFFF)
+#define DPK_CPL_STATUS_SHIFT  32u
+#define DPK_CPL_STATUS_MASK   UINT64_C(0xFF)
+#define DPK_CPL_OPCODE_SHIFT  40u
+#define DPK_CPL_OPCODE_MASK   UINT64_C(0xFF)
+#define DPK_CPL_CTX_SHIFT     48u
+#define DPK_CPL_CTX_MASK      UINT64_C(0xF)
+#define DPK_CPL_CYCLES_SHIFT  0u
+#define DPK_CPL_CYCLES_MASK   UINT64_C(0xFFFFFFFF)
+#define DPK_CPL_INDEX_SHIFT   32u
+#define DPK_CPL_INDEX_MASK    UINT64_C(0xFFFF)
+
+#define DPK_CPL_FIELD(word, name) \
+  ((uint32_t)(((word) >> DPK_CPL_##name##_SHIFT) & DPK_CPL_##name##_MASK))
+
+/* buffer sizes in bytes, m = ceil(n / 64) and lw = l / 64 */
+#define DPK_WORDS_OF_BITS(bits) (((uint32_t)(bits) + 63u) / 64u)
+#define DPK_SEED_BYTES          32u
+#define DPK_SALT_BYTES          16u
+#define DPK_KEY_BYTES           32u
+#define DPK_DK_SHARE_BYTES      96u
+#define DPK_DK_READ_BYTES       64u
+#define DPK_EK_BYTES(m)         (32u + 8u * (uint32_t)(m))
+#define DPK_CT_BYTES(m, lw)     (8u * (uint32_t)(m) + 8u * (uint32_t)(lw) + 16u)
+
+/* memory images are little-endian words, so these structs match memory only on a little-endian
+   host. They hold uint64_t members alone and have no padding, which the size checks confirm. */
+struct dpk_desc {
+  uint64_t head;
+  uint64_t param_addr;
+  uint64_t ek_addr;
+  uint64_t dk0_addr;
+  uint64_t dk1_addr;
+  uint64_t ct_addr;
+  uint64_t key0_addr;
+  uint64_t key1_addr;
+  uint64_t reserved[8];
+};
+
+struct dpk_param {
+  uint64_t sizes;
+  uint64_t barrett;
+  uint64_t code;
+  uint64_t domains;
+  uint64_t gen_poly[8];
+  uint64_t reserved[4];
+};
+
+struct dpk_cpl {
+  uint64_t info;
+  uint64_t timing;
+};
+
+struct dpk_dk_share {
+  uint64_t seed_dk[4];
+  uint64_t sigma[4];
+  uint64_t seed_kem[4];
+};
+
+typedef char dpk_desc_size_check[(sizeof(struct dpk_desc) == DPK_DESC_BYTES) ? 1 : -1];
+typedef char dpk_param_size_check[(sizeof(struct dpk_param) == DPK_PARAM_BYTES) ? 1 : -1];
+typedef char dpk_cpl_size_check[(sizeof(struct dpk_cpl) == DPK_CPL_BYTES) ? 1 : -1];
+typedef char dpk_dk_share_size_check[(sizeof(struct dpk_dk_share) == DPK_DK_SHARE_BYTES) ? 1 : -1];
+
+#endif
