@@ -1,0 +1,556 @@
+module dpk_host_job
+  import dpk_pkg::*;
+  import dpk_host_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic          [NumCtx-1:0] regs_job_eligible_i,
+    input logic          [NumCtx-1:0] regs_job_abort_i,
+    input dpk_host_ctx_t              regs_job_view_i,
+    input logic                       regs_job_alarm_i,
+    input logic                       sync_job_alarm_i,
+
+    output dpk_host_event_t            job_regs_event_o,
+    output logic                       job_regs_busy_o,
+    output logic                       job_regs_run_o,
+    output logic            [CtxW-1:0] job_regs_ctx_o,
+
+    output logic               host_dma_cmd_valid_o,
+    output dpk_dma_cmd_t       host_dma_cmd_o,
+    input  logic               dma_host_cmd_ready_i,
+    input  logic               dma_host_done_i,
+    input  logic         [1:0] dma_host_err_i,
+    input  dpk_strm_t          dma_host_strm_i,
+    output logic               host_dma_ready_o,
+    output dpk_strm_t          host_dma_strm_o,
+    input  logic               dma_host_ready_i,
+    output dpk_window_t        host_dma_window_o,
+    output logic               host_dma_owner_o,
+
+    output logic                   host_seq_start_o,
+    output dpk_desc_t              host_seq_desc_o,
+    output dpk_param_t             host_seq_param_o,
+    output logic        [CtxW-1:0] host_seq_ctx_o,
+    output logic                   host_seq_abort_o,
+    input  logic                   seq_host_done_i,
+    input  dpk_status_e            seq_host_status_i,
+    input  logic                   seq_host_ready_i
+);
+
+  localparam int unsigned AddrWords = DescWordKey1;
+
+  dpk_host_job_e state_q, state_d;
+  logic [CtxW-1:0] ctx_q, last_q;
+  logic active;
+
+  assign active = state_q != JobIdle;
+
+  // round robin from the context after the last one admitted
+  logic [NumCtx-1:0] eligible;
+  logic [  CtxW-1:0] grant;
+  logic grant_valid, admit;
+
+  assign eligible = regs_job_eligible_i;
+
+  always_comb begin
+    grant = '0;
+    grant_valid = 1'b0;
+    for (int step = 1; step <= NumCtx; step++) begin
+      logic [CtxW-1:0] candidate;
+      candidate = last_q + CtxW'(step);
+      if (!grant_valid && eligible[candidate]) begin
+        grant = candidate;
+        grant_valid = 1'b1;
+      end
+    end
+  end
+
+  assign admit = (state_q == JobIdle) && grant_valid && seq_host_ready_i &&
+      !regs_job_alarm_i && !sync_job_alarm_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q  <= '0;
+      last_q <= CtxW'(NumCtx - 1);
+    end else if (admit) begin
+      ctx_q  <= grant;
+      last_q <= grant;
+    end
+  end
+
+  // abort and alarm seen during the job
+  logic abort_now, alarm_now, abort_seen_q, alarm_seen_q, abort_any, alarm_any;
+
+  assign abort_now = active && regs_job_abort_i[ctx_q];
+  assign alarm_now = active && sync_job_alarm_i;
+  assign abort_any = abort_now || abort_seen_q;
+  assign alarm_any = alarm_now || alarm_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) abort_seen_q <= 1'b0;
+    else if (admit || abort_now) abort_seen_q <= !admit;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alarm_seen_q <= 1'b0;
+    else if (admit || alarm_now) alarm_seen_q <= !admit;
+  end
+
+  // snapshot of the context at admission
+  logic [SlotAddrW-1:0] desc_slot_q, cpl_slot_q;
+  logic [AxiAddrW-1:0] win_base_q, win_end_q;
+  logic [RingIdxW-1:0] desc_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_slot_q <= '0;
+      cpl_slot_q <= '0;
+      win_base_q <= '0;
+      win_end_q <= '0;
+      desc_index_q <= '0;
+    end else if (state_q == JobSnap) begin
+      desc_slot_q <= SlotAddrW'(regs_job_view_i.desc_base) +
+          (SlotAddrW'(regs_job_view_i.desc_head) << $clog2(
+          DescBytes
+      ));
+      cpl_slot_q <= SlotAddrW'(regs_job_view_i.cpl_base) +
+          (SlotAddrW'(regs_job_view_i.cpl_tail) << $clog2(
+          CplBytes
+      ));
+      win_base_q <= regs_job_view_i.win_base;
+      win_end_q <= regs_job_view_i.win_end;
+      desc_index_q <= regs_job_view_i.desc_head;
+    end
+  end
+
+  logic ring_ok, unused_view;
+
+  assign unused_view = ^{regs_job_view_i.desc_size, regs_job_view_i.desc_tail,
+                         regs_job_view_i.cpl_size, regs_job_view_i.cpl_head,
+                         regs_job_view_i.enable, regs_job_view_i.abort_req, regs_job_view_i.irq_en,
+                         regs_job_view_i.fault, regs_job_view_i.last_status, regs_job_view_i.irq};
+
+  assign ring_ok = in_window(
+      desc_slot_q, ByteLenW'(DescBytes), win_base_q, win_end_q
+  ) && in_window(
+      cpl_slot_q, ByteLenW'(CplBytes), win_base_q, win_end_q
+  );
+
+  // dma command tracking
+  logic cmd_take, done_q, word_take, read_state;
+  logic [1:0] err_q;
+  logic [WordCountBits-1:0] words_q;
+
+  assign cmd_take = host_dma_cmd_valid_o && dma_host_cmd_ready_i;
+  assign read_state = (state_q == JobDescRead) || (state_q == JobParamRead);
+  assign word_take = read_state && dma_host_strm_i.valid && host_dma_ready_o &&
+      (words_q != WordCountBits'(DescWords));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+      err_q  <= '0;
+    end else if (cmd_take || dma_host_done_i) begin
+      done_q <= !cmd_take;
+      err_q  <= cmd_take ? 2'b00 : dma_host_err_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) words_q <= '0;
+    else if (cmd_take || word_take) words_q <= cmd_take ? '0 : words_q + 1'b1;
+  end
+
+  // reads are counted in words, so last and strobes are not needed
+  logic read_end, unused_strm;
+
+  assign unused_strm = ^{dma_host_strm_i.last, dma_host_strm_i.strb};
+
+  assign read_end = done_q && ((err_q != '0) || (words_q == WordCountBits'(DescWords)));
+
+  // descriptor words
+  logic [WordW-1:0] desc_head_q;
+  logic [AddrWords-1:0][AxiAddrW-1:0] desc_addr_q;
+  logic desc_upper_q, desc_tail_q, desc_word_take;
+  logic [3:0] word_index;
+
+  assign word_index = words_q[3:0];
+  assign desc_word_take = word_take && (state_q == JobDescRead);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) desc_head_q <= '0;
+    else if (desc_word_take && word_index == 4'd0) desc_head_q <= dma_host_strm_i.data;
+  end
+
+  for (genvar w = 1; w <= AddrWords; w++) begin : gen_desc_addr
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) desc_addr_q[w-1] <= '0;
+      else if (desc_word_take && word_index == 4'(w))
+        desc_addr_q[w-1] <= dma_host_strm_i.data[AxiAddrW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_upper_q <= 1'b0;
+      desc_tail_q  <= 1'b0;
+    end else if (desc_word_take) begin
+      desc_upper_q <= (word_index == 4'd0) ? 1'b0 :
+          desc_upper_q || (word_index <= 4'(AddrWords) && dma_host_strm_i.data[WordW-1:32] != '0);
+      desc_tail_q <= (word_index == 4'd0) ? 1'b0 :
+          desc_tail_q || (word_index > 4'(AddrWords) && dma_host_strm_i.data != '0);
+    end
+  end
+
+  // descriptor checks
+  logic [7:0] opcode, flags;
+  logic key_flags, desc_bad, desc_misaligned, param_window_ok;
+
+  assign opcode = desc_head_q[DescOpcodeLsb+:8];
+  assign flags = desc_head_q[DescFlagsLsb+:8];
+  assign key_flags = flags[FlagKeyMem] || flags[FlagKeyPort];
+
+  always_comb begin
+    desc_misaligned = 1'b0;
+    for (int w = 0; w < AddrWords; w++) desc_misaligned |= desc_addr_q[w][2:0] != '0;
+  end
+
+  assign desc_bad = (opcode < OpKeygen) || (opcode > OpDecaps) ||
+      (flags[FlagLanesLsb+:LaneW] == 2'd3) || (flags[7:5] != '0) || (desc_head_q[31:16] != '0) ||
+      desc_upper_q || desc_tail_q || desc_misaligned ||
+      ((opcode == OpKeygen) ? key_flags : !key_flags);
+
+  assign param_window_ok = in_window(
+      SlotAddrW'(desc_addr_q[DescWordParam-1]), ByteLenW'(ParamBytes), win_base_q, win_end_q
+  );
+
+  assign host_seq_desc_o = '{
+          opcode: dpk_opcode_e'(opcode),
+          lanes_log2: flags[FlagLanesLsb+:LaneW],
+          hiding: flags[FlagHiding],
+          key_mem: flags[FlagKeyMem],
+          key_port: flags[FlagKeyPort],
+          tag: desc_head_q[DescTagLsb+:TagW],
+          param_addr: desc_addr_q[DescWordParam-1],
+          ek_addr: desc_addr_q[DescWordEk-1],
+          dk0_addr: desc_addr_q[DescWordDk0-1],
+          dk1_addr: desc_addr_q[DescWordDk1-1],
+          ct_addr: desc_addr_q[DescWordCt-1],
+          key0_addr: desc_addr_q[DescWordKey0-1],
+          key1_addr: desc_addr_q[DescWordKey1-1]
+      };
+
+  // parameter block words
+  logic [ParamWords-5:0][WordW-1:0] param_words_q;
+  logic param_tail_q, param_word_take, param_start, param_done, param_error;
+
+  assign param_word_take = word_take && (state_q == JobParamRead);
+
+  for (genvar w = 0; w < ParamWords - 4; w++) begin : gen_param_word
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) param_words_q[w] <= '0;
+      else if (param_word_take && word_index == 4'(w)) param_words_q[w] <= dma_host_strm_i.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) param_tail_q <= 1'b0;
+    else if (param_word_take)
+      param_tail_q <= (word_index == 4'd0) ? 1'b0 :
+          param_tail_q || (word_index >= 4'(ParamWords - 4) && dma_host_strm_i.data != '0);
+  end
+
+  assign param_start = (state_q == JobParamRead) && read_end;
+
+  dpk_host_param_check u_param_check (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .job_param_start_i       (param_start),
+      .job_param_words_i       (param_words_q),
+      .job_param_tail_nonzero_i(param_tail_q),
+      .job_param_lanes_log2_i  (host_seq_desc_o.lanes_log2),
+      .job_param_hiding_i      (host_seq_desc_o.hiding),
+      .param_job_done_o        (param_done),
+      .param_job_error_o       (param_error),
+      .param_job_param_o       (host_seq_param_o)
+  );
+
+  // buffer lengths, registered when the parameter checks finish
+  logic [ByteLenW-1:0] ek_bytes_q, ct_bytes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ek_bytes_q <= '0;
+      ct_bytes_q <= '0;
+    end else if (param_done) begin
+      ek_bytes_q <= ByteLenW'(SeedBytes) + (ByteLenW'(host_seq_param_o.m) << 3);
+      ct_bytes_q <= (ByteLenW'(host_seq_param_o.m) << 3) +
+          (ByteLenW'(host_seq_param_o.l_words) << 3) + ByteLenW'(SaltBytes);
+    end
+  end
+
+  logic ek_ok, dk0_ok, dk1_ok, ct_ok, key0_ok, key1_ok, buffers_ok, key_ok;
+
+  assign ek_ok = in_window(SlotAddrW'(host_seq_desc_o.ek_addr), ek_bytes_q, win_base_q, win_end_q);
+  assign dk0_ok = in_window(
+      SlotAddrW'(host_seq_desc_o.dk0_addr), ByteLenW'(DkShareBytes), win_base_q, win_end_q
+  );
+  assign dk1_ok = in_window(
+      SlotAddrW'(host_seq_desc_o.dk1_addr), ByteLenW'(DkShareBytes), win_base_q, win_end_q
+  );
+  assign ct_ok = in_window(SlotAddrW'(host_seq_desc_o.ct_addr), ct_bytes_q, win_base_q, win_end_q);
+  assign key0_ok = in_window(
+      SlotAddrW'(host_seq_desc_o.key0_addr), ByteLenW'(KeyShareBytes), win_base_q, win_end_q
+  );
+  assign key1_ok = in_window(
+      SlotAddrW'(host_seq_desc_o.key1_addr), ByteLenW'(KeyShareBytes), win_base_q, win_end_q
+  );
+  assign key_ok = !host_seq_desc_o.key_mem || (key0_ok && key1_ok);
+
+  always_comb begin
+    unique case (opcode)
+      OpKeygen: buffers_ok = ek_ok && dk0_ok && dk1_ok;
+      OpEncaps: buffers_ok = ek_ok && ct_ok && key_ok;
+      default:  buffers_ok = ek_ok && dk0_ok && dk1_ok && ct_ok && key_ok;
+    endcase
+  end
+
+  // job status and next state
+  logic cpl_alarm_q, cpl_writing;
+  dpk_status_e status_q, status_d;
+  logic status_en, fetch_event, written_event, fault_event;
+
+  always_comb begin
+    state_d = state_q;
+    status_d = status_q;
+    status_en = 1'b0;
+    fetch_event = 1'b0;
+    written_event = 1'b0;
+    fault_event = 1'b0;
+    unique case (state_q)
+      JobIdle: if (admit) state_d = JobSnap;
+      JobSnap: state_d = (abort_any || alarm_any) ? JobSettle : JobRing;
+      JobRing: begin
+        if (abort_any || alarm_any) begin
+          state_d = JobSettle;
+        end else if (!ring_ok) begin
+          state_d = JobSettle;
+          fault_event = 1'b1;
+        end else begin
+          state_d = JobDescCmd;
+        end
+      end
+      JobDescCmd: begin
+        if (cmd_take) begin
+          state_d = JobDescRead;
+          fetch_event = 1'b1;
+        end
+      end
+      JobDescRead: if (read_end) state_d = JobDescCheck;
+      JobDescCheck: begin
+        status_en = 1'b1;
+        state_d   = JobCplWait;
+        if (alarm_any) status_d = StAlarm;
+        else if (abort_any) status_d = StAbort;
+        else if (err_q != '0) status_d = StBus;
+        else if (desc_bad) status_d = StDesc;
+        else if (!param_window_ok) status_d = StWindow;
+        else begin
+          status_en = 1'b0;
+          state_d   = JobParamCmd;
+        end
+      end
+      JobParamCmd: if (cmd_take) state_d = JobParamRead;
+      JobParamRead: if (read_end) state_d = JobParamCheck;
+      JobParamCheck: begin
+        if (param_done) begin
+          status_en = 1'b1;
+          state_d   = JobCplWait;
+          if (alarm_any) status_d = StAlarm;
+          else if (abort_any) status_d = StAbort;
+          else if (err_q[1]) status_d = StWindow;
+          else if (err_q[0]) status_d = StBus;
+          else if (param_error) status_d = StParam;
+          else begin
+            status_en = 1'b0;
+            state_d   = JobBufCheck;
+          end
+        end
+      end
+      JobBufCheck: begin
+        status_en = 1'b1;
+        state_d   = JobCplWait;
+        if (alarm_any) status_d = StAlarm;
+        else if (abort_any) status_d = StAbort;
+        else if (!buffers_ok) status_d = StWindow;
+        else begin
+          status_en = 1'b0;
+          state_d   = JobStart;
+        end
+      end
+      JobStart: begin
+        if (alarm_any || abort_any) begin
+          status_en = 1'b1;
+          status_d  = alarm_any ? StAlarm : StAbort;
+          state_d   = JobCplWait;
+        end else if (seq_host_ready_i) begin
+          state_d = JobRun;
+        end
+      end
+      JobRun: begin
+        if (seq_host_done_i) begin
+          status_en = 1'b1;
+          status_d  = alarm_any ? StAlarm : seq_host_status_i;
+          state_d   = JobCplWait;
+        end
+      end
+      JobCplWait: begin
+        if (!sync_job_alarm_i) begin
+          state_d   = JobCplCmd;
+          status_en = alarm_seen_q;
+          status_d  = StAlarm;
+        end
+      end
+      JobCplCmd: if (cmd_take) state_d = JobCplData;
+      JobCplData: if (dma_host_ready_i && host_dma_strm_o.last) state_d = JobCplDone;
+      JobCplDone: begin
+        if (done_q) begin
+          if (cpl_alarm_q || sync_job_alarm_i) begin
+            status_en = 1'b1;
+            status_d  = StAlarm;
+            state_d   = JobCplWait;
+          end else begin
+            state_d = JobSettle;
+            fault_event = err_q != '0;
+            written_event = err_q == '0;
+          end
+        end
+      end
+      JobSettle: state_d = JobIdle;
+      default: state_d = JobIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) state_q <= JobIdle;
+    else if (state_d != state_q) state_q <= state_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) status_q <= StOk;
+    else if (status_en) status_q <= status_d;
+  end
+
+  // alarm seen while the completion write is outstanding
+
+  assign cpl_writing = (state_q == JobCplCmd) || (state_q == JobCplData) || (state_q == JobCplDone);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cpl_alarm_q <= 1'b0;
+    else if ((state_q == JobCplWait) || (cpl_writing && sync_job_alarm_i))
+      cpl_alarm_q <= state_q != JobCplWait;
+  end
+
+  // cycles from admission to the job's end, saturating
+  logic [CycleW-1:0] cycles_q;
+  logic counting_q, count_stop;
+
+  assign count_stop = status_en && (state_q != JobCplWait) && (state_q != JobCplDone);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) counting_q <= 1'b0;
+    else if (admit || count_stop || state_q == JobSettle) counting_q <= admit;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cycles_q <= '0;
+    else if (admit) cycles_q <= '0;
+    else if (counting_q && cycles_q != '1) cycles_q <= cycles_q + 1'b1;
+  end
+
+  // completion record, tag and opcode are zero when the descriptor fetch failed
+  logic cpl_word_q, desc_valid_q;
+  logic [WordW-1:0] record_head, record_tail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) desc_valid_q <= 1'b0;
+    else if (admit || (state_q == JobDescRead && read_end)) desc_valid_q <= !admit && (err_q == '0);
+  end
+
+  assign record_head = {
+    12'b0,
+    ctx_q,
+    desc_valid_q ? opcode : 8'd0,
+    status_q,
+    desc_valid_q ? desc_head_q[DescTagLsb+:TagW] : 32'd0
+  };
+  assign record_tail = {16'b0, desc_index_q, cycles_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cpl_word_q <= 1'b0;
+    else if (cmd_take || (state_q == JobCplData && dma_host_ready_i))
+      cpl_word_q <= !cmd_take && !cpl_word_q;
+  end
+
+  always_comb begin
+    host_dma_strm_o = '0;
+    if (state_q == JobCplData) begin
+      host_dma_strm_o.valid = 1'b1;
+      host_dma_strm_o.last  = cpl_word_q;
+      host_dma_strm_o.strb  = '1;
+      host_dma_strm_o.data  = cpl_word_q ? record_tail : record_head;
+    end
+  end
+
+  // dma command
+  always_comb begin
+    host_dma_cmd_valid_o = 1'b0;
+    host_dma_cmd_o = '0;
+    unique case (state_q)
+      JobDescCmd: begin
+        host_dma_cmd_valid_o = 1'b1;
+        host_dma_cmd_o.addr  = desc_slot_q[AxiAddrW-1:0];
+        host_dma_cmd_o.bytes = ByteLenW'(DescBytes);
+      end
+      JobParamCmd: begin
+        host_dma_cmd_valid_o = 1'b1;
+        host_dma_cmd_o.addr  = desc_addr_q[DescWordParam-1];
+        host_dma_cmd_o.bytes = ByteLenW'(ParamBytes);
+      end
+      JobCplCmd: begin
+        host_dma_cmd_valid_o = 1'b1;
+        host_dma_cmd_o.write = 1'b1;
+        host_dma_cmd_o.addr  = cpl_slot_q[AxiAddrW-1:0];
+        host_dma_cmd_o.bytes = ByteLenW'(CplBytes);
+      end
+      default: ;
+    endcase
+  end
+
+  assign host_dma_owner_o = state_q != JobRun;
+  assign host_dma_ready_o = host_dma_owner_o;
+  assign host_dma_window_o = '{
+          check: (state_q == JobParamCmd) || (state_q == JobParamRead) || (state_q == JobRun),
+          base: win_base_q,
+          limit: win_end_q
+      };
+
+  // sequencer
+  assign host_seq_start_o = (state_q == JobStart) && !alarm_any && !abort_any && seq_host_ready_i;
+  assign host_seq_ctx_o = ctx_q;
+  assign host_seq_abort_o = (state_q == JobRun) && abort_now && !seq_host_done_i;
+
+  // register file
+  assign job_regs_event_o = '{
+          desc_fetch: fetch_event,
+          cpl_written: written_event,
+          ring_fault: fault_event,
+          ctx: ctx_q,
+          status: status_q
+      };
+  assign job_regs_busy_o = active;
+  assign job_regs_run_o = state_q == JobRun;
+  assign job_regs_ctx_o = ctx_q;
+
+endmodule

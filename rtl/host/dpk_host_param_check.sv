@@ -1,0 +1,153 @@
+module dpk_host_param_check
+  import dpk_pkg::*;
+  import dpk_host_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                             job_param_start_i,
+    input logic [ParamWords-5:0][WordW-1:0] job_param_words_i,
+    input logic                             job_param_tail_nonzero_i,
+    input logic [     LaneW-1:0]            job_param_lanes_log2_i,
+    input logic                             job_param_hiding_i,
+
+    output logic       param_job_done_o,
+    output logic       param_job_error_o,
+    output dpk_param_t param_job_param_o
+);
+
+  localparam int unsigned ProductW = 40;
+
+  // fields
+  logic [WordW-1:0] word0, word1, word2, word3;
+  logic [NW-1:0] n, l;
+  logic [7:0] omega, omega_r, n1, k, delta, rm_dup, field_poly;
+  logic [23:0] n_mu, threshold;
+  logic [GenPolyBytes*8-1:0] gen_poly;
+  logic [WordCountW-1:0] m;
+
+  assign word0 = job_param_words_i[0];
+  assign word1 = job_param_words_i[1];
+  assign word2 = job_param_words_i[2];
+  assign word3 = job_param_words_i[3];
+  assign n = word0[15:0];
+  assign omega = word0[23:16];
+  assign omega_r = word0[31:24];
+  assign l = word0[47:32];
+  assign n_mu = word1[23:0];
+  assign threshold = word1[55:32];
+  assign n1 = word2[7:0];
+  assign k = word2[15:8];
+  assign delta = word2[23:16];
+  assign rm_dup = word2[31:24];
+  assign field_poly = word2[39:32];
+  assign gen_poly = job_param_words_i[ParamWords-5:4];
+  assign m = words_of_bits(n);
+
+  assign param_job_param_o = '{
+          n: n,
+          m: m,
+          n_tail: n[5:0],
+          omega: omega,
+          omega_r: omega_r,
+          l: l,
+          l_words: words_of_bits(l),
+          n_mu: n_mu,
+          threshold: threshold,
+          n1: n1,
+          k: k,
+          delta: delta[5:0],
+          rm_dup: rm_dup,
+          field_poly: field_poly,
+          gen_poly: gen_poly,
+          dom_g: word3[7:0],
+          dom_h: word3[15:8],
+          dom_i: word3[23:16],
+          dom_j: word3[31:24],
+          dom_xof: word3[39:32],
+          lanes_log2: job_param_lanes_log2_i,
+          hiding: job_param_hiding_i
+      };
+
+  // products
+  logic barrett_busy, length_busy, running_q, finish;
+  logic [ProductW-1:0] barrett_product;
+  logic [15:0] length_product;
+
+  dpk_host_mul #(
+      .AWidth(24),
+      .BWidth(NW)
+  ) u_barrett_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (job_param_start_i),
+      .a_i      (n_mu),
+      .b_i      (n),
+      .busy_o   (barrett_busy),
+      .product_o(barrett_product)
+  );
+
+  dpk_host_mul #(
+      .AWidth(8),
+      .BWidth(8)
+  ) u_length_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (job_param_start_i),
+      .a_i      (n1),
+      .b_i      (rm_dup),
+      .busy_o   (length_busy),
+      .product_o(length_product)
+  );
+
+  assign finish = running_q && !barrett_busy && !length_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) running_q <= 1'b0;
+    else if (job_param_start_i || finish) running_q <= job_param_start_i;
+  end
+
+  // checks
+  logic [ProductW:0] barrett_next;
+  logic [22:0] code_length;
+  logic [GenPolyBytes-1:0] gen_spare_nonzero;
+  logic [8:0] gen_used;
+  logic [9:0] rs_length;
+  logic bad_n, bad_barrett, bad_weights, bad_lengths, bad_code, bad_poly, bad_reserved, bad_hiding;
+
+  assign barrett_next = {1'b0, barrett_product} + (ProductW + 1)'(n);
+  assign code_length = {length_product, 7'b0};
+  assign gen_used = {delta, 1'b0};
+  assign rs_length = 10'(k) + 10'(gen_used);
+
+  for (genvar j = 0; j < GenPolyBytes; j++) begin : gen_spare
+    assign gen_spare_nonzero[j] = (9'(j) >= gen_used) && (gen_poly[8*j+:8] != '0);
+  end
+
+  assign bad_n = n < NW'(NMin);
+  assign bad_barrett = (barrett_product > ProductW'(ThresholdLimit)) ||
+      (barrett_next <= (ProductW + 1)'(ThresholdLimit)) ||
+      (barrett_product != ProductW'(threshold));
+  assign bad_weights = (omega == '0) || (10'({omega, 1'b0}) + 10'(SpareCoefs) > 10'(CoefBudget)) ||
+      (omega_r == '0) || (11'(omega_r) * 11'd3 + 11'(SpareCoefs) > 11'(CoefBudget));
+  assign bad_lengths = (l == '0) || (l > n) || (23'(l) != code_length);
+  assign bad_code = (n1 > 8'(N1Max)) || (delta == '0) || (delta > 8'(DeltaMax)) ||
+      (10'(n1) != rs_length) || (k == '0) || (k > 8'(SeedBytes)) || (rm_dup == '0);
+  assign bad_poly = !field_poly[0] || (gen_poly[7:0] == '0) || (gen_spare_nonzero != '0);
+  assign bad_reserved = (word0[63:48] != '0) || (word1[31:24] != '0) || (word1[63:56] != '0) ||
+      (word2[63:40] != '0) || (word3[63:40] != '0) || job_param_tail_nonzero_i;
+  assign bad_hiding = job_param_hiding_i && (m < WordCountW'(HidingMinWords));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) param_job_error_o <= 1'b0;
+    else if (finish)
+      param_job_error_o <= bad_n || bad_barrett || bad_weights || bad_lengths || bad_code ||
+          bad_poly || bad_reserved || bad_hiding;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) param_job_done_o <= 1'b0;
+    else if (finish || param_job_done_o) param_job_done_o <= finish;
+  end
+
+endmodule
