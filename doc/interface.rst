@@ -346,7 +346,7 @@ Global registers
      - IRQ_STATUS
      - RO
      - 0x00000000
-     - [15:0] bit c is set while context c's IRQ register is nonzero, whatever its IRQ_EN.
+     - [15:0] bit c is set while context c's IRQ register is nonzero and its CTRL.IRQ_EN is 1.
        [16] alarm latched.
    * - 0x014
      - ENTROPY_CUTOFF
@@ -516,8 +516,8 @@ the window. If either does not, a ring fault is raised. Nothing is fetched, DESC
 ENABLE is cleared, STATUS.RING_FAULT and IRQ.FAULT are set, and no completion record is written.
 
 Otherwise the descriptor is fetched as one 16-beat burst with ID 0, and DESC_HEAD advances to
-next(DESC_HEAD). A SLVERR or DECERR on this fetch is also a ring fault, with DESC_HEAD already
-advanced.
+next(DESC_HEAD). A SLVERR or DECERR on this fetch ends the job with BUS, and its completion record
+carries tag and opcode zero because the descriptor cannot be trusted.
 
 The window check used everywhere is base <= addr and addr + bytes <= end, computed without
 wrapping. A window with WIN_END at or below WIN_BASE contains nothing.
@@ -660,7 +660,7 @@ against the window and are never accessed.
    * -
      - dk share 0, dk share 1
      - read
-     - 64 each (seed_dk and sigma)
+     - 96 each, of which the first 64 (seed_dk and sigma) are read
    * -
      - ciphertext
      - read
@@ -788,7 +788,8 @@ the status and IRQ.DONE is set. The next admission follows after that.
      - Zero
    * - w1
      - [31:0]
-     - Cycles from admission to the issue of the record write, saturating at 0xFFFFFFFF
+     - Cycles from admission to the cycle in which the job's status is fixed, saturating at
+       0xFFFFFFFF
    * - w1
      - [47:32]
      - Descriptor index, the DESC_HEAD value the descriptor was fetched from
@@ -796,8 +797,8 @@ the status and IRQ.DONE is set. The next admission follows after that.
      - [63:48]
      - Zero
 
-A SLVERR or DECERR on the record write is a ring fault. CPL_TAIL still advances and IRQ.DONE is still
-set, and in addition ENABLE is cleared and STATUS.RING_FAULT and IRQ.FAULT are set.
+A SLVERR or DECERR on the record write is a ring fault. CPL_TAIL, LAST_STATUS and IRQ.DONE are left
+unchanged, ENABLE is cleared, and STATUS.RING_FAULT and IRQ.FAULT are set.
 
 Status codes
 ~~~~~~~~~~~~
@@ -829,7 +830,7 @@ Status codes
        job before the access, then zeroize and record.
    * - 4
      - BUS
-     - SLVERR or DECERR on a parameter-block read or on any beat of a job
+     - SLVERR or DECERR on the descriptor fetch, the parameter-block read or any beat of a job
      - The job stops at the next step boundary after the DMA has drained, then zeroize and record
    * - 5
      - ENTROPY
@@ -854,12 +855,13 @@ replaces the status of any record whose write response has not yet returned.
 Abort
 ~~~~~
 
-Writing 1 to CTRL.ABORT always clears CTRL.ENABLE, also when the same write sets ENABLE. If the
-context's job is running (from admission until its status is fixed), the job stops and completes with
-ABORT, and the ABORT bit reads 1 until then. On a context with no running job the abort only clears
-ENABLE, the pending descriptors stay in the ring, no record is written, and ABORT reads 0 from the
-next cycle. Clearing ENABLE by a plain CTRL write lets a running job finish and stops further
-admissions of the context.
+Writing 1 to CTRL.ABORT always clears CTRL.ENABLE, also when the same write sets ENABLE. The ABORT
+bit reads 1 for one cycle and then clears, while the block keeps the request until the job has
+stopped. If the context's descriptor has been fetched and the job's status is not yet fixed, the job
+stops and completes with ABORT. Otherwise the abort only clears ENABLE. The pending descriptors then
+stay in the ring and no record is written, also when the context had just been admitted and its
+descriptor was not yet fetched. Clearing ENABLE by a plain CTRL write lets a running job finish and
+stops further admissions of the context.
 
 Memory interface
 ----------------
@@ -958,8 +960,9 @@ which keys were delivered.
 Interrupt
 ---------
 
-``irq_o`` is high while, for any context c, IRQ[c] is nonzero and CTRL[c].IRQ_EN is 1, or while the
-alarm is latched. Firmware clears IRQ bits by writing 1 to them. A W1C write and an event that sets
+``irq_o`` is high while IRQ_STATUS is nonzero, that is while some context c has IRQ[c] nonzero and
+CTRL[c].IRQ_EN set, or while the alarm is latched. It is driven from a flop and follows IRQ_STATUS one
+cycle later. Firmware clears IRQ bits by writing 1 to them. A W1C write and an event that sets
 the same bit in the same cycle leave the bit set.
 
 Operations
@@ -1135,7 +1138,9 @@ cycles after it rises. When it is seen:
 
 The interrupted job completes with ALARM. So does every job whose completion record has not had
 its write response when the alarm is seen, including one that failed an admission check. Its record
-is written after the drain to the slot fixed at admission, and CPL_TAIL advances once. Admission is
+is written to the slot fixed at admission once the drain is over and the synchronized ``alarm_i`` is
+low again, and CPL_TAIL advances once. A descriptor not yet fetched when the alarm is seen stays in
+its ring. Admission is
 refused until ``alarm_i`` is low and firmware writes 1 to ALARM_CLEAR. Context registers keep their
 values, and pending descriptors stay in their rings.
 
@@ -1172,7 +1177,7 @@ The table gives the outcome wherever two requests can meet on one register, addr
        before its record, so a later job reads what an earlier one wrote.
    * - Alarm and a completion record write
      - A record whose write response has returned stands. Otherwise the record is written again with
-       ALARM after the drain.
+       ALARM after the drain, once ``alarm_i`` is low.
    * - Reset and an outstanding AXI4 or AXI4-Lite transaction
      - Lost on both sides, an accepted AXI4-Lite write gets no response
    * - CPL_HEAD write and a completion in one cycle
@@ -1180,7 +1185,7 @@ The table gives the outcome wherever two requests can meet on one register, addr
    * - ALARM_CLEAR while the synchronized ``alarm_i`` is high
      - Ignored, the alarm stays latched until a later ALARM_CLEAR with the input low
    * - ALARM_CLEAR in the cycle the synchronized ``alarm_i`` rises
-     - The clear acts, and the alarm is latched again in the next cycle
+     - The new alarm wins and the alarm stays latched
    * - W1C write to IRQ and a new event on the same bit in one cycle
      - The bit stays set
    * - AXI4-Lite read and write of one register in one cycle
