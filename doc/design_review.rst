@@ -1,0 +1,159 @@
+Design review
+=============
+
+The plan for Dupion-KEM was reviewed before design work began, by reviewers who had taken no part in
+it and worked only from the requirements and the plan. Every finding is backed by a concrete case
+worked through the plan step by step. The plan was then fixed, and the table keeps each finding with
+its severity, the fix or the reason why there is none, and the test or run that covers it. Test names
+refer to the test plan, and "planned" marks a test of a part that is not built yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At the HQC-3 size, u' takes 561 words of the 1,024-word accumulator and s * r2 + e another
+       561. The second product overwrites u' before the compare, so every decapsulation at HQC-3 and
+       HQC-5 returns K_bar, and encapsulation loses u in the same way.
+     - high
+     - Right after h * r2 + r1, encapsulation writes u to memory and decapsulation folds the u'
+       compare into the masked AND accumulator. Only then is the accumulator reused.
+     - ``top_encaps``, ``top_decaps`` at the HQC-3 and HQC-5 sizes, valid and tampered (planned)
+   * - R2
+     - With both share bursts of seed_dk in flight, memory returns share 0 word 0 and then share 1
+       word 0 back to back, and one capture flop sees the transition between the shares. Seed shares
+       taken from adjacent entropy words meet in the same way.
+     - high
+     - One share domain outstanding on the read channel, the share-1 read issued after the share-0
+       read's last beat and an idle cycle, and RID steering into per-domain capture registers. Shares
+       come from entropy words four apart, and the capture register clears between words. The
+       interface specification states what remains for the integrator on the read data bus.
+     - DMA and PRNG bound checkers, ``unit_dma_domains``, ``unit_prng_draw``, ``top_keygen``, and
+       secret loads in ``top_decaps`` (planned)
+   * - R3
+     - The reseed limit is reached in the middle of a sweep. Holding the mask shift register for the
+       24-word reseed breaks property P4 as written, and shifting without fresh words would reuse
+       masks.
+     - medium
+     - A due reseed waits for the next step or chunk boundary. P4 is stated over the multiplier's
+       advance enable.
+     - ``unit_prng_reseed``, ``top_reseed_stall`` with the P4 checker on
+   * - R4
+     - ``rst_ni`` pulses after 7 of 16 W beats of a burst, with reads outstanding, while the
+       interconnect keeps running. Stale R beats and the missing W beats of the old burst corrupt the
+       next job.
+     - high
+     - ``rst_ni`` is ARESETn of both AXI interfaces and the interconnect is reset with the block. The
+       interface specification states what is lost.
+     - ``top_reset`` in mid-traffic with the bus models reset together, then an access in the first
+       cycle after reset
+   * - R5
+     - Hiding at m = 13 with t1 = 5 and j = 7 gives t2 = 5 + 6 + 7 mod 13 = t1, so one segment is
+       empty or every word is swept twice. Such a case exists for every m up to 14.
+     - medium
+     - A job that asks for hiding with m below 16 fails with PARAM.
+     - ``top_param_err`` for the PARAM case, ``unit_mul_hiding_sweep`` and the sweep proof at m = 16
+       with t1 = m - 1 and j = 7 (planned)
+   * - R6
+     - With one compare per coefficient RAM read, the duplicate checks of r2, e and r1 alone need
+       8,325 compares against a budget row of 3,500 cycles.
+     - medium
+     - The checks keep a bank of four candidates in flops and compare the whole bank against each
+       RAM word read. The budget rows were recomputed.
+     - ``unit_samp_rate``, ``top_decaps_cycles`` at the smallest pair against 75,000 cycles (planned)
+   * - R7
+     - The reset and alarm synchronizers sat outside dpk_host and are clocked while the block is
+       idle, so the idle target fails by construction.
+     - medium
+     - Both synchronizers are placed in dpk_host.
+     - ``top_idle``
+   * - R8
+     - A masked argmax kept as a running maximum has about 21 registered stages inside its loop. At
+       128 candidates per codeword that is about 124,000 cycles for 46 codewords.
+     - medium
+     - A pairwise tournament with one masked comparator per tree level, overlapped with the
+       conversion of the next codeword.
+     - ``unit_rm_decode``, ``top_decaps_cycles`` (planned)
+   * - R9
+     - Hiding needs a select bit every cycle and t1 and j every chunk, but the multiplier's field had
+       no bits for t1 and j, and an 82nd bit would break the 81-bit figure of the requirements.
+     - medium
+     - The 17 auxiliary bits are shared in time between SubModN, the s_A^(1) sampler, the t1 and j
+       sampler and a buffer of hiding select bits, so the multiplier draws at most 81 bits per cycle
+       with and without hiding.
+     - ``unit_mul_rand_bits`` at 1 and 2 lanes, at 4 lanes and with hiding (planned)
+   * - R10
+     - Read literally, "every random bit is used once" fails on the stride-two taps (mask word rho_c
+       feeds four branches over seven cycles and the combined word sigma) and on the blinding bits
+       that SubModN shares, so such a checker fires on every chunk.
+     - medium
+     - The rule is that every mask word, as the masked HQC paper defines it, is used once. The two
+       reuses above are listed and no other is allowed.
+     - P4 checker and randomness-use checker, ``unit_mul_mask_use``
+   * - R11
+     - Key generation's first step (entropy into the scratch), the load of c in decapsulation and
+       Encode(m) have no route, and a squeeze into SampleFixedWeightVect$ needs three units in one
+       step.
+     - medium
+     - The entropy draw, the ciphertext RAM and the Reed-Solomon encoder are stream endpoints, and a
+       step can enable any set of units.
+     - ``top_keygen``, ``top_encaps`` and ``top_decaps`` (planned)
+
+Second review
+-------------
+
+A second review of the plan worked five more cases through it. All five held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With K_bar = J(H(ek) || sigma || theta'), every tampered ciphertext that decodes to the same m'
+       with the same salt gets the same rejection key. Adding errors to a ciphertext one at a time and
+       watching when the key changes turns decapsulation into a decoding oracle.
+     - high
+     - K_bar = J(H(ek) || sigma || c), with c = u || v || salt as held in the ciphertext RAM and the
+       scratch.
+     - ``top_decaps_reject`` (planned)
+   * - S2
+     - ek was read twice, once for H(ek) and once to load s. A bus master that rewrites s between the
+       two reads makes the job use an s that H(ek) never covered.
+     - high
+     - ek is read once. Its words go to an internal public RAM while H(ek) absorbs them, seed_ek is
+       kept in the scratch, and s is loaded from the internal copy.
+     - ``top_encaps_ek_rewrite``, ``top_decaps_ek_rewrite`` (planned)
+   * - S3
+     - The four-candidate duplicate check compared each candidate with the original values of the
+       other bank members. When support[i] is replaced by i and support[i - 1] equals i, the
+       collision is missed and r2, e or r1 loses weight.
+     - high
+     - Each candidate is resolved against the final values of the bank members above it (for
+       SampleFixedWeightVect$, before it), including members just replaced or accepted.
+     - ``unit_samp_bank_collision``
+   * - S4
+     - The plan gave no outcome for a completion record due when the completion ring is full. Writing
+       it would overwrite a record that firmware has not read, and holding it would stall every
+       context.
+     - medium
+     - Firmware advances its own consumer index CPL_HEAD. Admission skips a context with no free
+       record, which stays pending without loss or error.
+     - ``top_cpl_full``
+   * - S5
+     - The requirements make byte layouts programmable, but the plan fixes one layout.
+     - medium
+     - Open. The fixed layout is specified and listed as a known issue.
+     - ``top_layouts`` (planned, once layouts are programmable)
