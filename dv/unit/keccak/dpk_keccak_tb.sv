@@ -1,0 +1,336 @@
+module dpk_keccak_tb;
+
+  import dpk_pkg::*;
+
+  localparam int unsigned ImageWords = 1 << 14;
+  localparam int unsigned MaxCaseWords = 1 << 12;
+  localparam int unsigned FlagPublic = 1;
+  localparam int unsigned FlagNoStall = 2;
+  localparam int unsigned FlagEndless = 4;
+  localparam int unsigned FlagShare1Zero = 8;
+  localparam int unsigned FlagAbort = 16;
+  localparam int unsigned BlockCycleLimit = 170;
+  localparam int unsigned CaseCycleLimit = 100_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic force_en = 1'b0;
+  logic en_drop = 1'b0;
+  logic enable;
+  logic clear = 1'b0;
+  logic start = 1'b0;
+  dpk_keccak_cmd_t cmd = '0;
+  logic done;
+
+  dpk_strm_t abs0 = '0;
+  dpk_strm_t abs1 = '0;
+  logic abs_ready;
+  dpk_strm_t sqz0, sqz1;
+  logic sqz_ready, sqz_stall = 1'b0;
+
+  logic [RandKeccakW-1:0] rand_bits = '0;
+  logic rand_valid, rand_stall = 1'b0;
+  logic draw;
+
+  // case under test, read by the monitors
+  logic [63:0] image[ImageWords];
+  logic no_stall = 1'b1;
+  logic case_public = 1'b0;
+  logic case_endless = 1'b0;
+  int unsigned case_expect = 0;
+  int unsigned case_out_words = 0;
+  int unsigned case_tail = 0;
+  int unsigned out_count = 0;
+  int unsigned done_count = 0;
+  int unsigned share1_nonzero = 0;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  longint unsigned abs_cycle[MaxCaseWords];
+  longint unsigned out_cycle[MaxCaseWords];
+  int unsigned abs_count = 0;
+
+  always #5 clk = ~clk;
+
+  assign enable = force_en || (no_stall || !en_drop);
+  assign sqz_ready = !(case_endless && out_count >= case_out_words) && (no_stall || !sqz_stall);
+  assign rand_valid = no_stall || !rand_stall;
+
+  dpk_keccak dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .seq_keccak_en_i    (enable),
+      .seq_keccak_clear_i (clear),
+      .seq_keccak_start_i (start),
+      .seq_keccak_cmd_i   (cmd),
+      .keccak_seq_done_o  (done),
+      .abs_strm0_i        (abs0),
+      .abs_strm1_i        (abs1),
+      .keccak_abs_ready_o (abs_ready),
+      .keccak_sqz_strm0_o (sqz0),
+      .keccak_sqz_strm1_o (sqz1),
+      .sqz_ready_i        (sqz_ready),
+      .prng_keccak_rand_i (rand_bits),
+      .prng_keccak_valid_i(rand_valid),
+      .keccak_prng_draw_o (draw)
+  );
+
+  function automatic logic [63:0] byte_mask(input int unsigned bytes);
+    logic [63:0] mask;
+    mask = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (i < bytes) mask[8*i+:8] = 8'hFF;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [63:0] random_word();
+    return {$urandom, $urandom};
+  endfunction
+
+  // random stalls and fresh randomness every cycle
+  always @(negedge clk) begin
+    en_drop <= $urandom_range(49) == 0;
+    sqz_stall <= $urandom_range(3) == 0;
+    rand_stall <= $urandom_range(4) == 0;
+    for (int i = 0; i < RandKeccakW / 32; i++) begin
+      rand_bits[32*i+:32] <= $urandom;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && draw && !rand_valid) begin
+      $error("draw without valid randomness");
+      errors++;
+    end
+    if (rst_n && done) begin
+      done_count++;
+    end
+  end
+
+  // squeeze monitor
+  always @(posedge clk) begin
+    logic [63:0] value, expect_word, mask;
+    logic [7:0] expect_strb;
+    logic expect_last;
+    if (rst_n && sqz0.valid && sqz_ready) begin
+      if (out_count >= case_out_words) begin
+        $error("extra squeeze word %0d", out_count);
+        errors++;
+      end else begin
+        expect_last = !case_endless && out_count == case_out_words - 1;
+        expect_strb = expect_last && case_tail != 0 ? 8'((1 << case_tail) - 1) : 8'hFF;
+        mask = byte_mask(expect_last && case_tail != 0 ? case_tail : 8);
+        expect_word = image[case_expect+out_count];
+        value = case_public ? sqz0.data : sqz0.data ^ sqz1.data;
+        if ((value & mask) != (expect_word & mask) || (value & ~mask) != '0) begin
+          $error("word %0d: got %016x expected %016x", out_count, value, expect_word & mask);
+          errors++;
+        end
+        if (sqz0.strb != expect_strb || sqz1.strb != expect_strb) begin
+          $error("word %0d: strb %02x expected %02x", out_count, sqz0.strb, expect_strb);
+          errors++;
+        end
+        if (sqz0.last != expect_last || sqz1.last != expect_last || sqz1.valid != 1'b1) begin
+          $error("word %0d: framing differs", out_count);
+          errors++;
+        end
+        if (case_public && sqz1.data != '0) begin
+          $error("word %0d: public result with nonzero share 1", out_count);
+          errors++;
+        end
+        if (!case_public && sqz1.data != '0) begin
+          share1_nonzero++;
+        end
+        out_cycle[out_count] = cycle;
+      end
+      out_count++;
+    end
+  end
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic pulse_start(input dpk_keccak_cmd_t command);
+    @(negedge clk);
+    force_en = 1'b1;
+    start = 1'b1;
+    cmd = command;
+    @(negedge clk);
+    force_en = 1'b0;
+    start = 1'b0;
+    cmd = '0;
+  endtask
+
+  task automatic pulse_clear();
+    @(negedge clk);
+    force_en = 1'b1;
+    clear = 1'b1;
+    @(negedge clk);
+    force_en = 1'b0;
+    clear = 1'b0;
+  endtask
+
+  // absorb driver, random sharing and garbage past the strobe
+  task automatic absorb(input int unsigned base, input int unsigned words, input int unsigned bytes,
+                        input bit share1_zero, input int unsigned stop_after);
+    logic [63:0] mask, garbage, strb_bits;
+    logic [7:0] strb;
+    logic last;
+    for (int unsigned i = 0; i < words && i < stop_after; i++) begin
+      if (!no_stall && $urandom_range(2) == 0) begin
+        wait_cycles($urandom_range(1, 4));
+      end
+      last = i == words - 1;
+      strb = last && bytes % 8 != 0 ? 8'((1 << (bytes % 8)) - 1) : 8'hFF;
+      strb_bits = byte_mask(last && bytes % 8 != 0 ? bytes % 8 : 8);
+      mask = share1_zero ? '0 : random_word();
+      garbage = random_word() & ~strb_bits;
+      abs0 = '{valid: 1'b1, last: last, strb: strb, data: image[base+i] ^ mask ^ garbage};
+      abs1 = '{valid: 1'b1, last: last, strb: strb, data: mask};
+      do @(posedge clk); while (!abs_ready);
+      abs_cycle[abs_count] = cycle;
+      abs_count++;
+      @(negedge clk);
+      abs0 = '0;
+      abs1 = '0;
+    end
+  endtask
+
+  task automatic run_case(inout int unsigned pointer);
+    int unsigned flags, bytes, dom, squeeze, out_words, words;
+    longint unsigned started;
+    dpk_keccak_cmd_t command;
+
+    flags = int'(image[pointer]);
+    bytes = int'(image[pointer+1]);
+    dom = int'(image[pointer+2]);
+    squeeze = int'(image[pointer+3]);
+    out_words = int'(image[pointer+4]);
+    words = (bytes + 7) / 8;
+
+    no_stall = (flags & FlagNoStall) != 0;
+    case_public = (flags & FlagPublic) != 0;
+    case_endless = (flags & FlagEndless) != 0;
+    case_expect = pointer + 5 + words;
+    case_out_words = out_words;
+    case_tail = squeeze % 8;
+    out_count = 0;
+    done_count = 0;
+    abs_count = 0;
+    share1_nonzero = 0;
+
+    command.absorb_bytes = ByteLenW'(bytes);
+    command.dom = 8'(dom);
+    command.squeeze_bytes = ByteLenW'(squeeze);
+    command.public_out = case_public;
+    started = cycle;
+    pulse_start(command);
+
+    if ((flags & FlagAbort) != 0) begin
+      absorb(pointer + 5, words, bytes, 1'b0, words / 2);
+      pulse_clear();
+      wait_cycles(3);
+      if (abs_ready || sqz0.valid || done_count != 0) begin
+        $error("unit not idle after clear");
+        errors++;
+      end
+    end else begin
+      absorb(pointer + 5, words, bytes, (flags & FlagShare1Zero) != 0, words);
+      if (case_endless) begin
+        while (out_count < out_words && cycle - started < CaseCycleLimit) begin
+          @(negedge clk);
+        end
+        wait_cycles(2);
+        pulse_clear();
+        wait_cycles(3);
+        if (done_count != 0 || out_count != out_words) begin
+          $error("squeeze until clear: %0d words, %0d done pulses", out_count, done_count);
+          errors++;
+        end
+      end else begin
+        while (done_count == 0 && cycle - started < CaseCycleLimit) begin
+          @(negedge clk);
+        end
+        wait_cycles(2);
+        if (done_count != 1 || out_count != out_words) begin
+          $error("case at %0d: %0d of %0d words, %0d done pulses", pointer, out_count, out_words,
+                 done_count);
+          errors++;
+        end
+      end
+      if (!case_public && out_words > 8 && share1_nonzero == 0) begin
+        $error("secret result left share 1 empty");
+        errors++;
+      end
+    end
+
+    if ((flags & FlagNoStall) != 0) begin
+      report_throughput(words, out_words);
+    end
+    pointer = case_expect + out_words;
+  endtask
+
+  longint unsigned absorb_period, squeeze_period;
+
+  task automatic report_throughput(input int unsigned words, input int unsigned out_words);
+    absorb_period  = 0;
+    squeeze_period = 0;
+    for (int unsigned i = ShakeRateLanes; i < words; i += ShakeRateLanes) begin
+      if (abs_cycle[i] - abs_cycle[i-ShakeRateLanes] > absorb_period) begin
+        absorb_period = abs_cycle[i] - abs_cycle[i-ShakeRateLanes];
+      end
+    end
+    for (int unsigned i = ShakeRateLanes; i < out_words; i += ShakeRateLanes) begin
+      if (out_cycle[i] - out_cycle[i-ShakeRateLanes] > squeeze_period) begin
+        squeeze_period = out_cycle[i] - out_cycle[i-ShakeRateLanes];
+      end
+    end
+    $display("cycles per block: absorb %0d, squeeze %0d", absorb_period, squeeze_period);
+    if (absorb_period == 0 || squeeze_period == 0 || absorb_period > BlockCycleLimit ||
+        squeeze_period > BlockCycleLimit) begin
+      $error("block period out of range");
+      errors++;
+    end
+  endtask
+
+  initial begin
+    string path;
+    int unsigned pointer, cases;
+
+    if (!$value$plusargs("cases=%s", path)) begin
+      $fatal(1, "no +cases file");
+    end
+    for (int i = 0; i < ImageWords; i++) begin
+      image[i] = '0;
+    end
+    $readmemh(path, image);
+    cases = int'(image[0]);
+    if (cases == 0) begin
+      $fatal(1, "empty case file");
+    end
+
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(2);
+
+    pointer = 1;
+    for (int unsigned index = 0; index < cases; index++) begin
+      run_case(pointer);
+      wait_cycles($urandom_range(1, 5));
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("PASS keccak: %0d cases, absorb %0d and squeeze %0d cycles per block", cases,
+             absorb_period, squeeze_period);
+    $finish;
+  end
+
+endmodule

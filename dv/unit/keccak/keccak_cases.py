@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+"""Writes the SHAKE256 cases of the Keccak unit test as one $readmemh file."""
+
+import argparse
+import hashlib
+import random
+
+RATE = 136
+MASK64 = (1 << 64) - 1
+
+ROTATIONS = [
+    0, 1, 62, 28, 27,
+    36, 44, 6, 55, 20,
+    3, 10, 43, 25, 39,
+    41, 45, 15, 21, 8,
+    18, 2, 61, 56, 14,
+]
+
+FLAG_PUBLIC = 1
+FLAG_NO_STALL = 2
+FLAG_ENDLESS = 4
+FLAG_SHARE1_ZERO = 8
+FLAG_ABORT = 16
+
+
+def round_constants():
+    # degree-8 LFSR of the Keccak reference, not a copied table
+    state = 1
+    constants = []
+    for _ in range(24):
+        value = 0
+        for j in range(7):
+            if state & 1:
+                value |= 1 << ((1 << j) - 1)
+            state <<= 1
+            if state & 0x100:
+                state ^= 0x171
+        constants.append(value)
+    return constants
+
+
+CONSTANTS = round_constants()
+
+
+def rotate(value, amount):
+    return ((value << amount) | (value >> (64 - amount))) & MASK64 if amount else value
+
+
+def keccak_f(lanes):
+    a = list(lanes)
+    for rc in CONSTANTS:
+        parity = [a[x] ^ a[x + 5] ^ a[x + 10] ^ a[x + 15] ^ a[x + 20] for x in range(5)]
+        effect = [parity[(x + 4) % 5] ^ rotate(parity[(x + 1) % 5], 1) for x in range(5)]
+        b = [0] * 25
+        for x in range(5):
+            for y in range(5):
+                b[y + 5 * ((2 * x + 3 * y) % 5)] = rotate(a[x + 5 * y] ^ effect[x], ROTATIONS[x + 5 * y])
+        a = [b[i] ^ (~b[(i % 5 + 1) % 5 + 5 * (i // 5)] & b[(i % 5 + 2) % 5 + 5 * (i // 5)])
+             for i in range(25)]
+        a[0] ^= rc
+    return a
+
+
+def sponge(message, dom, length):
+    padded = bytearray(message)
+    padded.append(0)
+    padded.extend(bytes(-len(padded) % RATE))
+    padded[len(message)] ^= dom
+    padded[-1] ^= 0x80
+    lanes = [0] * 25
+    for start in range(0, len(padded), RATE):
+        block = padded[start:start + RATE]
+        for i in range(RATE // 8):
+            lanes[i] ^= int.from_bytes(block[8 * i:8 * i + 8], "little")
+        lanes = keccak_f(lanes)
+    out = bytearray()
+    while len(out) < length:
+        out.extend(b"".join(lanes[i].to_bytes(8, "little") for i in range(RATE // 8)))
+        lanes = keccak_f(lanes)
+    return bytes(out[:length])
+
+
+def expected(message, dom, length):
+    modelled = sponge(message, dom, length)
+    if dom == 0x1F:
+        reference = hashlib.shake_256(message).digest(length)
+        assert modelled == reference, "model disagrees with shake_256"
+        return reference
+    if dom == 0x06 and length <= 32:
+        # SHA3-256 has the same rate, so dom 0x06 must reproduce it
+        reference = hashlib.sha3_256(message).digest()[:length]
+        assert modelled == reference, "model disagrees with sha3_256"
+        return reference
+    if dom == 0x06:
+        assert modelled[:32] == hashlib.sha3_256(message).digest()
+    return modelled
+
+
+def words(data):
+    padded = data + bytes(-len(data) % 8)
+    return [int.from_bytes(padded[i:i + 8], "little") for i in range(0, len(padded), 8)]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    lengths = [0, 1, 7, 8, 9, 135, 136, 137, 272, 300] + [rng.randrange(701) for _ in range(4)]
+    squeezes = [1, 32, 64, 136, 137, 300, 600]
+    cases = []
+    for index, length in enumerate(lengths):
+        flags = FLAG_PUBLIC if index % 2 else 0
+        if index % 5 == 3:
+            flags |= FLAG_SHARE1_ZERO
+        cases.append((flags, rng.randbytes(length), 0x1F, squeezes[index % len(squeezes)], 0))
+
+    # every squeeze length on a short message, both output modes
+    for index, squeeze in enumerate(squeezes):
+        cases.append((FLAG_PUBLIC * (index % 2 == 0), rng.randbytes(rng.randrange(1, 40)), 0x1F, squeeze, 0))
+
+    # programmable domain byte
+    cases.append((FLAG_PUBLIC, rng.randbytes(50), 0x06, 32, 0))
+    cases.append((0, rng.randbytes(135), 0x06, 32, 0))
+    cases.append((FLAG_PUBLIC, rng.randbytes(200), 0x06, 300, 0))
+    cases.append((0, rng.randbytes(136), 0x5A, 137, 0))
+    cases.append((FLAG_PUBLIC, b"", 0x00, 64, 0))
+
+    # squeeze until clear, then an abort in mid-absorb followed by a normal case
+    cases.append((FLAG_ENDLESS, rng.randbytes(77), 0x1F, 0, 40))
+    cases.append((FLAG_ABORT, rng.randbytes(400), 0x1F, 64, 0))
+    cases.append((FLAG_PUBLIC, rng.randbytes(33), 0x1F, 48, 0))
+
+    # throughput, no stalls
+    cases.append((FLAG_PUBLIC | FLAG_NO_STALL, rng.randbytes(3 * RATE), 0x1F, 3 * RATE, 0))
+
+    image = [len(cases)]
+    for flags, message, dom, squeeze, endless_words in cases:
+        out_words = endless_words if flags & FLAG_ENDLESS else (squeeze + 7) // 8
+        digest = expected(message, dom, 8 * out_words) if not flags & FLAG_ABORT else b""
+        image += [flags, len(message), dom, squeeze, out_words]
+        image += words(message)
+        image += words(digest) if digest else [0] * out_words
+    with open(args.out, "w", encoding="ascii") as handle:
+        handle.write("".join(f"{word:016x}\n" for word in image))
+    print(f"{len(cases)} cases, {len(image)} words")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,385 @@
+module dpk_keccak
+  import dpk_pkg::*;
+  import dpk_keccak_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              seq_keccak_en_i,
+    input  logic                              seq_keccak_clear_i,
+    input  logic                              seq_keccak_start_i,
+    input  dpk_keccak_cmd_t                   seq_keccak_cmd_i,
+    output logic                              keccak_seq_done_o,
+    input  dpk_strm_t                         abs_strm0_i,
+    input  dpk_strm_t                         abs_strm1_i,
+    output logic                              keccak_abs_ready_o,
+    output dpk_strm_t                         keccak_sqz_strm0_o,
+    output dpk_strm_t                         keccak_sqz_strm1_o,
+    input  logic                              sqz_ready_i,
+    input  logic            [RandKeccakW-1:0] prng_keccak_rand_i,
+    input  logic                              prng_keccak_valid_i,
+    output logic                              keccak_prng_draw_o
+);
+
+  logic enable, clear, start;
+
+  dpk_keccak_sponge_e sponge_q, sponge_d;
+  logic public_q, public_d;
+  logic infinite_q, infinite_d;
+  logic padded_q, padded_d;
+  logic [7:0] dom_q, dom_d;
+  logic [SpongeWordW-1:0] abs_words_q, abs_words_d;
+  logic [SpongeWordW-1:0] sqz_words_q, sqz_words_d;
+  logic [ByteIdxW-1:0] abs_tail_q, abs_tail_d;
+  logic [ByteIdxW-1:0] sqz_tail_q, sqz_tail_d;
+  logic [ByteIdxW-1:0] pad_byte_q, pad_byte_d;
+  logic [LaneIdxW-1:0] lane_q, lane_d, lane_next;
+  logic [PhaseW-1:0] phase_q, phase_d;
+  logic [RoundW-1:0] round_q, round_d, iota_round;
+  logic done_q, done_d;
+  dpk_strm_t sqz0_q, sqz0_d, sqz1_q, sqz1_d;
+
+  logic abs_fire, abs_final, abs_partial, block_full;
+  logic chi_issue, linear_step, perm_final, perm_advance;
+  logic sqz_room, sqz_load, sqz_fire, sqz_final;
+  logic wb_valid;
+  logic [GroupW-1:0] wb_group, issue_group;
+  logic [StrbW-1:0] sqz_strb;
+  logic [KeccakLaneW-1:0] sqz_mask, lane0, lane1;
+  logic [RateW-1:0] rate_xor0, rate_xor1;
+  dpk_keccak_share_op_e share_op;
+  dpk_keccak_state_t state0, state1;
+  dpk_keccak_chi_t chi0, chi1;
+  logic unused_stream;
+
+  assign enable = seq_keccak_en_i;
+  assign clear = enable && seq_keccak_clear_i;
+  assign start = enable && seq_keccak_start_i && !seq_keccak_clear_i;
+
+  // the word counts come from the command, so last and the share 1 valid only feed the checker
+  assign unused_stream = ^{abs_strm0_i.last, abs_strm1_i.valid, abs_strm1_i.last};
+
+  // absorb handshake
+  assign keccak_abs_ready_o = enable && sponge_q == SpongeAbsorb;
+  assign abs_fire = keccak_abs_ready_o && abs_strm0_i.valid;
+  assign abs_final = abs_words_q == SpongeWordW'(1);
+  assign abs_partial = abs_final && abs_tail_q != '0;
+  assign lane_next = lane_q + LaneIdxW'(1);
+  assign block_full = lane_next == LaneIdxW'(RateLanes);
+
+  // permutation schedule
+  assign linear_step = phase_q == PhaseLinear && round_q != RoundW'(Rounds);
+  assign chi_issue = sponge_q == SpongePerm && phase_q != PhaseLinear;
+  assign perm_final = round_q == RoundW'(Rounds);
+  assign perm_advance = enable && sponge_q == SpongePerm && (!chi_issue || prng_keccak_valid_i);
+  assign keccak_prng_draw_o = enable && !seq_keccak_clear_i && chi_issue && prng_keccak_valid_i;
+  assign issue_group = GroupW'(phase_q - PhaseW'(1));
+
+  // chi write-back trails its issue by one cycle, and the last group lands with the next linear step
+  always_comb begin
+    wb_valid   = 1'b0;
+    wb_group   = GroupW'(ChiGroups - 1);
+    iota_round = round_q;
+    if (sponge_q == SpongePerm) begin
+      if (phase_q >= PhaseW'(2)) begin
+        wb_valid = 1'b1;
+        wb_group = GroupW'(phase_q - PhaseW'(2));
+      end else if (phase_q == PhaseLinear && round_q != '0) begin
+        wb_valid   = 1'b1;
+        iota_round = round_q - RoundW'(1);
+      end
+    end
+  end
+
+  // squeeze handshake
+  assign sqz_fire  = enable && sqz0_q.valid && sqz_ready_i;
+  assign sqz_room  = !sqz0_q.valid || sqz_ready_i;
+  assign sqz_load  = enable && sponge_q == SpongeSqueeze && sqz_room;
+  assign sqz_final = !infinite_q && sqz_words_q == SpongeWordW'(1);
+
+  // sponge control
+  always_comb begin
+    sponge_d = sponge_q;
+    public_d = public_q;
+    infinite_d = infinite_q;
+    padded_d = padded_q;
+    dom_d = dom_q;
+    abs_words_d = abs_words_q;
+    sqz_words_d = sqz_words_q;
+    abs_tail_d = abs_tail_q;
+    sqz_tail_d = sqz_tail_q;
+    pad_byte_d = pad_byte_q;
+    lane_d = lane_q;
+    phase_d = phase_q;
+    round_d = round_q;
+    done_d = 1'b0;
+
+    if (clear) begin
+      sponge_d = SpongeIdle;
+      public_d = 1'b0;
+      infinite_d = 1'b0;
+      padded_d = 1'b0;
+      dom_d = '0;
+      abs_words_d = '0;
+      sqz_words_d = '0;
+      abs_tail_d = '0;
+      sqz_tail_d = '0;
+      pad_byte_d = '0;
+      lane_d = '0;
+      phase_d = '0;
+      round_d = '0;
+    end else if (start) begin
+      sponge_d = seq_keccak_cmd_i.absorb_bytes == '0 ? SpongePad : SpongeAbsorb;
+      public_d = seq_keccak_cmd_i.public_out;
+      infinite_d = seq_keccak_cmd_i.squeeze_bytes == '0;
+      padded_d = 1'b0;
+      dom_d = seq_keccak_cmd_i.dom;
+      abs_words_d = words_of_bytes(seq_keccak_cmd_i.absorb_bytes);
+      sqz_words_d = words_of_bytes(seq_keccak_cmd_i.squeeze_bytes);
+      abs_tail_d = seq_keccak_cmd_i.absorb_bytes[ByteIdxW-1:0];
+      sqz_tail_d = seq_keccak_cmd_i.squeeze_bytes[ByteIdxW-1:0];
+      pad_byte_d = '0;
+      lane_d = '0;
+      phase_d = '0;
+      round_d = '0;
+    end else begin
+      unique case (sponge_q)
+        SpongeAbsorb: begin
+          if (abs_fire) begin
+            abs_words_d = abs_words_q - SpongeWordW'(1);
+            if (abs_partial) begin
+              pad_byte_d = abs_tail_q;
+              sponge_d   = SpongePad;
+            end else if (block_full) begin
+              lane_d   = '0;
+              sponge_d = SpongePerm;
+            end else begin
+              lane_d = lane_next;
+              if (abs_final) begin
+                sponge_d = SpongePad;
+              end
+            end
+          end
+        end
+
+        SpongePad: begin
+          padded_d = 1'b1;
+          lane_d = '0;
+          pad_byte_d = '0;
+          sponge_d = SpongePerm;
+        end
+
+        SpongePerm: begin
+          if (perm_advance) begin
+            if (perm_final) begin
+              phase_d = PhaseLinear;
+              round_d = '0;
+              if (padded_q) begin
+                sponge_d = SpongeSqueeze;
+              end else if (abs_words_q != '0) begin
+                sponge_d = SpongeAbsorb;
+              end else begin
+                sponge_d = SpongePad;
+              end
+            end else if (phase_q == PhaseLastChi) begin
+              phase_d = PhaseLinear;
+              round_d = round_q + RoundW'(1);
+            end else begin
+              phase_d = phase_q + PhaseW'(1);
+            end
+          end
+        end
+
+        SpongeSqueeze: begin
+          if (sqz_load) begin
+            if (!infinite_q) begin
+              sqz_words_d = sqz_words_q - SpongeWordW'(1);
+            end
+            if (sqz_final) begin
+              sponge_d = SpongeDrain;
+            end else if (block_full) begin
+              lane_d   = '0;
+              sponge_d = SpongePerm;
+            end else begin
+              lane_d = lane_next;
+            end
+          end
+        end
+
+        SpongeDrain: begin
+          if (!sqz0_q.valid || sqz_fire) begin
+            sponge_d = SpongeIdle;
+            done_d   = 1'b1;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sponge_q <= SpongeIdle;
+      public_q <= 1'b0;
+      infinite_q <= 1'b0;
+      padded_q <= 1'b0;
+      dom_q <= '0;
+      abs_words_q <= '0;
+      sqz_words_q <= '0;
+      abs_tail_q <= '0;
+      sqz_tail_q <= '0;
+      pad_byte_q <= '0;
+      lane_q <= '0;
+      phase_q <= '0;
+      round_q <= '0;
+      done_q <= 1'b0;
+    end else if (enable) begin
+      sponge_q <= sponge_d;
+      public_q <= public_d;
+      infinite_q <= infinite_d;
+      padded_q <= padded_d;
+      dom_q <= dom_d;
+      abs_words_q <= abs_words_d;
+      sqz_words_q <= sqz_words_d;
+      abs_tail_q <= abs_tail_d;
+      sqz_tail_q <= sqz_tail_d;
+      pad_byte_q <= pad_byte_d;
+      lane_q <= lane_d;
+      phase_q <= phase_d;
+      round_q <= round_d;
+      done_q <= done_d;
+    end
+  end
+
+  assign keccak_seq_done_o = enable && done_q;
+
+  // rate words, sharewise; the pad goes to share 0 only
+  always_comb begin
+    rate_xor0 = '0;
+    rate_xor1 = '0;
+    for (int lane = 0; lane < RateLanes; lane++) begin
+      if (abs_fire && lane_q == LaneIdxW'(lane)) begin
+        rate_xor0[lane*KeccakLaneW+:KeccakLaneW] = abs_strm0_i.data & strb_mask(abs_strm0_i.strb);
+        rate_xor1[lane*KeccakLaneW+:KeccakLaneW] = abs_strm1_i.data & strb_mask(abs_strm1_i.strb);
+      end
+    end
+
+    // the dom byte lands at the message end and 0x80 in the last rate byte, so dom = 0x1f
+    // gives standard SHAKE256 and any other value replaces its suffix bits
+    if (sponge_q == SpongePad) begin
+      for (int lane = 0; lane < RateLanes; lane++) begin
+        if (lane_q == LaneIdxW'(lane)) begin
+          rate_xor0[lane*KeccakLaneW+:KeccakLaneW] ^= KeccakLaneW'(dom_q) << (8 * pad_byte_q);
+        end
+      end
+      rate_xor0[RateW-1-:8] ^= 8'h80;
+    end
+  end
+
+  always_comb begin
+    share_op = ShareHold;
+    if (clear || start) begin
+      share_op = ShareClear;
+    end else begin
+      unique case (sponge_q)
+        SpongeAbsorb: share_op = abs_fire ? ShareXor : ShareHold;
+        SpongePad: share_op = ShareXor;
+        SpongePerm: begin
+          if (perm_advance) begin
+            if (linear_step) begin
+              share_op = ShareLinear;
+            end else if (wb_valid) begin
+              share_op = ShareChi;
+            end
+          end
+        end
+        default: share_op = ShareHold;
+      endcase
+    end
+  end
+
+  // one state register per share
+  dpk_keccak_share u_share0 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (enable),
+      .op_i      (share_op),
+      .rate_xor_i(rate_xor0),
+      .wb_valid_i(wb_valid),
+      .wb_group_i(wb_group),
+      .chi_i     (chi0),
+      .iota_i    (round_constant(iota_round)),
+      .state_o   (state0)
+  );
+
+  dpk_keccak_share u_share1 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (enable),
+      .op_i      (share_op),
+      .rate_xor_i(rate_xor1),
+      .wb_valid_i(wb_valid),
+      .wb_group_i(wb_group),
+      .chi_i     (chi1),
+      .iota_i    ('0),
+      .state_o   (state1)
+  );
+
+  dpk_keccak_chi u_chi (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (keccak_prng_draw_o),
+      .clear_i (clear),
+      .group_i (issue_group),
+      .state0_i(state0),
+      .state1_i(state1),
+      .rand_i  (prng_keccak_rand_i),
+      .chi0_o  (chi0),
+      .chi1_o  (chi1)
+  );
+
+  // squeeze stage; share 1 reaches the recombining xor only for public results
+  assign lane0 = lane_of(state0, lane_q);
+  assign lane1 = lane_of(state1, lane_q);
+  assign sqz_strb = sqz_final && sqz_tail_q != '0 ? tail_strb(sqz_tail_q) : '1;
+  assign sqz_mask = strb_mask(sqz_strb);
+
+  always_comb begin
+    sqz0_d = sqz0_q;
+    sqz1_d = sqz1_q;
+    if (clear || start) begin
+      sqz0_d = '0;
+      sqz1_d = '0;
+    end else if (sqz_load) begin
+      sqz0_d.valid = 1'b1;
+      sqz0_d.last  = sqz_final;
+      sqz0_d.strb  = sqz_strb;
+      sqz0_d.data  = (lane0 ^ (lane1 & {KeccakLaneW{public_q}})) & sqz_mask;
+      sqz1_d.valid = 1'b1;
+      sqz1_d.last  = sqz_final;
+      sqz1_d.strb  = sqz_strb;
+      sqz1_d.data  = lane1 & {KeccakLaneW{!public_q}} & sqz_mask;
+    end else if (sqz_fire) begin
+      sqz0_d = '0;
+      sqz1_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sqz0_q <= '0;
+      sqz1_q <= '0;
+    end else if (enable) begin
+      sqz0_q <= sqz0_d;
+      sqz1_q <= sqz1_d;
+    end
+  end
+
+  always_comb begin
+    keccak_sqz_strm0_o = sqz0_q;
+    keccak_sqz_strm1_o = sqz1_q;
+    keccak_sqz_strm0_o.valid = enable && sqz0_q.valid;
+    keccak_sqz_strm1_o.valid = enable && sqz1_q.valid;
+  end
+
+endmodule
