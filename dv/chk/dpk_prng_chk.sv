@@ -1,0 +1,192 @@
+module dpk_prng_chk
+  import dpk_pkg::*;
+  import dpk_prng_pkg::*;
+#(
+    parameter int unsigned SampConsumers = 4
+) (
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        seq_prng_en_i,
+    input logic                                        seq_prng_clear_i,
+    input logic                                        entropy_valid_i,
+    input logic          [                  WordW-1:0] entropy_data_i,
+    input logic                                        entropy_ready_o,
+    input logic                                        seq_prng_reseed_i,
+    input logic                                        prng_seq_ready_o,
+    input logic                                        prng_seq_err_o,
+    input logic                                        seq_prng_boundary_i,
+    input logic                                        mul_prng_boundary_i,
+    input logic          [            RandKeccakW-1:0] prng_keccak_rand_o,
+    input logic                                        prng_keccak_valid_o,
+    input logic                                        keccak_prng_draw_i,
+    input logic          [              RandSampW-1:0] prng_samp_rand_o,
+    input logic                                        prng_samp_valid_o,
+    input logic                                        samp_prng_draw_i,
+    input logic          [               RandMulW-1:0] prng_mul_rand_o,
+    input logic                                        prng_mul_valid_o,
+    input logic                                        mul_prng_draw_i,
+    input logic                                        seq_prng_draw_start_i,
+    input dpk_draw_cmd_t                               seq_prng_draw_cmd_i,
+    input dpk_strm_t                                   prng_draw_strm0_o,
+    input dpk_strm_t                                   prng_draw_strm1_o,
+    input logic                                        draw_prng_ready_i,
+    input logic          [          SampConsumers-1:0] route_samp_select_i,
+    input prng_mode_e                                  mode_q,
+    input logic                                        due_q,
+    input logic                                        pending_q,
+    input logic          [                  WordW-1:0] capture_q,
+    input logic                                        capture_full_q,
+    input prng_flop_en_t                               flop_en,
+    input logic                                        draw_fill,
+    input logic                                        draw_idle,
+    input logic          [PrngInstances*PrngRateW-1:0] core_rate
+);
+
+  // disable iff samples the asynchronous reset as data, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic clear, any_draw, quiet, stream_live;
+
+  assign clear = seq_prng_en_i && seq_prng_clear_i;
+  assign any_draw = keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i;
+
+  // a clear, a health failure or a dropped enable cuts a draw beat short on purpose
+  assign stream_live = rst_ni && seq_prng_en_i && !seq_prng_clear_i && !prng_seq_err_o;
+
+  // nothing that can move the unit
+  assign quiet = seq_prng_en_i && !seq_prng_clear_i && !any_draw && !seq_prng_reseed_i &&
+      !(due_q && (seq_prng_boundary_i || mul_prng_boundary_i)) && !pending_q &&
+      ((mode_q == PrngIdle) || (mode_q == PrngRun) || prng_seq_err_o) && !capture_full_q &&
+      !(entropy_valid_i && entropy_ready_o) && draw_idle && !seq_prng_draw_start_i;
+
+  // entropy port
+  dpk_handshake_chk #(
+      .Width(WordW)
+  ) u_entropy_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(entropy_valid_i),
+      .ready_i(entropy_ready_o),
+      .data_i (entropy_data_i)
+  );
+
+  no_ready_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !entropy_ready_o);
+
+  ready_only_to_collect_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entropy_ready_o |-> (mode_q == PrngSeed || draw_fill) && !prng_seq_err_o && seq_prng_en_i);
+
+  capture_clears_between_words_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capture_full_q |=> !capture_full_q && (capture_q == '0));
+
+  capture_zero_when_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !capture_full_q |-> capture_q == '0);
+
+  // consumers
+  keccak_draw_when_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keccak_prng_draw_i |-> prng_keccak_valid_o);
+
+  samp_draw_when_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) samp_prng_draw_i |-> prng_samp_valid_o);
+
+  mul_draw_when_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_prng_draw_i |-> prng_mul_valid_o);
+
+  samp_one_consumer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(route_samp_select_i));
+
+  valids_agree_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prng_keccak_valid_o == prng_samp_valid_o) && (prng_samp_valid_o == prng_mul_valid_o) &&
+      (prng_mul_valid_o == prng_seq_ready_o));
+
+  fields_zero_when_invalid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !prng_keccak_valid_o |-> (prng_keccak_rand_o == '0) && (prng_samp_rand_o == '0) &&
+      (prng_mul_rand_o == '0));
+
+  // idle and step rules
+  idle_no_enable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> (flop_en == '0));
+
+  idle_state_holds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |=> $stable(core_rate));
+
+  no_step_while_seeding_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mode_q == PrngSeed) |-> !prng_keccak_valid_o && !prng_seq_ready_o);
+
+  seeding_changes_by_words_only_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mode_q == PrngSeed) && !capture_full_q && !seq_prng_reseed_i && !clear |=>
+      $stable(
+      core_rate
+  ));
+
+  step_refreshes_fields_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prng_keccak_valid_o && any_draw |=> !prng_keccak_valid_o || !$stable(
+      core_rate
+  ));
+
+  // health and zeroize
+  err_sticky_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prng_seq_err_o && !clear |=> prng_seq_err_o);
+
+  err_supplies_nothing_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prng_seq_err_o |-> !prng_keccak_valid_o && !entropy_ready_o && !prng_draw_strm0_o.valid);
+
+  clear_one_cycle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear |=> (mode_q == PrngIdle) && (core_rate == '0) && (capture_q == '0) && !prng_seq_err_o &&
+      !due_q && draw_idle);
+
+  // entropy draw stream
+  draw_start_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_prng_draw_start_i |-> draw_idle);
+
+  draw_cmd_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_prng_draw_start_i |-> !$isunknown(
+      seq_prng_draw_cmd_i
+  ));
+
+  draw_words_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_prng_draw_start_i |-> (seq_prng_draw_cmd_i.words >= 3'd1) &&
+      (seq_prng_draw_cmd_i.words <= 3'd4));
+
+  draw_lockstep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prng_draw_strm0_o.valid == prng_draw_strm1_o.valid) &&
+      (prng_draw_strm0_o.last == prng_draw_strm1_o.last));
+
+  draw_zero_when_invalid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !prng_draw_strm0_o.valid |-> (prng_draw_strm0_o == '0) && (prng_draw_strm1_o == '0));
+
+  dpk_handshake_chk #(
+      .Width($bits(dpk_strm_t))
+  ) u_draw0_chk (
+      .clk_i  (clk_i),
+      .rst_ni (stream_live),
+      .valid_i(prng_draw_strm0_o.valid),
+      .ready_i(draw_prng_ready_i),
+      .data_i (prng_draw_strm0_o)
+  );
+
+  dpk_handshake_chk #(
+      .Width($bits(dpk_strm_t))
+  ) u_draw1_chk (
+      .clk_i  (clk_i),
+      .rst_ni (stream_live),
+      .valid_i(prng_draw_strm1_o.valid),
+      .ready_i(draw_prng_ready_i),
+      .data_i (prng_draw_strm1_o)
+  );
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
