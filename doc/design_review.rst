@@ -33,8 +33,9 @@ First review
        taken from adjacent entropy words meet in the same way.
      - high
      - One share domain outstanding on the read channel, the share-1 read issued after the share-0
-       read's last beat and an idle cycle, and RID steering into per-domain capture registers. Shares
-       come from entropy words four apart, and the capture register clears between words. The
+       read's last beat and an idle cycle, and RID steering into per-domain capture registers. Share 1
+       word j of a W-word secret comes W entropy words after share 0 word j (four for the seeds),
+       and the capture register clears between words. The
        interface specification states what remains for the integrator on the read data bus.
      - DMA and PRNG bound checkers, ``unit_dma_domains``, ``unit_prng_draw``, ``top_keygen``, and
        secret loads in ``top_decaps`` (planned)

@@ -1,0 +1,478 @@
+Test plan
+=========
+
+Dupion-KEM is verified against its interface specification. Expected values come from the C
+reference model, called from the testbench over DPI, or from an independent implementation:
+``hashlib.shake_256`` for SHAKE256, galois and NumPy for products in GF(2)[x]/(x^n - 1), and galois
+and reedsolo for Reed-Solomon decoding. No expected value is taken from the design.
+
+Top-level tests (``top_<name>``) drive ``dpk_top`` through behavioural models of the register
+driver, the memory, the entropy source and the key-port consumer. Unit tests (``unit_<unit>_<name>``)
+cover the hardest units on their own. Every test runs on a fixed seed with the bound checkers on,
+starts from random flop state where the simulator allows it, and applies random backpressure on every
+valid/ready interface unless its row says otherwise. The parameter sets are the three (n, omega)
+pairs of the masked HQC paper and the same pairs with each weight raised by one.
+
+.. list-table:: Parameter sets
+   :header-rows: 1
+   :widths: 14 12 10 10 10 8 8 8 10 10
+
+   * - Set
+     - n
+     - omega
+     - omega_r
+     - n1
+     - k
+     - delta
+     - rm_dup
+     - l
+     - n_mu
+   * - HQC-1
+     - 17,669
+     - 66
+     - 75
+     - 46
+     - 16
+     - 15
+     - 3
+     - 17,664
+     - 949
+   * - HQC-3
+     - 35,851
+     - 100
+     - 114
+     - 56
+     - 24
+     - 16
+     - 5
+     - 35,840
+     - 467
+   * - HQC-5
+     - 57,637
+     - 131
+     - 149
+     - 90
+     - 32
+     - 29
+     - 5
+     - 57,600
+     - 291
+
+Tests of parts that are not built yet (encapsulation, decapsulation, dpk_rm, dpk_rs, dpk_cmp, four
+lanes and hiding) are marked planned.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_regs``
+     - Reset value of every register, read-only registers ignore writes with OKAY, read-write masks
+       per field, WSTRB per byte, unmapped addresses answer SLVERR with data zero, address bits [1:0]
+       ignored
+     - every register read and written, AW before W, W before AW, both together, each strobe byte,
+       SLVERR on read and on write
+   * - ``top_regs_collide``
+     - A read and a write of one register accepted in one cycle return the old value. A W1C write to
+       IRQ in the cycle of a new completion leaves the bit set.
+     - read-write collision on RW, RO and W1C registers, IRQ set and clear in one cycle
+
+Admission and errors
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_rr``
+     - Round-robin order over the sixteen contexts, context 0 first after reset, skipping contexts
+       that are disabled, empty, have a ring below 2 entries or a full completion ring
+     - every context admitted, wrap from 15 to 0, each reason for a skip
+   * - ``top_desc_err``
+     - Every DESC rule broken alone gives DESC with tag and opcode from the descriptor and no datapath
+       activity (``seq_all_unit_en`` stays zero)
+     - each rule, misaligned unused address word, key flags per opcode
+   * - ``top_param_err``
+     - Every PARAM rule broken alone gives PARAM, with each limit passed and failed at its boundary.
+       Hiding with m = 15 fails and with m = 16 passes (R5).
+     - each rule, n = 64 and 65535, 2 * omega + 64 = 512, 3 * omega_r + 64 = 512, delta = 32, k = 32
+   * - ``top_window``
+     - The parameter block and every used buffer, one byte outside the window at each end, give
+       WINDOW. Unused address words outside the window pass. K buffers are checked only with KEY_MEM.
+     - each buffer per opcode, low end, high end, window with WIN_END at or below WIN_BASE
+   * - ``top_check_order``
+     - Descriptors that fail several checks report the first in the order DESC, WINDOW on the
+       parameter block, PARAM, WINDOW on the buffers
+     - each pair of failing checks
+   * - ``top_bus_err``
+     - SLVERR and DECERR on the descriptor fetch (BUS, tag and opcode zero), on the parameter block,
+       on a job's read and write beats (BUS after the drain), and on the record write (ring fault,
+       CPL_TAIL unchanged)
+     - each response code in each phase
+   * - ``top_entropy_err``
+     - A run of identical entropy words reaching the cutoff stops the job with ENTROPY and zeroizes
+     - cutoff 0, 1, 2, 16 and 255, run in the reseed words and in the draws
+
+Rings
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_rings``
+     - DESC_HEAD and CPL_TAIL wrap with next(i), the descriptor index in the record, DESC_TAIL at or
+       above DESC_SIZE, CPL_FULL after reset and with a full ring
+     - ring sizes 2, 3 and 16, wrap of each index, completion ring full
+   * - ``top_cpl_full``
+     - One context's completion ring stays full while the other contexts keep running. The context is
+       skipped, stays pending, and resumes once CPL_HEAD moves. No record is lost or duplicated (S4).
+     - skip while others are admitted, CPL_HEAD write in the cycle of a completion
+   * - ``top_ring_fault``
+     - A descriptor slot or completion slot outside the window disables the context with RING_FAULT
+       and IRQ.FAULT, fetches nothing and writes no record. A CTRL write that sets ENABLE clears the
+       fault.
+     - descriptor slot out, completion slot out, clear by ENABLE
+   * - ``top_doorbell_race``
+     - Doorbell writes placed around the admission cycle. Every descriptor completes once, in ring
+       order.
+     - doorbell in the cycle admission reads DESC_TAIL
+
+Abort
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_abort``
+     - ABORT on an idle context clears ENABLE, keeps the pending descriptors and writes no record.
+       ABORT with ENABLE in one write leaves ENABLE cleared.
+     - abort idle, abort with ENABLE, abort between admission and the descriptor fetch
+   * - ``top_abort_run``
+     - ABORT at random points of a job gives an ABORT record, zeroized RAMs and a cleared ENABLE, and
+       other contexts go on. An abort in the cycle of a completion leaves the job's own status.
+     - abort in the descriptor fetch, the parameter fetch, each sequencer step and the record write
+
+Alarm
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_alarm``
+     - Alarm with no job running latches STATUS.ALARM, IRQ_STATUS bit 16 and ``irq_o``. ALARM_CLEAR
+       while ``alarm_i`` is high is ignored, admission resumes only after a clear with the input low.
+       Context registers keep their values.
+     - clear with the input high and low, clear in the cycle the alarm rises, alarm during the
+       zeroization after reset
+   * - ``top_alarm_run``
+     - Alarm at random points of a job, including the middle of a multiplier sweep and the record
+       write. The DMA drains with WSTRB zero, every RAM reads zero afterwards, the key port drops,
+       and every job without a completed record write gets an ALARM record after the drain.
+     - alarm in each step, during a write burst, during the record write before and after its
+       response, after a failed admission check
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_reset``
+     - ``rst_ni`` pulsed in mid-traffic (a write burst with 7 of 16 beats sent, reads outstanding, an
+       AXI4-Lite write accepted without response), with the bus models reset together. No port accepts
+       a transfer in reset, and an access presented in the first cycle after reset completes
+       correctly. The zeroization after reset sets STATUS bit 3 and records doorbells.
+     - reset in each job phase, first-cycle access on AW, W, AR, entropy and key ready, doorbell
+       during zeroization
+
+DMA and AXI
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``unit_dma_bursts``
+     - Bursts of at most 16 beats that never cross 4 KB, fixed AxSIZE, AxBURST, AxCACHE and AxPROT,
+       full write strobes, for random addresses and lengths
+     - split at 4 KB, every length from 1 to 16 beats
+   * - ``unit_dma_domains``
+     - One read ID outstanding, an idle cycle before a change of read ID, a zero cycle on W between
+       domains, RID steering to the right buffer, up to 8 reads in flight, RREADY high under zero-wait
+       memory (R2)
+     - 8 reads in flight, each change of ID, back-to-back share loads
+   * - ``unit_dma_drain``
+     - On alarm or stop, read data is discarded and write bursts finish with WDATA and WSTRB zero
+     - drain with reads only, writes only, both
+   * - ``unit_dma_window``
+     - A request outside the window is refused before it is issued and reported as a window error
+     - low end, high end, request ending at WIN_END
+   * - ``unit_dma_errors``
+     - SLVERR and DECERR on R and B beats give the bus error with the command's done
+     - each response code on each channel
+
+Entropy
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``unit_prng_draw``
+     - Secret draws take share 0 word j from v_j and share 1 word j from v_(W+j), the salt takes two
+       words in order, the capture register clears between words (R2)
+     - W = 2, 3 and 4, salt, entropy stall between the two shares
+   * - ``unit_prng_health``
+     - The repetition count fails at max(cutoff, 2) identical words and restarts at each job
+     - cutoff 0, 1, 2 and 255, run across the reseed and the draws
+   * - ``top_entropy_stall``
+     - ``entropy_valid_i`` dropped at random through key generation. The result is unchanged and the
+       datapath stalls with its state held.
+     - stall in the reseed, in a draw, in a sweep
+   * - ``top_reseed_stall``
+     - A small RESEED_LIMIT with entropy stalls during sweeps. The reseed waits for the next step or
+       chunk boundary and the P4 checker holds (R3).
+     - reseed due in mid-sweep, reseed at a chunk boundary, limit 0
+
+Keccak
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``unit_keccak_shake``
+     - SHAKE256 of both shares against ``hashlib.shake_256`` for absorb lengths 0 to 600 bytes,
+       domain bytes, squeeze lengths including "until clear", and recombined public output
+     - absorb lengths 135, 136 and 137, squeeze over several blocks, public and secret output
+   * - ``unit_keccak_stall``
+     - Random valid and ready on absorb and squeeze and randomness valid dropping. The output is
+       unchanged and the state is held while stalled.
+     - stall in absorb, in permutation, in squeeze
+
+PRNG
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``unit_prng_fields``
+     - Keccak-p[400] output against a Python model, field positions and widths, a step only on a
+       draw, no bit given to two consumers
+     - each field drawn alone and together
+   * - ``unit_prng_reseed``
+     - Reseed from 24 words at job start, a due reseed taken only at a boundary pulse, RESEED_LIMIT 0
+       never reseeds (R3)
+     - reseed due with and without a boundary pending
+
+Conversions
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``unit_conv_submodn``
+     - Exhaustive 4-bit check of SubModN, with each output share uniform over the randomness, the
+       fixed latency and the stall input
+     - every input pair and random value at 4 bits, stall in each stage
+   * - ``unit_conv_b2a_a2b``
+     - B2A mod 2^32 and mod n and A2B up to 48 bits against the model
+     - carry between shares, values near n and 2^32
+
+Samplers
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``unit_samp_rej``
+     - SampleFixedWeightVect$ against the model for every parameter set, with streams rich in
+       rejections and duplicates
+     - rejected sample, duplicate in y, duplicate in x, x equal to y, collisions that exhaust a
+       squeezed block
+   * - ``unit_samp_fixed``
+     - SampleFixedWeightVect of r2, e and r1 from one stream against the model
+     - duplicate replaced by its index, carry correction taken
+   * - ``unit_samp_bank_collision``
+     - Directed streams in which a candidate collides with a bank member that was replaced by its
+       index, and, for the key sampler, with a member accepted earlier in the same bank (S3)
+     - collision with a replaced member, with an accepted member, at each bank position
+   * - ``unit_samp_vect``
+     - SampleVect writes h with the bits at and above n cleared to every active lane
+     - n a multiple of 64 and not
+   * - ``unit_samp_rate``
+     - The duplicate checks compare a bank of four candidates per RAM read (R6)
+     - full bank, partial last bank
+
+Multiplier
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``unit_mul_product``
+     - dense * sparse1 + sparse2 against galois and NumPy for every parameter set at 1 and 2 lanes
+     - n not a multiple of 64, inserted bit in the last partial word, no second sparse vector
+   * - ``unit_mul_rotation``
+     - Rotation shares of 0 and n - 1 and a rotation that splices the partial last word with word 0
+     - each splice case
+   * - ``unit_mul_latency``
+     - Average latency within 2% of ceil(omega/C) * (m + 11) + 4C + 40 cycles
+     - each parameter set at each built lane count
+   * - ``unit_mul_rand_bits``
+     - At most 81 random bits drawn per cycle (R9)
+     - 1 and 2 lanes, 4 lanes and hiding (planned)
+   * - ``unit_mul_mask_use``
+     - Properties P2, P4 and P5 and the mask-word use rule in the bound checkers (R10)
+     - every chunk of a product, stall on randomness in mid-sweep
+   * - ``unit_mul_lanes4`` (planned)
+     - Products and latency at 4 lanes
+     - every parameter set
+   * - ``unit_mul_hiding_sweep`` (planned)
+     - The hidden sweep visits each word once and adds at most 5 cycles per chunk, with t1 = m - 1
+       and the jitter wrapping, also as a formal proof at m = 16 (R5)
+     - t1 = 1 and m - 1, j = 0 and 7
+
+Key generation
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_keygen``
+     - Key generation for every parameter set against the C model, the ek layout, the XOR of the dk
+       shares, the entropy word order and the completion record
+     - 1 and 2 lanes, random memory latency, each parameter set
+   * - ``top_keygen_contexts``
+     - Key generation queued on several contexts at once, records in ring order per context
+     - all sixteen contexts busy
+   * - ``top_layouts`` (planned)
+     - Two byte layouts give the same results as the model in each layout (S5)
+     - each programmable field
+
+Encapsulation
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_encaps`` (planned)
+     - Encapsulation for every parameter set against the model, the ciphertext layout and K as two
+       shares (R1)
+     - KEY_MEM, KEY_PORT, both, 1, 2 and 4 lanes, hiding
+   * - ``top_encaps_ek_rewrite`` (planned)
+     - The memory model rewrites ek after its last read beat and before s is used. The result equals
+       the model on the original ek, and ek is read once (S2).
+     - rewrite of seed_ek, of s, of bits above n
+   * - ``top_key_port`` (planned)
+     - Share 0 then share 1 with context and share tags, a zero cycle between them, beats held under
+       backpressure, a beat withdrawn on abort and alarm
+     - backpressure on each share, abort between the shares
+
+Decapsulation
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_decaps`` (planned)
+     - Decapsulation of valid ciphertexts for every parameter set returns K (R1)
+     - KEY_MEM, KEY_PORT, both, 1, 2 and 4 lanes
+   * - ``top_decaps_reject`` (planned)
+     - Tampered ciphertexts that differ from a valid one in u, in v, in the last bit of v, in the
+       salt, or in the bits of u above n, each return the model's K_bar, and the keys differ from
+       each other and from K (S1). The status is OK.
+     - each tampered field
+   * - ``top_decaps_ek_rewrite`` (planned)
+     - As ``top_encaps_ek_rewrite`` for decapsulation (S2)
+     - rewrite of s after the read of ek
+   * - ``top_decaps_cycles`` (planned)
+     - At the HQC-1 set with 4 lanes and zero-wait memory, at most 75,000 cycles from doorbell to
+       completion. A valid and a tampered ciphertext give the same cycle count and RAM address
+       trace (R6, R8).
+     - valid, tampered in u, tampered in v
+   * - ``unit_rm_decode`` (planned)
+     - Reed-Muller decoding with duplication against the model, ties to the lowest index (R8)
+     - each rm_dup, errors up to the decoding limit, ties
+   * - ``unit_rs_decode`` (planned)
+     - Reed-Solomon decoding against galois and reedsolo in constant time
+     - 0 to delta errors, error in a parity symbol and in a message symbol
+   * - ``unit_cmp_select`` (planned)
+     - Word compare over u and the first l bits of v and the masked key select
+     - mismatch in the first, a middle and the last word
+
+Idle power
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_idle``
+     - With every ring empty, ``seq_all_unit_en`` and ``ram_any_cs`` stay zero and no flop outside
+       dpk_host is enabled over 10,000 cycles (R7)
+     - after the zeroization that follows reset, after a job, after an alarm is cleared
