@@ -543,10 +543,11 @@ module dpk_host_job
 
   // register file
   assign job_regs_event_o = '{
+          admit: admit,
           desc_fetch: fetch_event,
           cpl_written: written_event,
           ring_fault: fault_event,
-          ctx: ctx_q,
+          ctx: admit ? grant : ctx_q,
           status: status_q
       };
   assign job_regs_busy_o = active;

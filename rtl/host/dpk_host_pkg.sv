@@ -55,6 +55,7 @@ package dpk_host_pkg;
 
   // job events reported to the register file
   typedef struct packed {
+    logic            admit;
     logic            desc_fetch;
     logic            cpl_written;
     logic            ring_fault;

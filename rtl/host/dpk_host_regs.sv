@@ -105,10 +105,19 @@ module dpk_host_regs
     end
   end
 
-  assign regs_prng_cfg_o = '{
+  // the running job keeps the settings from its admission
+  dpk_prng_cfg_t prng_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) prng_cfg_q <= '{reseed_limit: ReseedLimitReset, cutoff: CutoffReset};
+    else if (job_regs_event_i.admit)
+      prng_cfg_q <= '{
           reseed_limit: reseed_limit_q,
           cutoff: (cutoff_q < CutoffMin) ? CutoffMin : cutoff_q
       };
+  end
+
+  assign regs_prng_cfg_o = prng_cfg_q;
 
   // interrupt
   logic [NumCtx:0] irq_status;

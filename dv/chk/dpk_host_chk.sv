@@ -1,0 +1,240 @@
+module dpk_host_chk
+  import dpk_pkg::*;
+  import dpk_host_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic s_axil_awvalid_i,
+    input logic s_axil_awready_o,
+    input logic s_axil_wvalid_i,
+    input logic s_axil_wready_o,
+    input logic s_axil_bvalid_o,
+    input logic s_axil_bready_i,
+    input logic [1:0] s_axil_bresp_o,
+    input logic s_axil_arvalid_i,
+    input logic s_axil_arready_o,
+    input logic s_axil_rvalid_o,
+    input logic s_axil_rready_i,
+    input logic [RegDataW-1:0] s_axil_rdata_o,
+    input logic [1:0] s_axil_rresp_o,
+
+    input logic                       admit_i,
+    input logic          [  CtxW-1:0] admit_ctx_i,
+    input logic                       fetch_i,
+    input logic                       written_i,
+    input logic                       fault_i,
+    input logic          [  CtxW-1:0] event_ctx_i,
+    input dpk_host_ctx_t [NumCtx-1:0] ctx_state_i,
+    input logic                       alarm_latched_i,
+    input logic                       alarm_sync_i,
+    input logic                       job_idle_i,
+
+    input logic        host_seq_start_o,
+    input logic        host_seq_abort_o,
+    input logic        seq_host_done_i,
+    input logic        seq_host_ready_i,
+    input logic        cpl_valid_i,
+    input logic        cpl_last_i,
+    input logic [15:0] cpl_index_i,
+    input logic        dma_host_ready_i
+);
+
+  // disable iff samples the asynchronous reset as data, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+
+  // no transfer is accepted or offered in reset
+  quiet_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |->
+      !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o &&
+      !s_axil_bvalid_o && !s_axil_rvalid_o);
+
+  // response channels hold until taken
+  bvalid_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable(
+      s_axil_bresp_o
+  ));
+
+  rvalid_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_rvalid_o && !s_axil_rready_i |=>
+      s_axil_rvalid_o && $stable(
+      s_axil_rdata_o
+  ) && $stable(
+      s_axil_rresp_o
+  ));
+
+  slverr_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_rvalid_o && s_axil_rresp_o != 2'b00 |-> s_axil_rdata_o == '0);
+
+  // one outstanding write and one outstanding read
+  int aw_open, w_open, ar_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open <= 0;
+      w_open  <= 0;
+      ar_open <= 0;
+    end else begin
+      aw_open <= aw_open + int'(s_axil_awvalid_i && s_axil_awready_o)
+          - int'(s_axil_bvalid_o && s_axil_bready_i);
+      w_open <= w_open + int'(s_axil_wvalid_i && s_axil_wready_o)
+          - int'(s_axil_bvalid_o && s_axil_bready_i);
+      ar_open <= ar_open + int'(s_axil_arvalid_i && s_axil_arready_o)
+          - int'(s_axil_rvalid_o && s_axil_rready_i);
+    end
+  end
+
+  outstanding_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_open <= 1 && w_open <= 1 && ar_open <= 1 && aw_open >= 0 && w_open >= 0 && ar_open >= 0);
+
+  bresp_after_both_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_bvalid_o |-> aw_open == 1 && w_open == 1);
+
+  rresp_after_ar_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axil_rvalid_o |-> ar_open == 1);
+
+  // admission only of an eligible context, never during an alarm
+  function automatic logic cpl_free(input logic [RingIdxW-1:0] tail,
+                                    input logic [RingIdxW-1:0] size,
+                                    input logic [RingIdxW-1:0] head);
+    logic [RingIdxW:0] bumped;
+    bumped = {1'b0, tail} + 1'b1;
+    if (bumped >= {1'b0, size}) bumped = '0;
+    return bumped[RingIdxW-1:0] != head;
+  endfunction
+
+  // only the ring fields of the admitted context are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  dpk_host_ctx_t admit_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign admit_state = ctx_state_i[admit_ctx_i];
+
+  admit_cpl_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_i |-> cpl_free(
+      admit_state.cpl_tail, admit_state.cpl_size, admit_state.cpl_head
+  ) && admit_state.cpl_size >= 2);
+
+  admit_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_i |-> admit_state.enable && admit_state.desc_size >= 2 &&
+      admit_state.desc_head != admit_state.desc_tail);
+
+  admit_no_alarm_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_i |-> !alarm_latched_i && !alarm_sync_i);
+
+  // one job at a time
+  logic seq_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) seq_busy_q <= 1'b0;
+    else if (host_seq_start_o || seq_host_done_i) seq_busy_q <= host_seq_start_o;
+  end
+
+  admit_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_i |-> job_idle_i && !seq_busy_q && seq_host_ready_i);
+
+  start_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_seq_start_o |-> !seq_busy_q && seq_host_ready_i);
+
+  abort_in_job_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_seq_abort_o |-> seq_busy_q);
+
+  start_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_seq_start_o |=> !host_seq_start_o);
+
+  // completion records per context in fetch order
+  logic [NumCtx-1:0] open_q;
+  logic [NumCtx-1:0][RingIdxW-1:0] index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q  <= '0;
+      index_q <= '0;
+    end else begin
+      if (fetch_i) begin
+        open_q[event_ctx_i]  <= 1'b1;
+        index_q[event_ctx_i] <= ctx_state_i[event_ctx_i].desc_head;
+      end
+      if (written_i || (fault_i && open_q[event_ctx_i])) open_q[event_ctx_i] <= 1'b0;
+    end
+  end
+
+  fetch_after_record_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_i |-> open_q == '0);
+
+  record_for_fetch_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) written_i |-> open_q[event_ctx_i]);
+
+  record_index_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_i && cpl_last_i && dma_host_ready_i |->
+      cpl_index_i == index_q[event_ctx_i] && open_q[event_ctx_i]);
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_ring
+    cpl_tail_step_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+        ctx_state_i[c].cpl_tail
+    ) |-> $past(
+        written_i
+    ) && $past(
+        event_ctx_i
+    ) == CtxW'(c));
+
+    desc_head_step_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+        ctx_state_i[c].desc_head
+    ) |-> $past(
+        fetch_i
+    ) && $past(
+        event_ctx_i
+    ) == CtxW'(c));
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_host dpk_host_chk u_host_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_sync_n),
+    .s_axil_awvalid_i(s_axil_awvalid_i),
+    .s_axil_awready_o(s_axil_awready_o),
+    .s_axil_wvalid_i (s_axil_wvalid_i),
+    .s_axil_wready_o (s_axil_wready_o),
+    .s_axil_bvalid_o (s_axil_bvalid_o),
+    .s_axil_bready_i (s_axil_bready_i),
+    .s_axil_bresp_o  (s_axil_bresp_o),
+    .s_axil_arvalid_i(s_axil_arvalid_i),
+    .s_axil_arready_o(s_axil_arready_o),
+    .s_axil_rvalid_o (s_axil_rvalid_o),
+    .s_axil_rready_i (s_axil_rready_i),
+    .s_axil_rdata_o  (s_axil_rdata_o),
+    .s_axil_rresp_o  (s_axil_rresp_o),
+    .admit_i         (job_regs_event.admit),
+    .admit_ctx_i     (job_regs_event.ctx),
+    .fetch_i         (job_regs_event.desc_fetch),
+    .written_i       (job_regs_event.cpl_written),
+    .fault_i         (job_regs_event.ring_fault),
+    .event_ctx_i     (job_regs_event.ctx),
+    .ctx_state_i     (u_regs.ctx_state),
+    .alarm_latched_i (regs_job_alarm),
+    .alarm_sync_i    (alarm_sync),
+    .job_idle_i      (!job_regs_busy),
+    .host_seq_start_o(host_seq_start_o),
+    .host_seq_abort_o(host_seq_abort_o),
+    .seq_host_done_i (seq_host_done_i),
+    .seq_host_ready_i(seq_host_ready_i),
+    .cpl_valid_i     (host_dma_strm_o.valid),
+    .cpl_last_i      (host_dma_strm_o.last),
+    .cpl_index_i     (host_dma_strm_o.data[47:32]),
+    .dma_host_ready_i(dma_host_ready_i)
+);
