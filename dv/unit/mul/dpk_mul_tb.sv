@@ -1,0 +1,447 @@
+module dpk_mul_tb;
+
+  import dpk_pkg::*;
+
+  localparam int unsigned SubModNLatency = dpk_conv_pkg::SubModNLatency;
+  localparam int unsigned StallLong = 40;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  // unit ports
+  logic seq_mul_en;
+  logic seq_mul_clear;
+  logic seq_mul_start;
+  dpk_mul_cmd_t seq_mul_cmd;
+  dpk_param_t seq_all_param;
+  logic mul_seq_done;
+  dpk_coef_req_t mul_coef0_req, mul_coef1_req;
+  logic [CoefW-1:0] coef0_rdata, coef1_rdata;
+  dpk_dense_req_t mul_dense_req[MaxLanes];
+  logic [WordW-1:0] dense_rdata[MaxLanes];
+  dpk_acc_rd_req_t mul_acc0_rd, mul_acc1_rd;
+  dpk_acc_wr_req_t mul_acc0_wr, mul_acc1_wr;
+  logic [WordW-1:0] acc0_rdata, acc1_rdata;
+  dpk_submodn_req_t mul_conv_submodn;
+  logic [RandMulAuxW-1:0] mul_conv_submodn_rand;
+  logic mul_conv_stall;
+  dpk_submodn_rsp_t conv_mul_submodn;
+  logic [RandMulW-1:0] prng_mul_rand;
+  logic prng_mul_valid;
+  logic mul_prng_draw;
+  logic mul_prng_boundary;
+
+  dpk_mul u_dut (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .seq_mul_en_i           (seq_mul_en),
+      .seq_mul_clear_i        (seq_mul_clear),
+      .seq_mul_start_i        (seq_mul_start),
+      .seq_mul_cmd_i          (seq_mul_cmd),
+      .seq_all_param_i        (seq_all_param),
+      .mul_seq_done_o         (mul_seq_done),
+      .mul_coef0_req_o        (mul_coef0_req),
+      .mul_coef1_req_o        (mul_coef1_req),
+      .coef0_mul_rdata_i      (coef0_rdata),
+      .coef1_mul_rdata_i      (coef1_rdata),
+      .mul_dense_req_o        (mul_dense_req),
+      .dense_mul_rdata_i      (dense_rdata),
+      .mul_acc0_rd_o          (mul_acc0_rd),
+      .mul_acc0_wr_o          (mul_acc0_wr),
+      .acc0_mul_rdata_i       (acc0_rdata),
+      .mul_acc1_rd_o          (mul_acc1_rd),
+      .mul_acc1_wr_o          (mul_acc1_wr),
+      .acc1_mul_rdata_i       (acc1_rdata),
+      .mul_conv_submodn_o     (mul_conv_submodn),
+      .mul_conv_submodn_rand_o(mul_conv_submodn_rand),
+      .mul_conv_stall_o       (mul_conv_stall),
+      .conv_mul_submodn_i     (conv_mul_submodn),
+      .prng_mul_rand_i        (prng_mul_rand),
+      .prng_mul_valid_i       (prng_mul_valid),
+      .mul_prng_draw_o        (mul_prng_draw),
+      .mul_prng_boundary_o    (mul_prng_boundary)
+  );
+
+  // ram ports, owned by the testbench outside the jobs
+  logic tb_owns;
+  dpk_coef_req_t tb_coef0_req, tb_coef1_req, coef0_req, coef1_req;
+  dpk_dense_req_t tb_dense_req, dense_req[MaxLanes];
+  dpk_acc_rd_req_t tb_acc_rd, acc0_rd, acc1_rd;
+  dpk_acc_wr_req_t tb_acc0_wr, tb_acc1_wr, acc0_wr, acc1_wr;
+
+  assign coef0_req = tb_owns ? tb_coef0_req : mul_coef0_req;
+  assign coef1_req = tb_owns ? tb_coef1_req : mul_coef1_req;
+  assign acc0_rd   = tb_owns ? tb_acc_rd : mul_acc0_rd;
+  assign acc1_rd   = tb_owns ? tb_acc_rd : mul_acc1_rd;
+  assign acc0_wr   = tb_owns ? tb_acc0_wr : mul_acc0_wr;
+  assign acc1_wr   = tb_owns ? tb_acc1_wr : mul_acc1_wr;
+
+  dpk_ram_1p #(
+      .Depth(CoefDepth),
+      .Width(CoefW)
+  ) u_coef0 (
+      .clk_i  (clk_i),
+      .cs_i   (coef0_req.cs),
+      .we_i   (coef0_req.we),
+      .addr_i (coef0_req.addr),
+      .wdata_i(coef0_req.wdata),
+      .rdata_o(coef0_rdata)
+  );
+
+  dpk_ram_1p #(
+      .Depth(CoefDepth),
+      .Width(CoefW)
+  ) u_coef1 (
+      .clk_i  (clk_i),
+      .cs_i   (coef1_req.cs),
+      .we_i   (coef1_req.we),
+      .addr_i (coef1_req.addr),
+      .wdata_i(coef1_req.wdata),
+      .rdata_o(coef1_rdata)
+  );
+
+  for (genvar lane = 0; lane < MaxLanes; lane++) begin : g_dense
+    assign dense_req[lane] = tb_owns ? tb_dense_req : mul_dense_req[lane];
+
+    dpk_ram_1p #(
+        .Depth(DenseDepth),
+        .Width(WordW)
+    ) u_dense (
+        .clk_i  (clk_i),
+        .cs_i   (dense_req[lane].cs),
+        .we_i   (dense_req[lane].we),
+        .addr_i (dense_req[lane].addr),
+        .wdata_i(dense_req[lane].wdata),
+        .rdata_o(dense_rdata[lane])
+    );
+  end
+
+  dpk_ram_1r1w #(
+      .Depth(AccDepth),
+      .Width(WordW)
+  ) u_acc0 (
+      .clk_i    (clk_i),
+      .rd_cs_i  (acc0_rd.cs),
+      .rd_addr_i(acc0_rd.addr),
+      .rd_data_o(acc0_rdata),
+      .wr_cs_i  (acc0_wr.cs),
+      .wr_addr_i(acc0_wr.addr),
+      .wr_data_i(acc0_wr.wdata)
+  );
+
+  dpk_ram_1r1w #(
+      .Depth(AccDepth),
+      .Width(WordW)
+  ) u_acc1 (
+      .clk_i    (clk_i),
+      .rd_cs_i  (acc1_rd.cs),
+      .rd_addr_i(acc1_rd.addr),
+      .rd_data_o(acc1_rdata),
+      .wr_cs_i  (acc1_wr.cs),
+      .wr_addr_i(acc1_wr.addr),
+      .wr_data_i(acc1_wr.wdata)
+  );
+
+  // test settings
+  string case_dir;
+  int unsigned stall_mode;
+  int unsigned jobs;
+  int unsigned clear_mid;
+  logic aux_forced;
+  logic [RandMulAuxW-1:0] aux_value;
+  int unsigned n;
+  int unsigned omega;
+  int unsigned insert;
+  int unsigned lanes_log2;
+  int unsigned base1;
+  int unsigned base2;
+  int unsigned m;
+  int errors = 0;
+
+  logic [CoefW-1:0] coef0_image[CoefDepth];
+  logic [CoefW-1:0] coef1_image[CoefDepth];
+  logic [WordW-1:0] dense_image[DenseDepth];
+  logic [WordW-1:0] expect_image[DenseDepth];
+
+  // randomness source, a new word after every draw
+  logic stall_long;
+  logic en_drop;
+  logic run_en;
+
+  function automatic logic [RandMulW-1:0] fresh_rand();
+    logic [RandMulW-1:0] value;
+    value = {$urandom(), $urandom(), $urandom()};
+    if (aux_forced) value[RandMulMaskW+:RandMulAuxW] = aux_value;
+    return value;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prng_mul_rand <= '0;
+      prng_mul_valid <= 1'b0;
+      en_drop <= 1'b0;
+    end else begin
+      if (mul_prng_draw || !prng_mul_valid) prng_mul_rand <= fresh_rand();
+      prng_mul_valid <= stall_long ? 1'b0 : (stall_mode == 0) ? 1'b1 : (($urandom() % 8) != 0);
+      en_drop <= (stall_mode >= 2) && (($urandom() % 16) == 0);
+    end
+  end
+
+  assign seq_mul_en = run_en && !en_drop;
+
+  // long stall in the middle of the second sweep
+  int unsigned lane0_reads;
+  int unsigned stall_count;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane0_reads <= 0;
+      stall_long  <= 1'b0;
+      stall_count <= 0;
+    end else begin
+      if (seq_mul_start) begin
+        lane0_reads <= 0;
+      end else if (mul_dense_req[0].cs && !tb_owns) begin
+        lane0_reads <= lane0_reads + 1;
+      end
+      if (stall_mode != 0 && lane0_reads == m + m / 2 && stall_count == 0 && !stall_long) begin
+        stall_long  <= 1'b1;
+        stall_count <= StallLong;
+      end else if (stall_count > 1) begin
+        stall_count <= stall_count - 1;
+      end else if (stall_count == 1) begin
+        stall_count <= 0;
+        stall_long  <= 1'b0;
+      end
+    end
+  end
+
+  // submodn stand-in: (share0 ^ share1) - sa1 mod n after a fixed latency, frozen by stall
+  dpk_submodn_rsp_t conv_pipe[SubModNLatency];
+  logic last_req;
+  int conv_errors;
+
+  function automatic logic [NW-1:0] sub_mod_n(input logic [NW-1:0] value, input logic [NW-1:0] sa1);
+    int unsigned result;
+    result = (int'(value) >= int'(sa1)) ? value - sa1 : value + n - sa1;
+    return NW'(result);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < SubModNLatency; s++) conv_pipe[s] <= '0;
+      last_req <= 1'b0;
+      conv_errors <= 0;
+    end else if (seq_mul_clear) begin
+      // the sequencer clears the conversion unit together with the multiplier
+      for (int s = 0; s < SubModNLatency; s++) conv_pipe[s] <= '0;
+      last_req <= 1'b0;
+    end else if (!mul_conv_stall) begin
+      conv_pipe[0].valid <= mul_conv_submodn.valid;
+      conv_pipe[0].sa0 <= mul_conv_submodn.valid ? sub_mod_n(
+          mul_conv_submodn.share0 ^ mul_conv_submodn.share1, mul_conv_submodn.sa1
+      ) : '0;
+      for (int s = 1; s < SubModNLatency; s++) conv_pipe[s] <= conv_pipe[s-1];
+      last_req <= mul_conv_submodn.valid;
+      if (mul_conv_submodn.valid) begin
+        if (last_req) begin
+          $error("submodn requests in consecutive cycles");
+          conv_errors <= conv_errors + 1;
+        end
+        if (int'(mul_conv_submodn.share0 ^ mul_conv_submodn.share1) >= n
+            || int'(mul_conv_submodn.sa1) >= n) begin
+          $error("submodn operand out of range");
+          conv_errors <= conv_errors + 1;
+        end
+        if (aux_forced && mul_conv_submodn.sa1 != NW'(aux_value)) begin
+          $error("rotation share %0d, forced %0d", mul_conv_submodn.sa1, aux_value);
+          conv_errors <= conv_errors + 1;
+        end
+      end
+    end
+  end
+
+  assign conv_mul_submodn = conv_pipe[SubModNLatency-1];
+
+  // stimulus
+  task automatic tick(int unsigned cycles = 1);
+    repeat (cycles) @(posedge clk_i);
+  endtask
+
+  task automatic load_rams();
+    tb_owns = 1'b1;
+    for (int unsigned a = 0; a < CoefDepth; a++) begin
+      tb_coef0_req <= '{cs: 1'b1, we: 1'b1, addr: CoefAddrW'(a), wdata: coef0_image[a]};
+      tb_coef1_req <= '{cs: 1'b1, we: 1'b1, addr: CoefAddrW'(a), wdata: coef1_image[a]};
+      tick();
+    end
+    tb_coef0_req <= '0;
+    tb_coef1_req <= '0;
+    for (int unsigned a = 0; a < m; a++) begin
+      tb_dense_req <= '{cs: 1'b1, we: 1'b1, addr: DenseAddrW'(a), wdata: dense_image[a]};
+      tb_acc0_wr   <= '{cs: 1'b1, addr: AccAddrW'(a), wdata: {$urandom(), $urandom()}};
+      tb_acc1_wr   <= '{cs: 1'b1, addr: AccAddrW'(a), wdata: {$urandom(), $urandom()}};
+      tick();
+    end
+    tb_dense_req <= '0;
+    tb_acc0_wr   <= '0;
+    tb_acc1_wr   <= '0;
+    tick();
+    tb_owns = 1'b0;
+  endtask
+
+  task automatic check_product(int unsigned job);
+    logic [WordW-1:0] share0;
+    logic [WordW-1:0] share1;
+    int unsigned wrong = 0;
+    tb_owns = 1'b1;
+    for (int unsigned a = 0; a < m; a++) begin
+      tb_acc_rd <= '{cs: 1'b1, addr: AccAddrW'(a)};
+      tick();
+      #1;
+      share0 = acc0_rdata;
+      share1 = acc1_rdata;
+      if ((share0 ^ share1) !== expect_image[a]) begin
+        if (wrong < 5) begin
+          $error("job %0d word %0d: shares xor to %h, expected %h", job, a, share0 ^ share1,
+                 expect_image[a]);
+        end
+        wrong++;
+      end
+      if (share1 == expect_image[a] && expect_image[a] != '0 && (a + 1) * 64 <= n) begin
+        $error("job %0d word %0d: share 1 carries the product unmasked", job, a);
+        wrong++;
+      end
+    end
+    tb_acc_rd <= '0;
+    tick();
+    tb_owns = 1'b0;
+    errors += wrong;
+  endtask
+
+  task automatic run_job(int unsigned job, output int unsigned cycles);
+    cycles = 0;
+    run_en = 1'b1;
+    while (en_drop) tick();
+    seq_mul_start <= 1'b1;
+    tick();
+    seq_mul_start <= 1'b0;
+    cycles = 1;
+    while (!(mul_seq_done)) begin
+      tick();
+      cycles++;
+      if (cycles > 4 * ((omega + 1) * (m + 11) + 400)) begin
+        $fatal(1, "job %0d: no done after %0d cycles", job, cycles);
+      end
+    end
+    tick();
+    run_en = 1'b0;
+    tick(2);
+  endtask
+
+  task automatic clear_in_flight();
+    int unsigned wait_cycles;
+    run_en = 1'b1;
+    while (en_drop) tick();
+    seq_mul_start <= 1'b1;
+    tick();
+    seq_mul_start <= 1'b0;
+    wait_cycles = 0;
+    while (lane0_reads < m + 3 && wait_cycles < 10 * (m + 200)) begin
+      tick();
+      wait_cycles++;
+    end
+    while (en_drop) tick();
+    seq_mul_clear <= 1'b1;
+    tick();
+    seq_mul_clear <= 1'b0;
+    tick(3);
+    if (u_dut.u_ctrl.state_q != u_dut.u_ctrl.CtrlIdle) begin
+      $error("clear left the controller busy");
+      errors++;
+    end
+    if (u_dut.g_lane[0].u_branch.entry_q != '0 || u_dut.g_lane[0].u_branch.win_q != '0
+        || u_dut.u_prep.rot_q != '0 || u_dut.u_wr0.out_q != '0 || u_dut.u_mask.sigma_q != '0) begin
+      $error("clear left secret registers set");
+      errors++;
+    end
+    run_en = 1'b0;
+    tick(2);
+  endtask
+
+  int unsigned target;
+  longint unsigned total_cycles;
+  int unsigned cycles;
+  int file;
+  int fields;
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
+    if (!$value$plusargs("stall=%d", stall_mode)) stall_mode = 0;
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 1;
+    if (!$value$plusargs("clear_mid=%d", clear_mid)) clear_mid = 0;
+    aux_forced = $value$plusargs("aux=%d", aux_value);
+
+    file = $fopen({case_dir, "/params.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/params.txt", case_dir);
+    fields = $fscanf(file, "%d %d %d %d %d %d", n, omega, insert, lanes_log2, base1, base2);
+    if (fields != 6) $fatal(1, "bad params.txt");
+    $fclose(file);
+    $readmemh({case_dir, "/coef0.hex"}, coef0_image);
+    $readmemh({case_dir, "/coef1.hex"}, coef1_image);
+    $readmemh({case_dir, "/dense.hex"}, dense_image);
+    $readmemh({case_dir, "/expect.hex"}, expect_image);
+    m = (n + 63) / 64;
+
+    seq_mul_cmd = '{
+        sparse1_base: CoefAddrW'(base1),
+        sparse2_base: CoefAddrW'(base2),
+        weight: 8'(omega),
+        insert: insert[0]
+    };
+    seq_all_param = '0;
+    seq_all_param.n = NW'(n);
+    seq_all_param.m = WordCountW'(m);
+    seq_all_param.omega = 8'(omega);
+    seq_all_param.lanes_log2 = LaneW'(lanes_log2);
+
+    tb_owns = 1'b1;
+    run_en = 1'b0;
+    seq_mul_clear = 1'b0;
+    seq_mul_start = 1'b0;
+    tb_coef0_req = '0;
+    tb_coef1_req = '0;
+    tb_dense_req = '0;
+    tb_acc_rd = '0;
+    tb_acc0_wr = '0;
+    tb_acc1_wr = '0;
+    tick(3);
+    rst_ni = 1'b1;
+    tick(2);
+
+    if (clear_mid != 0) begin
+      load_rams();
+      clear_in_flight();
+    end
+
+    total_cycles = 0;
+    for (int unsigned job = 0; job < jobs; job++) begin
+      load_rams();
+      run_job(job, cycles);
+      check_product(job);
+      total_cycles += cycles;
+      $display("LATENCY job %0d cycles %0d", job, cycles);
+    end
+
+    target = ((omega + (1 << lanes_log2) - 1) >> lanes_log2) * (m + 11) + 4 * (1 << lanes_log2) + 40;
+    $display("LATENCY n %0d omega %0d lanes %0d average %0d target %0d", n, omega, 1 << lanes_log2,
+             total_cycles / jobs, target);
+
+    errors += conv_errors;
+    if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
+    $display("PASS dpk_mul n %0d omega %0d lanes %0d insert %0d stall %0d jobs %0d", n, omega,
+             1 << lanes_log2, insert, stall_mode, jobs);
+    $finish;
+  end
+
+endmodule
