@@ -450,7 +450,7 @@ Offsets are relative to 0x100 + 0x40 * c. Ring indices are 16 bits wide.
      - CTRL
      - RW
      - 0
-     - [0] ENABLE, [1] ABORT (write 1, reads 1 until the abort has been handled), [2] IRQ_EN
+     - [0] ENABLE, [1] ABORT (write 1, clears itself), [2] IRQ_EN
    * - 0x2C
      - STATUS
      - RO
@@ -922,17 +922,18 @@ word, and every transferred word is used in the order received. A job uses the w
    * - Job
      - Entropy words in order
    * - Every job that passes admission
-     - w0 to w23, the PRNG reseed
+     - e0 to e23, the PRNG reseed
    * - Key generation
-     - w24 to w31 for seed_KEM, then w32 to w39 for sigma
+     - e24 to e31 for seed_KEM, then e32 to e39 for sigma
    * - Encapsulation
-     - 2W words for m with W = ceil(k/8), then 2 words for the salt
+     - e24 to e(23 + 2W) for m with W = ceil(k/8), then the next 2 words for the salt
    * - Decapsulation
      - No draws
 
 A secret of W words takes 2W consecutive words v_0 to v_(2W-1). Share 0 word j is v_j and share 1
 word j is v_(W+j), so the secret's word j is v_j XOR v_(W+j). The salt takes 2 words as they come,
 word 0 first. Message m is the first k bytes of its W words, and any further bytes are discarded.
+Words are numbered from e0, the first word the job receives.
 
 Further reseeds of 24 words each are taken when RESEED_LIMIT PRNG steps have passed since the last
 one, at the next step or multiplier chunk boundary. They come after the draws in the table, consume
@@ -1016,8 +1017,9 @@ bits. Then for i = omega_r - 1 down to 0, if support[i] equals any support[j] wi
 becomes i. The vector has bit support[i] set for every i.
 
 Both samplers compare candidates in banks of four. Each candidate is resolved against the final
-values of the bank members before it, including a member just replaced or accepted, so the result is
-always that of the sequential rules above.
+values of the bank members handled before it (the members above it in SampleFixedWeightVect),
+including a member just replaced or accepted, so the result is always that of the sequential rules
+above.
 
 Codes
 ~~~~~
@@ -1040,10 +1042,9 @@ Decode(w) maps an l-bit vector to k bytes. For each symbol i the decoder sums th
 S_j = sum over r of bit 128 * (i * rm_dup + r) + j of w, takes the Hadamard transform
 T[x] = sum over j of (-1)^popcount(x AND j) * S_j for x = 0 to 127, and subtracts 64 * rm_dup from
 T[0]. The symbol is the smallest x at which the absolute value of T[x] is largest, with bit 7 set
-when T[x] >= 0. The
-Reed-Solomon decoder then corrects up to delta symbol errors, with syndromes at alpha^1 to
-alpha^(2 * delta), a Berlekamp-Massey run of 2 * delta iterations, a Chien search over the n1
-positions and Forney's formula, and returns symbols 2 * delta to n1 - 1. With more than delta symbol
+when T[x] >= 0. The Reed-Solomon decoder then corrects up to delta symbol errors, with syndromes at
+alpha^1 to alpha^(2 * delta), a Berlekamp-Massey run of 2 * delta iterations, a Chien search over the
+n1 positions and Forney's formula, and returns symbols 2 * delta to n1 - 1. With more than delta symbol
 errors the returned bytes are not specified. The final key does not depend on them, because a
 message decoded wrongly does not re-encrypt to the ciphertext.
 
@@ -1140,9 +1141,8 @@ The interrupted job completes with ALARM. So does every job whose completion rec
 its write response when the alarm is seen, including one that failed an admission check. Its record
 is written to the slot fixed at admission once the drain is over and the synchronized ``alarm_i`` is
 low again, and CPL_TAIL advances once. A descriptor not yet fetched when the alarm is seen stays in
-its ring. Admission is
-refused until ``alarm_i`` is low and firmware writes 1 to ALARM_CLEAR. Context registers keep their
-values, and pending descriptors stay in their rings.
+its ring. Admission is refused until ``alarm_i`` is low and firmware writes 1 to ALARM_CLEAR. Context
+registers keep their values.
 
 Ordering
 --------
