@@ -392,18 +392,10 @@ module dpk_prng_tb;
   endtask
 
   // entropy draw, share j from words j and N + j
-  task automatic draw_case(input int unsigned words, input bit secret);
-    logic [WordW-1:0] w[8];
-    int unsigned total, beats, waited;
-    total = secret ? 2 * words : words;
-    for (int i = 0; i < 8; i++) w[i] = random_word();
-    for (int i = 0; i < total; i++) source_q.push_back(w[i]);
-    tick();
-    draw_start = 1'b1;
-    draw_cmd   = '{words: 3'(words), secret: secret};
-    tick();
-    draw_start = 1'b0;
-    beats = 0;
+  task automatic collect_draw(input int unsigned words, input bit secret,
+                              input logic [WordW-1:0] w[8]);
+    int unsigned beats, waited;
+    beats  = 0;
     waited = 0;
     while (beats < words && waited < Timeout) begin
       strm_ready = 1'($urandom_range(99) < 60);
@@ -442,12 +434,93 @@ module dpk_prng_tb;
     if (strm0.valid) fail("extra draw beat");
   endtask
 
+  task automatic draw_case(input int unsigned words, input bit secret);
+    logic [WordW-1:0] w[8];
+    int unsigned total;
+    total = secret ? 2 * words : words;
+    for (int i = 0; i < 8; i++) w[i] = random_word();
+    for (int i = 0; i < total; i++) source_q.push_back(w[i]);
+    tick();
+    draw_start = 1'b1;
+    draw_cmd   = '{words: 3'(words), secret: secret};
+    tick();
+    draw_start = 1'b0;
+    collect_draw(words, secret, w);
+  endtask
+
   task automatic test_draw();
     reseed_random();
     for (int words = 1; words <= DrawMaxWords; words++) begin
       draw_case(words, 1'b1);
       draw_case(words, 1'b0);
     end
+  endtask
+
+  // a reseed and a draw that meet take the entropy words in a fixed order
+  task automatic test_overlap();
+    logic [WordW-1:0] seed[PrngSeedWords];
+    logic [WordW-1:0] w[8];
+    int unsigned start, waited;
+    reseed_random();
+    for (int i = 0; i < PrngSeedWords; i++) seed[i] = random_word();
+    for (int i = 0; i < 8; i++) w[i] = random_word();
+
+    // reseed first, then the draw
+    for (int i = 0; i < PrngSeedWords; i++) source_q.push_back(seed[i]);
+    for (int i = 0; i < 8; i++) source_q.push_back(w[i]);
+    start = handshakes;
+    tick();
+    reseed = 1'b1;
+    draw_start = 1'b1;
+    draw_cmd = '{words: 3'd4, secret: 1'b1};
+    tick();
+    reseed = 1'b0;
+    draw_start = 1'b0;
+    collect_draw(4, 1'b1, w);
+    for (int i = 0; i < PrngSeedWords; i++) begin
+      if (taken_word[(start+i)%TakenDepth] != seed[i]) fail("draw word taken before the seed");
+    end
+    waited = 0;
+    while (!ready && waited < Timeout) begin
+      tick();
+      waited++;
+    end
+
+    // a due reseed that meets a draw waits for its last word
+    limit = 16'd2;
+    reseed_random();
+    draw_steps(2, 1'b0);
+    if (!dut.due_q) fail("reseed not due at the limit");
+    for (int i = 0; i < 8; i++) w[i] = random_word();
+    for (int i = 0; i < PrngSeedWords; i++) seed[i] = random_word();
+    for (int i = 0; i < 8; i++) source_q.push_back(w[i]);
+    for (int i = 0; i < PrngSeedWords; i++) source_q.push_back(seed[i]);
+    stall_pct = 50;
+    start = handshakes;
+    tick();
+    draw_start = 1'b1;
+    draw_cmd   = '{words: 3'd4, secret: 1'b1};
+    tick();
+    draw_start = 1'b0;
+    tick(3);
+    if (!dut.draw_fill) fail("draw not filling at the boundary");
+    mul_boundary = 1'b1;
+    tick();
+    mul_boundary = 1'b0;
+    if (!keccak_valid) fail("output stopped while the reseed waits for the draw");
+    collect_draw(4, 1'b1, w);
+    waited = 0;
+    while (!ready && waited < Timeout) begin
+      tick();
+      waited++;
+    end
+    if (handshakes - start != 8 + PrngSeedWords) fail("draw and reseed word count");
+    for (int i = 0; i < PrngSeedWords; i++) begin
+      if (taken_word[(start+8+i)%TakenDepth] != seed[i]) fail("seed word out of order");
+    end
+    if (dut.due_q || dut.pending_q) fail("held reseed not taken");
+    stall_pct = 0;
+    limit = '0;
   endtask
 
   // zeroize in one cycle
@@ -536,6 +609,7 @@ module dpk_prng_tb;
     test_no_limit();
     test_health();
     test_draw();
+    test_overlap();
     test_clear();
     test_disable();
     tick(5);
