@@ -329,7 +329,7 @@ module dpk_keccak
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .en_i    (keccak_prng_draw_o),
-      .clear_i (clear),
+      .clear_i (clear || start),
       .group_i (issue_group),
       .state0_i(state0),
       .state1_i(state1),

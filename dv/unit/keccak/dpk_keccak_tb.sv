@@ -9,48 +9,57 @@ module dpk_keccak_tb;
   localparam int unsigned FlagEndless = 4;
   localparam int unsigned FlagShare1Zero = 8;
   localparam int unsigned FlagAbort = 16;
-  localparam int unsigned BlockCycleLimit = 170;
-  localparam int unsigned CaseCycleLimit = 100_000;
+  localparam int unsigned FlagReset = 32;
+  localparam longint unsigned BlockCycleLimit = 170;
+  localparam longint unsigned CaseCycleLimit = 100_000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
 
-  logic force_en = 1'b0;
-  logic en_drop = 1'b0;
+  logic force_en;
+  logic en_drop;
   logic enable;
-  logic clear = 1'b0;
-  logic start = 1'b0;
-  dpk_keccak_cmd_t cmd = '0;
+  logic clear;
+  logic start;
+  dpk_keccak_cmd_t cmd;
   logic done;
 
-  dpk_strm_t abs0 = '0;
-  dpk_strm_t abs1 = '0;
+  dpk_strm_t abs0, abs1;
   logic abs_ready;
   dpk_strm_t sqz0, sqz1;
-  logic sqz_ready, sqz_stall = 1'b0;
+  logic sqz_ready, sqz_stall;
 
-  logic [RandKeccakW-1:0] rand_bits = '0;
-  logic rand_valid, rand_stall = 1'b0;
+  logic [RandKeccakW-1:0] rand_bits;
+  logic rand_valid, rand_stall;
   logic draw;
 
-  // case under test, read by the monitors
+  // case under test, written by the main process and read by the monitors
   logic [63:0] image[ImageWords];
-  logic no_stall = 1'b1;
-  logic case_public = 1'b0;
-  logic case_endless = 1'b0;
-  int unsigned case_expect = 0;
-  int unsigned case_out_words = 0;
-  int unsigned case_tail = 0;
-  int unsigned out_count = 0;
-  int unsigned done_count = 0;
-  int unsigned share1_nonzero = 0;
-  int unsigned errors = 0;
-  longint unsigned cycle = 0;
+  logic checking;
+  logic no_stall;
+  logic case_public;
+  logic case_endless;
+  int unsigned case_id;
+  int unsigned case_expect;
+  int unsigned case_out_words;
+  int unsigned case_tail;
+  int unsigned main_errors;
+  logic start_now;
   longint unsigned abs_cycle[MaxCaseWords];
-  longint unsigned out_cycle[MaxCaseWords];
-  int unsigned abs_count = 0;
+  int unsigned abs_count;
 
-  always #5 clk = ~clk;
+  // monitor results
+  longint unsigned cycle;
+  int unsigned out_count;
+  int unsigned done_count;
+  int unsigned share1_nonzero;
+  int unsigned monitor_errors;
+  longint unsigned out_cycle[MaxCaseWords];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
 
   assign enable = force_en || (no_stall || !en_drop);
   assign sqz_ready = !(case_endless && out_count >= case_out_words) && (no_stall || !sqz_stall);
@@ -98,57 +107,74 @@ module dpk_keccak_tb;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && draw && !rand_valid) begin
-      $error("draw without valid randomness");
-      errors++;
-    end
-    if (rst_n && done) begin
-      done_count++;
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
     end
   end
 
-  // squeeze monitor
-  always @(posedge clk) begin
+  // squeeze, randomness and done monitor
+  initial begin
     logic [63:0] value, expect_word, mask;
     logic [7:0] expect_strb;
     logic expect_last;
-    if (rst_n && sqz0.valid && sqz_ready) begin
-      if (out_count >= case_out_words) begin
-        $error("extra squeeze word %0d", out_count);
-        errors++;
-      end else begin
-        expect_last = !case_endless && out_count == case_out_words - 1;
-        expect_strb = expect_last && case_tail != 0 ? 8'((1 << case_tail) - 1) : 8'hFF;
-        mask = byte_mask(expect_last && case_tail != 0 ? case_tail : 8);
-        expect_word = image[case_expect+out_count];
-        value = case_public ? sqz0.data : sqz0.data ^ sqz1.data;
-        if ((value & mask) != (expect_word & mask) || (value & ~mask) != '0) begin
-          $error("word %0d: got %016x expected %016x", out_count, value, expect_word & mask);
-          errors++;
-        end
-        if (sqz0.strb != expect_strb || sqz1.strb != expect_strb) begin
-          $error("word %0d: strb %02x expected %02x", out_count, sqz0.strb, expect_strb);
-          errors++;
-        end
-        if (sqz0.last != expect_last || sqz1.last != expect_last || sqz1.valid != 1'b1) begin
-          $error("word %0d: framing differs", out_count);
-          errors++;
-        end
-        if (case_public && sqz1.data != '0) begin
-          $error("word %0d: public result with nonzero share 1", out_count);
-          errors++;
-        end
-        if (!case_public && sqz1.data != '0) begin
-          share1_nonzero++;
-        end
-        out_cycle[out_count] = cycle;
+    int unsigned seen_case;
+
+    seen_case = 0;
+    out_count = 0;
+    done_count = 0;
+    share1_nonzero = 0;
+    monitor_errors = 0;
+    forever begin
+      @(posedge clk);
+      if (case_id != seen_case) begin
+        seen_case = case_id;
+        out_count = 0;
+        done_count = 0;
+        share1_nonzero = 0;
       end
-      out_count++;
+      if (checking && draw && !rand_valid) begin
+        $error("draw without valid randomness");
+        monitor_errors++;
+      end
+      if (checking && done) begin
+        done_count++;
+      end
+      if (checking && sqz0.valid && sqz_ready) begin
+        if (out_count >= case_out_words) begin
+          $error("extra squeeze word %0d", out_count);
+          monitor_errors++;
+        end else begin
+          expect_last = !case_endless && out_count == case_out_words - 1;
+          expect_strb = expect_last && case_tail != 0 ? 8'((1 << case_tail) - 1) : 8'hFF;
+          mask = byte_mask(expect_last && case_tail != 0 ? case_tail : 8);
+          expect_word = image[case_expect+out_count];
+          value = case_public ? sqz0.data : sqz0.data ^ sqz1.data;
+          if ((value & mask) != (expect_word & mask) || (value & ~mask) != '0) begin
+            $error("word %0d: got %016x expected %016x", out_count, value, expect_word & mask);
+            monitor_errors++;
+          end
+          if (sqz0.strb != expect_strb || sqz1.strb != expect_strb) begin
+            $error("word %0d: strb %02x expected %02x", out_count, sqz0.strb, expect_strb);
+            monitor_errors++;
+          end
+          if (sqz0.last != expect_last || sqz1.last != expect_last || !sqz1.valid) begin
+            $error("word %0d: framing differs", out_count);
+            monitor_errors++;
+          end
+          if (case_public && sqz1.data != '0) begin
+            $error("word %0d: public result with nonzero share 1", out_count);
+            monitor_errors++;
+          end
+          if (!case_public && sqz1.data != '0) begin
+            share1_nonzero++;
+          end
+          out_cycle[out_count] = cycle;
+        end
+        out_count++;
+      end
     end
   end
 
@@ -156,8 +182,12 @@ module dpk_keccak_tb;
     repeat (count) @(negedge clk);
   endtask
 
+  // right after a reset the start goes out in the first cycle, so the caller is already at a negedge
   task automatic pulse_start(input dpk_keccak_cmd_t command);
-    @(negedge clk);
+    if (!start_now) begin
+      @(negedge clk);
+    end
+    start_now = 1'b0;
     force_en = 1'b1;
     start = 1'b1;
     cmd = command;
@@ -202,14 +232,15 @@ module dpk_keccak_tb;
     end
   endtask
 
-  task automatic run_case(inout int unsigned pointer);
-    int unsigned flags, bytes, dom, squeeze, out_words, words;
+  task automatic run_case(inout int unsigned pointer, output bit restarted);
+    int unsigned flags, bytes, squeeze, out_words, words;
+    logic [7:0] dom;
     longint unsigned started;
     dpk_keccak_cmd_t command;
 
     flags = int'(image[pointer]);
     bytes = int'(image[pointer+1]);
-    dom = int'(image[pointer+2]);
+    dom = image[pointer+2][7:0];
     squeeze = int'(image[pointer+3]);
     out_words = int'(image[pointer+4]);
     words = (bytes + 7) / 8;
@@ -220,25 +251,35 @@ module dpk_keccak_tb;
     case_expect = pointer + 5 + words;
     case_out_words = out_words;
     case_tail = squeeze % 8;
-    out_count = 0;
-    done_count = 0;
     abs_count = 0;
-    share1_nonzero = 0;
+    case_id++;
 
     command.absorb_bytes = ByteLenW'(bytes);
-    command.dom = 8'(dom);
+    command.dom = dom;
     command.squeeze_bytes = ByteLenW'(squeeze);
     command.public_out = case_public;
     started = cycle;
     pulse_start(command);
 
-    if ((flags & FlagAbort) != 0) begin
+    if ((flags & (FlagAbort | FlagReset)) != 0) begin
       absorb(pointer + 5, words, bytes, 1'b0, words / 2);
-      pulse_clear();
-      wait_cycles(3);
+      wait_cycles($urandom_range(150));
+      if ((flags & FlagAbort) != 0) begin
+        pulse_clear();
+      end else begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        wait_cycles(2);
+        if (abs_ready || sqz0.valid || draw) begin
+          $error("port active in reset");
+          main_errors++;
+        end
+        rst_n = 1'b1;
+        start_now = 1'b1;
+      end
       if (abs_ready || sqz0.valid || done_count != 0) begin
-        $error("unit not idle after clear");
-        errors++;
+        $error("unit not idle after clear or reset");
+        main_errors++;
       end
     end else begin
       absorb(pointer + 5, words, bytes, (flags & FlagShare1Zero) != 0, words);
@@ -251,7 +292,7 @@ module dpk_keccak_tb;
         wait_cycles(3);
         if (done_count != 0 || out_count != out_words) begin
           $error("squeeze until clear: %0d words, %0d done pulses", out_count, done_count);
-          errors++;
+          main_errors++;
         end
       end else begin
         while (done_count == 0 && cycle - started < CaseCycleLimit) begin
@@ -261,15 +302,17 @@ module dpk_keccak_tb;
         if (done_count != 1 || out_count != out_words) begin
           $error("case at %0d: %0d of %0d words, %0d done pulses", pointer, out_count, out_words,
                  done_count);
-          errors++;
+          main_errors++;
         end
       end
       if (!case_public && out_words > 8 && share1_nonzero == 0) begin
         $error("secret result left share 1 empty");
-        errors++;
+        main_errors++;
       end
     end
 
+    // a case after a reset starts in the first cycle out of reset
+    restarted = (flags & FlagReset) != 0;
     if ((flags & FlagNoStall) != 0) begin
       report_throughput(words, out_words);
     end
@@ -295,17 +338,36 @@ module dpk_keccak_tb;
     if (absorb_period == 0 || squeeze_period == 0 || absorb_period > BlockCycleLimit ||
         squeeze_period > BlockCycleLimit) begin
       $error("block period out of range");
-      errors++;
+      main_errors++;
     end
   endtask
 
   initial begin
     string path;
     int unsigned pointer, cases;
+    bit restarted;
 
     if (!$value$plusargs("cases=%s", path)) begin
       $fatal(1, "no +cases file");
     end
+    rst_n = 1'b0;
+    force_en = 1'b0;
+    clear = 1'b0;
+    start = 1'b0;
+    cmd = '0;
+    abs0 = '0;
+    abs1 = '0;
+    checking = 1'b0;
+    no_stall = 1'b1;
+    case_public = 1'b0;
+    case_endless = 1'b0;
+    case_id = 0;
+    case_expect = 0;
+    case_out_words = 0;
+    case_tail = 0;
+    main_errors = 0;
+    start_now = 1'b0;
+    abs_count = 0;
     for (int i = 0; i < ImageWords; i++) begin
       image[i] = '0;
     end
@@ -317,19 +379,22 @@ module dpk_keccak_tb;
 
     wait_cycles(3);
     rst_n = 1'b1;
+    checking = 1'b1;
     wait_cycles(2);
 
     pointer = 1;
     for (int unsigned index = 0; index < cases; index++) begin
-      run_case(pointer);
-      wait_cycles($urandom_range(1, 5));
+      run_case(pointer, restarted);
+      if (!restarted) begin
+        wait_cycles($urandom_range(1, 5));
+      end
     end
 
-    if (errors != 0) begin
-      $fatal(1, "%0d errors", errors);
+    if (main_errors + monitor_errors != 0) begin
+      $fatal(1, "%0d errors", main_errors + monitor_errors);
     end
-    $display("PASS keccak: %0d cases, absorb %0d and squeeze %0d cycles per block", cases,
-             absorb_period, squeeze_period);
+    $display("PASS keccak: %0d cases in %0d words, absorb %0d and squeeze %0d cycles per block",
+             cases, pointer, absorb_period, squeeze_period);
     $finish;
   end
 

@@ -21,6 +21,7 @@ FLAG_NO_STALL = 2
 FLAG_ENDLESS = 4
 FLAG_SHARE1_ZERO = 8
 FLAG_ABORT = 16
+FLAG_RESET = 32
 
 
 def round_constants():
@@ -128,10 +129,11 @@ def main():
     cases.append((0, rng.randbytes(136), 0x5A, 137, 0))
     cases.append((FLAG_PUBLIC, b"", 0x00, 64, 0))
 
-    # squeeze until clear, then an abort in mid-absorb followed by a normal case
+    # squeeze until clear, then aborts and resets in mid-job, each followed by a normal case
     cases.append((FLAG_ENDLESS, rng.randbytes(77), 0x1F, 0, 40))
-    cases.append((FLAG_ABORT, rng.randbytes(400), 0x1F, 64, 0))
-    cases.append((FLAG_PUBLIC, rng.randbytes(33), 0x1F, 48, 0))
+    for stop in (FLAG_ABORT, FLAG_RESET, FLAG_ABORT, FLAG_RESET):
+        cases.append((stop, rng.randbytes(400), 0x1F, 64, 0))
+        cases.append((FLAG_PUBLIC * (stop == FLAG_ABORT), rng.randbytes(33), 0x1F, 48, 0))
 
     # throughput, no stalls
     cases.append((FLAG_PUBLIC | FLAG_NO_STALL, rng.randbytes(3 * RATE), 0x1F, 3 * RATE, 0))
@@ -139,7 +141,7 @@ def main():
     image = [len(cases)]
     for flags, message, dom, squeeze, endless_words in cases:
         out_words = endless_words if flags & FLAG_ENDLESS else (squeeze + 7) // 8
-        digest = expected(message, dom, 8 * out_words) if not flags & FLAG_ABORT else b""
+        digest = b"" if flags & (FLAG_ABORT | FLAG_RESET) else expected(message, dom, 8 * out_words)
         image += [flags, len(message), dom, squeeze, out_words]
         image += words(message)
         image += words(digest) if digest else [0] * out_words

@@ -1,0 +1,123 @@
+module dpk_hpc3_tb;
+
+  localparam int unsigned Width = 3;
+  localparam int unsigned RandomRounds = 2000;
+
+  logic clk;
+  logic rst_n;
+  logic en, clear;
+  logic [Width-1:0] x0, x1, y0, y1, z0, z1;
+  logic [2*Width-1:0] rand_bits;
+  int unsigned errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  dpk_hpc3_and #(
+      .Width(Width)
+  ) dut (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .en_i   (en),
+      .clear_i(clear),
+      .x0_i   (x0),
+      .x1_i   (x1),
+      .y0_i   (y0),
+      .y1_i   (y1),
+      .rand_i (rand_bits),
+      .z0_o   (z0),
+      .z1_o   (z1)
+  );
+
+  // one loaded product on bit 0, the other bits random
+  task automatic load(input logic [5:0] inputs);
+    @(negedge clk);
+    en = 1'b1;
+    x0 = Width'($urandom);
+    x1 = Width'($urandom);
+    y0 = Width'($urandom);
+    y1 = Width'($urandom);
+    rand_bits = (2 * Width)'($urandom);
+    {x0[0], x1[0], y0[0], y1[0], rand_bits[1:0]} = inputs;
+    @(negedge clk);
+    en = 1'b0;
+    if ((z0 ^ z1) != ((x0 ^ x1) & (y0 ^ y1))) begin
+      $error("product wrong for inputs %06b", inputs);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int unsigned ones0, ones1, ones_cross, ones_blind;
+    logic [Width-1:0] held0, held1;
+
+    rst_n = 1'b0;
+    en = 1'b0;
+    clear = 1'b0;
+    x0 = '0;
+    x1 = '0;
+    y0 = '0;
+    y1 = '0;
+    rand_bits = '0;
+    errors = 0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+
+    // every sharing: the product is right and each share is balanced over the two fresh bits
+    for (int unsigned shares = 0; shares < 16; shares++) begin
+      ones0 = 0;
+      ones1 = 0;
+      ones_cross = 0;
+      ones_blind = 0;
+      for (int unsigned fresh = 0; fresh < 4; fresh++) begin
+        load(6'({shares[3:0], fresh[1:0]}));
+        ones0 += 32'(z0[0]);
+        ones1 += 32'(z1[0]);
+        ones_cross += 32'(dut.cross0_q[0]) + 32'(dut.cross1_q[0]);
+        ones_blind += 32'(dut.blind0_q[0]) + 32'(dut.blind1_q[0]);
+      end
+      if (ones0 != 2 || ones1 != 2 || ones_cross != 4 || ones_blind != 4) begin
+        $error("sharing %04b: output or cross term not balanced", shares);
+        errors++;
+      end
+    end
+
+    // random products on every bit position
+    for (int unsigned round = 0; round < RandomRounds; round++) begin
+      load(6'($urandom));
+    end
+
+    // disabled gadget holds its outputs while its inputs move
+    held0 = z0;
+    held1 = z1;
+    repeat (20) begin
+      @(negedge clk);
+      x0 = Width'($urandom);
+      y1 = Width'($urandom);
+      rand_bits = (2 * Width)'($urandom);
+      if (z0 != held0 || z1 != held1) begin
+        $error("outputs moved while disabled");
+        errors++;
+      end
+    end
+
+    // clear
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    if (z0 != '0 || z1 != '0) begin
+      $error("clear left a nonzero share");
+      errors++;
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("PASS hpc3: every sharing and fresh pair, %0d random products", RandomRounds);
+    $finish;
+  end
+
+endmodule
