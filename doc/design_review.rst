@@ -2,7 +2,7 @@ Design review
 =============
 
 The plan for Dupion-KEM was reviewed before design work began, by reviewers who had taken no part in
-it and worked only from the requirements and the plan. Every finding is backed by a concrete case
+it and worked only from the requirements and the plan. Each finding is backed by a concrete case
 worked through the plan step by step. The plan was then fixed, and the table keeps each finding with
 its severity, the fix or the reason why there is none, and the test or run that covers it. Test names
 refer to the test plan, and "planned" marks a test of a part that is not built yet.
@@ -21,8 +21,8 @@ First review
      - Covered by
    * - R1
      - At the HQC-3 size, u' takes 561 words of the 1,024-word accumulator and s * r2 + e another
-       561. The second product overwrites u' before the compare, so every decapsulation at HQC-3 and
-       HQC-5 returns K_bar, and encapsulation loses u in the same way.
+       561. The second product overwrites u' before the compare. Decapsulation at HQC-3 and HQC-5 then
+       always returns K_bar, and encapsulation loses u in the same way.
      - high
      - Right after h * r2 + r1, encapsulation writes u to memory and decapsulation folds the u'
        compare into the masked AND accumulator. Only then is the accumulator reused.
@@ -57,8 +57,8 @@ First review
      - ``top_reset`` in mid-traffic with the bus models reset together, then an access in the first
        cycle after reset
    * - R5
-     - Hiding at m = 13 with t1 = 5 and j = 7 gives t2 = 5 + 6 + 7 mod 13 = t1, so one segment is
-       empty or every word is swept twice. Such a case exists for every m up to 14.
+     - Hiding at m = 13 with t1 = 5 and j = 7 gives t2 = 5 + 6 + 7 mod 13 = t1, and one segment is
+       empty or each word is swept twice. Such a case exists for each m up to 14.
      - medium
      - A job that asks for hiding with m below 16 fails with PARAM.
      - ``top_param_err`` for the PARAM case, ``unit_mul_hiding_sweep`` and the sweep proof at m = 16
@@ -88,13 +88,13 @@ First review
        no bits for t1 and j, and an 82nd bit would break the 81-bit figure of the requirements.
      - medium
      - The 17 auxiliary bits are shared in time between SubModN, the s_A^(1) sampler, the t1 and j
-       sampler and a buffer of hiding select bits, so the multiplier draws at most 81 bits per cycle
+       sampler and a buffer of hiding select bits. The multiplier draws at most 81 bits per cycle
        with and without hiding.
      - ``unit_mul_rand_bits`` at 1 and 2 lanes, at 4 lanes and with hiding (planned)
    * - R10
      - Read literally, "every random bit is used once" fails on the stride-two taps (mask word rho_c
        feeds four branches over seven cycles and the combined word sigma) and on the blinding bits
-       that SubModN shares, so such a checker fires on every chunk.
+       that SubModN shares. Such a checker fires on each chunk.
      - medium
      - The rule is that every mask word, as the masked HQC paper defines it, is used once. The two
        reuses above are listed and no other is allowed.
@@ -123,8 +123,8 @@ A second review of the plan worked five more cases through it. All five held.
      - Fix
      - Covered by
    * - S1
-     - With K_bar = J(H(ek) || sigma || theta'), every tampered ciphertext that decodes to the same m'
-       with the same salt gets the same rejection key. Adding errors to a ciphertext one at a time and
+     - With K_bar = J(H(ek) || sigma || theta'), all tampered ciphertexts that decode to the same m'
+       with the same salt get the same rejection key. Adding errors to a ciphertext one at a time and
        watching when the key changes turns decapsulation into a decoding oracle.
      - high
      - K_bar = J(H(ek) || sigma || c), with c = u || v || salt as held in the ciphertext RAM and the
@@ -147,10 +147,10 @@ A second review of the plan worked five more cases through it. All five held.
      - ``unit_samp_bank_collision``
    * - S4
      - The plan gave no outcome for a completion record due when the completion ring is full. Writing
-       it would overwrite a record that firmware has not read, and holding it would stall every
-       context.
+       it would overwrite a record that firmware has not read, and holding it would stall all
+       contexts.
      - medium
-     - Firmware advances its own consumer index CPL_HEAD. Admission skips a context with no free
+     - Firmware advances a consumer index, CPL_HEAD. Admission skips a context with no free
        record, which stays pending without loss or error.
      - ``top_cpl_full``
    * - S5

@@ -18,7 +18,7 @@ from it alone.
 Ports
 -----
 
-Every port is synchronous to ``clk_i`` except ``rst_ni`` and ``alarm_i``.
+All ports are synchronous to ``clk_i`` except ``rst_ni`` and ``alarm_i``.
 
 .. list-table:: Clock, reset, alarm and interrupt
    :header-rows: 1
@@ -252,7 +252,7 @@ Every port is synchronous to ``clk_i`` except ``rst_ni`` and ``alarm_i``.
      - 1
      - Share index of the beat
 
-Every valid/ready pair transfers on a rising edge of ``clk_i`` at which both are high. A source holds
+A valid/ready pair transfers on a rising edge of ``clk_i`` at which both are high. A source holds
 its valid and data until the transfer, with the exception of the key port under abort and alarm.
 
 Clock and reset
@@ -260,7 +260,7 @@ Clock and reset
 
 The block has one clock domain. Because of this, a reset of one domain alone is a pulse on ``rst_ni``
 alone, and the testbench resets its memory model, register driver, entropy source and key sink with
-it. ``rst_ni`` is the ARESETn of the AXI4-Lite and AXI4 interfaces, so the interconnect on both must
+it. ``rst_ni`` is the ARESETn of the AXI4-Lite and AXI4 interfaces, and the interconnect on both must
 be reset together with the block.
 
 Assertion of ``rst_ni`` acts at once. Its release is synchronized inside the block and takes effect two
@@ -272,9 +272,9 @@ are low, and so is ``irq_o``. A request presented in the first cycle after reset
 sender and accepted once the block has left reset.
 
 A transaction in flight when reset is asserted is lost on both sides. An AXI4-Lite write or read that
-was accepted before the reset gets no response. Outstanding AXI4 bursts are dropped, so the memory
+was accepted before the reset gets no response. Outstanding AXI4 bursts are dropped, and the memory
 model must discard them when it is reset. Entropy words and key beats not yet transferred are lost.
-Every register returns to its reset value.
+All registers return to their reset values.
 
 After reset the sequencer zeroizes every internal RAM before it admits the first job, because a reset
 can arrive in the middle of a job with secrets held inside. During this sweep global STATUS bit 3
@@ -304,7 +304,7 @@ registers start at 0x000. Context c (0 to 15) has a block of registers at 0x100 
    * - Write to an unmapped address
      - SLVERR, ignored
 
-Unmapped addresses are 0x01C to 0x0FF, offsets 0x34 to 0x3F of every context block, and 0x500 to
+Unmapped addresses are 0x01C to 0x0FF, offsets 0x34 to 0x3F of each context block, and 0x500 to
 0xFFF. The write address and write data may arrive in either order or together. Bits that are not
 listed read as zero and ignore writes. A read accepted in the same cycle as a write to the same
 register returns the value before the write.
@@ -405,7 +405,7 @@ Offsets are relative to 0x100 + 0x40 * c. Ring indices are 16 bits wide.
      - DESC_SIZE
      - RW
      - 0
-     - [15:0] descriptor ring entries. A ring with fewer than 2 entries is never admitted.
+     - [15:0] descriptor ring entries. A ring needs at least 2 entries to be admitted.
    * - 0x08
      - DESC_TAIL
      - RW
@@ -425,7 +425,7 @@ Offsets are relative to 0x100 + 0x40 * c. Ring indices are 16 bits wide.
      - CPL_SIZE
      - RW
      - 0
-     - [15:0] completion ring entries. A ring with fewer than 2 entries is never admitted.
+     - [15:0] completion ring entries. A ring needs at least 2 entries to be admitted.
    * - 0x18
      - CPL_TAIL
      - RO
@@ -477,7 +477,7 @@ Offsets are relative to 0x100 + 0x40 * c. Ring indices are 16 bits wide.
      - DESC_HEAD differs from DESC_TAIL
    * - 2
      - CPL_FULL
-     - next(CPL_TAIL) equals CPL_HEAD, so the completion ring has no free record
+     - next(CPL_TAIL) equals CPL_HEAD and the completion ring has no free record
    * - 3
      - RING_FAULT
      - A ring fault disabled the context. Cleared by a CTRL write that sets ENABLE.
@@ -488,8 +488,8 @@ Offsets are relative to 0x100 + 0x40 * c. Ring indices are 16 bits wide.
 Ring indices advance with next(i), which is 0 when i + 1 is at least the ring size and i + 1 otherwise.
 With a ring size below 2, next(i) is always 0, which is why CPL_FULL reads 1 after reset.
 DESC_HEAD, CPL_TAIL and RING_FAULT change only by reset and by the block. Ring registers should be
-set up while ENABLE is 0 and the rings are empty. A DESC_TAIL at or above DESC_SIZE never equals
-DESC_HEAD, so the context stays pending until firmware corrects it.
+set up while ENABLE is 0 and the rings are empty. DESC_HEAD cannot reach a DESC_TAIL at or above
+DESC_SIZE, and the context then stays pending until firmware corrects DESC_TAIL.
 
 Jobs
 ----
@@ -507,7 +507,7 @@ A context is eligible when all of the following hold:
 
 The block admits one eligible context at a time, round robin. The search starts at the context after
 the last one admitted, and at context 0 after reset. A context whose completion ring is full is
-skipped and stays pending, so no descriptor is lost and no error is raised.
+skipped and stays pending. No descriptor is lost and no error is raised.
 
 On admission the block snapshots the context's registers and the global ENTROPY_CUTOFF and
 RESEED_LIMIT for the whole job. It then checks that the descriptor slot
@@ -532,7 +532,7 @@ with its status and no datapath activity, and a completion record is written.
 2. WINDOW on the parameter block, [w1, w1 + 128).
 3. The parameter block is fetched (16 words, ID 0). A bus error gives BUS.
 4. PARAM on the parameter block and the descriptor flags together.
-5. WINDOW on every buffer the opcode uses, with the lengths given below.
+5. WINDOW on each buffer the opcode uses, with the lengths given below.
 
 A job that passes them starts in the sequencer. Its first action is a PRNG reseed from 24 entropy
 words.
@@ -623,7 +623,7 @@ The DESC check fails when any of these holds:
 
 The buffers that an opcode uses, and the bytes checked against the window, are given in the next
 table, where m = ceil(n/64) and lw = l/64. Address words that the opcode does not use are not checked
-against the window and are never accessed.
+against the window and are not accessed.
 
 .. list-table:: Buffers
    :header-rows: 1
@@ -747,7 +747,7 @@ to w15. The PARAM check fails when any of these rules is broken:
 * n1 <= 128, 1 <= delta <= 32, 1 <= k <= 32 and n1 - k = 2 * delta,
 * rm_dup >= 1,
 * bit 0 of field_poly is set, and g_0 is nonzero,
-* every reserved bit and byte is zero,
+* the reserved bits and bytes are zero,
 * HIDING is not set when m = ceil(n/64) is below 16.
 
 The decoder finds the errors at the roots alpha^1 to alpha^(2 * delta) of the generator polynomial,
@@ -760,7 +760,7 @@ Completion record
 
 Every fetched descriptor gets one completion record of 16 bytes at CPL_BASE + 16 * CPL_TAIL, written
 as one 2-beat burst with ID 0. The address is fixed at admission. The record is written after the job
-has stopped, its RAMs have been zeroized and every write response of its outputs has returned. When
+has stopped, its RAMs have been zeroized and the write responses of all its outputs have returned. When
 the record's own write response returns, CPL_TAIL advances to next(CPL_TAIL), STATUS.LAST_STATUS takes
 the status and IRQ.DONE is set. The next admission follows after that.
 
@@ -866,7 +866,7 @@ stops further admissions of the context.
 Memory interface
 ----------------
 
-The AXI4 manager moves descriptors, parameter blocks, buffers and completion records. Every request
+The AXI4 manager moves descriptors, parameter blocks, buffers and completion records. Each request
 of a job is checked against the context's window before it is issued.
 
 .. list-table::
@@ -887,16 +887,16 @@ of a job is checked against the context's window before it is issued.
    * - Reads in flight
      - Up to 8 read bursts, all of one ID
    * - Change of read ID
-     - A read of the other ID is issued only after the last beat of every outstanding read of the
+     - A read of the other ID is issued only after the last beat of all outstanding reads of the
        current ID, plus at least one idle cycle
    * - Write data between domains
      - WVALID low with WDATA and WSTRB zero for at least one cycle between a beat of ID 0 and a
        beat of ID 1
    * - Write strobes
-     - ``8'hFF`` on every data beat, zero on drained beats
+     - ``8'hFF`` on data beats, zero on drained beats
    * - RREADY
-     - A read is issued only when its buffer has room for the whole burst, so RREADY stays high
-       under zero-wait memory
+     - A read is issued only when its buffer has room for the whole burst. RREADY therefore stays
+       high under zero-wait memory.
    * - Responses
      - SLVERR and DECERR give BUS (or a ring fault on ring accesses). EXOKAY is treated as OKAY.
 
@@ -913,7 +913,7 @@ Entropy port
 ------------
 
 The entropy port is used only while a job runs. ``entropy_ready_o`` is high when the PRNG wants a
-word, and every transferred word is used in the order received. A job uses the words as follows.
+word, and the transferred words are used in the order received. A job uses the words as follows.
 
 .. list-table::
    :header-rows: 1
@@ -921,7 +921,7 @@ word, and every transferred word is used in the order received. A job uses the w
 
    * - Job
      - Entropy words in order
-   * - Every job that passes admission
+   * - Any job that passes admission
      - e0 to e23, the PRNG reseed
    * - Key generation
      - e24 to e31 for seed_KEM, then e32 to e39 for sigma
@@ -931,7 +931,7 @@ word, and every transferred word is used in the order received. A job uses the w
      - No draws
 
 A secret of W words takes 2W consecutive words v_0 to v_(2W-1). Share 0 word j is v_j and share 1
-word j is v_(W+j), so the secret's word j is v_j XOR v_(W+j). The salt takes 2 words as they come,
+word j is v_(W+j), and the secret's word j is v_j XOR v_(W+j). The salt takes 2 words as they come,
 word 0 first. Message m is the first k bytes of its W words, and any further bytes are discarded.
 Words are numbered from e0, the first word the job receives.
 
@@ -940,7 +940,7 @@ one, at the next step or multiplier chunk boundary. They come after the draws in
 words that only feed masks, and so do not change any result. The entropy source in a test must
 supply words for as long as the job asks.
 
-The health test counts runs of identical consecutive words over every word a job receives. The run
+The health test counts runs of identical consecutive words over all words a job receives. The run
 count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2) words, the job stops with
 ENTROPY.
 
@@ -951,9 +951,9 @@ With KEY_PORT set, K leaves in two beats after the memory writes of the job. Sha
 ``key_share_o`` 0, then share 1 with ``key_share_o`` 1. ``key_ctx_o`` carries the context. Between the
 two beats ``key_valid_o`` is low and ``key_data_o`` is zero for at least one cycle. While
 ``key_valid_o`` is low, ``key_data_o``, ``key_ctx_o`` and ``key_share_o`` are zero. Each beat is held
-until ``key_ready_i``, and the job waits for the consumer, so a stalled consumer holds the engine.
+until ``key_ready_i``. The job waits for the consumer, and a stalled consumer holds the engine.
 
-An abort or an alarm withdraws a beat that has not been taken, so ``key_valid_o`` falls and
+An abort or an alarm withdraws a beat that has not been taken. ``key_valid_o`` falls and
 ``key_data_o`` goes to zero without a transfer. A consumer that has taken share 0 but sees no share 1
 of the same context before the next share 0 must discard it. The completion status tells firmware
 which keys were delivered.
@@ -977,7 +977,7 @@ Byte strings are little-endian. A 64-bit word contributes its bytes 0 to 7 in or
 m = ceil(n/64) words, a vector of l bits in lw = l/64 words, and the block writes the bits at and
 above n (or l) of the last word as zero. Products are in GF(2)[X]/(X^n - 1) and sums are XOR.
 
-SHAKE256(X, b) denotes the first b bytes of SHAKE256 over the byte string X. Every hash input ends
+SHAKE256(X, b) denotes the first b bytes of SHAKE256 over the byte string X. Each hash input ends
 with a single domain byte from the parameter block.
 
 .. list-table:: Hash functions
@@ -1014,12 +1014,11 @@ SampleFixedWeightVect gives r2, e and r1, in that order, from one continuous str
 vector has weight omega_r and takes the next omega_r 32-bit little-endian words r_0 to r_(omega_r-1)
 of the stream. For i = 0 to omega_r - 1, support[i] = i + ((r_i * (n - i)) >> 32), computed in 64
 bits. Then for i = omega_r - 1 down to 0, if support[i] equals any support[j] with j > i, support[i]
-becomes i. The vector has bit support[i] set for every i.
+becomes i. The vector has bit support[i] set for each i.
 
 Both samplers compare candidates in banks of four. Each candidate is resolved against the final
 values of the bank members handled before it (the members above it in SampleFixedWeightVect),
-including a member just replaced or accepted, so the result is always that of the sequential rules
-above.
+including a member just replaced or accepted. The result is that of the sequential rules above.
 
 Codes
 ~~~~~
@@ -1030,7 +1029,7 @@ The Reed-Solomon code works over GF(2^8) with the polynomial x^8 + field_poly, b
 the coefficient of x^t. With m(x) = m_0 + m_1 x + ... + m_(k-1) x^(k-1) and
 g(x) = g_0 + ... + g_(2delta-1) x^(2delta-1) + x^(2delta), the codeword is
 c(x) = x^(2delta) m(x) + (x^(2delta) m(x) mod g(x)). Symbol i of the codeword is the coefficient of
-x^i, so symbols 0 to 2 * delta - 1 are the parity bytes and symbols 2 * delta to n1 - 1 are the
+x^i. Symbols 0 to 2 * delta - 1 are the parity bytes and symbols 2 * delta to n1 - 1 are the
 message bytes m_0 to m_(k-1).
 
 The Reed-Muller code RM(1,7) maps a byte b to 128 bits c_0 to c_127 with
@@ -1068,7 +1067,7 @@ Encapsulation
 
 The ek buffer is read exactly once per job. Its words are absorbed into H(ek) and captured at the same
 time in an internal public RAM. seed_ek is kept in the scratch and s is later loaded from the internal
-copy, so a bus master that rewrites ek during the job changes nothing. The bits at and above n of s's
+copy. A bus master that rewrites ek during the job therefore changes nothing. The bits at and above n of s's
 last word enter H(ek) as read and are cleared before s is used in a product.
 
 1. m (k bytes, secret) and the salt (16 bytes) are drawn from entropy.
@@ -1085,10 +1084,10 @@ last word enter H(ek) as read and are cleared before s is used in a product.
 Decapsulation
 ~~~~~~~~~~~~~
 
-The ciphertext c = (u, v, salt) and the ek buffer are each read exactly once, in the order
+The ciphertext c = (u, v, salt) and the ek buffer are each read once, in the order
 ciphertext, dk share 0, dk share 1, ek. u and v go to an internal ciphertext RAM and the salt to the
 scratch. ek is captured as in encapsulation. u enters the product u * y with its bits at and above n
-cleared, while the compare and J see every bit as read.
+cleared, while the compare and J see all bits as read.
 
 1. H(ek) is computed while ek is read.
 2. y by SampleFixedWeightVect$ from XOF(seed_dk), as in key generation.
@@ -1102,7 +1101,7 @@ cleared, while the compare and J see every bit as read.
    the scratch (8m + 8lw + 16 bytes).
 10. K is K' when both compares match and K_bar otherwise. It leaves as in encapsulation.
 
-The rejection key depends on the ciphertext, not on theta', so a tampered ciphertext gives a key
+The rejection key depends on the ciphertext, not on theta', and a tampered ciphertext gives a key
 unrelated to the valid one. A mismatch is not reported, and the status is OK either way. For the same
 ek, dk, entropy words and port timing, decapsulation takes the same number of cycles and the same RAM
 address sequence for a valid ciphertext and for any tampered one.
@@ -1126,14 +1125,14 @@ because the sweep's jitter could then bring its second segment back to the start
 Alarm
 -----
 
-``alarm_i`` is asynchronous and passes through a two-flop synchronizer, so it is seen two or three
+``alarm_i`` is asynchronous and passes through a two-flop synchronizer. It is seen two or three
 cycles after it rises. When it is seen:
 
 * the alarm is latched (STATUS.ALARM, IRQ_STATUS bit 16, ``irq_o``),
-* every unit stops,
+* all units stop,
 * the DMA drains its outstanding bursts, discarding read data and finishing write bursts in flight
   with WDATA zero and WSTRB zero,
-* every RAM, the scratch, the PRNG state, the Keccak state and every datapath register are zeroized
+* the RAMs, the scratch, the PRNG state, the Keccak state and the datapath registers are zeroized
   (STATUS.ZEROIZING),
 * the key port drops its beat as described under Key port.
 
@@ -1171,7 +1170,7 @@ The table gives the outcome wherever two requests can meet on one register, addr
    * - Input buffer rewritten in memory while the job runs
      - Each input is read once. A rewrite after its read has no effect, a rewrite before it is seen.
    * - Output buffers of one job overlapping each other
-     - The order of their writes is free, so the contents are not specified
+     - The order of their writes is free and the contents are not specified
    * - Buffers of two contexts overlapping
      - No isolation beyond the windows. Jobs run one after the other and a job's writes complete
        before its record, so a later job reads what an earlier one wrote.
@@ -1198,15 +1197,15 @@ The table gives the outcome wherever two requests can meet on one register, addr
 Power and observability
 -----------------------
 
-With every ring empty, only the host logic and the reset and alarm synchronizers have enabled flops,
+With all rings empty, only the host logic and the reset and alarm synchronizers have enabled flops,
 the PRNG does not step and no RAM has its chip select high. Two signals in ``dpk_top`` show this to
 the idle test, ``seq_all_unit_en`` (one enable bit per unit under the sequencer) and ``ram_any_cs``
-(the OR of every RAM chip select). Both are zero whenever no job runs and no zeroization is in
+(the OR of all RAM chip selects). Both are zero whenever no job runs and no zeroization is in
 progress. The idle test checks them over 10,000 cycles.
 
 Known issues
 ------------
 
 * Byte layouts are fixed as described under Byte layouts. Programmable layouts are not yet provided.
-* For k <= 8 the message is drawn as W = 1 word, so its two shares come from adjacent entropy words.
+* For k <= 8 the message is drawn as W = 1 word, and its two shares come from adjacent entropy words.
   The HQC parameter sets use k of 16 or more.

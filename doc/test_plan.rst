@@ -8,9 +8,9 @@ and reedsolo for Reed-Solomon decoding. No expected value is taken from the desi
 
 Top-level tests (``top_<name>``) drive ``dpk_top`` through behavioural models of the register
 driver, the memory, the entropy source and the key-port consumer. Unit tests (``unit_<unit>_<name>``)
-cover the hardest units on their own. Every test runs on a fixed seed with the bound checkers on,
-starts from random flop state where the simulator allows it, and applies random backpressure on every
-valid/ready interface unless its row says otherwise. The parameter sets are the three (n, omega)
+cover the hardest units on their own. Each test runs on a fixed seed with the bound checkers on,
+starts from random flop state where the simulator allows it, and applies random backpressure on all
+valid/ready interfaces unless its row says otherwise. The parameter sets are the three (n, omega)
 pairs of the masked HQC paper and the same pairs with each weight raised by one.
 
 .. list-table:: Parameter sets
@@ -72,10 +72,10 @@ Registers
      - Checks
      - Cover points
    * - ``top_regs``
-     - Reset value of every register, read-only registers ignore writes with OKAY, read-write masks
+     - Reset value of each register, read-only registers ignore writes with OKAY, read-write masks
        per field, WSTRB per byte, unmapped addresses answer SLVERR with data zero, address bits [1:0]
        ignored
-     - every register read and written, AW before W, W before AW, both together, each strobe byte,
+     - each register read and written, AW before W, W before AW, both together, each strobe byte,
        SLVERR on read and on write
    * - ``top_regs_collide``
      - A read and a write of one register accepted in one cycle return the old value. A W1C write to
@@ -95,17 +95,17 @@ Admission and errors
    * - ``top_rr``
      - Round-robin order over the sixteen contexts, context 0 first after reset, skipping contexts
        that are disabled, empty, have a ring below 2 entries or a full completion ring
-     - every context admitted, wrap from 15 to 0, each reason for a skip
+     - each context admitted, wrap from 15 to 0, each reason for a skip
    * - ``top_desc_err``
-     - Every DESC rule broken alone gives DESC with tag and opcode from the descriptor and no datapath
+     - Each DESC rule broken alone gives DESC with tag and opcode from the descriptor and no datapath
        activity (``seq_all_unit_en`` stays zero)
      - each rule, misaligned unused address word, key flags per opcode
    * - ``top_param_err``
-     - Every PARAM rule broken alone gives PARAM, with each limit passed and failed at its boundary.
+     - Each PARAM rule broken alone gives PARAM, with each limit passed and failed at its boundary.
        Hiding with m = 15 fails and with m = 16 passes (R5).
      - each rule, n = 64 and 65535, 2 * omega + 64 = 512, 3 * omega_r + 64 = 512, delta = 32, k = 32
    * - ``top_window``
-     - The parameter block and every used buffer, one byte outside the window at each end, give
+     - The parameter block and each used buffer, one byte outside the window at each end, give
        WINDOW. Unused address words outside the window pass. K buffers are checked only with KEY_MEM.
      - each buffer per opcode, low end, high end, window with WIN_END at or below WIN_BASE
    * - ``top_check_order``
@@ -145,7 +145,7 @@ Rings
        fault.
      - descriptor slot out, completion slot out, clear by ENABLE
    * - ``top_doorbell_race``
-     - Doorbell writes placed around the admission cycle. Every descriptor completes once, in ring
+     - Doorbell writes placed around the admission cycle. Each descriptor completes once, in ring
        order.
      - doorbell in the cycle admission reads DESC_TAIL
 
@@ -186,8 +186,8 @@ Alarm
        zeroization after reset
    * - ``top_alarm_run``
      - Alarm at random points of a job, including the middle of a multiplier sweep and the record
-       write. The DMA drains with WSTRB zero, every RAM reads zero afterwards, the key port drops,
-       and every job without a completed record write gets an ALARM record after the drain.
+       write. The DMA drains with WSTRB zero, all RAMs read zero afterwards, the key port drops,
+       and each job without a completed record write gets an ALARM record after the drain.
      - alarm in each step, during a write burst, during the record write before and after its
        response, after a failed admission check
 
@@ -220,9 +220,9 @@ DMA and AXI
      - Checks
      - Cover points
    * - ``unit_dma_bursts``
-     - Bursts of at most 16 beats that never cross 4 KB, fixed AxSIZE, AxBURST, AxCACHE and AxPROT,
+     - Bursts of at most 16 beats that do not cross 4 KB, fixed AxSIZE, AxBURST, AxCACHE and AxPROT,
        full write strobes, for random addresses and lengths
-     - split at 4 KB, every length from 1 to 16 beats
+     - split at 4 KB, each length from 1 to 16 beats
    * - ``unit_dma_domains``
      - One read ID outstanding, an idle cycle before a change of read ID, a zero cycle on W between
        domains, RID steering to the right buffer, up to 8 reads in flight, RREADY high under zero-wait
@@ -299,7 +299,7 @@ PRNG
      - each field drawn alone and together
    * - ``unit_prng_reseed``
      - Reseed from 24 words at job start, a due reseed taken only at a boundary pulse, RESEED_LIMIT 0
-       never reseeds (R3)
+       does not reseed (R3)
      - reseed due with and without a boundary pending
 
 Conversions
@@ -315,7 +315,7 @@ Conversions
    * - ``unit_conv_submodn``
      - Exhaustive 4-bit check of SubModN, with each output share uniform over the randomness, the
        fixed latency and the stall input
-     - every input pair and random value at 4 bits, stall in each stage
+     - all input pairs and random values at 4 bits, stall in each stage
    * - ``unit_conv_b2a_a2b``
      - B2A mod 2^32 and mod n and A2B up to 48 bits against the model
      - carry between shares, values near n and 2^32
@@ -331,7 +331,7 @@ Samplers
      - Checks
      - Cover points
    * - ``unit_samp_rej``
-     - SampleFixedWeightVect$ against the model for every parameter set, with streams rich in
+     - SampleFixedWeightVect$ against the model for each parameter set, with streams rich in
        rejections and duplicates
      - rejected sample, duplicate in y, duplicate in x, x equal to y, collisions that exhaust a
        squeezed block
@@ -343,7 +343,7 @@ Samplers
        index, and, for the key sampler, with a member accepted earlier in the same bank (S3)
      - collision with a replaced member, with an accepted member, at each bank position
    * - ``unit_samp_vect``
-     - SampleVect writes h with the bits at and above n cleared to every active lane
+     - SampleVect writes h with the bits at and above n cleared to each active lane
      - n a multiple of 64 and not
    * - ``unit_samp_rate``
      - The duplicate checks compare a bank of four candidates per RAM read (R6)
@@ -360,7 +360,7 @@ Multiplier
      - Checks
      - Cover points
    * - ``unit_mul_product``
-     - dense * sparse1 + sparse2 against galois and NumPy for every parameter set at 1 and 2 lanes
+     - dense * sparse1 + sparse2 against galois and NumPy for each parameter set at 1 and 2 lanes
      - n not a multiple of 64, inserted bit in the last partial word, no second sparse vector
    * - ``unit_mul_rotation``
      - Rotation shares of 0 and n - 1 and a rotation that splices the partial last word with word 0
@@ -373,10 +373,10 @@ Multiplier
      - 1 and 2 lanes, 4 lanes and hiding (planned)
    * - ``unit_mul_mask_use``
      - Properties P2, P4 and P5 and the mask-word use rule in the bound checkers (R10)
-     - every chunk of a product, stall on randomness in mid-sweep
+     - each chunk of a product, stall on randomness in mid-sweep
    * - ``unit_mul_lanes4`` (planned)
      - Products and latency at 4 lanes
-     - every parameter set
+     - each parameter set
    * - ``unit_mul_hiding_sweep`` (planned)
      - The hidden sweep visits each word once and adds at most 5 cycles per chunk, with t1 = m - 1
        and the jitter wrapping, also as a formal proof at m = 16 (R5)
@@ -393,7 +393,7 @@ Key generation
      - Checks
      - Cover points
    * - ``top_keygen``
-     - Key generation for every parameter set against the C model, the ek layout, the XOR of the dk
+     - Key generation for each parameter set against the C model, the ek layout, the XOR of the dk
        shares, the entropy word order and the completion record
      - 1 and 2 lanes, random memory latency, each parameter set
    * - ``top_keygen_contexts``
@@ -414,7 +414,7 @@ Encapsulation
      - Checks
      - Cover points
    * - ``top_encaps`` (planned)
-     - Encapsulation for every parameter set against the model, the ciphertext layout and K as two
+     - Encapsulation for each parameter set against the model, the ciphertext layout and K as two
        shares (R1)
      - KEY_MEM, KEY_PORT, both, 1, 2 and 4 lanes, hiding
    * - ``top_encaps_ek_rewrite`` (planned)
@@ -437,7 +437,7 @@ Decapsulation
      - Checks
      - Cover points
    * - ``top_decaps`` (planned)
-     - Decapsulation of valid ciphertexts for every parameter set returns K (R1)
+     - Decapsulation of valid ciphertexts for each parameter set returns K (R1)
      - KEY_MEM, KEY_PORT, both, 1, 2 and 4 lanes
    * - ``top_decaps_reject`` (planned)
      - Tampered ciphertexts that differ from a valid one in u, in v, in the last bit of v, in the
@@ -473,6 +473,6 @@ Idle power
      - Checks
      - Cover points
    * - ``top_idle``
-     - With every ring empty, ``seq_all_unit_en`` and ``ram_any_cs`` stay zero and no flop outside
+     - With all rings empty, ``seq_all_unit_en`` and ``ram_any_cs`` stay zero and no flop outside
        dpk_host is enabled over 10,000 cycles (R7)
      - after the zeroization that follows reset, after a job, after an alarm is cleared
