@@ -1,0 +1,207 @@
+module dpk_dma_chk
+  import dpk_pkg::*;
+  import dpk_dma_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            seq_dma_en_i,
+    input logic                            alarm_i,
+    input logic                            stop,
+    input logic                            cmd_ready_o,
+    input logic                            done_o,
+    input dpk_strm_t                       dma_rd_strm0_o,
+    input dpk_strm_t                       dma_rd_strm1_o,
+    input logic                            rd_ready0_i,
+    input logic                            rd_ready1_i,
+    input logic                            dma_wr_ready0_o,
+    input logic                            dma_wr_ready1_o,
+    input logic                            m_axi_arvalid_o,
+    input logic                            m_axi_arready_i,
+    input logic                            m_axi_awvalid_o,
+    input logic                            m_axi_awready_i,
+    input logic                            m_axi_wvalid_o,
+    input logic                            m_axi_wready_i,
+    input logic         [       WordW-1:0] m_axi_wdata_o,
+    input logic         [       StrbW-1:0] m_axi_wstrb_o,
+    input logic                            m_axi_rready_o,
+    input logic                            m_axi_bready_o,
+    // internal state
+    input logic                            drain_q,
+    input logic                            alarm_seen_q,
+    input logic                            chk_valid_q,
+    input dpk_dma_cmd_t                    chk_cmd_q,
+    input logic                            gen_valid_q,
+    input logic         [BusWordAddrW-1:0] gen_word_q,
+    input logic         [   CmdWordsW-1:0] gen_left_q,
+    input logic         [   BufCountW-1:0] reserved_q,
+    input logic                            rd_err_q,
+    input logic         [             1:0] cap_valid_q,
+    input logic         [   BufCountW-1:0] claimed0_q,
+    input logic         [   BufCountW-1:0] claimed1_q,
+    input logic         [             1:0] resp_err_q,
+    input logic         [      BeatsW-1:0] w_beat_q,
+    input logic                            w_gap_q,
+    input logic         [   BufCountW-1:0] rd_count0,
+    input logic         [   BufCountW-1:0] rd_count1,
+    input logic         [   BufCountW-1:0] wr_count0,
+    input logic         [   BufCountW-1:0] wr_count1
+);
+
+  logic [255:0] state;
+  logic ar_waiting_q, aw_waiting_q, w_waiting_q;
+  logic ar_new, aw_new, w_new;
+
+  assign state = 256'({
+    drain_q,
+    alarm_seen_q,
+    chk_valid_q,
+    chk_cmd_q,
+    gen_valid_q,
+    gen_word_q,
+    gen_left_q,
+    reserved_q,
+    rd_err_q,
+    cap_valid_q,
+    claimed0_q,
+    claimed1_q,
+    resp_err_q,
+    w_beat_q,
+    w_gap_q,
+    rd_count0,
+    rd_count1,
+    wr_count0,
+    wr_count1,
+    m_axi_arvalid_o,
+    m_axi_awvalid_o,
+    m_axi_wvalid_o,
+    m_axi_wdata_o,
+    m_axi_wstrb_o
+  });
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_waiting_q <= 1'b0;
+      aw_waiting_q <= 1'b0;
+      w_waiting_q  <= 1'b0;
+    end else begin
+      ar_waiting_q <= m_axi_arvalid_o && !m_axi_arready_i;
+      aw_waiting_q <= m_axi_awvalid_o && !m_axi_awready_i;
+      w_waiting_q  <= m_axi_wvalid_o && !m_axi_wready_i;
+    end
+  end
+
+  assign ar_new = m_axi_arvalid_o && !ar_waiting_q;
+  assign aw_new = m_axi_awvalid_o && !aw_waiting_q;
+  assign w_new  = m_axi_wvalid_o && !w_waiting_q;
+
+  // disable iff samples the asynchronous reset as data, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+
+  // enable
+  hold_without_enable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_dma_en_i |=> $stable(state));
+
+  quiet_without_enable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_dma_en_i |->
+      !cmd_ready_o && !done_o && !dma_rd_strm0_o.valid && !dma_rd_strm1_o.valid &&
+      !dma_wr_ready0_o && !dma_wr_ready1_o && !m_axi_rready_o && !m_axi_bready_o);
+
+  enable_kept_in_flight_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      seq_dma_en_i
+  ) |-> !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o);
+
+  // write data is zero whenever no beat is offered
+  write_idle_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !m_axi_wvalid_o |-> (m_axi_wdata_o == '0) && (m_axi_wstrb_o == '0));
+
+  // drain
+  no_request_in_drain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop && seq_dma_en_i |=> !ar_new && !aw_new);
+
+  empty_beats_in_drain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop && seq_dma_en_i |=> !w_new || ((m_axi_wdata_o == '0) && (m_axi_wstrb_o == '0)));
+
+  no_done_in_drain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop |-> !done_o);
+
+  no_stream_in_drain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop |-> !dma_wr_ready0_o && !dma_wr_ready1_o && !cmd_ready_o &&
+      !dma_rd_strm0_o.valid && !dma_rd_strm1_o.valid);
+
+  alarm_drains_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alarm_i && !alarm_seen_q && seq_dma_en_i |=> drain_q);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+  // read streams, released while a drain empties the buffers or the unit is disabled
+  dpk_handshake_chk #(
+      .Width(1 + StrbW + WordW)
+  ) u_rd0_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni && !stop && seq_dma_en_i),
+      .valid_i(dma_rd_strm0_o.valid),
+      .ready_i(rd_ready0_i),
+      .data_i ({dma_rd_strm0_o.last, dma_rd_strm0_o.strb, dma_rd_strm0_o.data})
+  );
+
+  dpk_handshake_chk #(
+      .Width(1 + StrbW + WordW)
+  ) u_rd1_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni && !stop && seq_dma_en_i),
+      .valid_i(dma_rd_strm1_o.valid),
+      .ready_i(rd_ready1_i),
+      .data_i ({dma_rd_strm1_o.last, dma_rd_strm1_o.strb, dma_rd_strm1_o.data})
+  );
+
+endmodule
+
+bind dpk_dma dpk_dma_chk u_dma_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .seq_dma_en_i   (seq_dma_en_i),
+    .alarm_i        (alarm_i),
+    .stop           (stop),
+    .cmd_ready_o    (cmd_ready_o),
+    .done_o         (done_o),
+    .dma_rd_strm0_o (dma_rd_strm0_o),
+    .dma_rd_strm1_o (dma_rd_strm1_o),
+    .rd_ready0_i    (rd_ready0_i),
+    .rd_ready1_i    (rd_ready1_i),
+    .dma_wr_ready0_o(dma_wr_ready0_o),
+    .dma_wr_ready1_o(dma_wr_ready1_o),
+    .m_axi_arvalid_o(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_wdata_o  (m_axi_wdata_o),
+    .m_axi_wstrb_o  (m_axi_wstrb_o),
+    .m_axi_rready_o (m_axi_rready_o),
+    .m_axi_bready_o (m_axi_bready_o),
+    .drain_q        (drain_q),
+    .alarm_seen_q   (alarm_seen_q),
+    .chk_valid_q    (u_req.chk_valid_q),
+    .chk_cmd_q      (u_req.chk_cmd_q),
+    .gen_valid_q    (u_req.gen_valid_q),
+    .gen_word_q     (u_req.gen_word_q),
+    .gen_left_q     (u_req.gen_left_q),
+    .reserved_q     (u_rd.reserved_q),
+    .rd_err_q       (u_rd.err_q),
+    .cap_valid_q    (u_rd.cap_valid_q),
+    .claimed0_q     (u_wr.claimed_q[0]),
+    .claimed1_q     (u_wr.claimed_q[1]),
+    .resp_err_q     (u_wr.resp_err_q),
+    .w_beat_q       (u_wr.w_beat_q),
+    .w_gap_q        (u_wr.w_gap_q),
+    .rd_count0      (u_rd.buf_count[0]),
+    .rd_count1      (u_rd.buf_count[1]),
+    .wr_count0      (u_wr.buf_count[0]),
+    .wr_count1      (u_wr.buf_count[1])
+);

@@ -1,0 +1,643 @@
+module dpk_dma_tb;
+
+  import dpk_pkg::*;
+
+  localparam int unsigned MemWords = 16384;
+  localparam logic [31:0] ReadRegion = 32'h0000_0000;
+  localparam logic [31:0] WriteRegion = 32'h0001_0000;
+  localparam int unsigned RegionBytes = 32'h1_0000;
+  localparam int unsigned TimeoutCycles = 200000;
+
+  typedef struct {
+    logic        write;
+    logic        share;
+    logic [31:0] addr;
+    int unsigned bytes;
+    logic [1:0]  err;
+  } cmd_t;
+
+  typedef struct {
+    logic [63:0] data;
+    logic [7:0]  strb;
+    logic        last;
+  } word_t;
+
+  logic clk, rst_n;
+  logic en, clear, alarm;
+  logic cmd_valid, cmd_ready, done;
+  dpk_dma_cmd_t cmd;
+  logic [1:0] err;
+  dpk_window_t window;
+  dpk_strm_t rd_strm[2];
+  logic [1:0] rd_ready;
+  dpk_strm_t wr_strm[2];
+  logic [1:0] wr_ready;
+
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready, arvalid, arready;
+  logic rvalid, rready, rlast;
+  logic [3:0] awid, bid, arid, rid;
+  logic [31:0] awaddr, araddr;
+  logic [7:0] awlen, arlen, wstrb;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [3:0] awcache, arcache;
+  logic [63:0] wdata, rdata;
+
+  // the fixed attributes are checked by the bound bus checker
+  logic unused_attributes;
+  assign unused_attributes = ^{awsize, arsize, awprot, arprot, awburst, arburst, awcache, arcache};
+
+  // testbench state
+  cmd_t cmd_queue[$];
+  logic [1:0] done_expected[$];
+  word_t read_expected[2][$];
+  word_t write_source[2][$];
+  logic [7:0] shadow[MemWords*8];
+  int unsigned rd_ready_pct;
+  int unsigned wr_valid_pct;
+  int unsigned errors;
+  bit producer_flush;
+  int unsigned commands_done;
+  longint cycle;
+
+  // throughput probes
+  longint r_first, r_last, w_first, w_last;
+  int unsigned r_beats, w_beats;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  dpk_dma u_dma (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .seq_dma_en_i   (en),
+      .seq_dma_clear_i(clear),
+      .alarm_i        (alarm),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_i          (cmd),
+      .cmd_ready_o    (cmd_ready),
+      .done_o         (done),
+      .err_o          (err),
+      .window_i       (window),
+      .dma_rd_strm0_o (rd_strm[0]),
+      .dma_rd_strm1_o (rd_strm[1]),
+      .rd_ready0_i    (rd_ready[0]),
+      .rd_ready1_i    (rd_ready[1]),
+      .wr_strm0_i     (wr_strm[0]),
+      .wr_strm1_i     (wr_strm[1]),
+      .dma_wr_ready0_o(wr_ready[0]),
+      .dma_wr_ready1_o(wr_ready[1]),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arprot_o (arprot),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp),
+      .m_axi_rlast_i  (rlast)
+  );
+
+  dpk_dma_mem #(
+      .Words(MemWords)
+  ) u_mem (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .axi_awvalid_i(awvalid),
+      .axi_awready_o(awready),
+      .axi_awid_i   (awid),
+      .axi_awaddr_i (awaddr),
+      .axi_awlen_i  (awlen),
+      .axi_wvalid_i (wvalid),
+      .axi_wready_o (wready),
+      .axi_wdata_i  (wdata),
+      .axi_wstrb_i  (wstrb),
+      .axi_wlast_i  (wlast),
+      .axi_bvalid_o (bvalid),
+      .axi_bready_i (bready),
+      .axi_bid_o    (bid),
+      .axi_bresp_o  (bresp),
+      .axi_arvalid_i(arvalid),
+      .axi_arready_o(arready),
+      .axi_arid_i   (arid),
+      .axi_araddr_i (araddr),
+      .axi_arlen_i  (arlen),
+      .axi_rvalid_o (rvalid),
+      .axi_rready_i (rready),
+      .axi_rid_o    (rid),
+      .axi_rdata_o  (rdata),
+      .axi_rresp_o  (rresp),
+      .axi_rlast_o  (rlast)
+  );
+
+  // expected values
+
+  function automatic logic [7:0] strb_of(input int unsigned bytes, input int unsigned index,
+                                         input int unsigned words);
+    int unsigned tail;
+    tail = bytes % 8;
+    if ((index != words - 1) || (tail == 0)) return 8'hff;
+    return 8'((1 << tail) - 1);
+  endfunction
+
+  function automatic logic [63:0] shadow_word(input int unsigned word);
+    logic [63:0] value;
+    for (int b = 0; b < 8; b++) value[8*b+:8] = shadow[word*8+b];
+    return value;
+  endfunction
+
+  function automatic bit in_window(input logic [31:0] addr, input int unsigned bytes);
+    if (!window.check) return 1'b1;
+    return (addr >= window.base) && ((longint'(addr) + longint'(bytes)) <= longint'(window.limit));
+  endfunction
+
+  // queues one command with its expected completion, read words and write source words
+  task automatic queue_cmd(input logic write, input logic share, input logic [31:0] addr,
+                           input int unsigned bytes);
+    cmd_t c;
+    int unsigned words, first;
+    bit faulted;
+    words = (bytes + 7) / 8;
+    first = addr >> 3;
+    c = '{write: write, share: share, addr: addr, bytes: bytes, err: 2'b00};
+    if (!in_window(addr, bytes)) begin
+      c.err = 2'b10;
+    end else if (!write) begin
+      faulted = 1'b0;
+      for (int unsigned i = 0; i < words; i++) begin
+        if (u_mem.fault[first+i] != 2'b00) faulted = 1'b1;
+        // a faulted command delivers only the words ahead of its first bad beat
+        if (!faulted) begin
+          read_expected[share].push_back('{data: shadow_word(first + i),
+                                         strb: strb_of(bytes, i, words), last: (i == words - 1)});
+        end
+      end
+      c.err = {1'b0, faulted};
+    end else begin
+      faulted = 1'b0;
+      for (int unsigned i = 0; i < words; i++) begin
+        logic [63:0] data;
+        logic [ 7:0] strb;
+        data = {$urandom, $urandom};
+        strb = strb_of(bytes, i, words);
+        write_source[share].push_back('{data: data, strb: strb, last: (i == words - 1)});
+        if (u_mem.fault[first+i] != 2'b00) begin
+          faulted = 1'b1;
+        end else begin
+          for (int b = 0; b < 8; b++) if (strb[b]) shadow[(first+i)*8+b] = data[8*b+:8];
+        end
+      end
+      c.err = {1'b0, faulted};
+    end
+    cmd_queue.push_back(c);
+  endtask
+
+  // command driver
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      cmd <= '0;
+    end else begin
+      if (producer_flush) begin
+        cmd_valid <= 1'b0;
+      end else if (!cmd_valid || cmd_ready) begin
+        if (cmd_queue.size() != 0) begin
+          cmd_t c;
+          c = cmd_queue.pop_front();
+          cmd_valid <= 1'b1;
+          cmd <= '{write: c.write, share: c.share, addr: c.addr, bytes: ByteLenW'(c.bytes)};
+          done_expected.push_back(c.err);
+        end else begin
+          cmd_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // completions
+  always @(posedge clk) begin
+    if (rst_n && done) begin
+      if (done_expected.size() == 0) begin
+        $error("unexpected done");
+        errors++;
+      end else begin
+        logic [1:0] expected;
+        expected = done_expected.pop_front();
+        if (err !== expected) begin
+          $error("command %0d: err %b, expected %b", commands_done, err, expected);
+          errors++;
+        end
+        commands_done++;
+      end
+    end
+  end
+
+  // read consumers
+  for (genvar d = 0; d < 2; d++) begin : g_consumer
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_ready[d] <= 1'b0;
+      end else begin
+        if (rd_strm[d].valid && rd_ready[d]) begin
+          if (read_expected[d].size() == 0) begin
+            $error("share %0d: unexpected read word %h", d, rd_strm[d].data);
+            errors++;
+          end else begin
+            word_t expected;
+            expected = read_expected[d].pop_front();
+            if ((rd_strm[d].data !== expected.data) || (rd_strm[d].strb !== expected.strb) ||
+                (rd_strm[d].last !== expected.last)) begin
+              $error("share %0d: read %h/%h/%b, expected %h/%h/%b", d, rd_strm[d].data,
+                     rd_strm[d].strb, rd_strm[d].last, expected.data, expected.strb, expected.last);
+              errors++;
+            end
+          end
+        end
+        rd_ready[d] <= ($urandom % 100) < rd_ready_pct;
+      end
+    end
+
+    // write producers
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_strm[d] <= '0;
+      end else begin
+        if (wr_strm[d].valid && wr_ready[d]) void'(write_source[d].pop_front());
+        if (producer_flush) begin
+          wr_strm[d] <= '0;
+        end else if (!wr_strm[d].valid || wr_ready[d]) begin
+          if ((write_source[d].size() != 0) && (($urandom % 100) < wr_valid_pct)) begin
+            wr_strm[d] <= '{
+                valid: 1'b1,
+                last: write_source[d][0].last,
+                strb: write_source[d][0].strb,
+                data: write_source[d][0].data
+            };
+          end else begin
+            wr_strm[d] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // bus monitors
+  bit trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    cycle++;
+    if (trace) begin
+      if (arvalid && arready) $display("%0d AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
+      if (rvalid && rready) $display("%0d R id %0d last %b resp %0d", cycle, rid, rlast, rresp);
+      if (awvalid && awready) $display("%0d AW id %0d addr %h len %0d", cycle, awid, awaddr, awlen);
+      if (wvalid && wready) $display("%0d W last %b strb %h", cycle, wlast, wstrb);
+      if (bvalid && bready) $display("%0d B id %0d resp %0d", cycle, bid, bresp);
+      if (done) $display("%0d done err %b", cycle, err);
+    end
+    if (rvalid && rready) begin
+      if (r_first < 0) r_first = cycle;
+      r_last = cycle;
+      r_beats++;
+    end
+    if (wvalid && wready) begin
+      if (w_first < 0) w_first = cycle;
+      w_last = cycle;
+      w_beats++;
+    end
+  end
+
+  // helpers
+
+  task automatic fill_memory();
+    for (int unsigned w = 0; w < MemWords; w++) begin
+      logic [63:0] value;
+      value = {$urandom, $urandom};
+      u_mem.mem[w] = value;
+      u_mem.fault[w] = 2'b00;
+      for (int b = 0; b < 8; b++) shadow[w*8+b] = value[8*b+:8];
+    end
+  endtask
+
+  task automatic wait_idle();
+    int unsigned count;
+    count = 0;
+    while ((cmd_queue.size() != 0) || cmd_valid || (done_expected.size() != 0) ||
+           (read_expected[0].size() != 0) || (read_expected[1].size() != 0) ||
+           u_mem.busy() || arvalid || awvalid || wvalid) begin
+      @(posedge clk);
+      count++;
+      if (count > TimeoutCycles) begin
+        $fatal(1, "timeout: %0d commands queued, %0d completions and %0d/%0d words pending",
+               cmd_queue.size(), done_expected.size(), read_expected[0].size(),
+               read_expected[1].size());
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic check_memory(input string phase);
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int unsigned w = 0; w < MemWords; w++) begin
+      if (u_mem.mem[w] !== shadow_word(w)) begin
+        if (mismatches < 8) begin
+          $error("%s: memory word %0h is %h, expected %h", phase, w * 8, u_mem.mem[w], shadow_word(
+                 w));
+        end
+        mismatches++;
+      end
+    end
+    errors += mismatches;
+  endtask
+
+  function automatic logic [31:0] near_page_end(input logic [31:0] region, input int unsigned span);
+    int unsigned page, back;
+    page = 1 + ($urandom % ((RegionBytes / 4096) - 2));
+    back = $urandom % (span + 1);
+    return region + page * 4096 - (back & ~32'h7);
+  endfunction
+
+  task automatic random_commands(input int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      logic write, share;
+      int unsigned bytes;
+      write = 1'($urandom % 2);
+      share = 1'($urandom % 2);
+      bytes = 1 + ($urandom % 300);
+      queue_cmd(write, share, near_page_end(write ? WriteRegion : ReadRegion, 320), bytes);
+    end
+  endtask
+
+  task automatic set_window(input logic check, input logic [31:0] base, input logic [31:0] limit);
+    window = '{check: check, base: base, limit: limit};
+  endtask
+
+  // phases
+
+  task automatic phase_zero_wait();
+    u_mem.stall_pct = 0;
+    u_mem.b_delay_max = 0;
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+    for (int unsigned bytes = 1; bytes <= 300; bytes += 23) begin
+      queue_cmd(1'b0, bytes[0], near_page_end(ReadRegion, 160), bytes);
+      queue_cmd(1'b1, bytes[1], near_page_end(WriteRegion, 160), bytes);
+    end
+    random_commands(60);
+    wait_idle();
+    check_memory("zero wait");
+    $display("zero wait: %0d commands done", commands_done);
+  endtask
+
+  task automatic phase_throughput();
+    longint span;
+    u_mem.stall_pct = 0;
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+
+    r_first = -1;
+    r_beats = 0;
+    queue_cmd(1'b0, 1'b0, ReadRegion + 32'h1000, 4096);
+    wait_idle();
+    span = r_last - r_first + 1;
+    $display("read throughput: %0d beats in %0d cycles", r_beats, span);
+    if ((r_beats != 512) || (span != 512)) begin
+      $error("read throughput below one beat per cycle");
+      errors++;
+    end
+
+    // the producer fills the buffer ahead of the command, as a stream source does
+    w_first = -1;
+    w_beats = 0;
+    queue_cmd(1'b1, 1'b1, WriteRegion + 32'h2000, 4096);
+    wait_idle();
+    span = w_last - w_first + 1;
+    $display("write throughput: %0d beats in %0d cycles", w_beats, span);
+    if ((w_beats != 512) || (span != 512)) begin
+      $error("write throughput below one beat per cycle");
+      errors++;
+    end
+    check_memory("throughput");
+  endtask
+
+  task automatic phase_backpressure();
+    u_mem.stall_pct = 30;
+    u_mem.b_delay_max = 12;
+    rd_ready_pct = 60;
+    wr_valid_pct = 70;
+    random_commands(80);
+    wait_idle();
+    check_memory("backpressure");
+    $display("backpressure: %0d commands done", commands_done);
+  endtask
+
+  task automatic phase_window();
+    int unsigned ar_before, aw_before;
+    u_mem.stall_pct = 10;
+    u_mem.b_delay_max = 4;
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+    set_window(1'b1, 32'h0000_3000, 32'h0001_3000);
+    ar_before = u_mem.ar_count;
+    aw_before = u_mem.aw_count;
+
+    // below the base, past the end, straddling either edge, and the exact fit
+    queue_cmd(1'b0, 1'b0, 32'h0000_2ff8, 8);
+    queue_cmd(1'b0, 1'b1, 32'h0000_2ff8, 16);
+    queue_cmd(1'b1, 1'b0, 32'h0001_2ff8, 9);
+    queue_cmd(1'b1, 1'b1, 32'h0001_2f00, 257);
+    queue_cmd(1'b0, 1'b0, 32'h0001_3000, 1);
+    wait_idle();
+    if ((u_mem.ar_count != ar_before) || (u_mem.aw_count != aw_before)) begin
+      $error("window violations reached the bus: %0d reads, %0d writes",
+             u_mem.ar_count - ar_before, u_mem.aw_count - aw_before);
+      errors++;
+    end
+
+    // inside, mixed with violations
+    queue_cmd(1'b0, 1'b0, 32'h0000_3000, 300);
+    queue_cmd(1'b1, 1'b1, 32'h0001_2ff8, 8);
+    queue_cmd(1'b1, 1'b0, 32'h0001_2f00, 300);
+    queue_cmd(1'b0, 1'b1, 32'h0000_2000, 300);
+    queue_cmd(1'b0, 1'b1, 32'h0000_ff00, 256);
+    wait_idle();
+
+    // no check, so anything goes
+    set_window(1'b0, 32'h0000_3000, 32'h0000_3008);
+    queue_cmd(1'b0, 1'b0, 32'h0000_0ff0, 64);
+    queue_cmd(1'b1, 1'b1, 32'h0001_7ff0, 64);
+    wait_idle();
+    check_memory("window");
+    $display("window: %0d commands done", commands_done);
+  endtask
+
+  task automatic phase_bus_errors();
+    u_mem.stall_pct = 20;
+    u_mem.b_delay_max = 6;
+    rd_ready_pct = 80;
+    wr_valid_pct = 90;
+
+    // a SLVERR inside a read burst, a DECERR on the first word of a later burst
+    u_mem.fault[(32'h0000_5000>>3)+5] = 2'b10;
+    u_mem.fault[(32'h0000_6000>>3)] = 2'b11;
+    u_mem.fault[(32'h0001_5000>>3)+20] = 2'b10;
+    u_mem.fault[(32'h0001_6008>>3)] = 2'b11;
+    queue_cmd(1'b0, 1'b0, 32'h0000_4f80, 300);
+    queue_cmd(1'b0, 1'b1, 32'h0000_5f00, 280);
+    queue_cmd(1'b0, 1'b0, 32'h0000_7000, 100);
+    queue_cmd(1'b1, 1'b1, 32'h0001_5000, 250);
+    queue_cmd(1'b1, 1'b0, 32'h0001_6000, 17);
+    queue_cmd(1'b1, 1'b0, 32'h0001_7000, 40);
+    queue_cmd(1'b0, 1'b1, 32'h0000_8000, 40);
+    wait_idle();
+    check_memory("bus errors");
+    for (int unsigned w = 0; w < MemWords; w++) u_mem.fault[w] = 2'b00;
+    $display("bus errors: %0d commands done", commands_done);
+  endtask
+
+  task automatic phase_drain(input bit use_alarm);
+    int unsigned ar_at, aw_at;
+    logic [31:0] write_addr;
+    u_mem.stall_pct = 40;
+    u_mem.b_delay_max = 10;
+    rd_ready_pct = 70;
+    wr_valid_pct = 100;
+    write_addr = WriteRegion + 32'h4000;
+    queue_cmd(1'b0, 1'b0, ReadRegion + 32'h3000, 2048);
+    queue_cmd(1'b1, 1'b1, write_addr, 2048);
+    queue_cmd(1'b0, 1'b1, ReadRegion + 32'h5000, 2048);
+    repeat (60 + ($urandom % 40)) @(posedge clk);
+
+    if (use_alarm) alarm <= 1'b1;
+    else clear <= 1'b1;
+    @(posedge clk);
+    ar_at = u_mem.ar_count + (arvalid ? 1 : 0);
+    aw_at = u_mem.aw_count + (awvalid ? 1 : 0);
+    clear <= 1'b0;
+
+    // the testbench drops what the interrupted commands would have produced or checked
+    producer_flush = 1'b1;
+    cmd_queue.delete();
+    done_expected.delete();
+    read_expected[0].delete();
+    read_expected[1].delete();
+    write_source[0].delete();
+    write_source[1].delete();
+
+    repeat (300) @(posedge clk);
+    producer_flush = 1'b0;
+    if (u_mem.busy() || arvalid || awvalid || wvalid) begin
+      $error("drain did not finish");
+      errors++;
+    end
+    if ((u_mem.ar_count > ar_at) || (u_mem.aw_count > aw_at)) begin
+      $error("requests issued during the drain");
+      errors++;
+    end
+    if ((u_dma.u_rd.buf_count[0] != 0) || (u_dma.u_rd.buf_count[1] != 0) ||
+        (u_dma.u_wr.buf_count[0] != 0) || (u_dma.u_wr.buf_count[1] != 0) ||
+        !u_dma.u_rd.rd_req_idle_o || !u_dma.u_wr.wr_idle_o) begin
+      $error("buffers not cleared after the drain");
+      errors++;
+    end
+    alarm <= 1'b0;
+    @(posedge clk);
+
+    // the interrupted write left an unknown mix, so the shadow takes the memory contents there
+    for (int unsigned w = write_addr >> 3; w < (write_addr >> 3) + 256; w++) begin
+      for (int b = 0; b < 8; b++) shadow[w*8+b] = u_mem.mem[w][8*b+:8];
+    end
+    check_memory(use_alarm ? "alarm" : "clear");
+
+    // the unit works normally afterwards
+    random_commands(20);
+    wait_idle();
+    check_memory(use_alarm ? "after alarm" : "after clear");
+    $display("%s drain: %0d commands done", use_alarm ? "alarm" : "clear", commands_done);
+  endtask
+
+  task automatic phase_enable();
+    u_mem.stall_pct = 0;
+    rd_ready_pct = 0;
+    wr_valid_pct = 100;
+    queue_cmd(1'b0, 1'b0, ReadRegion + 32'h2000, 64);
+    queue_cmd(1'b0, 1'b1, ReadRegion + 32'h2100, 64);
+    repeat (40) @(posedge clk);
+
+    // read words wait in the buffers while the unit is disabled
+    en <= 1'b0;
+    repeat (50) @(posedge clk);
+    if (rd_strm[0].valid || rd_strm[1].valid || cmd_ready) begin
+      $error("outputs active without enable");
+      errors++;
+    end
+    en <= 1'b1;
+    rd_ready_pct = 100;
+    wait_idle();
+    $display("enable: %0d commands done", commands_done);
+  endtask
+
+  initial begin
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+    errors = 0;
+    producer_flush = 1'b0;
+    commands_done = 0;
+    cycle = 0;
+    r_first = -1;
+    r_last = -1;
+    w_first = -1;
+    w_last = -1;
+    r_beats = 0;
+    w_beats = 0;
+    rst_n = 1'b0;
+    en = 1'b0;
+    clear = 1'b0;
+    alarm = 1'b0;
+    window = '0;
+    fill_memory();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    en <= 1'b1;
+    set_window(1'b1, 32'h0000_0000, 32'h0002_0000);
+
+    phase_zero_wait();
+    phase_throughput();
+    phase_backpressure();
+    phase_window();
+    phase_bus_errors();
+    phase_drain(1'b1);
+    phase_drain(1'b0);
+    phase_enable();
+
+    if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
+    $display("PASS dpk_dma: %0d commands, reads %0d beats, writes %0d beats", commands_done,
+             u_mem.r_count, u_mem.w_count);
+    $finish;
+  end
+
+endmodule

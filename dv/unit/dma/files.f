@@ -1,0 +1,9 @@
+rtl/lib/dpk_pkg.sv
+rtl/lib/dpk_fifo.sv
+-f rtl/dma/dma.f
+dv/chk/dpk_handshake_chk.sv
+dv/chk/dpk_fifo_chk.sv
+dv/chk/dpk_axi_chk.sv
+dv/chk/dpk_dma_chk.sv
+dv/unit/dma/dpk_dma_mem.sv
+dv/unit/dma/dpk_dma_tb.sv

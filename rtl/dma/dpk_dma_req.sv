@@ -1,0 +1,202 @@
+module dpk_dma_req
+  import dpk_pkg::*;
+  import dpk_dma_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       en_i,
+    input  logic                                       stop_i,
+    // command port
+    input  logic                                       cmd_valid_i,
+    input  dpk_dma_cmd_t                               cmd_i,
+    output logic                                       cmd_ready_o,
+    input  dpk_window_t                                window_i,
+    // command tracker
+    output logic                                       req_track_push_o,
+    output dpk_dma_track_t                             req_track_entry_o,
+    input  logic                                       track_req_ready_i,
+    // read side state
+    input  logic           [         1:0][BufCountW:0] rd_req_free_i,
+    input  logic                                       rd_req_slot_ready_i,
+    input  logic                                       rd_req_idle_i,
+    input  logic                                       rd_req_share_i,
+    output logic                                       req_rd_issue_o,
+    // write side state
+    input  logic           [         1:0][BufCountW:0] wr_req_avail_i,
+    input  logic           [         1:0]              wr_req_slot_ready_i,
+    output logic                                       req_wr_issue_o,
+    output dpk_dma_burst_t                             req_burst_o,
+    // read address channel
+    output logic                                       m_axi_arvalid_o,
+    input  logic                                       m_axi_arready_i,
+    output logic           [  AxiIdW-1:0]              m_axi_arid_o,
+    output logic           [AxiAddrW-1:0]              m_axi_araddr_o,
+    output logic           [         7:0]              m_axi_arlen_o,
+    // write address channel
+    output logic                                       m_axi_awvalid_o,
+    input  logic                                       m_axi_awready_i,
+    output logic           [  AxiIdW-1:0]              m_axi_awid_o,
+    output logic           [AxiAddrW-1:0]              m_axi_awaddr_o,
+    output logic           [         7:0]              m_axi_awlen_o
+);
+
+  // check stage
+  logic chk_valid_q;
+  dpk_dma_cmd_t chk_cmd_q;
+  logic [AxiAddrW:0] chk_end;
+  logic chk_in_window, chk_empty, chk_needs_split, chk_advance, chk_en;
+
+  // address generator
+  logic gen_valid_q, gen_write_q, gen_share_q;
+  logic [BusWordAddrW-1:0] gen_word_q;
+  logic [CmdWordsW-1:0] gen_left_q;
+  logic [StrbW-1:0] gen_strb_q;
+  logic [PageWordW:0] gen_page_left;
+  logic [BeatsW-1:0] gen_beats;
+  logic gen_burst_end, gen_rd_ok, gen_wr_ok, gen_issue, gen_load, gen_en;
+
+  // address channel registers
+  logic ar_valid_q, aw_valid_q;
+  logic [AxiIdW-1:0] ar_id_q, aw_id_q;
+  logic [AxiAddrW-1:0] ar_addr_q, aw_addr_q;
+  logic [7:0] ar_len_q, aw_len_q;
+  logic ar_free, aw_free;
+
+  // window check
+  assign chk_end = {1'b0, chk_cmd_q.addr} + (AxiAddrW + 1)'(chk_cmd_q.bytes);
+  assign chk_in_window = !window_i.check ||
+      ((chk_cmd_q.addr >= window_i.base) && (chk_end <= {1'b0, window_i.limit}));
+  assign chk_empty = (chk_cmd_q.bytes == '0);
+  assign chk_needs_split = chk_in_window && !chk_empty;
+
+  assign chk_advance = chk_valid_q && !stop_i && track_req_ready_i &&
+      (!chk_needs_split || !gen_valid_q || (gen_issue && gen_burst_end));
+
+  assign cmd_ready_o = en_i && !stop_i && (!chk_valid_q || chk_advance);
+
+  assign chk_en = en_i && ((cmd_valid_i && cmd_ready_o) || chk_advance || stop_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q <= 1'b0;
+      chk_cmd_q   <= '0;
+    end else if (chk_en) begin
+      chk_valid_q <= cmd_valid_i && cmd_ready_o;
+      if (cmd_valid_i && cmd_ready_o) chk_cmd_q <= cmd_i;
+    end
+  end
+
+  assign req_track_push_o = en_i && chk_advance;
+  assign req_track_entry_o = '{
+          write: chk_cmd_q.write,
+          share: chk_cmd_q.share,
+          window_err: !chk_in_window,
+          empty: chk_empty
+      };
+
+  // burst split at 16 beats and at 4 KB pages
+  assign gen_page_left = (PageWordW + 1)'(PageWords) - {1'b0, gen_word_q[PageWordW-1:0]};
+
+  always_comb begin
+    gen_beats = BeatsW'(MaxBeats);
+    if (gen_left_q < CmdWordsW'(gen_beats)) gen_beats = BeatsW'(gen_left_q);
+    if (gen_page_left < (PageWordW + 1)'(gen_beats)) gen_beats = BeatsW'(gen_page_left);
+  end
+
+  assign gen_burst_end = (gen_left_q == CmdWordsW'(gen_beats));
+
+  assign ar_free = !ar_valid_q || m_axi_arready_i;
+  assign aw_free = !aw_valid_q || m_axi_awready_i;
+
+  // a read waits for its whole burst to fit, and a domain change waits for the other domain to drain
+  assign gen_rd_ok = !gen_write_q && ar_free && rd_req_slot_ready_i &&
+      (rd_req_idle_i || (rd_req_share_i == gen_share_q)) &&
+      ((BufCountW + 1)'(gen_beats) <= rd_req_free_i[gen_share_q]);
+
+  // a write waits until its words sit in the buffer
+  assign gen_wr_ok = gen_write_q && aw_free && wr_req_slot_ready_i[gen_share_q] &&
+      ((BufCountW + 1)'(gen_beats) <= wr_req_avail_i[gen_share_q]);
+
+  assign gen_issue = en_i && gen_valid_q && !stop_i && (gen_rd_ok || gen_wr_ok);
+  assign gen_load = en_i && chk_advance && chk_needs_split;
+  assign gen_en = gen_issue || gen_load || (en_i && stop_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_valid_q <= 1'b0;
+      gen_write_q <= 1'b0;
+      gen_share_q <= 1'b0;
+      gen_word_q  <= '0;
+      gen_left_q  <= '0;
+      gen_strb_q  <= '0;
+    end else if (gen_en) begin
+      if (stop_i) begin
+        gen_valid_q <= 1'b0;
+      end else if (gen_load) begin
+        gen_valid_q <= 1'b1;
+        gen_write_q <= chk_cmd_q.write;
+        gen_share_q <= chk_cmd_q.share;
+        gen_word_q  <= chk_cmd_q.addr[AxiAddrW-1:3];
+        gen_left_q  <= CmdWordsW'(({1'b0, chk_cmd_q.bytes} + 17'd7) >> 3);
+        gen_strb_q  <= last_strb_of(chk_cmd_q.bytes[2:0]);
+      end else begin
+        gen_valid_q <= !gen_burst_end;
+        gen_word_q  <= gen_word_q + BusWordAddrW'(gen_beats);
+        gen_left_q  <= gen_left_q - CmdWordsW'(gen_beats);
+      end
+    end
+  end
+
+  assign req_rd_issue_o = gen_issue && !gen_write_q;
+  assign req_wr_issue_o = gen_issue && gen_write_q;
+  assign req_burst_o = '{
+          share: gen_share_q,
+          beats: gen_beats,
+          cmd_end: gen_burst_end,
+          last_strb: gen_strb_q
+      };
+
+  // read address register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_id_q <= '0;
+      ar_addr_q <= '0;
+      ar_len_q <= '0;
+    end else if (en_i && ar_free) begin
+      ar_valid_q <= req_rd_issue_o;
+      if (req_rd_issue_o) begin
+        ar_id_q   <= AxiIdW'(gen_share_q);
+        ar_addr_q <= {gen_word_q, 3'b000};
+        ar_len_q  <= 8'(gen_beats - 1'b1);
+      end
+    end
+  end
+
+  // write address register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_id_q <= '0;
+      aw_addr_q <= '0;
+      aw_len_q <= '0;
+    end else if (en_i && aw_free) begin
+      aw_valid_q <= req_wr_issue_o;
+      if (req_wr_issue_o) begin
+        aw_id_q   <= AxiIdW'(gen_share_q);
+        aw_addr_q <= {gen_word_q, 3'b000};
+        aw_len_q  <= 8'(gen_beats - 1'b1);
+      end
+    end
+  end
+
+  assign m_axi_arvalid_o = ar_valid_q;
+  assign m_axi_arid_o = ar_id_q;
+  assign m_axi_araddr_o = ar_addr_q;
+  assign m_axi_arlen_o = ar_len_q;
+  assign m_axi_awvalid_o = aw_valid_q;
+  assign m_axi_awid_o = aw_id_q;
+  assign m_axi_awaddr_o = aw_addr_q;
+  assign m_axi_awlen_o = aw_len_q;
+
+endmodule
