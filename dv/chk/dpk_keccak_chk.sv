@@ -67,7 +67,7 @@ module dpk_keccak_chk
 
   draw_issue_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    chi_issue && prng_keccak_valid_i && enable && !seq_keccak_clear_i |-> keccak_prng_draw_o);
+    chi_issue && prng_keccak_valid_i && enable && !restart |-> keccak_prng_draw_o);
 
   rand_stall_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rand_stall |=> $stable(frozen));

@@ -20,11 +20,11 @@ module dpk_keccak
     output logic                              keccak_prng_draw_o
 );
 
-  logic enable, clear, start;
+  logic enable, clear, start, restart;
 
   dpk_keccak_sponge_e sponge_q, sponge_d;
   logic public_q, public_d;
-  logic infinite_q, infinite_d;
+  logic endless_q, endless_d;
   logic padded_q, padded_d;
   logic [7:0] dom_q, dom_d;
   logic [SpongeWordW-1:0] abs_words_q, abs_words_d;
@@ -41,8 +41,8 @@ module dpk_keccak
   logic abs_fire, abs_final, abs_partial, block_full;
   logic chi_issue, linear_step, perm_final, perm_advance;
   logic sqz_room, sqz_load, sqz_fire, sqz_final;
-  logic wb_valid;
-  logic [GroupW-1:0] wb_group, issue_group;
+  logic writeback_valid;
+  logic [GroupW-1:0] writeback_group, issue_group;
   logic [StrbW-1:0] sqz_strb;
   logic [KeccakLaneW-1:0] sqz_mask, lane0, lane1;
   logic [RateW-1:0] rate_xor0, rate_xor1;
@@ -54,6 +54,7 @@ module dpk_keccak
   assign enable = seq_keccak_en_i;
   assign clear = enable && seq_keccak_clear_i;
   assign start = enable && seq_keccak_start_i && !seq_keccak_clear_i;
+  assign restart = seq_keccak_clear_i || seq_keccak_start_i;
 
   // the word counts come from the command, so last and the share 1 valid only feed the checker
   assign unused_stream = ^{abs_strm0_i.last, abs_strm1_i.valid, abs_strm1_i.last};
@@ -71,20 +72,20 @@ module dpk_keccak
   assign chi_issue = sponge_q == SpongePerm && phase_q != PhaseLinear;
   assign perm_final = round_q == RoundW'(Rounds);
   assign perm_advance = enable && sponge_q == SpongePerm && (!chi_issue || prng_keccak_valid_i);
-  assign keccak_prng_draw_o = enable && !seq_keccak_clear_i && chi_issue && prng_keccak_valid_i;
+  assign keccak_prng_draw_o = enable && !restart && chi_issue && prng_keccak_valid_i;
   assign issue_group = GroupW'(phase_q - PhaseW'(1));
 
   // chi write-back trails its issue by one cycle, and the last group lands with the next linear step
   always_comb begin
-    wb_valid   = 1'b0;
-    wb_group   = GroupW'(ChiGroups - 1);
+    writeback_valid = 1'b0;
+    writeback_group = GroupW'(ChiGroups - 1);
     iota_round = round_q;
     if (sponge_q == SpongePerm) begin
       if (phase_q >= PhaseW'(2)) begin
-        wb_valid = 1'b1;
-        wb_group = GroupW'(phase_q - PhaseW'(2));
+        writeback_valid = 1'b1;
+        writeback_group = GroupW'(phase_q - PhaseW'(2));
       end else if (phase_q == PhaseLinear && round_q != '0) begin
-        wb_valid   = 1'b1;
+        writeback_valid = 1'b1;
         iota_round = round_q - RoundW'(1);
       end
     end
@@ -94,13 +95,13 @@ module dpk_keccak
   assign sqz_fire  = enable && sqz0_q.valid && sqz_ready_i;
   assign sqz_room  = !sqz0_q.valid || sqz_ready_i;
   assign sqz_load  = enable && sponge_q == SpongeSqueeze && sqz_room;
-  assign sqz_final = !infinite_q && sqz_words_q == SpongeWordW'(1);
+  assign sqz_final = !endless_q && sqz_words_q == SpongeWordW'(1);
 
   // sponge control
   always_comb begin
     sponge_d = sponge_q;
     public_d = public_q;
-    infinite_d = infinite_q;
+    endless_d = endless_q;
     padded_d = padded_q;
     dom_d = dom_q;
     abs_words_d = abs_words_q;
@@ -116,7 +117,7 @@ module dpk_keccak
     if (clear) begin
       sponge_d = SpongeIdle;
       public_d = 1'b0;
-      infinite_d = 1'b0;
+      endless_d = 1'b0;
       padded_d = 1'b0;
       dom_d = '0;
       abs_words_d = '0;
@@ -130,7 +131,7 @@ module dpk_keccak
     end else if (start) begin
       sponge_d = seq_keccak_cmd_i.absorb_bytes == '0 ? SpongePad : SpongeAbsorb;
       public_d = seq_keccak_cmd_i.public_out;
-      infinite_d = seq_keccak_cmd_i.squeeze_bytes == '0;
+      endless_d = seq_keccak_cmd_i.squeeze_bytes == '0;
       padded_d = 1'b0;
       dom_d = seq_keccak_cmd_i.dom;
       abs_words_d = words_of_bytes(seq_keccak_cmd_i.absorb_bytes);
@@ -191,7 +192,7 @@ module dpk_keccak
 
         SpongeSqueeze: begin
           if (sqz_load) begin
-            if (!infinite_q) begin
+            if (!endless_q) begin
               sqz_words_d = sqz_words_q - SpongeWordW'(1);
             end
             if (sqz_final) begin
@@ -221,7 +222,7 @@ module dpk_keccak
     if (!rst_ni) begin
       sponge_q <= SpongeIdle;
       public_q <= 1'b0;
-      infinite_q <= 1'b0;
+      endless_q <= 1'b0;
       padded_q <= 1'b0;
       dom_q <= '0;
       abs_words_q <= '0;
@@ -236,7 +237,7 @@ module dpk_keccak
     end else if (enable) begin
       sponge_q <= sponge_d;
       public_q <= public_d;
-      infinite_q <= infinite_d;
+      endless_q <= endless_d;
       padded_q <= padded_d;
       dom_q <= dom_d;
       abs_words_q <= abs_words_d;
@@ -288,7 +289,7 @@ module dpk_keccak
           if (perm_advance) begin
             if (linear_step) begin
               share_op = ShareLinear;
-            end else if (wb_valid) begin
+            end else if (writeback_valid) begin
               share_op = ShareChi;
             end
           end
@@ -300,36 +301,36 @@ module dpk_keccak
 
   // one state register per share
   dpk_keccak_share u_share0 (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (enable),
-      .op_i      (share_op),
-      .rate_xor_i(rate_xor0),
-      .wb_valid_i(wb_valid),
-      .wb_group_i(wb_group),
-      .chi_i     (chi0),
-      .iota_i    (round_constant(iota_round)),
-      .state_o   (state0)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .en_i             (enable),
+      .op_i             (share_op),
+      .rate_xor_i       (rate_xor0),
+      .writeback_valid_i(writeback_valid),
+      .writeback_group_i(writeback_group),
+      .chi_i            (chi0),
+      .iota_i           (round_constant(iota_round)),
+      .state_o          (state0)
   );
 
   dpk_keccak_share u_share1 (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (enable),
-      .op_i      (share_op),
-      .rate_xor_i(rate_xor1),
-      .wb_valid_i(wb_valid),
-      .wb_group_i(wb_group),
-      .chi_i     (chi1),
-      .iota_i    ('0),
-      .state_o   (state1)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .en_i             (enable),
+      .op_i             (share_op),
+      .rate_xor_i       (rate_xor1),
+      .writeback_valid_i(writeback_valid),
+      .writeback_group_i(writeback_group),
+      .chi_i            (chi1),
+      .iota_i           ('0),
+      .state_o          (state1)
   );
 
   dpk_keccak_chi u_chi (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .en_i    (keccak_prng_draw_o),
-      .clear_i (clear || start),
+      .clear_i (enable && restart),
       .group_i (issue_group),
       .state0_i(state0),
       .state1_i(state1),
@@ -339,8 +340,8 @@ module dpk_keccak
   );
 
   // squeeze stage; share 1 reaches the recombining xor only for public results
-  assign lane0 = lane_of(state0, lane_q);
-  assign lane1 = lane_of(state1, lane_q);
+  assign lane0 = rate_lane(state0, lane_q);
+  assign lane1 = rate_lane(state1, lane_q);
   assign sqz_strb = sqz_final && sqz_tail_q != '0 ? tail_strb(sqz_tail_q) : '1;
   assign sqz_mask = strb_mask(sqz_strb);
 

@@ -116,9 +116,17 @@ package dpk_keccak_pkg;
     return (lane << amount) | (lane >> ((KeccakLaneW - amount) % KeccakLaneW));
   endfunction
 
-  function automatic logic [KeccakLaneW-1:0] lane_of(input dpk_keccak_state_t state,
-                                                     input logic [LaneIdxW-1:0] lane);
-    return state[lane*KeccakLaneW+:KeccakLaneW];
+  // lane select over the rate only, the lanes a stream reaches
+  function automatic logic [KeccakLaneW-1:0] rate_lane(input dpk_keccak_state_t state,
+                                                       input logic [LaneIdxW-1:0] lane);
+    logic [KeccakLaneW-1:0] word;
+    word = '0;
+    for (int i = 0; i < RateLanes; i++) begin
+      if (lane == LaneIdxW'(i)) begin
+        word = state[i*KeccakLaneW+:KeccakLaneW];
+      end
+    end
+    return word;
   endfunction
 
   function automatic logic [SpongeWordW-1:0] words_of_bytes(input logic [ByteLenW-1:0] bytes);
@@ -148,7 +156,7 @@ package dpk_keccak_pkg;
     for (int x = 0; x < 5; x++) begin
       parity[x] = '0;
       for (int y = 0; y < 5; y++) begin
-        parity[x] ^= lane_of(state, LaneIdxW'(x + 5 * y));
+        parity[x] ^= state[(x+5*y)*KeccakLaneW+:KeccakLaneW];
       end
     end
 
@@ -159,7 +167,7 @@ package dpk_keccak_pkg;
     result = '0;
     for (int x = 0; x < 5; x++) begin
       for (int y = 0; y < 5; y++) begin
-        mixed = lane_of(state, LaneIdxW'(x + 5 * y)) ^ effect[x];
+        mixed = state[(x+5*y)*KeccakLaneW+:KeccakLaneW] ^ effect[x];
         result[(y+5*((2*x+3*y)%5))*KeccakLaneW+:KeccakLaneW] =
             rotate_left(mixed, rho_offset(LaneIdxW'(x + 5 * y)));
       end

@@ -6,8 +6,8 @@ module dpk_keccak_share
     input  logic                                   en_i,
     input  dpk_keccak_share_op_e                   op_i,
     input  logic                 [      RateW-1:0] rate_xor_i,
-    input  logic                                   wb_valid_i,
-    input  logic                 [     GroupW-1:0] wb_group_i,
+    input  logic                                   writeback_valid_i,
+    input  logic                 [     GroupW-1:0] writeback_group_i,
     input  dpk_keccak_chi_t                        chi_i,
     input  logic                 [KeccakLaneW-1:0] iota_i,
     output dpk_keccak_state_t                      state_o
@@ -18,9 +18,9 @@ module dpk_keccak_share
   // chi write-back of one group, with iota on lane 0
   always_comb begin
     merged = state_q;
-    if (wb_valid_i) begin
+    if (writeback_valid_i) begin
       for (int group = 0; group < ChiGroups; group++) begin
-        if (wb_group_i == GroupW'(group)) begin
+        if (writeback_group_i == GroupW'(group)) begin
           for (int slice = 0; slice < ChiSlices; slice++) begin
             for (int lane = 0; lane < Lanes; lane++) begin
               merged[lane*KeccakLaneW+group*ChiSlices+slice] ^= chi_i[slice*Lanes+lane];
