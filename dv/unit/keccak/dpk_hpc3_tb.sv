@@ -50,7 +50,7 @@ module dpk_hpc3_tb;
   endtask
 
   initial begin
-    int unsigned ones0, ones1, ones_cross, ones_blind;
+    int unsigned ones[6];
     logic [Width-1:0] held0, held1;
 
     rst_n = 1'b0;
@@ -67,20 +67,21 @@ module dpk_hpc3_tb;
 
     // every sharing: the product is right and each share is balanced over the two fresh bits
     for (int unsigned shares = 0; shares < 16; shares++) begin
-      ones0 = 0;
-      ones1 = 0;
-      ones_cross = 0;
-      ones_blind = 0;
+      ones = '{default: 0};
       for (int unsigned fresh = 0; fresh < 4; fresh++) begin
         load(6'({shares[3:0], fresh[1:0]}));
-        ones0 += 32'(z0[0]);
-        ones1 += 32'(z1[0]);
-        ones_cross += 32'(dut.cross0_q[0]) + 32'(dut.cross1_q[0]);
-        ones_blind += 32'(dut.blind0_q[0]) + 32'(dut.blind1_q[0]);
+        ones[0] += 32'(z0[0]);
+        ones[1] += 32'(z1[0]);
+        ones[2] += 32'(dut.cross0_q[0]);
+        ones[3] += 32'(dut.cross1_q[0]);
+        ones[4] += 32'(dut.blind0_q[0]);
+        ones[5] += 32'(dut.blind1_q[0]);
       end
-      if (ones0 != 2 || ones1 != 2 || ones_cross != 4 || ones_blind != 4) begin
-        $error("sharing %04b: output or cross term not balanced", shares);
-        errors++;
+      foreach (ones[i]) begin
+        if (ones[i] != 2) begin
+          $error("sharing %04b: term %0d not balanced over the fresh bits", shares, i);
+          errors++;
+        end
       end
     end
 
