@@ -5,18 +5,18 @@ module dpk_hpc3_chk #(
     input logic             rst_ni,
     input logic             en_i,
     input logic             clear_i,
-    input logic [Width-1:0] x0_i,
-    input logic [Width-1:0] x1_i,
-    input logic [Width-1:0] y0_i,
-    input logic [Width-1:0] y1_i,
+    input logic [Width-1:0] a0_i,
+    input logic [Width-1:0] a1_i,
+    input logic [Width-1:0] b0_i,
+    input logic [Width-1:0] b1_i,
     input logic [Width-1:0] inner0_q,
     input logic [Width-1:0] cross0_q,
     input logic [Width-1:0] blind0_q,
     input logic [Width-1:0] inner1_q,
     input logic [Width-1:0] cross1_q,
     input logic [Width-1:0] blind1_q,
-    input logic [Width-1:0] z0_o,
-    input logic [Width-1:0] z1_o
+    input logic [Width-1:0] q0_o,
+    input logic [Width-1:0] q1_o
 );
 
   logic hold, load;
@@ -25,7 +25,7 @@ module dpk_hpc3_chk #(
 
   assign hold = !en_i && !clear_i;
   assign load = en_i && !clear_i;
-  assign product = (x0_i ^ x1_i) & (y0_i ^ y1_i);
+  assign product = (a0_i ^ a1_i) & (b0_i ^ b1_i);
   assign registers = {inner0_q, cross0_q, blind0_q, inner1_q, cross1_q, blind1_q};
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -36,13 +36,13 @@ module dpk_hpc3_chk #(
 
   // the outputs move only after a clock edge that loaded the registers
   output_registered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |=> $stable(z0_o) && $stable(z1_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |=> $stable(q0_o) && $stable(q1_o));
 
   product_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |=> (z0_o ^ z1_o) == $past(product));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |=> (q0_o ^ q1_o) == $past(product));
 
   clear_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> z0_o == '0 && z1_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> q0_o == '0 && q1_o == '0);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -46,13 +46,13 @@ module dpk_keccak_chi
       .rst_ni (rst_ni),
       .en_i   (en_i),
       .clear_i(clear_i),
-      .x0_i   (not_next0),
-      .x1_i   (next1),
-      .y0_i   (after0),
-      .y1_i   (after1),
+      .a0_i   (not_next0),
+      .a1_i   (next1),
+      .b0_i   (after0),
+      .b1_i   (after1),
       .rand_i (rand_i),
-      .z0_o   (chi0_o),
-      .z1_o   (chi1_o)
+      .q0_o   (chi0_o),
+      .q1_o   (chi1_o)
   );
 
 endmodule

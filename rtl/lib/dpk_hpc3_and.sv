@@ -5,13 +5,13 @@ module dpk_hpc3_and #(
     input  logic               rst_ni,
     input  logic               en_i,
     input  logic               clear_i,
-    input  logic [  Width-1:0] x0_i,
-    input  logic [  Width-1:0] x1_i,
-    input  logic [  Width-1:0] y0_i,
-    input  logic [  Width-1:0] y1_i,
+    input  logic [  Width-1:0] a0_i,
+    input  logic [  Width-1:0] a1_i,
+    input  logic [  Width-1:0] b0_i,
+    input  logic [  Width-1:0] b1_i,
     input  logic [2*Width-1:0] rand_i,
-    output logic [  Width-1:0] z0_o,
-    output logic [  Width-1:0] z1_o
+    output logic [  Width-1:0] q0_o,
+    output logic [  Width-1:0] q1_o
 );
 
   logic [Width-1:0] rand_cross, rand_blind;
@@ -27,14 +27,14 @@ module dpk_hpc3_and #(
   end
 
   // share 0 terms
-  assign inner0_d = x0_i & y0_i;
-  assign cross0_d = (x0_i & (y1_i ^ rand_cross)) ^ rand_blind;
-  assign blind0_d = (~x0_i & rand_cross) ^ rand_blind;
+  assign inner0_d = a0_i & b0_i;
+  assign cross0_d = (a0_i & (b1_i ^ rand_cross)) ^ rand_blind;
+  assign blind0_d = (~a0_i & rand_cross) ^ rand_blind;
 
   // share 1 terms
-  assign inner1_d = x1_i & y1_i;
-  assign cross1_d = (x1_i & (y0_i ^ rand_cross)) ^ rand_blind;
-  assign blind1_d = (~x1_i & rand_cross) ^ rand_blind;
+  assign inner1_d = a1_i & b1_i;
+  assign cross1_d = (a1_i & (b0_i ^ rand_cross)) ^ rand_blind;
+  assign blind1_d = (~a1_i & rand_cross) ^ rand_blind;
 
   // every product term is registered before the shares are compressed
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,7 +62,7 @@ module dpk_hpc3_and #(
   end
 
   // compression, sharewise
-  assign z0_o = inner0_q ^ cross0_q ^ blind0_q;
-  assign z1_o = inner1_q ^ cross1_q ^ blind1_q;
+  assign q0_o = inner0_q ^ cross0_q ^ blind0_q;
+  assign q1_o = inner1_q ^ cross1_q ^ blind1_q;
 
 endmodule

@@ -6,7 +6,7 @@ module dpk_hpc3_tb;
   logic clk;
   logic rst_n;
   logic en, clear;
-  logic [Width-1:0] x0, x1, y0, y1, z0, z1;
+  logic [Width-1:0] a0, a1, b0, b1, q0, q1;
   logic [2*Width-1:0] rand_bits;
   int unsigned errors;
 
@@ -22,28 +22,28 @@ module dpk_hpc3_tb;
       .rst_ni (rst_n),
       .en_i   (en),
       .clear_i(clear),
-      .x0_i   (x0),
-      .x1_i   (x1),
-      .y0_i   (y0),
-      .y1_i   (y1),
+      .a0_i   (a0),
+      .a1_i   (a1),
+      .b0_i   (b0),
+      .b1_i   (b1),
       .rand_i (rand_bits),
-      .z0_o   (z0),
-      .z1_o   (z1)
+      .q0_o   (q0),
+      .q1_o   (q1)
   );
 
   // one loaded product on bit 0, the other bits random
   task automatic load(input logic [5:0] inputs);
     @(negedge clk);
     en = 1'b1;
-    x0 = Width'($urandom);
-    x1 = Width'($urandom);
-    y0 = Width'($urandom);
-    y1 = Width'($urandom);
+    a0 = Width'($urandom);
+    a1 = Width'($urandom);
+    b0 = Width'($urandom);
+    b1 = Width'($urandom);
     rand_bits = (2 * Width)'($urandom);
-    {x0[0], x1[0], y0[0], y1[0], rand_bits[1:0]} = inputs;
+    {a0[0], a1[0], b0[0], b1[0], rand_bits[1:0]} = inputs;
     @(negedge clk);
     en = 1'b0;
-    if ((z0 ^ z1) != ((x0 ^ x1) & (y0 ^ y1))) begin
+    if ((q0 ^ q1) != ((a0 ^ a1) & (b0 ^ b1))) begin
       $error("product wrong for inputs %06b", inputs);
       errors++;
     end
@@ -56,10 +56,10 @@ module dpk_hpc3_tb;
     rst_n = 1'b0;
     en = 1'b0;
     clear = 1'b0;
-    x0 = '0;
-    x1 = '0;
-    y0 = '0;
-    y1 = '0;
+    a0 = '0;
+    a1 = '0;
+    b0 = '0;
+    b1 = '0;
     rand_bits = '0;
     errors = 0;
     repeat (2) @(negedge clk);
@@ -70,8 +70,8 @@ module dpk_hpc3_tb;
       ones = '{default: 0};
       for (int unsigned fresh = 0; fresh < 4; fresh++) begin
         load(6'({shares[3:0], fresh[1:0]}));
-        ones[0] += 32'(z0[0]);
-        ones[1] += 32'(z1[0]);
+        ones[0] += 32'(q0[0]);
+        ones[1] += 32'(q1[0]);
         ones[2] += 32'(dut.cross0_q[0]);
         ones[3] += 32'(dut.cross1_q[0]);
         ones[4] += 32'(dut.blind0_q[0]);
@@ -91,14 +91,14 @@ module dpk_hpc3_tb;
     end
 
     // disabled gadget holds its outputs while its inputs move
-    held0 = z0;
-    held1 = z1;
+    held0 = q0;
+    held1 = q1;
     repeat (20) begin
       @(negedge clk);
-      x0 = Width'($urandom);
-      y1 = Width'($urandom);
+      a0 = Width'($urandom);
+      b1 = Width'($urandom);
       rand_bits = (2 * Width)'($urandom);
-      if (z0 != held0 || z1 != held1) begin
+      if (q0 != held0 || q1 != held1) begin
         $error("outputs moved while disabled");
         errors++;
       end
@@ -109,7 +109,7 @@ module dpk_hpc3_tb;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
-    if (z0 != '0 || z1 != '0) begin
+    if (q0 != '0 || q1 != '0) begin
       $error("clear left a nonzero share");
       errors++;
     end
