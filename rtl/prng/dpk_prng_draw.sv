@@ -11,6 +11,7 @@ module dpk_prng_draw
     input  logic                      ctrl_draw_word_en_i,
     input  logic          [WordW-1:0] capture_draw_word_i,
     output logic                      draw_ctrl_fill_o,
+    output logic                      draw_ctrl_pair_o,
     output logic                      draw_ctrl_flop_en_o,
     output dpk_strm_t                 prng_draw_strm0_o,
     output dpk_strm_t                 prng_draw_strm1_o,
@@ -29,7 +30,9 @@ module dpk_prng_draw
   logic [DrawIndexW-1:0] fill_total;
   logic fill_share1;
   logic start, beat_valid, beat_take;
-  logic ctrl_en, share0_en, share1_en;
+  logic [DrawIndexW-1:0] fill_slot;
+  logic [DrawMaxWords-1:0] share0_en, share1_en;
+  logic ctrl_en;
 
   assign start = ctrl_draw_en_i && seq_prng_draw_start_i && (mode_q == DrawIdle);
   assign beat_valid = ctrl_draw_en_i && (mode_q == DrawEmit);
@@ -70,26 +73,39 @@ module dpk_prng_draw
     end
   end
 
-  assign ctrl_en = ctrl_draw_clear_i || start || ctrl_draw_word_en_i || beat_take;
+  assign ctrl_en   = ctrl_draw_clear_i || start || ctrl_draw_word_en_i || beat_take;
 
-  // share buffers, written by index and read from word 0
+  // Each slot has its own enable and takes zero on its data input unless written, so no data net
+  // moves from a held share-0 word straight to a share-1 word or back.
+  assign fill_slot = fill_share1 ? fill_q - words_q : fill_q;
+
   always_comb begin
-    share0_d = share0_q;
-    share1_d = share1_q;
-    if (ctrl_draw_clear_i) begin
-      share0_d = '0;
-      share1_d = '0;
-    end else if (ctrl_draw_word_en_i) begin
-      if (fill_share1) share1_d[fill_q-words_q] = capture_draw_word_i;
-      else share0_d[fill_q] = capture_draw_word_i;
-    end else if (beat_take) begin
-      share0_d = share0_q >> WordW;
-      share1_d = share1_q >> WordW;
+    share0_d  = '0;
+    share1_d  = '0;
+    share0_en = '0;
+    share1_en = '0;
+    for (int j = 0; j < DrawMaxWords; j++) begin
+      if (ctrl_draw_clear_i) begin
+        share0_en[j] = 1'b1;
+        share1_en[j] = 1'b1;
+      end else if (ctrl_draw_word_en_i && (fill_slot == DrawIndexW'(j))) begin
+        if (fill_share1) begin
+          share1_en[j] = 1'b1;
+          share1_d[j]  = capture_draw_word_i;
+        end else begin
+          share0_en[j] = 1'b1;
+          share0_d[j]  = capture_draw_word_i;
+        end
+      end else if (beat_take) begin
+        share0_en[j] = 1'b1;
+        share1_en[j] = 1'b1;
+        if (j + 1 < DrawMaxWords) begin
+          share0_d[j] = share0_q[j+1];
+          share1_d[j] = share1_q[j+1];
+        end
+      end
     end
   end
-
-  assign share0_en = ctrl_draw_clear_i || (ctrl_draw_word_en_i && !fill_share1) || beat_take;
-  assign share1_en = ctrl_draw_clear_i || (ctrl_draw_word_en_i && fill_share1) || beat_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,14 +123,16 @@ module dpk_prng_draw
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) share0_q <= '0;
-    else if (share0_en) share0_q <= share0_d;
-  end
+  for (genvar j = 0; j < DrawMaxWords; j++) begin : g_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) share0_q[j] <= '0;
+      else if (share0_en[j]) share0_q[j] <= share0_d[j];
+    end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) share1_q <= '0;
-    else if (share1_en) share1_q <= share1_d;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) share1_q[j] <= '0;
+      else if (share1_en[j]) share1_q[j] <= share1_d[j];
+    end
   end
 
   // output beats
@@ -134,6 +152,8 @@ module dpk_prng_draw
   end
 
   assign draw_ctrl_fill_o = (mode_q == DrawFill);
-  assign draw_ctrl_flop_en_o = ctrl_en || share0_en || share1_en;
+  assign draw_ctrl_pair_o = (mode_q == DrawFill) && secret_q && (words_q == DrawIndexW'(1)) &&
+      (fill_q == DrawIndexW'(1));
+  assign draw_ctrl_flop_en_o = ctrl_en || (share0_en != '0) || (share1_en != '0);
 
 endmodule

@@ -6,35 +6,42 @@ module dpk_prng_health
     input  logic                 rst_ni,
     input  logic                 ctrl_health_clear_i,
     input  logic                 ctrl_health_word_i,
+    input  logic                 ctrl_health_pair_i,
     input  logic [    WordW-1:0] capture_health_word_i,
     input  logic [RunCountW-1:0] cfg_cutoff_i,
     output logic                 health_ctrl_fail_o
 );
 
-  // Consecutive words alternate between two registers, so no flop ever moves from one share of a
-  // drawn secret straight to the other.
-  logic [1:0][WordW-1:0] last_d, last_q;
-  logic parity_d, parity_q;
+  logic [WordW-1:0] last_d, last_q;
   logic [RunCountW-1:0] run_d, run_q;
   logic [RunCountW-1:0] cutoff;
-  logic                 repeat_word;
-  logic                 state_en;
+  logic compare;
+  logic [WordW-1:0] previous;
+  logic repeat_word;
+  logic state_en;
 
   assign cutoff = (cfg_cutoff_i < RunCountW'(2)) ? RunCountW'(2) : cfg_cutoff_i;
-  assign repeat_word = (run_q != '0) && (capture_health_word_i == last_q[!parity_q]);
 
+  // The previous word reaches the comparator only while a word is checked, so that net returns to
+  // zero between words. The second word of a one-word secret is the other share of the word just
+  // before it. It is neither compared nor kept, and the run starts again after it.
+  assign compare = ctrl_health_word_i && !ctrl_health_pair_i && (run_q != '0);
+  assign previous = compare ? last_q : '0;
+  assign repeat_word = compare && (capture_health_word_i == previous);
+
+  // the data input rests at zero, so it never holds one word while the next arrives
   always_comb begin
-    last_d   = last_q;
-    parity_d = parity_q;
-    run_d    = run_q;
+    last_d = '0;
+    run_d  = run_q;
     if (ctrl_health_clear_i) begin
-      last_d   = '0;
-      parity_d = 1'b0;
-      run_d    = '0;
+      last_d = '0;
+      run_d  = '0;
+    end else if (ctrl_health_pair_i && ctrl_health_word_i) begin
+      last_d = '0;
+      run_d  = '0;
     end else if (ctrl_health_word_i) begin
-      last_d[parity_q] = capture_health_word_i;
-      parity_d = !parity_q;
-      run_d = repeat_word ? run_q + 1'b1 : RunCountW'(1);
+      last_d = capture_health_word_i;
+      run_d  = repeat_word ? run_q + 1'b1 : RunCountW'(1);
     end
   end
 
@@ -43,13 +50,11 @@ module dpk_prng_health
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q   <= '0;
-      parity_q <= 1'b0;
-      run_q    <= '0;
+      last_q <= '0;
+      run_q  <= '0;
     end else if (state_en) begin
-      last_q   <= last_d;
-      parity_q <= parity_d;
-      run_q    <= run_d;
+      last_q <= last_d;
+      run_q  <= run_d;
     end
   end
 

@@ -134,6 +134,10 @@ module dpk_prng_tb;
       $error("capture register not cleared between words");
       capture_errors <= capture_errors + 1;
     end
+    if (!dut.capture_full_q && (dut.u_health.previous != '0)) begin
+      $error("health comparator input not zero between words");
+      capture_errors <= capture_errors + 1;
+    end
   end
 
   function automatic void fail(input string message);
@@ -378,6 +382,40 @@ module dpk_prng_tb;
     end
   endtask
 
+  // a one-word secret's two shares are not compared, other neighbours are
+  task automatic health_pair_case(input int unsigned words, input int unsigned first,
+                                  input bit expect_fail);
+    logic [WordW-1:0] w[8];
+    int unsigned waited;
+    pulse_clear();
+    cutoff = 8'd2;
+    reseed_random();
+    for (int i = 0; i < 8; i++) w[i] = random_word();
+    w[first+1] = w[first];
+    for (int i = 0; i < 2 * words; i++) source_q.push_back(w[i]);
+    tick();
+    draw_start = 1'b1;
+    draw_cmd   = '{words: 3'(words), secret: 1'b1};
+    tick();
+    draw_start = 1'b0;
+    if (expect_fail) begin
+      waited = 0;
+      while (!err && waited < Timeout) begin
+        tick();
+        waited++;
+      end
+      if (!err) fail($sformatf("repeat of words %0d and %0d missed", first, first + 1));
+      if (strm0.valid) fail("draw beat after a health failure");
+      pulse_clear();
+      source_q.delete();
+      if (ent_valid) reseed_random();
+    end else begin
+      collect_draw(words, 1'b1, w);
+      if (err) fail("the shares of a one-word secret were compared");
+      if (dut.u_health.last_q != '0) fail("health register kept the second share");
+    end
+  endtask
+
   task automatic test_health();
     health_case(8'd4, 3, 1'b0);
     health_case(8'd4, 4, 1'b1);
@@ -387,6 +425,10 @@ module dpk_prng_tb;
     health_case(8'd0, 2, 1'b1);
     health_case(8'd1, 2, 1'b1);
     health_case(8'd2, 2, 1'b1);
+    health_pair_case(1, 0, 1'b0);
+    health_pair_case(2, 1, 1'b1);
+    health_pair_case(2, 0, 1'b1);
+    health_pair_case(4, 3, 1'b1);
     cutoff = 8'd16;
     pulse_clear();
   endtask
@@ -394,8 +436,9 @@ module dpk_prng_tb;
   // entropy draw, share j from words j and N + j
   task automatic collect_draw(input int unsigned words, input bit secret,
                               input logic [WordW-1:0] w[8]);
-    int unsigned beats, waited;
-    beats  = 0;
+    int unsigned beats, waited, captured;
+    beats = 0;
+    captured = 0;
     waited = 0;
     while (beats < words && waited < Timeout) begin
       strm_ready = 1'($urandom_range(99) < 60);
@@ -413,6 +456,22 @@ module dpk_prng_tb;
         if (slot1 != '0 && !(secret && index < words && slot1 == w[words+index])) begin
           fail("share-1 buffer holds a word that is not share 1");
         end
+      end
+      if (dut.capture_full_q && dut.mode_q != PrngSeed) begin
+        if (secret && words == 1 && captured == 1 && dut.u_health.previous != '0) begin
+          fail("health comparator sees both shares of a one-word secret");
+        end
+        captured++;
+      end
+      for (int j = 0; j < DrawMaxWords; j++) begin
+        logic in0, in1;
+        in0 = (dut.u_draw.share0_d[j] == '0);
+        in1 = (dut.u_draw.share1_d[j] == '0);
+        for (int k = 0; k < words; k++) begin
+          in0 = in0 || (dut.u_draw.share0_d[j] == w[k]);
+          in1 = in1 || (secret && dut.u_draw.share1_d[j] == w[words+k]);
+        end
+        if (!in0 || !in1) fail("share buffer data input carries the other domain");
       end
       if (strm0.valid && strm_ready) begin
         if (strm0.data != w[beats]) fail($sformatf("draw %0d share 0 word %0d", words, beats));
