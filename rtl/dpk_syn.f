@@ -1,5 +1,9 @@
 -f rtl/lib/lib.f
 -f rtl/host/host.f
+-f rtl/dma/dma.f
+-f rtl/prng/prng.f
+-f rtl/keccak/keccak.f
+-f rtl/mul/mul.f
 rtl/seq/dpk_seq_pkg.sv
 rtl/seq/dpk_seq_rom.sv
 rtl/seq/dpk_seq.sv

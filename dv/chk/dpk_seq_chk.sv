@@ -9,8 +9,12 @@ module dpk_seq_chk
   input logic          seq_host_done_o,
   input logic          seq_host_ready_o,
   input logic          host_seq_start_i,
-  input logic          seq_host_zeroizing_o
+  input logic [3:0]    state_q
 );
+
+  // clear and sweep states of the sequencer
+  logic zeroizing;
+  assign zeroizing = (state_q == 4'd7) || (state_q == 4'd8);
 
   // one consumer of the sampling field at a time
   logic [3:0] samp_field_users;
@@ -36,7 +40,7 @@ module dpk_seq_chk
 
   // zeroization ends within the budget of the architecture
   a_zeroize_budget: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $rose(seq_host_zeroizing_o) |-> ##[1:2100] !seq_host_zeroizing_o);
+    $rose(zeroizing) |-> ##[1:2100] !zeroizing);
 
 endmodule
 

@@ -15,7 +15,6 @@ module dpk_seq
   output logic             seq_host_done_o,
   output dpk_status_e      seq_host_status_o,
   output logic             seq_host_ready_o,
-  output logic             seq_host_zeroizing_o,
 
   // units
   output dpk_param_t       seq_all_param_o,
@@ -40,8 +39,6 @@ module dpk_seq
   input  logic             dma_seq_cmd_ready_i,
   input  logic             dma_seq_done_i,
   input  logic [1:0]       dma_seq_err_i,
-  output logic             seq_dma_drain_o,
-  input  logic             dma_seq_idle_i,
 
   // routes and zeroization
   output dpk_route_cfg_t   seq_route_cfg_o,
@@ -147,7 +144,7 @@ module dpk_seq
         if (stop_now) state_d = StDrain;
         else state_d = step.last ? StClear : StIssue;
       end
-      StDrain: if (dma_seq_idle_i) state_d = StClear;
+      StDrain: state_d = StClear;
       StClear: if (clear_count_q == 3'(ClearCycles - 1)) state_d = StSweep;
       StSweep: if (sweep_end) state_d = job_q ? StReport : StIdle;
       StReport: state_d = StIdle;
@@ -410,14 +407,17 @@ module dpk_seq
         seq_all_en_o = BuiltUnits;
         seq_all_clear_o = BuiltUnits;
       end
-      StSweep: seq_all_en_o = dpk_unit_vec_t'(1) << UnitRoute;
+      // the dma finishes a drain of a stopped job during the sweep
+      StSweep: begin
+        seq_all_en_o = dpk_unit_vec_t'(1) << UnitRoute;
+        if (job_q) seq_all_en_o[UnitDma] = 1'b1;
+      end
       default: ;
     endcase
   end
 
   assign seq_prng_reseed_o = (state_q == StIdle) && job_load;
   assign seq_prng_boundary_o = (state_q == StNext);
-  assign seq_dma_drain_o = (state_q == StDrain);
 
   // unit commands
   function automatic logic [CoefAddrW-1:0] coef_base(input dpk_coef_base_e base,
@@ -496,7 +496,6 @@ module dpk_seq
   // host side
   assign seq_all_param_o = param_q;
   assign seq_host_ready_o = (state_q == StIdle) && !(alarm_i && !alarm_seen_q);
-  assign seq_host_zeroizing_o = (state_q == StClear) || (state_q == StSweep);
   assign seq_host_done_o = (state_q == StReport);
   assign seq_host_status_o = status_q;
 

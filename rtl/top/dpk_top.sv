@@ -89,9 +89,7 @@ module dpk_top
   logic seq_host_done;
   dpk_status_e seq_host_status;
   logic seq_host_ready;
-  logic seq_host_zeroizing;
-  logic [7:0] host_prng_cutoff;
-  logic [15:0] host_prng_reseed_limit;
+  dpk_host_pkg::dpk_prng_cfg_t host_prng_cfg;
 
   dpk_param_t seq_all_param;
   dpk_unit_vec_t seq_all_unit_en;
@@ -124,8 +122,6 @@ module dpk_top
   logic dma_seq_cmd_ready;
   logic dma_seq_done;
   logic [1:0] dma_seq_err;
-  logic seq_dma_drain;
-  logic dma_seq_idle;
   logic route_dma_cmd_valid;
   dpk_dma_cmd_t route_dma_cmd;
   logic dma_route_cmd_ready;
@@ -221,9 +217,7 @@ module dpk_top
     .seq_host_done_i       (seq_host_done),
     .seq_host_status_i     (seq_host_status),
     .seq_host_ready_i      (seq_host_ready),
-    .seq_host_zeroizing_i  (seq_host_zeroizing),
-    .host_prng_cutoff_o    (host_prng_cutoff),
-    .host_prng_reseed_limit_o(host_prng_reseed_limit)
+    .host_prng_cfg_o       (host_prng_cfg)
   );
 
   dpk_seq u_seq (
@@ -238,7 +232,6 @@ module dpk_top
     .seq_host_done_o      (seq_host_done),
     .seq_host_status_o    (seq_host_status),
     .seq_host_ready_o     (seq_host_ready),
-    .seq_host_zeroizing_o (seq_host_zeroizing),
     .seq_all_param_o      (seq_all_param),
     .seq_all_en_o         (seq_all_unit_en),
     .seq_all_start_o      (seq_all_start),
@@ -257,8 +250,6 @@ module dpk_top
     .dma_seq_cmd_ready_i  (dma_seq_cmd_ready),
     .dma_seq_done_i       (dma_seq_done),
     .dma_seq_err_i        (dma_seq_err),
-    .seq_dma_drain_o      (seq_dma_drain),
-    .dma_seq_idle_i       (dma_seq_idle),
     .seq_route_cfg_o      (seq_route_cfg),
     .seq_route_zero_o     (seq_route_zero),
     .seq_route_zero_all_o (seq_route_zero_all),
@@ -342,54 +333,169 @@ module dpk_top
   );
 
 
-  // dma not landed: idle
-  assign dma_route_cmd_ready = 1'b0;
-  assign dma_route_done = 1'b0;
-  assign dma_route_err = '0;
-  assign dma_rd_strm0 = '0;
-  assign dma_rd_strm1 = '0;
-  assign dma_wr_ready0 = 1'b0;
-  assign dma_wr_ready1 = 1'b0;
-  assign dma_seq_idle = 1'b1;
-  assign all_seq_done[UnitDma] = 1'b0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = '0;
-  assign m_axi_awlen_o = '0;
-  assign m_axi_awsize_o = '0;
-  assign m_axi_awburst_o = '0;
-  assign m_axi_awcache_o = '0;
-  assign m_axi_awprot_o = '0;
-  assign m_axi_wvalid_o = 1'b0;
-  assign m_axi_wdata_o = '0;
-  assign m_axi_wstrb_o = '0;
-  assign m_axi_wlast_o = 1'b0;
-  assign m_axi_bready_o = 1'b0;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_arid_o = '0;
-  assign m_axi_araddr_o = '0;
-  assign m_axi_arlen_o = '0;
-  assign m_axi_arsize_o = '0;
-  assign m_axi_arburst_o = '0;
-  assign m_axi_arcache_o = '0;
-  assign m_axi_arprot_o = '0;
-  assign m_axi_rready_o = 1'b0;
 
-  // prng not landed: idle
-  assign entropy_ready_o = 1'b0;
-  assign prng_seq_ready = 1'b0;
-  assign prng_seq_err = 1'b0;
-  assign prng_draw_strm0 = '0;
-  assign prng_draw_strm1 = '0;
+
+
+  // dma, shared by the host between jobs
+  logic dma_en;
+  assign dma_en = host_dma_owner | seq_all_unit_en[UnitDma];
+
+  dpk_dma u_dma (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .seq_dma_en_i   (dma_en),
+    .seq_dma_clear_i(seq_all_clear[UnitDma]),
+    .alarm_i        (alarm),
+    .cmd_valid_i    (route_dma_cmd_valid),
+    .cmd_i          (route_dma_cmd),
+    .cmd_ready_o    (dma_route_cmd_ready),
+    .done_o         (dma_route_done),
+    .err_o          (dma_route_err),
+    .window_i       (host_dma_window),
+    .dma_rd_strm0_o (dma_rd_strm0),
+    .dma_rd_strm1_o (dma_rd_strm1),
+    .rd_ready0_i    (route_dma_rd_ready0),
+    .rd_ready1_i    (route_dma_rd_ready1),
+    .wr_strm0_i     (route_dma_wr_strm0),
+    .wr_strm1_i     (route_dma_wr_strm1),
+    .dma_wr_ready0_o(dma_wr_ready0),
+    .dma_wr_ready1_o(dma_wr_ready1),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_awid_o   (m_axi_awid_o),
+    .m_axi_awaddr_o (m_axi_awaddr_o),
+    .m_axi_awlen_o  (m_axi_awlen_o),
+    .m_axi_awsize_o (m_axi_awsize_o),
+    .m_axi_awburst_o(m_axi_awburst_o),
+    .m_axi_awcache_o(m_axi_awcache_o),
+    .m_axi_awprot_o (m_axi_awprot_o),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_wdata_o  (m_axi_wdata_o),
+    .m_axi_wstrb_o  (m_axi_wstrb_o),
+    .m_axi_wlast_o  (m_axi_wlast_o),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .m_axi_bid_i    (m_axi_bid_i),
+    .m_axi_bresp_i  (m_axi_bresp_i),
+    .m_axi_arvalid_o(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_arid_o   (m_axi_arid_o),
+    .m_axi_araddr_o (m_axi_araddr_o),
+    .m_axi_arlen_o  (m_axi_arlen_o),
+    .m_axi_arsize_o (m_axi_arsize_o),
+    .m_axi_arburst_o(m_axi_arburst_o),
+    .m_axi_arcache_o(m_axi_arcache_o),
+    .m_axi_arprot_o (m_axi_arprot_o),
+    .m_axi_rvalid_i (m_axi_rvalid_i),
+    .m_axi_rready_o (m_axi_rready_o),
+    .m_axi_rid_i    (m_axi_rid_i),
+    .m_axi_rdata_i  (m_axi_rdata_i),
+    .m_axi_rresp_i  (m_axi_rresp_i),
+    .m_axi_rlast_i  (m_axi_rlast_i)
+  );
+  assign all_seq_done[UnitDma] = dma_seq_done;
+
+  // mask generator
+  logic [RandKeccakW-1:0] prng_keccak_rand;
+  logic prng_keccak_valid, keccak_prng_draw;
+  logic [RandSampW-1:0] prng_samp_rand;
+  logic prng_samp_valid, samp_prng_draw;
+  logic [RandMulW-1:0] prng_mul_rand;
+  logic prng_mul_valid, mul_prng_draw, mul_prng_boundary;
+
+  dpk_prng u_prng (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .seq_prng_en_i        (seq_all_unit_en[UnitPrng]),
+    .seq_prng_clear_i     (seq_all_clear[UnitPrng]),
+    .cfg_cutoff_i         (host_prng_cfg.cutoff),
+    .cfg_reseed_limit_i   (host_prng_cfg.reseed_limit),
+    .entropy_valid_i      (entropy_valid_i),
+    .entropy_data_i       (entropy_data_i),
+    .entropy_ready_o      (entropy_ready_o),
+    .seq_prng_reseed_i    (seq_prng_reseed),
+    .prng_seq_ready_o     (prng_seq_ready),
+    .prng_seq_err_o       (prng_seq_err),
+    .seq_prng_boundary_i  (seq_prng_boundary),
+    .mul_prng_boundary_i  (mul_prng_boundary),
+    .prng_keccak_rand_o   (prng_keccak_rand),
+    .prng_keccak_valid_o  (prng_keccak_valid),
+    .keccak_prng_draw_i   (keccak_prng_draw),
+    .prng_samp_rand_o     (prng_samp_rand),
+    .prng_samp_valid_o    (prng_samp_valid),
+    .samp_prng_draw_i     (samp_prng_draw),
+    .prng_mul_rand_o      (prng_mul_rand),
+    .prng_mul_valid_o     (prng_mul_valid),
+    .mul_prng_draw_i      (mul_prng_draw),
+    .seq_prng_draw_start_i(seq_all_start[UnitPrng]),
+    .seq_prng_draw_cmd_i  (seq_prng_draw_cmd),
+    .prng_draw_strm0_o    (prng_draw_strm0),
+    .prng_draw_strm1_o    (prng_draw_strm1),
+    .draw_prng_ready_i    (draw_prng_ready)
+  );
   assign all_seq_done[UnitPrng] = 1'b0;
 
-  // keccak not landed: idle
-  assign keccak_abs_ready = 1'b0;
-  assign keccak_sqz_strm0 = '0;
-  assign keccak_sqz_strm1 = '0;
-  assign all_seq_done[UnitKeccak] = 1'b0;
+  // masked sponge
+  dpk_keccak u_keccak (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .seq_keccak_en_i    (seq_all_unit_en[UnitKeccak]),
+    .seq_keccak_clear_i (seq_all_clear[UnitKeccak]),
+    .seq_keccak_start_i (seq_all_start[UnitKeccak]),
+    .seq_keccak_cmd_i   (seq_keccak_cmd),
+    .keccak_seq_done_o  (all_seq_done[UnitKeccak]),
+    .abs_strm0_i        (route_keccak_abs_strm0),
+    .abs_strm1_i        (route_keccak_abs_strm1),
+    .keccak_abs_ready_o (keccak_abs_ready),
+    .keccak_sqz_strm0_o (keccak_sqz_strm0),
+    .keccak_sqz_strm1_o (keccak_sqz_strm1),
+    .sqz_ready_i        (sqz_ready),
+    .prng_keccak_rand_i (prng_keccak_rand),
+    .prng_keccak_valid_i(prng_keccak_valid),
+    .keccak_prng_draw_o (keccak_prng_draw)
+  );
+
+  // sparse-dense multiplier
+  dpk_submodn_req_t mul_conv_submodn;
+  logic [RandMulAuxW-1:0] mul_conv_submodn_rand;
+  logic mul_conv_stall;
+  dpk_submodn_rsp_t conv_mul_submodn;
+
+  dpk_mul u_mul (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_n),
+    .seq_mul_en_i           (seq_all_unit_en[UnitMul]),
+    .seq_mul_clear_i        (seq_all_clear[UnitMul]),
+    .seq_mul_start_i        (seq_all_start[UnitMul]),
+    .seq_mul_cmd_i          (seq_mul_cmd),
+    .seq_all_param_i        (seq_all_param),
+    .mul_seq_done_o         (all_seq_done[UnitMul]),
+    .mul_coef0_req_o        (mul_coef0_req),
+    .mul_coef1_req_o        (mul_coef1_req),
+    .coef0_mul_rdata_i      (coef0_rdata),
+    .coef1_mul_rdata_i      (coef1_rdata),
+    .mul_dense_req_o        (mul_dense_req),
+    .dense_mul_rdata_i      (dense_rdata),
+    .mul_acc0_rd_o          (mul_acc0_rd),
+    .mul_acc0_wr_o          (mul_acc0_wr),
+    .acc0_mul_rdata_i       (acc0_rdata),
+    .mul_acc1_rd_o          (mul_acc1_rd),
+    .mul_acc1_wr_o          (mul_acc1_wr),
+    .acc1_mul_rdata_i       (acc1_rdata),
+    .mul_conv_submodn_o     (mul_conv_submodn),
+    .mul_conv_submodn_rand_o(mul_conv_submodn_rand),
+    .mul_conv_stall_o       (mul_conv_stall),
+    .conv_mul_submodn_i     (conv_mul_submodn),
+    .prng_mul_rand_i        (prng_mul_rand),
+    .prng_mul_valid_i       (prng_mul_valid),
+    .mul_prng_draw_o        (mul_prng_draw),
+    .mul_prng_boundary_o    (mul_prng_boundary)
+  );
 
   // conv not landed: idle
+  assign conv_mul_submodn = '0;
+  assign samp_prng_draw = 1'b0;
   assign all_seq_done[UnitConv] = 1'b0;
 
   // samp not landed: idle
@@ -399,17 +505,6 @@ module dpk_top
   assign samp_dense_req = '0;
   assign all_seq_done[UnitSamp] = 1'b0;
 
-  // mul not landed: idle
-  assign mul_coef0_req = '0;
-  assign mul_coef1_req = '0;
-  assign mul_acc0_rd = '0;
-  assign mul_acc1_rd = '0;
-  assign mul_acc0_wr = '0;
-  assign mul_acc1_wr = '0;
-  for (genvar lane = 0; lane < MaxLanes; lane++) begin : g_mul_idle
-    assign mul_dense_req[lane] = '0;
-  end
-  assign all_seq_done[UnitMul] = 1'b0;
 
   // units still to come drive idle outputs
   assign all_seq_done[UnitRm] = 1'b0;
