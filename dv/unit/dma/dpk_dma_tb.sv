@@ -62,7 +62,7 @@ module dpk_dma_tb;
 
   // throughput probes
   longint r_first, r_last, w_first, w_last;
-  int unsigned r_beats, w_beats;
+  int unsigned r_beats, w_beats, empty_beats;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -310,6 +310,10 @@ module dpk_dma_tb;
 
   always @(posedge clk) begin
     cycle++;
+    if (rst_n && en && !rready) begin
+      $error("read data channel stalled");
+      errors++;
+    end
     if (trace) begin
       if (arvalid && arready) $display("%0d AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
       if (rvalid && rready) $display("%0d R id %0d last %b resp %0d", cycle, rid, rlast, rresp);
@@ -324,6 +328,7 @@ module dpk_dma_tb;
       r_beats++;
     end
     if (wvalid && wready) begin
+      if (wstrb == '0) empty_beats++;
       if (w_first < 0) w_first = cycle;
       w_last = cycle;
       w_beats++;
@@ -455,6 +460,19 @@ module dpk_dma_tb;
     $display("backpressure: %0d commands done", commands_done);
   endtask
 
+  // a slow consumer fills the read buffers, so bursts must wait for room
+  task automatic phase_slow_consumer();
+    u_mem.stall_pct = 0;
+    u_mem.b_delay_max = 0;
+    rd_ready_pct = 4;
+    wr_valid_pct = 100;
+    for (int unsigned i = 0; i < 6; i++) begin
+      queue_cmd(1'b0, i[0], near_page_end(ReadRegion, 320), 200 + ($urandom % 100));
+    end
+    wait_idle();
+    $display("slow consumer: %0d commands done", commands_done);
+  endtask
+
   task automatic phase_window();
     int unsigned ar_before, aw_before;
     u_mem.stall_pct = 10;
@@ -506,12 +524,14 @@ module dpk_dma_tb;
     u_mem.fault[(32'h0000_6000>>3)] = 2'b11;
     u_mem.fault[(32'h0001_5000>>3)+20] = 2'b10;
     u_mem.fault[(32'h0001_6008>>3)] = 2'b11;
+    u_mem.fault[(32'h0001_6800>>3)+3] = 2'b10;
     queue_cmd(1'b0, 1'b0, 32'h0000_4f80, 300);
     queue_cmd(1'b0, 1'b1, 32'h0000_5f00, 280);
     queue_cmd(1'b0, 1'b0, 32'h0000_7000, 100);
     queue_cmd(1'b1, 1'b1, 32'h0001_5000, 250);
     queue_cmd(1'b1, 1'b0, 32'h0001_6000, 17);
     queue_cmd(1'b1, 1'b0, 32'h0001_7000, 40);
+    queue_cmd(1'b1, 1'b1, 32'h0001_6800, 290);
     queue_cmd(1'b0, 1'b1, 32'h0000_8000, 40);
     wait_idle();
     check_memory("bus errors");
@@ -519,18 +539,23 @@ module dpk_dma_tb;
     $display("bus errors: %0d commands done", commands_done);
   endtask
 
-  task automatic phase_drain(input bit use_alarm);
+  task automatic phase_drain(input bit use_alarm, input bit fast);
     int unsigned ar_at, aw_at;
     logic [31:0] write_addr;
-    u_mem.stall_pct = 40;
-    u_mem.b_delay_max = 10;
-    rd_ready_pct = 70;
+    u_mem.stall_pct = fast ? 0 : 40;
+    u_mem.b_delay_max = fast ? 0 : 10;
+    rd_ready_pct = fast ? 100 : 70;
     wr_valid_pct = 100;
     write_addr = WriteRegion + 32'h4000;
-    queue_cmd(1'b0, 1'b0, ReadRegion + 32'h3000, 2048);
+
+    // single-word reads keep the address generator issuing every cycle
+    if (fast) begin
+      for (int unsigned i = 0; i < 40; i++) queue_cmd(1'b0, 1'b0, ReadRegion + 32'h6000 + 8 * i, 8);
+    end
     queue_cmd(1'b1, 1'b1, write_addr, 2048);
+    queue_cmd(1'b0, 1'b0, ReadRegion + 32'h3000, 2048);
     queue_cmd(1'b0, 1'b1, ReadRegion + 32'h5000, 2048);
-    repeat (60 + ($urandom % 40)) @(posedge clk);
+    repeat (5 + ($urandom % (fast ? 40 : 150))) @(posedge clk);
 
     if (use_alarm) alarm <= 1'b1;
     else clear <= 1'b1;
@@ -539,8 +564,9 @@ module dpk_dma_tb;
     aw_at = u_mem.aw_count + (awvalid ? 1 : 0);
     clear <= 1'b0;
 
-    // the testbench drops what the interrupted commands would have produced or checked
-    producer_flush = 1'b1;
+    // the testbench drops what the interrupted commands would have produced or checked, and
+    // during an alarm its producers keep offering words that the unit must refuse
+    producer_flush = !use_alarm;
     cmd_queue.delete();
     done_expected.delete();
     read_expected[0].delete();
@@ -549,7 +575,6 @@ module dpk_dma_tb;
     write_source[1].delete();
 
     repeat (300) @(posedge clk);
-    producer_flush = 1'b0;
     if (u_mem.busy() || arvalid || awvalid || wvalid) begin
       $error("drain did not finish");
       errors++;
@@ -564,8 +589,11 @@ module dpk_dma_tb;
       $error("buffers not cleared after the drain");
       errors++;
     end
+    producer_flush = 1'b1;
+    @(posedge clk);
     alarm <= 1'b0;
     @(posedge clk);
+    producer_flush = 1'b0;
 
     // the interrupted write left an unknown mix, so the shadow takes the memory contents there
     for (int unsigned w = write_addr >> 3; w < (write_addr >> 3) + 256; w++) begin
@@ -614,6 +642,7 @@ module dpk_dma_tb;
     w_last = -1;
     r_beats = 0;
     w_beats = 0;
+    empty_beats = 0;
     rst_n = 1'b0;
     en = 1'b0;
     clear = 1'b0;
@@ -630,13 +659,14 @@ module dpk_dma_tb;
     phase_backpressure();
     phase_window();
     phase_bus_errors();
-    phase_drain(1'b1);
-    phase_drain(1'b0);
+    phase_slow_consumer();
+    for (int i = 0; i < 16; i++) phase_drain(i[0], i[1]);
     phase_enable();
 
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
-    $display("PASS dpk_dma: %0d commands, reads %0d beats, writes %0d beats", commands_done,
-             u_mem.r_count, u_mem.w_count);
+    if (empty_beats == 0) $fatal(1, "FAIL: no drain finished a started write burst");
+    $display("PASS dpk_dma: %0d commands, reads %0d beats, writes %0d beats, %0d emptied in drains",
+             commands_done, u_mem.r_count, u_mem.w_count, empty_beats);
     $finish;
   end
 
