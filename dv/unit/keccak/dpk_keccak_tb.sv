@@ -10,6 +10,7 @@ module dpk_keccak_tb;
   localparam int unsigned FlagShare1Zero = 8;
   localparam int unsigned FlagAbort = 16;
   localparam int unsigned FlagReset = 32;
+  localparam int unsigned DrawsPerPermutation = 96;
   localparam longint unsigned BlockCycleLimit = 170;
   localparam longint unsigned CaseCycleLimit = 100_000;
 
@@ -52,6 +53,7 @@ module dpk_keccak_tb;
   longint unsigned cycle;
   int unsigned out_count;
   int unsigned done_count;
+  int unsigned draw_count;
   int unsigned share1_nonzero;
   int unsigned monitor_errors;
   longint unsigned out_cycle[MaxCaseWords];
@@ -125,6 +127,7 @@ module dpk_keccak_tb;
     seen_case = 0;
     out_count = 0;
     done_count = 0;
+    draw_count = 0;
     share1_nonzero = 0;
     monitor_errors = 0;
     forever begin
@@ -133,11 +136,15 @@ module dpk_keccak_tb;
         seen_case = case_id;
         out_count = 0;
         done_count = 0;
+        draw_count = 0;
         share1_nonzero = 0;
       end
       if (checking && draw && !rand_valid) begin
         $error("draw without valid randomness");
         monitor_errors++;
+      end
+      if (checking && draw) begin
+        draw_count++;
       end
       if (checking && done) begin
         done_count++;
@@ -233,7 +240,7 @@ module dpk_keccak_tb;
   endtask
 
   task automatic run_case(inout int unsigned pointer, output bit restarted);
-    int unsigned flags, bytes, squeeze, out_words, words;
+    int unsigned flags, bytes, squeeze, out_words, words, permutations;
     logic [7:0] dom;
     longint unsigned started;
     dpk_keccak_cmd_t command;
@@ -313,6 +320,13 @@ module dpk_keccak_tb;
 
     // a case after a reset starts in the first cycle out of reset
     restarted = (flags & FlagReset) != 0;
+    // one 800-bit draw per chi cycle, four per round
+    permutations = bytes / ShakeRateBytes + (squeeze + ShakeRateBytes - 1) / ShakeRateBytes;
+    if ((flags & (FlagAbort | FlagReset | FlagEndless)) == 0 &&
+        draw_count != DrawsPerPermutation * permutations) begin
+      $error("%0d draws for %0d permutations", draw_count, permutations);
+      main_errors++;
+    end
     if ((flags & FlagNoStall) != 0) begin
       report_throughput(words, out_words);
     end
