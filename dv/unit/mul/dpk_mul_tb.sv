@@ -5,9 +5,15 @@ module dpk_mul_tb;
   localparam int unsigned SubModNLatency = dpk_conv_pkg::SubModNLatency;
   localparam int unsigned StallLong = 40;
 
-  logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
-  always #5 clk_i = ~clk_i;
+  logic clk_i;
+  logic rst_ni;
+
+  always begin
+    clk_i = 1'b0;
+    #5;
+    clk_i = 1'b1;
+    #5;
+  end
 
   // unit ports
   logic seq_mul_en;
@@ -154,8 +160,8 @@ module dpk_mul_tb;
   int unsigned omega;
   int unsigned insert;
   int unsigned lanes_log2;
-  int unsigned base1;
-  int unsigned base2;
+  logic [CoefAddrW-1:0] base1;
+  logic [CoefAddrW-1:0] base2;
   int unsigned m;
   int errors = 0;
 
@@ -171,7 +177,7 @@ module dpk_mul_tb;
 
   function automatic logic [RandMulW-1:0] fresh_rand();
     logic [RandMulW-1:0] value;
-    value = {$urandom(), $urandom(), $urandom()};
+    value = RandMulW'({$urandom(), $urandom(), $urandom()});
     if (aux_forced) value[RandMulMaskW+:RandMulAuxW] = aux_value;
     return value;
   endfunction
@@ -204,7 +210,12 @@ module dpk_mul_tb;
       end else if (mul_dense_req[0].cs && !tb_owns) begin
         lane0_reads <= lane0_reads + 1;
       end
-      if (stall_mode != 0 && lane0_reads == m + m / 2 && stall_count == 0 && !stall_long) begin
+      if (stall_mode != 0 && mul_prng_boundary) begin
+        // a reseed taken at the chunk boundary
+        stall_long  <= 1'b1;
+        stall_count <= 1 + $urandom() % 30;
+      end else if (stall_mode != 0 && lane0_reads == m + m / 2 && stall_count == 0
+                   && !stall_long) begin
         stall_long  <= 1'b1;
         stall_count <= StallLong;
       end else if (stall_count > 1) begin
@@ -222,9 +233,7 @@ module dpk_mul_tb;
   int conv_errors;
 
   function automatic logic [NW-1:0] sub_mod_n(input logic [NW-1:0] value, input logic [NW-1:0] sa1);
-    int unsigned result;
-    result = (int'(value) >= int'(sa1)) ? value - sa1 : value + n - sa1;
-    return NW'(result);
+    return NW'((32'(value) + 32'(n) - 32'(sa1)) % 32'(n));
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,8 +257,8 @@ module dpk_mul_tb;
           $error("submodn requests in consecutive cycles");
           conv_errors <= conv_errors + 1;
         end
-        if (int'(mul_conv_submodn.share0 ^ mul_conv_submodn.share1) >= n
-            || int'(mul_conv_submodn.sa1) >= n) begin
+        if (32'(NW'(mul_conv_submodn.share0 ^ mul_conv_submodn.share1)) >= n
+            || 32'(mul_conv_submodn.sa1) >= n) begin
           $error("submodn operand out of range");
           conv_errors <= conv_errors + 1;
         end
@@ -262,6 +271,22 @@ module dpk_mul_tb;
   end
 
   assign conv_mul_submodn = conv_pipe[SubModNLatency-1];
+
+  // chunk boundaries of the running job
+  int unsigned boundaries;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boundaries <= 0;
+    end else if (seq_mul_start) begin
+      boundaries <= 0;
+    end else if (mul_prng_boundary) begin
+      boundaries <= boundaries + 1;
+    end
+  end
+
+  // the conversion unit ignores its random bits in this model
+  logic unused_rand;
+  assign unused_rand = ^mul_conv_submodn_rand;
 
   // stimulus
   task automatic tick(int unsigned cycles = 1);
@@ -337,6 +362,10 @@ module dpk_mul_tb;
     tick();
     run_en = 1'b0;
     tick(2);
+    if (boundaries != ((omega + (1 << lanes_log2) - 1) >> lanes_log2) - 1) begin
+      $error("job %0d: %0d chunk boundaries", job, boundaries);
+      errors++;
+    end
   endtask
 
   task automatic clear_in_flight();
@@ -394,8 +423,8 @@ module dpk_mul_tb;
     m = (n + 63) / 64;
 
     seq_mul_cmd = '{
-        sparse1_base: CoefAddrW'(base1),
-        sparse2_base: CoefAddrW'(base2),
+        sparse1_base: base1,
+        sparse2_base: base2,
         weight: 8'(omega),
         insert: insert[0]
     };
@@ -405,6 +434,7 @@ module dpk_mul_tb;
     seq_all_param.omega = 8'(omega);
     seq_all_param.lanes_log2 = LaneW'(lanes_log2);
 
+    rst_ni = 1'b0;
     tb_owns = 1'b1;
     run_en = 1'b0;
     seq_mul_clear = 1'b0;
@@ -429,13 +459,13 @@ module dpk_mul_tb;
       load_rams();
       run_job(job, cycles);
       check_product(job);
-      total_cycles += cycles;
+      total_cycles += 64'(cycles);
       $display("LATENCY job %0d cycles %0d", job, cycles);
     end
 
     target = ((omega + (1 << lanes_log2) - 1) >> lanes_log2) * (m + 11) + 4 * (1 << lanes_log2) + 40;
     $display("LATENCY n %0d omega %0d lanes %0d average %0d target %0d", n, omega, 1 << lanes_log2,
-             total_cycles / jobs, target);
+             total_cycles / 64'(jobs), target);
 
     errors += conv_errors;
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);

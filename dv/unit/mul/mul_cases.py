@@ -56,29 +56,16 @@ def write_hex(path, values, digits, depth):
             out.write(f"{value:0{digits}x}\n")
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--n", type=int, required=True)
-    parser.add_argument("--omega", type=int, required=True)
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--lanes-log2", type=int, default=0)
-    parser.add_argument("--no-insert", action="store_true")
-    parser.add_argument("--tail-insert", action="store_true",
-                        help="place one entry of the second vector in the last partial word")
-    args = parser.parse_args()
-
-    n, omega = args.n, args.omega
+def generate(out, n, omega, seed, lanes_log2=0, insert=True, tail_insert=False):
     m = (n + WORD - 1) // WORD
-    rng = np.random.default_rng(args.seed)
-    insert = not args.no_insert
+    rng = np.random.default_rng(seed)
 
     # operands
     support1 = rng.choice(n, omega, replace=False)
-    if args.tail_insert:
-        tail_start = WORD * (m - 1)
-        assert n % WORD != 0, "tail insert needs a partial last word"
-        tail = int(rng.integers(tail_start, n))
+    if tail_insert:
+        if n % WORD == 0:
+            raise SystemExit("a tail insert needs a partial last word")
+        tail = int(rng.integers(WORD * (m - 1), n))
         others = rng.choice(np.setdiff1d(np.arange(n), [tail]), omega - 1, replace=False)
         support2 = np.concatenate(([tail], others))
         rng.shuffle(support2)
@@ -90,14 +77,14 @@ def main():
     mask1 = rng.integers(0, 1 << 16, omega)
     mask2 = rng.integers(0, 1 << 16, omega)
     base1 = int(rng.integers(0, COEF_DEPTH - 2 * omega))
-    base2 = (base1 + omega + int(rng.integers(0, COEF_DEPTH - 2 * omega - base1 + 1))) % COEF_DEPTH
+    base2 = base1 + omega + int(rng.integers(0, COEF_DEPTH - 2 * omega - base1 + 1))
     coef0 = [int(rng.integers(0, 1 << 16)) for _ in range(COEF_DEPTH)]
     coef1 = [int(rng.integers(0, 1 << 16)) for _ in range(COEF_DEPTH)]
     for i in range(omega):
-        coef0[(base1 + i) % COEF_DEPTH] = int(support1[i]) ^ int(mask1[i])
-        coef1[(base1 + i) % COEF_DEPTH] = int(mask1[i])
-        coef0[(base2 + i) % COEF_DEPTH] = int(support2[i]) ^ int(mask2[i])
-        coef1[(base2 + i) % COEF_DEPTH] = int(mask2[i])
+        coef0[base1 + i] = int(support1[i]) ^ int(mask1[i])
+        coef1[base1 + i] = int(mask1[i])
+        coef0[base2 + i] = int(support2[i]) ^ int(mask2[i])
+        coef1[base2 + i] = int(mask2[i])
 
     # expected product, two ways
     expect_galois = galois_product(dense, support1, support2, n, insert)
@@ -105,14 +92,30 @@ def main():
     if not np.array_equal(expect_galois, expect_numpy):
         raise SystemExit("galois and NumPy products differ")
 
-    out = pathlib.Path(args.out)
+    out = pathlib.Path(out)
     out.mkdir(parents=True, exist_ok=True)
     write_hex(out / "coef0.hex", coef0, 4, COEF_DEPTH)
     write_hex(out / "coef1.hex", coef1, 4, COEF_DEPTH)
     write_hex(out / "dense.hex", words_of(dense, n), 16, DENSE_DEPTH)
     write_hex(out / "expect.hex", words_of(expect_galois, n), 16, DENSE_DEPTH)
     with open(out / "params.txt", "w") as params:
-        params.write(f"{n} {omega} {int(insert)} {args.lanes_log2} {base1} {base2}\n")
+        params.write(f"{n} {omega} {int(insert)} {lanes_log2} {base1} {base2}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True, help="one case a line: name n omega seed lanes_log2 flags")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    for line in open(args.table):
+        fields = line.split("#")[0].split()
+        if not fields:
+            continue
+        name, n, omega, seed, lanes_log2 = fields[0], *map(int, fields[1:5])
+        flags = set(fields[5:])
+        generate(pathlib.Path(args.out) / name, n, omega, seed, lanes_log2,
+                 insert="no-insert" not in flags, tail_insert="tail-insert" in flags)
 
 
 if __name__ == "__main__":

@@ -1,0 +1,162 @@
+module dpk_mul_chk
+  import dpk_pkg::*;
+  import dpk_mul_pkg::*;
+(
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              seq_mul_en_i,
+    input logic                              seq_mul_clear_i,
+    input logic                              mul_seq_done_o,
+    input logic                              prng_mul_valid_i,
+    input logic                              mul_prng_draw_o,
+    input logic                              mul_prng_boundary_o,
+    input logic                              mul_conv_stall_o,
+    input dpk_submodn_req_t                  mul_conv_submodn_o,
+    input logic                              conv_result_valid,
+    input dpk_coef_req_t                     mul_coef0_req_o,
+    input dpk_coef_req_t                     mul_coef1_req_o,
+    input dpk_dense_req_t                    mul_dense_req_o    [MaxLanes],
+    input dpk_acc_rd_req_t                   mul_acc0_rd_o,
+    input logic                              acc0_wr_cs,
+    input logic             [  AccAddrW-1:0] acc0_wr_addr,
+    input dpk_acc_rd_req_t                   mul_acc1_rd_o,
+    input logic                              acc1_wr_cs,
+    input logic             [  AccAddrW-1:0] acc1_wr_addr,
+    input logic             [  MaxLanes-1:0] ctrl_lane,
+    input logic             [        NW-1:0] ctrl_n,
+    input logic             [WordCountW-1:0] ctrl_m,
+    input logic             [     StepW-1:0] ctrl_step,
+    input logic                              ctrl_advance,
+    input logic                              ctrl_setup,
+    input logic                              ctrl_first,
+    input logic             [  MaxLanes-1:0] lane_dummy,
+    input logic                              prep_expects_result,
+    input logic             [         255:0] state_digest
+);
+
+  // disable iff samples the asynchronous reset as data, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic any_cs;
+  logic sweep_end;
+  logic [AccDepth-1:0] all_words;
+  logic [MaxLanes-1:0][DenseDepth-1:0] dense_seen_q;
+  logic [AccDepth-1:0] acc_read_seen_q;
+  logic [AccDepth-1:0] acc0_write_seen_q;
+  logic [AccDepth-1:0] acc1_write_seen_q;
+  logic [AccAddrW-1:0] last_read_q;
+
+  always_comb begin
+    any_cs = mul_coef0_req_o.cs || mul_coef1_req_o.cs || mul_acc0_rd_o.cs || acc0_wr_cs
+           || mul_acc1_rd_o.cs || acc1_wr_cs;
+    for (int r = 0; r < MaxLanes; r++) any_cs = any_cs || mul_dense_req_o[r].cs;
+  end
+
+  assign sweep_end = ctrl_advance && (ctrl_step == StepW'(ctrl_m) + StepW'(SweepTail - 1));
+  assign all_words = (AccDepth'(1) << ctrl_m) - AccDepth'(1);
+
+  // enable low: nothing moves and no ram is selected
+  a_en_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !seq_mul_en_i |-> !any_cs && !mul_prng_draw_o && !mul_seq_done_o && !mul_prng_boundary_o
+                      && !mul_conv_submodn_o.valid);
+  a_en_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_mul_en_i |=> $stable(state_digest));
+
+  // randomness and conversion handshakes
+  a_draw_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mul_prng_draw_o |-> prng_mul_valid_i && seq_mul_en_i);
+  a_advance_draw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_advance |-> mul_prng_draw_o);
+  a_req_not_stalled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mul_conv_submodn_o.valid |-> !mul_conv_stall_o);
+  a_req_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mul_conv_submodn_o.valid |=> !mul_conv_submodn_o.valid);
+  a_req_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mul_conv_submodn_o.valid |-> mul_conv_submodn_o.sa1 < ctrl_n);
+  a_req_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !mul_conv_submodn_o.valid |-> (mul_conv_submodn_o.share0 == '0)
+                                  && (mul_conv_submodn_o.share1 == '0));
+  a_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conv_result_valid && !mul_conv_stall_o && !seq_mul_clear_i |-> prep_expects_result);
+  a_coef_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_coef0_req_o == mul_coef1_req_o);
+  a_coef_read_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mul_coef0_req_o.we);
+  a_done_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_seq_done_o |=> !mul_seq_done_o);
+
+  // unused lanes stay dark
+  for (genvar r = 0; r < MaxLanes; r++) begin : g_lane
+    a_lane_dark :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ctrl_lane[r] || lane_dummy[r] |-> !mul_dense_req_o[r].cs);
+    a_dense_read_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !mul_dense_req_o[r].we);
+  end
+
+  // every sweep visits each word exactly once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dense_seen_q <= '0;
+      acc_read_seen_q <= '0;
+      acc0_write_seen_q <= '0;
+      acc1_write_seen_q <= '0;
+      last_read_q <= '0;
+    end else if (seq_mul_en_i && (ctrl_setup || seq_mul_clear_i)) begin
+      dense_seen_q <= '0;
+      acc_read_seen_q <= '0;
+      acc0_write_seen_q <= '0;
+      acc1_write_seen_q <= '0;
+    end else begin
+      for (int r = 0; r < MaxLanes; r++) begin
+        if (mul_dense_req_o[r].cs) dense_seen_q[r][mul_dense_req_o[r].addr] <= 1'b1;
+      end
+      if (mul_acc0_rd_o.cs) begin
+        acc_read_seen_q[mul_acc0_rd_o.addr] <= 1'b1;
+        last_read_q <= mul_acc0_rd_o.addr;
+      end
+      if (acc0_wr_cs) acc0_write_seen_q[acc0_wr_addr] <= 1'b1;
+      if (acc1_wr_cs) acc1_write_seen_q[acc1_wr_addr] <= 1'b1;
+    end
+  end
+
+  for (genvar r = 0; r < MaxLanes; r++) begin : g_visit
+    a_dense_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mul_dense_req_o[r].cs |-> (StepW'(mul_dense_req_o[r].addr) < StepW'(ctrl_m))
+                                && !dense_seen_q[r][mul_dense_req_o[r].addr]);
+    a_dense_all :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_end && ctrl_lane[r] && !lane_dummy[r] |-> dense_seen_q[r] == all_words);
+  end
+
+  a_acc_shares_paired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mul_acc0_rd_o == mul_acc1_rd_o) && (acc0_wr_cs == acc1_wr_cs)
+    && (acc0_wr_addr == acc1_wr_addr));
+  a_acc_read_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mul_acc0_rd_o.cs |-> (StepW'(mul_acc0_rd_o.addr) < StepW'(ctrl_m))
+                         && !acc_read_seen_q[mul_acc0_rd_o.addr] && !ctrl_first);
+  a_acc_write_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acc0_wr_cs |-> (StepW'(acc0_wr_addr) < StepW'(ctrl_m))
+                         && !acc0_write_seen_q[acc0_wr_addr]
+                         && !acc1_write_seen_q[acc1_wr_addr]);
+  a_acc_read_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acc0_wr_cs && !ctrl_first |-> acc_read_seen_q[acc0_wr_addr]
+                                        && (last_read_q == acc0_wr_addr));
+  a_acc_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sweep_end |=> (acc0_write_seen_q == all_words) && (acc1_write_seen_q == all_words)
+                  && (ctrl_first || acc_read_seen_q == all_words));
+
+endmodule

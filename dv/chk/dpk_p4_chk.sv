@@ -1,0 +1,73 @@
+module dpk_p4_chk
+  import dpk_pkg::*;
+  import dpk_mul_pkg::*;
+(
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               seq_mul_en_i,
+    input logic                               seq_mul_clear_i,
+    input logic                               ctrl_advance,
+    input logic [    MaxLanes-1:0]            ctrl_lane,
+    input logic [RandMulMaskW-1:0]            prng_mask_word,
+    input logic [    MaxLanes-1:0][WordW-1:0] mask_branch_word,
+    input logic [       WordW-1:0]            mask_wr_word,
+    input logic [   MaskWords-1:0]            shift_en
+);
+
+  // disable iff samples the asynchronous reset as data, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic clear;
+  logic [MaskWords-1:0][WordW-1:0] drawn_q;
+  logic [1:0][WordW-1:0] combined_q;
+  logic [WordW-1:0] combined;
+  logic [MaskWords-1:0] active_words;
+
+  assign clear = seq_mul_en_i && seq_mul_clear_i;
+
+  always_comb begin
+    combined = '0;
+    for (int r = 0; r < MaxLanes; r++) begin
+      if (ctrl_lane[r]) combined = combined ^ drawn_q[2*r];
+    end
+    for (int k = 0; k < MaskWords; k++) active_words[k] = ctrl_lane[(k+1)/2];
+  end
+
+  // words of the advances so far, newest first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drawn_q <= '0;
+      combined_q <= '0;
+    end else if (clear) begin
+      drawn_q <= '0;
+      combined_q <= '0;
+    end else if (ctrl_advance) begin
+      drawn_q <= {drawn_q[MaskWords-2:0], prng_mask_word};
+      combined_q <= {combined_q[0], combined};
+    end
+  end
+
+  // branch r takes the word of the advance 2r steps before its own
+  for (genvar r = 0; r < MaxLanes; r++) begin : g_tap
+    a_tap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_advance && ctrl_lane[r] |-> mask_branch_word[r] == drawn_q[2*r]);
+    a_tap_dark :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ctrl_lane[r] |-> mask_branch_word[r] == '0);
+  end
+
+  // share 1 receives the combined word, aligned with the branch outputs
+  a_combined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctrl_advance |-> mask_wr_word == combined_q[1]);
+
+  // the shift register moves on every advance and only then
+  a_shift_every_advance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctrl_advance && !clear |-> shift_en == active_words);
+  a_shift_only_advance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !ctrl_advance && !clear |-> shift_en == '0);
+
+endmodule

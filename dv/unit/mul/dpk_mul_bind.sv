@@ -1,0 +1,95 @@
+bind dpk_mul dpk_mul_chk u_mul_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .seq_mul_en_i(seq_mul_en_i),
+    .seq_mul_clear_i(seq_mul_clear_i),
+    .mul_seq_done_o(mul_seq_done_o),
+    .prng_mul_valid_i(prng_mul_valid_i),
+    .mul_prng_draw_o(mul_prng_draw_o),
+    .mul_prng_boundary_o(mul_prng_boundary_o),
+    .mul_conv_stall_o(mul_conv_stall_o),
+    .mul_conv_submodn_o(mul_conv_submodn_o),
+    .conv_result_valid(conv_mul_submodn_i.valid),
+    .mul_coef0_req_o(mul_coef0_req_o),
+    .mul_coef1_req_o(mul_coef1_req_o),
+    .mul_dense_req_o(mul_dense_req_o),
+    .mul_acc0_rd_o(mul_acc0_rd_o),
+    .acc0_wr_cs(mul_acc0_wr_o.cs),
+    .acc0_wr_addr(mul_acc0_wr_o.addr),
+    .mul_acc1_rd_o(mul_acc1_rd_o),
+    .acc1_wr_cs(mul_acc1_wr_o.cs),
+    .acc1_wr_addr(mul_acc1_wr_o.addr),
+    .ctrl_lane(ctrl_lane),
+    .ctrl_n(ctrl_n),
+    .ctrl_m(ctrl_m),
+    .ctrl_step(ctrl_step),
+    .ctrl_advance(ctrl_advance),
+    .ctrl_setup(ctrl_setup),
+    .ctrl_first(ctrl_first),
+    .lane_dummy({
+      g_lane[3].u_branch.entry_q.dummy,
+      g_lane[2].u_branch.entry_q.dummy,
+      g_lane[1].u_branch.entry_q.dummy,
+      g_lane[0].u_branch.entry_q.dummy
+    }),
+    .prep_expects_result((u_prep.state_q == u_prep.PrepIssue) || (u_prep.state_q == u_prep.PrepWait)),
+    .state_digest(256'({
+      u_ctrl.state_q,
+      u_ctrl.step_q,
+      u_ctrl.chunk_q,
+      u_prep.state_q,
+      u_prep.req_count_q,
+      u_prep.rsp_count_q,
+      u_prep.rot_q,
+      u_mask.sigma_q,
+      branch_wr_word[0],
+      u_wr0.out_q,
+      u_wr1.addr_q
+    }))
+);
+
+bind dpk_mul dpk_p4_chk u_p4_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .seq_mul_en_i    (seq_mul_en_i),
+    .seq_mul_clear_i (seq_mul_clear_i),
+    .ctrl_advance    (ctrl_advance),
+    .ctrl_lane       (ctrl_lane),
+    .prng_mask_word  (prng_mask_word),
+    .mask_branch_word(mask_branch_word),
+    .mask_wr_word    (mask_wr_word),
+    .shift_en        (u_mask.shift_en)
+);
+
+bind dpk_mul dpk_mul_rand_chk u_rand_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .seq_mul_en_i(seq_mul_en_i),
+    .seq_mul_clear_i(seq_mul_clear_i),
+    .prng_mul_valid_i(prng_mul_valid_i),
+    .mul_prng_draw_o(mul_prng_draw_o),
+    .ctrl_advance(ctrl_advance),
+    .sampler_take(ctrl_go && (u_prep.state_q == u_prep.PrepSample)),
+    .conv_window((u_prep.state_q == u_prep.PrepIssue) || (u_prep.state_q == u_prep.PrepWait)),
+    .mul_conv_submodn_rand_o(mul_conv_submodn_rand_o),
+    .mask_take(u_mask.shift_en[0] && !seq_mul_clear_i)
+);
+
+bind dpk_mul_branch dpk_p5_chk u_p5_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .seq_mul_en_i         (seq_mul_en_i),
+    .seq_mul_clear_i      (seq_mul_clear_i),
+    .ctrl_branch_lane_i   (ctrl_branch_lane_i),
+    .ctrl_branch_advance_i(ctrl_branch_advance_i),
+    .ctrl_branch_step_i   (ctrl_branch_step_i),
+    .entry_pos            (entry_q.pos),
+    .entry_insert         (entry_q.insert),
+    .entry_dummy          (entry_q.dummy),
+    .stage_en             (stage_en),
+    .onehot               (onehot),
+    .mask_branch_word_i   (mask_branch_word_i),
+    .insert_q             (insert_q),
+    .extract_word         (extract_word),
+    .out_q                (out_q)
+);
