@@ -57,7 +57,8 @@ module dpk_seq
     StDrain,
     StClear,
     StSweep,
-    StReport
+    StReport,
+    StSeed
   } dpk_seq_state_e;
 
   localparam dpk_unit_vec_t BuiltUnits = (dpk_unit_vec_t'(1) << UnitDma)
@@ -110,7 +111,7 @@ module dpk_seq
 
   logic in_step;
   assign in_step = (state_q == StIssue) || (state_q == StWait) || (state_q == StReseed)
-      || (state_q == StNext);
+      || (state_q == StNext) || (state_q == StSeed);
 
   logic stop_now;
   assign stop_now = in_step && (stop_alarm || stop_abort || stop_entropy || stop_dma);
@@ -129,8 +130,9 @@ module dpk_seq
       StReset: state_d = StClear;
       StIdle: begin
         if (alarm_i && !alarm_seen_q) state_d = StClear;
-        else if (host_seq_start_i) state_d = StReseed;
+        else if (host_seq_start_i) state_d = StSeed;
       end
+      StSeed: state_d = stop_now ? StDrain : StReseed;
       StReseed: begin
         if (stop_now) state_d = StDrain;
         else if (prng_seq_ready_i) state_d = step_valid ? StIssue : StDrain;
@@ -392,7 +394,7 @@ module dpk_seq
     seq_all_start_o = '0;
     seq_all_clear_o = '0;
     unique case (state_q)
-      StReseed: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
+      StSeed, StReseed: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
       StIssue: begin
         seq_all_en_o = step.en;
         seq_all_start_o = step.start & ~(dpk_unit_vec_t'(1) << UnitDma);
@@ -416,7 +418,7 @@ module dpk_seq
     endcase
   end
 
-  assign seq_prng_reseed_o = (state_q == StIdle) && job_load;
+  assign seq_prng_reseed_o = (state_q == StSeed);
   assign seq_prng_boundary_o = (state_q == StNext);
 
   // unit commands
