@@ -86,7 +86,8 @@ module dpk_prng_chk
 
   // consumers
   keccak_draw_when_valid_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) keccak_prng_draw_i |-> prng_keccak_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keccak_prng_draw_i |-> prng_keccak_valid_o);
 
   samp_draw_when_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) samp_prng_draw_i |-> prng_samp_valid_o);
@@ -133,7 +134,8 @@ module dpk_prng_chk
 
   // health and zeroize
   err_sticky_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) prng_seq_err_o && !clear |=> prng_seq_err_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prng_seq_err_o && !clear |=> prng_seq_err_o);
 
   err_supplies_nothing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

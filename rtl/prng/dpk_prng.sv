@@ -47,7 +47,7 @@ module dpk_prng
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic clear, live;
-  logic fields_valid, step_draw, step_warm, step;
+  logic fields_valid, step_draw, step_warm, step, phase_last;
   logic seed_trigger, seed_start;
   logic entropy_take, word_ok;
   logic seed_word, seed_last;
@@ -68,6 +68,7 @@ module dpk_prng
   assign step_draw = fields_valid && (keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i);
   assign step_warm = live && (mode_q == PrngWarm);
   assign step = step_draw || step_warm;
+  assign phase_last = (phase_q == PhaseW'(Phases - 1));
 
   // reseed requests
   assign seed_trigger = live &&
@@ -111,8 +112,8 @@ module dpk_prng
         seed_count_d = '0;
       end
     end else if (step) begin
-      phase_d = (phase_q == PhaseW'(Phases - 1)) ? '0 : phase_q + 1'b1;
-      if (step_warm && (phase_q == PhaseW'(Phases - 1))) mode_d = PrngRun;
+      phase_d = phase_last ? '0 : phase_q + 1'b1;
+      if (step_warm && phase_last) mode_d = PrngRun;
     end
   end
 
@@ -141,7 +142,7 @@ module dpk_prng
   always_comb begin
     flop_en = '0;
     flop_en.core = clear || seed_start || seed_word || step;
-    flop_en.mode = clear || seed_start || seed_last || (step_warm && (phase_q == PhaseW'(Phases - 1)));
+    flop_en.mode = clear || seed_start || seed_last || (step_warm && phase_last);
     flop_en.phase = clear || seed_start || step;
     flop_en.seed_count = clear || seed_start || seed_word;
     flop_en.step_count = clear || seed_start || (step_draw && !due_q);

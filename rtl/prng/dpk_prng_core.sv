@@ -46,7 +46,7 @@ module dpk_prng_core
     seeded = state_q;
     for (int w = 0; w < WordsPerInstance; w++) begin
       if (ctrl_core_word_en_i[w]) begin
-        seeded[w*(WordW/KeccakLaneW)+:WordW/KeccakLaneW] = state_q[w*(WordW/KeccakLaneW)+:WordW/KeccakLaneW] ^
+        seeded[w*LanesPerWord+:LanesPerWord] = state_q[w*LanesPerWord+:LanesPerWord] ^
             capture_core_word_i;
       end
     end

@@ -23,22 +23,22 @@ module dpk_prng_draw
   draw_mode_e mode_d, mode_q;
   logic [DrawIndexW-1:0] words_d, words_q;
   logic secret_d, secret_q;
-  logic [DrawIndexW-1:0] fill_d, fill_q;
+  logic [DrawFillW-1:0] fill_d, fill_q;
   logic [DrawIndexW-1:0] left_d, left_q;
   buffer_t share0_d, share0_q;
   buffer_t share1_d, share1_q;
-  logic [DrawIndexW-1:0] fill_total;
+  logic [DrawFillW-1:0] fill_total;
   logic fill_share1;
   logic start, beat_valid, beat_take;
-  logic [DrawIndexW-1:0] fill_slot;
+  logic [DrawFillW-1:0] fill_slot;
   logic [DrawMaxWords-1:0] share0_en, share1_en;
   logic ctrl_en;
 
   assign start = ctrl_draw_en_i && seq_prng_draw_start_i && (mode_q == DrawIdle);
   assign beat_valid = ctrl_draw_en_i && (mode_q == DrawEmit);
   assign beat_take = beat_valid && draw_prng_ready_i;
-  assign fill_total = secret_q ? DrawIndexW'({words_q, 1'b0}) : words_q;
-  assign fill_share1 = (fill_q >= words_q);
+  assign fill_total = secret_q ? {words_q, 1'b0} : DrawFillW'(words_q);
+  assign fill_share1 = (fill_q >= DrawFillW'(words_q));
 
   // command and counters
   always_comb begin
@@ -75,9 +75,9 @@ module dpk_prng_draw
 
   assign ctrl_en   = ctrl_draw_clear_i || start || ctrl_draw_word_en_i || beat_take;
 
-  // Each slot has its own enable and takes zero on its data input unless written, so no data net
-  // moves from a held share-0 word straight to a share-1 word or back.
-  assign fill_slot = fill_share1 ? fill_q - words_q : fill_q;
+  // each slot has its own enable and takes zero on its data input unless written, so no data net
+  // moves from a held share-0 word straight to a share-1 word or back
+  assign fill_slot = fill_share1 ? fill_q - DrawFillW'(words_q) : fill_q;
 
   always_comb begin
     share0_d  = '0;
@@ -88,7 +88,7 @@ module dpk_prng_draw
       if (ctrl_draw_clear_i) begin
         share0_en[j] = 1'b1;
         share1_en[j] = 1'b1;
-      end else if (ctrl_draw_word_en_i && (fill_slot == DrawIndexW'(j))) begin
+      end else if (ctrl_draw_word_en_i && (fill_slot == DrawFillW'(j))) begin
         if (fill_share1) begin
           share1_en[j] = 1'b1;
           share1_d[j]  = capture_draw_word_i;
@@ -153,7 +153,7 @@ module dpk_prng_draw
 
   assign draw_ctrl_fill_o = (mode_q == DrawFill);
   assign draw_ctrl_pair_o = (mode_q == DrawFill) && secret_q && (words_q == DrawIndexW'(1)) &&
-      (fill_q == DrawIndexW'(1));
+      (fill_q == DrawFillW'(1));
   assign draw_ctrl_flop_en_o = ctrl_en || (share0_en != '0) || (share1_en != '0);
 
 endmodule

@@ -22,9 +22,9 @@ module dpk_prng_health
 
   assign cutoff = (cfg_cutoff_i < RunCountW'(2)) ? RunCountW'(2) : cfg_cutoff_i;
 
-  // The previous word reaches the comparator only while a word is checked, so that net returns to
-  // zero between words. The second word of a one-word secret is the other share of the word just
-  // before it. It is neither compared nor kept, and the run starts again after it.
+  // the previous word reaches the comparator only while a word is checked, so that net returns to
+  // zero between words. the second word of a one-word secret is the other share of the word just
+  // before it, so it is neither compared nor kept and the run starts again after it
   assign compare = ctrl_health_word_i && !ctrl_health_pair_i && (run_q != '0);
   assign previous = compare ? last_q : '0;
   assign repeat_word = compare && (capture_health_word_i == previous);

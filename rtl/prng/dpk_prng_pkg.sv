@@ -16,10 +16,12 @@ package dpk_prng_pkg;
   localparam int unsigned WordsPerInstance = PrngRateW / WordW;
   localparam int unsigned SeedCountW = $clog2(PrngSeedWords);
   localparam int unsigned WordSelW = $clog2(WordsPerInstance);
+  localparam int unsigned LanesPerWord = WordW / KeccakLaneW;
 
   // entropy draw
   localparam int unsigned DrawMaxWords = 4;
   localparam int unsigned DrawIndexW = 3;
+  localparam int unsigned DrawFillW = 4;
 
   // health and step counters
   localparam int unsigned RunCountW = 8;
