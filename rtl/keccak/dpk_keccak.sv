@@ -265,8 +265,8 @@ module dpk_keccak
       end
     end
 
-    // the dom byte lands at the message end and 0x80 in the last rate byte, so dom = 0x1f
-    // gives standard SHAKE256 and any other value replaces its suffix bits
+    // message || dom is padded with pad10*1, dom taking the place of the usual 0x1f suffix
+    // byte, so dom = 0x1f gives SHAKE256 exactly and 0x80 lands on the last rate byte
     if (sponge_q == SpongePad) begin
       for (int lane = 0; lane < RateLanes; lane++) begin
         if (lane_q == LaneIdxW'(lane)) begin
