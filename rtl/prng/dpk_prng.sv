@@ -113,6 +113,7 @@ module dpk_prng
       end
     end else if (step) begin
       phase_d = phase_last ? '0 : phase_q + 1'b1;
+      // warm-up ends after five steps, one full 20-round permutation since the seed
       if (step_warm && phase_last) mode_d = PrngRun;
     end
   end
