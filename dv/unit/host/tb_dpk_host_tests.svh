@@ -1,0 +1,868 @@
+// register reset values, read before the sequencer finishes its first sweep
+task automatic test_reset_values();
+  logic [31:0] data;
+  logic [1:0] resp;
+  logic [11:0] unmapped[7] = '{12'h01C, 12'h0FC, 12'h134, 12'h13C, 12'h4F4, 12'h500, 12'hFFC};
+
+  check_reg(RegStatus, 32'h0000_0008);
+  check_reg(RegId, 32'h4450_4B4D);
+  check_reg(RegVersion, 32'h0001_0000);
+  check_reg(RegAlarmClear, 32'h0);
+  check_reg(RegIrqStatus, 32'h0);
+  check_reg(RegEntropyCutoff, 32'd16);
+  check_reg(RegReseedLimit, 32'd4096);
+  expect_eq("prng settings after reset", 64'(prng_cfg), {40'b0, 16'd4096, 8'd16});
+  expect_eq("irq after reset", 64'(irq), 64'd0);
+
+  for (int c = 0; c < NumCtx; c++) begin
+    for (int offset = 0; offset <= int'(CtxIrq); offset += 4) begin
+      check_reg(ctx_reg(c, 6'(offset)), offset == int'(CtxStatus) ? 32'h4 : 32'h0);
+    end
+  end
+
+  foreach (unmapped[i]) begin
+    read_resp(unmapped[i], data, resp);
+    expect_eq($sformatf("unmapped read %h", unmapped[i]), {30'b0, resp, data}, {30'b0, Slverr, 32'h0});
+    write_reg(unmapped[i], 32'hFFFF_FFFF, 4'hF, Slverr);
+  end
+endtask
+
+task automatic test_register_access();
+  logic [1:0] resp;
+  int c;
+  c = 3;
+
+  // field widths and alignment
+  write_reg(ctx_reg(c, CtxDescBase), 32'hFFFF_FFFF);
+  check_reg(ctx_reg(c, CtxDescBase), 32'hFFFF_FF80);
+  write_reg(ctx_reg(c, CtxCplBase), 32'hFFFF_FFFF);
+  check_reg(ctx_reg(c, CtxCplBase), 32'hFFFF_FFF0);
+  write_reg(ctx_reg(c, CtxWinBase), 32'hFFFF_FFFF);
+  check_reg(ctx_reg(c, CtxWinBase), 32'hFFFF_FFF8);
+  write_reg(ctx_reg(c, CtxWinEnd), 32'hFFFF_FFFF);
+  check_reg(ctx_reg(c, CtxWinEnd), 32'hFFFF_FFF8);
+  write_reg(ctx_reg(c, CtxDescSize), 32'hFFFF_FFFF);
+  check_reg(ctx_reg(c, CtxDescSize), 32'h0000_FFFF);
+  write_reg(ctx_reg(c, CtxCplSize), 32'hFFFF_FFFF);
+  check_reg(ctx_reg(c, CtxCplSize), 32'h0000_FFFF);
+  write_reg(ctx_reg(c, CtxCplHead), 32'hFFFF_1234);
+  check_reg(ctx_reg(c, CtxCplHead), 32'h0000_1234);
+
+  // byte strobes
+  write_reg(ctx_reg(c, CtxDescBase), 32'h1234_5680);
+  write_reg(ctx_reg(c, CtxDescBase), 32'hAABB_CCDD, 4'b0100);
+  check_reg(ctx_reg(c, CtxDescBase), 32'h12BB_5680);
+  write_reg(ctx_reg(c, CtxDescBase), 32'hAABB_CCDD, 4'b0000);
+  check_reg(ctx_reg(c, CtxDescBase), 32'h12BB_5680);
+  write_reg(ctx_reg(c, CtxDescBase), 32'hAABB_CCDD, 4'b1001);
+  check_reg(ctx_reg(c, CtxDescBase), 32'hAABB_5680);
+
+  // every address and data order
+  for (int order = 0; order < 3; order++) begin
+    write_resp(ctx_reg(c, CtxWinBase), 32'h0000_1000 * 32'(order + 1), 4'hF, order, resp);
+    expect_eq("ordered write response", 64'(resp), 64'(Okay));
+    check_reg(ctx_reg(c, CtxWinBase), 32'h0000_1000 * 32'(order + 1));
+  end
+
+  // read-only registers ignore writes
+  write_reg(RegId, 32'h0);
+  write_reg(RegVersion, 32'h0);
+  write_reg(RegStatus, 32'hFFFF_FFFF);
+  write_reg(RegIrqStatus, 32'hFFFF_FFFF);
+  write_reg(ctx_reg(c, CtxDescHead), 32'h55);
+  write_reg(ctx_reg(c, CtxCplTail), 32'h55);
+  write_reg(ctx_reg(c, CtxStatus), 32'hFFFF_FFFF);
+  check_reg(RegId, 32'h4450_4B4D);
+  check_reg(RegVersion, 32'h0001_0000);
+  check_reg(ctx_reg(c, CtxDescHead), 32'h0);
+  check_reg(ctx_reg(c, CtxCplTail), 32'h0);
+  check_reg(ctx_reg(c, CtxStatus), 32'h0);
+
+  // control bits, abort clears enable even when written with it
+  write_reg(ctx_reg(c, CtxCtrl), 32'h0000_0005);
+  check_reg(ctx_reg(c, CtxCtrl), 32'h0000_0005);
+  write_reg(ctx_reg(c, CtxCtrl), 32'hFFFF_FFFF);
+  check_reg(ctx_reg(c, CtxCtrl), 32'h0000_0004);
+  write_reg(ctx_reg(c, CtxIrq), 32'h3);
+  check_reg(ctx_reg(c, CtxIrq), 32'h0);
+
+  // global settings, 0 and 1 of the cutoff act as 2
+  write_reg(RegEntropyCutoff, 32'h0000_01FF);
+  check_reg(RegEntropyCutoff, 32'h0000_00FF);
+  write_reg(RegEntropyCutoff, 32'h0000_0001);
+  check_reg(RegEntropyCutoff, 32'h0000_0001);
+  write_reg(RegReseedLimit, 32'h0001_2345);
+  check_reg(RegReseedLimit, 32'h0000_2345);
+  write_reg(RegReseedLimit, 32'h0000_7777, 4'b0010);
+  check_reg(RegReseedLimit, 32'h0000_7745);
+  expect_eq("prng settings before admission", 64'(prng_cfg), {40'b0, 16'd4096, 8'd16});
+
+  // back to reset values
+  for (int offset = 0; offset <= int'(CtxWinEnd); offset += 4) write_reg(ctx_reg(c, 6'(offset)), 0);
+  write_reg(ctx_reg(c, CtxCtrl), 0);
+endtask
+
+task automatic check_start(input int index, input int c, input desc_t d, input param_t p,
+                          input logic [7:0] flags);
+  dpk_desc_t got;
+  dpk_param_t par;
+  checks++;
+  if (index >= u_seq.start_q.size()) begin
+    errors++;
+    $error("sequencer start %0d missing", index);
+    return;
+  end
+  got = u_seq.start_q[index].desc;
+  par = u_seq.start_q[index].param;
+  expect_eq("start context", 64'(u_seq.start_q[index].ctx), 64'(c));
+  expect_eq("start opcode", 64'(got.opcode), 64'(d.opcode));
+  expect_eq("start flags", {59'b0, got.key_port, got.key_mem, got.hiding, got.lanes_log2},
+            64'(flags[4:0]));
+  expect_eq("start tag", 64'(got.tag), 64'(d.tag));
+  expect_eq("start addresses 1", {got.param_addr, got.ek_addr}, {d.addr[1], d.addr[2]});
+  expect_eq("start addresses 2", {got.dk0_addr, got.dk1_addr}, {d.addr[3], d.addr[4]});
+  expect_eq("start addresses 3", {got.ct_addr, got.key0_addr}, {d.addr[5], d.addr[6]});
+  expect_eq("start addresses 4", 64'(got.key1_addr), 64'(d.addr[7]));
+  expect_eq("param n", 64'(par.n), 64'(p.n));
+  expect_eq("param m", 64'(par.m), 64'((p.n + 63) / 64));
+  expect_eq("param n_tail", 64'(par.n_tail), 64'(p.n % 64));
+  expect_eq("param weights", {par.omega, par.omega_r}, {8'(p.omega), 8'(p.omega_r)});
+  expect_eq("param l", 64'(par.l), 64'(p.l));
+  expect_eq("param l_words", 64'(par.l_words), 64'((p.l + 63) / 64));
+  expect_eq("param barrett", {par.n_mu, par.threshold}, {24'(p.n_mu), 24'(p.threshold)});
+  expect_eq("param code", {par.n1, par.k, 2'b0, par.delta, par.rm_dup, par.field_poly},
+            {8'(p.n1), 8'(p.k), 8'(p.delta), 8'(p.dup), p.field_poly});
+  for (int j = 0; j < GenPolyBytes; j++)
+    expect_eq("param generator", 64'(par.gen_poly[8*j+:8]), 64'(p.gen[j]));
+  expect_eq("param domains", {par.dom_g, par.dom_h, par.dom_i, par.dom_j, par.dom_xof},
+            40'h01_02_03_04_05);
+  expect_eq("param lanes", {par.hiding, par.lanes_log2}, {flags[2], flags[1:0]});
+endtask
+
+// jobs that pass admission, and statuses returned by the sequencer
+task automatic test_good_jobs();
+  int c;
+  desc_t d;
+  param_t p;
+  logic [7:0] flags[3] = '{8'h02, 8'h0C, 8'h11};
+  logic [7:0] opcodes[3] = '{OpKeygen, OpEncaps, OpDecaps};
+  dpk_status_e results[2] = '{StEntropy, StBus};
+  int first;
+  c = 0;
+
+  write_reg(RegReseedLimit, 32'd7);
+  setup_ctx(c, 8, 8, 1'b1);
+  p = small_param();
+  put_param(region(c) + ParamOffset, p);
+  wait_idle();
+
+  for (int i = 0; i < 3; i++) begin
+    first = starts();
+    d = make_desc(c, opcodes[i], flags[i], 32'hA000_0000 + 32'(i));
+    submit(c, d);
+    expect_job(c, d, StOk, i);
+    check_start(first, c, d, p, flags[i]);
+    expect_eq("one start per job", 64'(starts()), 64'(first + 1));
+  end
+  expect_eq("prng settings snapshot", 64'(prng_cfg), {40'b0, 16'd7, 8'd2});
+
+  // interrupt follows the done bit and its enable
+  check_reg(ctx_reg(c, CtxIrq), 32'h1);
+  check_reg(RegIrqStatus, 32'h1);
+  expect_eq("irq with done pending", 64'(irq), 64'd1);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  check_reg(RegIrqStatus, 32'h0);
+  wait_cycles(2);
+  expect_eq("irq masked", 64'(irq), 64'd0);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h5);
+  wait_cycles(2);
+  expect_eq("irq unmasked", 64'(irq), 64'd1);
+  write_reg(ctx_reg(c, CtxIrq), 32'h1);
+  check_reg(ctx_reg(c, CtxIrq), 32'h0);
+  wait_cycles(2);
+  expect_eq("irq cleared", 64'(irq), 64'd0);
+  check_reg(ctx_reg(c, CtxStatus), 32'h0000_0000);
+
+  // sequencer errors are reported and the context goes on
+  foreach (results[i]) begin
+    u_seq.result = results[i];
+    d = make_desc(c, OpEncaps, 8'h08, 32'hB000_0000 + 32'(i));
+    submit(c, d);
+    expect_job(c, d, results[i], 3 + i);
+    check_reg(ctx_reg(c, CtxStatus), {16'b0, results[i], 8'h00});
+  end
+  u_seq.result = StOk;
+  check_reg(ctx_reg(c, CtxCtrl), 32'h5);
+  write_reg(ctx_reg(c, CtxIrq), 32'h3);
+  write_reg(RegEntropyCutoff, 32'd16);
+  write_reg(RegReseedLimit, 32'd4096);
+endtask
+
+task automatic expect_no_start(input string what, input int first);
+  expect_eq(what, 64'(starts()), 64'(first));
+endtask
+
+// every descriptor error class
+task automatic test_desc_errors();
+  int c, first, index;
+  desc_t d, base;
+  c = 1;
+  setup_ctx(c, 32, 32);
+  put_param(region(c) + ParamOffset, small_param());
+  first = starts();
+  index = 0;
+
+  for (int kind = 0; kind < 16; kind++) begin
+    base = make_desc(c, OpKeygen, 8'h00, 32'hD000_0000 + 32'(kind));
+    d = base;
+    unique case (kind)
+      0: d.opcode = 8'd0;
+      1: d.opcode = 8'd4;
+      2: d.flags = 8'h03;
+      3: d.flags = 8'h20;
+      4: d.flags = 8'h80;
+      5: d.extra[0] = 64'h0000_0000_0001_0000;
+      6: d.extra[1] = 64'h0000_0001_0000_0000;
+      7: d.extra[7] = 64'h8000_0000_0000_0000;
+      8: d.extra[8] = 64'h1;
+      9: d.extra[15] = 64'h0000_0100_0000_0000;
+      10: d.addr[2] = d.addr[2] + 4;
+      11: d.addr[5] = d.addr[5] + 1;
+      12: d.flags = 8'h08;
+      13: d.flags = 8'h10;
+      14: begin
+        d.opcode = OpEncaps;
+        d.flags  = 8'h00;
+      end
+      default: begin
+        d.opcode = OpDecaps;
+        d.flags  = 8'h02;
+      end
+    endcase
+    submit(c, d);
+    wait_record(c);
+    check_record(c, StDesc, d.tag, d.opcode, index);
+    index++;
+  end
+  expect_no_start("no start after descriptor errors", first);
+  foreach (u_dma.log_q[i]) begin
+    if (u_dma.log_q[i].addr == region(c) + ParamOffset) begin
+      errors++;
+      $error("parameter block fetched after a descriptor error");
+    end
+  end
+
+  // the context still runs a good job
+  d = make_desc(c, OpKeygen, 8'h00, 32'hD000_00FF);
+  submit(c, d);
+  expect_job(c, d, StOk, index);
+  check_start(first, c, d, small_param(), 8'h00);
+endtask
+
+// every parameter error class, each block at its own address
+task automatic test_param_errors();
+  int c, first, index;
+  desc_t d;
+  param_t p, good;
+  logic [31:0] addr;
+  logic [7:0] flags;
+  logic want_ok;
+  c = 2;
+  setup_ctx(c, 64, 64);
+  good = small_param();
+  index = 0;
+
+  for (int kind = 0; kind < 33; kind++) begin
+    p = good;
+    want_ok = 1'b0;
+    flags = 8'h00;
+    unique case (kind)
+      0: begin
+        p.n = 63;
+        p.n_mu = (1 << 24) / 63;
+        p.threshold = p.n_mu * 63;
+      end
+      1: begin
+        p.n_mu = p.n_mu + 1;
+        p.threshold = (p.n_mu * p.n) & 32'hFF_FFFF;
+      end
+      2: begin
+        p.n_mu = p.n_mu - 1;
+        p.threshold = p.n_mu * p.n;
+      end
+      3: p.threshold = p.threshold + 1;
+      4: p.omega = 0;
+      5: p.omega = 225;
+      6: begin
+        p.omega = 224;
+        want_ok = 1'b1;
+      end
+      7: p.omega_r = 0;
+      8: p.omega_r = 150;
+      9: begin
+        p.omega_r = 149;
+        want_ok = 1'b1;
+      end
+      10: p.l = p.l - 128;
+      11: begin
+        p = make_param(17600, 66, 75, 46, 16, 3);
+      end
+      12: p = make_param(17669, 66, 75, 130, 66, 1);
+      13: begin
+        p = make_param(17669, 66, 75, 16, 16, 3);
+      end
+      14: p = make_param(17669, 66, 75, 86, 20, 1);
+      15: begin
+        p.delta = 14;
+        p.gen[28] = 8'h00;
+        p.gen[29] = 8'h00;
+      end
+      16: p = make_param(17669, 66, 75, 30, 0, 3);
+      17: p = make_param(17669, 66, 75, 63, 33, 2);
+      18: begin
+        p.dup = 0;
+        p.l   = 0;
+      end
+      19: p.field_poly = 8'h1C;
+      20: p.gen[0] = 8'h00;
+      21: p.gen[30] = 8'h01;
+      22: p.extra[0] = 64'h0001_0000_0000_0000;
+      23: p.extra[1] = 64'h0000_0000_0100_0000;
+      24: p.extra[1] = 64'h0100_0000_0000_0000;
+      25: p.extra[2] = 64'h0000_0100_0000_0000;
+      26: p.extra[3] = 64'h0000_0100_0000_0000;
+      27: p.extra[12] = 64'h1;
+      28: p.extra[15] = 64'h8000_0000_0000_0000;
+      29: begin
+        p = make_param(960, 10, 10, 3, 1, 2);
+        flags = 8'h04;
+      end
+      30: begin
+        p = make_param(960, 10, 10, 3, 1, 2);
+        want_ok = 1'b1;
+      end
+      31: begin
+        p = make_param(1000, 10, 10, 3, 1, 2);
+        flags = 8'h04;
+        want_ok = 1'b1;
+      end
+      default: begin
+        p = make_param(65535, 1, 1, 46, 16, 11);
+        want_ok = 1'b1;
+      end
+    endcase
+    addr = region(c) + ParamOffset + 32'(ParamBytes * kind);
+    put_param(addr, p);
+    d = make_desc(c, OpKeygen, flags, 32'hE000_0000 + 32'(kind));
+    d.addr[1] = addr;
+    first = starts();
+    submit(c, d);
+    wait_record(c);
+    check_record(c, want_ok ? StOk : StParam, d.tag, d.opcode, index);
+    if (want_ok) check_start(first, c, d, p, flags);
+    else expect_no_start($sformatf("no start after parameter error %0d", kind), first);
+    index++;
+  end
+endtask
+
+// buffer and parameter block windows, and ring faults
+task automatic test_window_errors();
+  int c, first, index;
+  desc_t d;
+  param_t p;
+  logic [31:0] top, ek_bytes, ct_bytes, addr;
+  logic [63:0] want;
+  c = 4;
+  setup_ctx(c, 32, 32);
+  p = small_param();
+  put_param(region(c) + ParamOffset, p);
+  top = region(c) + RegionBytes;
+  ek_bytes = 32 + 8 * 277;
+  ct_bytes = 8 * 277 + 8 * 276 + 16;
+  index = 0;
+
+  for (int kind = 0; kind < 14; kind++) begin
+    d = make_desc(c, OpKeygen, 8'h00, 32'hF000_0000 + 32'(kind));
+    want = StWindow;
+    unique case (kind)
+      0: d.addr[1] = top - 120;
+      1: begin
+        d.addr[1] = top - 128;
+        put_param(d.addr[1], p);
+        want = StOk;
+      end
+      2: d.addr[2] = top - ek_bytes + 8;
+      3: begin
+        d.addr[2] = top - ek_bytes;
+        want = StOk;
+      end
+      4: d.addr[4] = region(c) - 8;
+      5: d.addr[3] = top;
+      6: begin
+        d.opcode = OpEncaps;
+        d.flags = 8'h10;
+        d.addr[5] = top - ct_bytes + 8;
+      end
+      7: begin
+        d.opcode = OpEncaps;
+        d.flags = 8'h10;
+        d.addr[5] = top - ct_bytes;
+        want = StOk;
+      end
+      8: begin
+        d.opcode = OpEncaps;
+        d.flags = 8'h08;
+        d.addr[6] = region(c + 1);
+      end
+      9: begin
+        d.opcode = OpEncaps;
+        d.flags = 8'h10;
+        d.addr[6] = region(c + 1);
+        d.addr[7] = 32'h0;
+        want = StOk;
+      end
+      10: begin
+        d.addr[5] = 32'h0;
+        d.addr[6] = 32'h0;
+        want = StOk;
+      end
+      11: begin
+        d.opcode = OpDecaps;
+        d.flags = 8'h10;
+        d.addr[3] = top - 88;
+      end
+      12: begin
+        d.opcode = OpDecaps;
+        d.flags = 8'h18;
+        d.addr[7] = top - 24;
+      end
+      default: begin
+        d.opcode = OpDecaps;
+        d.flags = 8'h18;
+        d.addr[7] = top - 32;
+        want = StOk;
+      end
+    endcase
+    first = starts();
+    submit(c, d);
+    wait_record(c);
+    check_record(c, want[7:0], d.tag, d.opcode, index);
+    if (want == StOk) check_start(first, c, d, p, d.flags);
+    else expect_no_start($sformatf("no start after window error %0d", kind), first);
+    index++;
+  end
+
+  // the dma checks the parameter read only, the host checks its ring accesses itself
+  foreach (u_dma.log_q[i]) begin
+    addr = u_dma.log_q[i].addr;
+    if (addr >= region(c) && addr < top) begin
+      checks++;
+      if (u_dma.log_q[i].check != (!u_dma.log_q[i].write && addr >= region(c) + ParamOffset)) begin
+        errors++;
+        $error("window check flag %0b for command at %h", u_dma.log_q[i].check, addr);
+      end
+      if (addr == top - 120) begin
+        errors++;
+        $error("parameter block outside the window was fetched");
+      end
+    end
+  end
+  check_ring_faults();
+endtask
+
+task automatic check_ring_faults();
+  int c, fetched;
+  desc_t d;
+  c = 5;
+  setup_ctx(c, 8, 8);
+  put_param(region(c) + ParamOffset, small_param());
+
+  // descriptor ring outside the window
+  write_reg(ctx_reg(c, CtxDescBase), region(c) - 32'h1000);
+  fetched = commands();
+  d = make_desc(c, OpKeygen, 8'h00, 32'h5500_0001);
+  u_dma.write_word(region(c) - 32'h1000, {d.tag, 16'b0, d.flags, d.opcode});
+  tail_tb[c] = 1;
+  doorbell(c);
+  wait_cycles(100);
+  check_reg(ctx_reg(c, CtxCtrl), 32'h0);
+  check_reg(ctx_reg(c, CtxStatus), 32'h0000_000A);
+  check_reg(ctx_reg(c, CtxIrq), 32'h2);
+  check_reg(ctx_reg(c, CtxDescHead), 32'h0);
+  check_reg(ctx_reg(c, CtxCplTail), 32'h0);
+  expect_eq("nothing fetched after a ring fault", 64'(commands()), 64'(fetched));
+
+  // corrected and enabled again, the same slot runs
+  write_reg(ctx_reg(c, CtxDescBase), region(c) + DescOffset);
+  tail_tb[c] = 0;
+  put_desc(c, d);
+  write_reg(ctx_reg(c, CtxIrq), 32'h2);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  expect_job(c, d, StOk, 0);
+  check_reg(ctx_reg(c, CtxStatus), 32'h0000_0000);
+
+  // completion slot outside the window
+  write_reg(ctx_reg(c, CtxIrq), 32'h1);
+  write_reg(ctx_reg(c, CtxWinEnd), region(c) + CplOffset + 32'(CplBytes * cpl_read_tb[c]) + 8);
+  fetched = commands();
+  d = make_desc(c, OpKeygen, 8'h00, 32'h5500_0002);
+  submit(c, d);
+  wait_cycles(100);
+  check_reg(ctx_reg(c, CtxStatus), 32'h0000_000A);
+  check_reg(ctx_reg(c, CtxIrq), 32'h2);
+  check_reg(ctx_reg(c, CtxDescHead), 32'h1);
+  expect_eq("nothing fetched after a completion ring fault", 64'(commands()), 64'(fetched));
+  write_reg(ctx_reg(c, CtxWinEnd), region(c) + RegionBytes);
+  write_reg(ctx_reg(c, CtxIrq), 32'h2);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  expect_job(c, d, StOk, 1);
+endtask
+
+// bus errors on the host's own accesses
+task automatic test_bus_errors();
+  int c;
+  desc_t d;
+  logic [31:0] slot;
+  c = 6;
+  setup_ctx(c, 8, 8);
+  put_param(region(c) + ParamOffset, small_param());
+
+  // descriptor fetch, tag and opcode are zero
+  slot = region(c) + DescOffset;
+  u_dma.bus_err_lo = slot + 64;
+  u_dma.bus_err_hi = slot + 72;
+  d = make_desc(c, OpKeygen, 8'h00, 32'h6600_0001);
+  submit(c, d);
+  wait_record(c);
+  check_record(c, StBus, 32'h0, 8'h00, 0);
+
+  // parameter block fetch
+  u_dma.bus_err_lo = region(c) + ParamOffset + 120;
+  u_dma.bus_err_hi = region(c) + ParamOffset + 128;
+  d = make_desc(c, OpDecaps, 8'h10, 32'h6600_0002);
+  submit(c, d);
+  expect_job(c, d, StBus, 1);
+
+  // completion write is a ring fault
+  slot = region(c) + CplOffset + 32'(CplBytes * cpl_read_tb[c]);
+  u_dma.bus_err_lo = slot;
+  u_dma.bus_err_hi = slot + 16;
+  d = make_desc(c, OpKeygen, 8'h00, 32'h6600_0003);
+  submit(c, d);
+  wait_cycles(400);
+  check_reg(ctx_reg(c, CtxCplTail), 32'(cpl_read_tb[c]));
+  check_reg(ctx_reg(c, CtxStatus), {16'b0, StBus, 8'h08});
+  check_reg(ctx_reg(c, CtxIrq), 32'h3);
+  check_reg(ctx_reg(c, CtxCtrl), 32'h0);
+  u_dma.bus_err_lo = '1;
+  u_dma.bus_err_hi = '1;
+  write_reg(ctx_reg(c, CtxIrq), 32'h3);
+endtask
+
+// a full completion ring holds its context back while another goes on
+task automatic test_full_ring();
+  desc_t d7[3], d8[3];
+  setup_ctx(7, 8, 2);
+  setup_ctx(8, 8, 8);
+  put_param(region(7) + ParamOffset, small_param());
+  put_param(region(8) + ParamOffset, small_param());
+  for (int i = 0; i < 3; i++) begin
+    d7[i] = make_desc(7, OpKeygen, 8'h00, 32'h7700_0000 + 32'(i));
+    d8[i] = make_desc(8, OpKeygen, 8'h00, 32'h8800_0000 + 32'(i));
+    put_desc(7, d7[i]);
+    put_desc(8, d8[i]);
+  end
+  doorbell(7);
+  doorbell(8);
+  for (int i = 0; i < 3; i++) expect_job(8, d8[i], StOk, i);
+  check_reg(ctx_reg(7, CtxCplTail), 32'h1);
+  check_reg(ctx_reg(7, CtxDescHead), 32'h1);
+  check_reg(ctx_reg(7, CtxStatus), 32'h0000_0006);
+  for (int i = 0; i < 3; i++) begin
+    wait_record(7);
+    check_record(7, StOk, d7[i].tag, d7[i].opcode, i);
+  end
+  check_reg(ctx_reg(7, CtxStatus), 32'h0000_0000);
+endtask
+
+// sixteen pending contexts are admitted in order, twice around
+task automatic test_round_robin();
+  desc_t d[NumCtx][2];
+  int first, fetched;
+  reset_dut(3);
+  wait_idle();
+  u_seq.hold = 1'b1;
+  for (int c = 0; c < NumCtx; c++) begin
+    setup_ctx(c, 4, 4);
+    put_param(region(c) + ParamOffset, small_param());
+    for (int i = 0; i < 2; i++) begin
+      d[c][i] = make_desc(c, OpEncaps, 8'h10, 32'h1600_0000 + 32'(16 * i + c));
+      put_desc(c, d[c][i]);
+    end
+    doorbell(c);
+  end
+  wait_cycles(50);
+  expect_eq("no admission while the sequencer is busy", 64'(commands()), 64'd0);
+  first = starts();
+  u_seq.hold = 1'b0;
+  for (int i = 0; i < 2; i++)
+    for (int c = 0; c < NumCtx; c++) expect_job(c, d[c][i], StOk, i);
+  for (int k = 0; k < 2 * NumCtx; k++)
+    expect_eq($sformatf("admission %0d", k), 64'(u_seq.start_q[first+k].ctx), 64'(k % NumCtx));
+  fetched = 0;
+  foreach (u_dma.log_q[i]) begin
+    if (!u_dma.log_q[i].write) begin
+      expect_eq("fetch order", 64'(u_dma.log_q[i].addr),
+                64'(region(fetched / 2 % NumCtx) + (fetched % 2 == 0 ? DescOffset +
+                    32'(DescBytes * (fetched / (2 * NumCtx))) : ParamOffset)));
+      fetched++;
+    end
+  end
+endtask
+
+// descriptor and completion indices wrap at the ring size
+task automatic test_ring_wrap();
+  int c;
+  desc_t d[8];
+  c = 9;
+  setup_ctx(c, 3, 3);
+  put_param(region(c) + ParamOffset, small_param());
+  for (int i = 0; i < 4; i++) begin
+    d[i] = make_desc(c, OpKeygen, 8'h00, 32'h9900_0000 + 32'(i));
+    submit(c, d[i]);
+    expect_job(c, d[i], StOk, i % 3);
+  end
+  for (int i = 4; i < 8; i += 2) begin
+    d[i] = make_desc(c, OpKeygen, 8'h00, 32'h9900_0000 + 32'(i));
+    d[i+1] = make_desc(c, OpKeygen, 8'h00, 32'h9900_0000 + 32'(i + 1));
+    put_desc(c, d[i]);
+    put_desc(c, d[i+1]);
+    doorbell(c);
+    expect_job(c, d[i], StOk, i % 3);
+    expect_job(c, d[i+1], StOk, (i + 1) % 3);
+  end
+  check_reg(ctx_reg(c, CtxDescHead), 32'(8 % 3));
+  check_reg(ctx_reg(c, CtxCplTail), 32'(8 % 3));
+  expect_eq("completion slot after wrap", u_dma.read_word(region(c) + CplOffset + 16),
+            {12'b0, 4'(c), OpKeygen, StOk, 32'h9900_0007});
+endtask
+
+task automatic wait_starts(input int count);
+  int guard;
+  guard = 0;
+  while (starts() < count) begin
+    @(posedge clk);
+    guard++;
+    if (guard > Timeout) $fatal(1, "sequencer never started");
+  end
+endtask
+
+task automatic wait_command(input logic write, input logic [31:0] addr, input int after);
+  int guard;
+  logic seen;
+  guard = 0;
+  seen  = 1'b0;
+  while (!seen) begin
+    @(posedge clk);
+    for (int i = after; i < u_dma.log_q.size(); i++)
+      if (u_dma.log_q[i].write == write && u_dma.log_q[i].addr == addr) seen = 1'b1;
+    guard++;
+    if (guard > Timeout) $fatal(1, "command at %h never issued", addr);
+  end
+endtask
+
+// abort of a running job, of a job still in admission and of an idle context
+task automatic test_abort();
+  int c, first, aborts, fetched;
+  desc_t d[4];
+  c = 10;
+  setup_ctx(c, 8, 8);
+  put_param(region(c) + ParamOffset, small_param());
+
+  // running in the sequencer
+  u_seq.run_cycles = 2000;
+  first = starts();
+  aborts = u_seq.aborts_seen;
+  d[0] = make_desc(c, OpKeygen, 8'h00, 32'hAB00_0000);
+  d[1] = make_desc(c, OpKeygen, 8'h00, 32'hAB00_0001);
+  put_desc(c, d[0]);
+  put_desc(c, d[1]);
+  doorbell(c);
+  wait_starts(first + 1);
+  wait_cycles(20);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h2);
+  expect_job(c, d[0], StAbort, 0);
+  expect_eq("abort reached the sequencer", 64'(u_seq.aborts_seen), 64'(aborts + 1));
+  check_reg(ctx_reg(c, CtxCtrl), 32'h0);
+  check_reg(ctx_reg(c, CtxStatus), {16'b0, StAbort, 8'h02});
+  check_reg(ctx_reg(c, CtxDescHead), 32'h1);
+  u_seq.run_cycles = 40;
+  write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  expect_job(c, d[1], StOk, 1);
+
+  // aborted while the host fetches the descriptor
+  u_dma.extra_latency = 40;
+  first = starts();
+  fetched = commands();
+  d[2] = make_desc(c, OpKeygen, 8'h00, 32'hAB00_0002);
+  submit(c, d[2]);
+  wait_command(1'b0, region(c) + DescOffset + 32'(DescBytes * 2), fetched);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h2);
+  expect_job(c, d[2], StAbort, 2);
+  expect_no_start("no start after an abort in admission", first);
+  u_dma.extra_latency = 0;
+
+  // idle context, pending descriptor stays
+  wait_idle();
+  u_seq.hold = 1'b1;
+  write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  d[3] = make_desc(c, OpKeygen, 8'h00, 32'hAB00_0003);
+  submit(c, d[3]);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h3);
+  check_reg(ctx_reg(c, CtxCtrl), 32'h0);
+  u_seq.hold = 1'b0;
+  wait_cycles(200);
+  check_reg(ctx_reg(c, CtxDescHead), 32'h3);
+  check_reg(ctx_reg(c, CtxCplTail), 32'h3);
+  check_reg(ctx_reg(c, CtxStatus), {16'b0, StAbort, 8'h02});
+  write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  expect_job(c, d[3], StOk, 3);
+endtask
+
+task automatic check_alarm_status(input logic latched, input logic level);
+  logic [31:0] data;
+  read_reg(RegStatus, data);
+  expect_eq("alarm status bits", 64'(data[1:0]), {62'b0, level, latched});
+  read_reg(RegIrqStatus, data);
+  expect_eq("alarm interrupt bit", 64'(data[16]), 64'(latched));
+endtask
+
+// alarm in a running job, during a record write and while idle
+task automatic test_alarm();
+  int c, first, fetched;
+  desc_t d[4];
+  logic [31:0] slot;
+  c = 12;
+  setup_ctx(c, 8, 8);
+  put_param(region(c) + ParamOffset, small_param());
+
+  // running job ends with alarm, record waits for the input to drop
+  u_seq.run_cycles = 2000;
+  first = starts();
+  d[0] = make_desc(c, OpKeygen, 8'h00, 32'hA1A1_0000);
+  submit(c, d[0]);
+  wait_starts(first + 1);
+  wait_cycles(10);
+  alarm <= 1'b1;
+  wait_cycles(5);
+  check_alarm_status(1'b1, 1'b1);
+  expect_eq("irq on alarm", 64'(irq), 64'd1);
+  wait_cycles(100);
+  check_reg(ctx_reg(c, CtxCplTail), 32'h0);
+  write_reg(RegAlarmClear, 32'h1);
+  check_alarm_status(1'b1, 1'b1);
+  alarm <= 1'b0;
+  expect_job(c, d[0], StAlarm, 0);
+  check_alarm_status(1'b1, 1'b0);
+  check_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  u_seq.run_cycles = 40;
+
+  // admission waits for the clear
+  first = starts();
+  d[1] = make_desc(c, OpEncaps, 8'h10, 32'hA1A1_0001);
+  submit(c, d[1]);
+  wait_cycles(200);
+  expect_no_start("no admission while the alarm is latched", first);
+  check_reg(ctx_reg(c, CtxDescHead), 32'h1);
+  write_reg(RegAlarmClear, 32'h1);
+  check_alarm_status(1'b0, 1'b0);
+  expect_job(c, d[1], StOk, 1);
+  expect_eq("irq after clear", 64'(irq), 64'd0);
+
+  // alarm while the record is being written, written again with alarm
+  u_dma.extra_latency = 30;
+  fetched = commands();
+  slot = region(c) + CplOffset + 32'(CplBytes * cpl_read_tb[c]);
+  d[2] = make_desc(c, OpKeygen, 8'h00, 32'hA1A1_0002);
+  submit(c, d[2]);
+  wait_command(1'b1, slot, fetched);
+  alarm <= 1'b1;
+  wait_cycles(60);
+  alarm <= 1'b0;
+  expect_job(c, d[2], StAlarm, 2);
+  check_reg(ctx_reg(c, CtxCplTail), 32'h3);
+  wait_idle();
+  check_reg(ctx_reg(c, CtxCplTail), 32'h3);
+  u_dma.extra_latency = 0;
+  write_reg(RegAlarmClear, 32'h1);
+
+  // alarm while the host fetches the descriptor
+  u_dma.extra_latency = 40;
+  fetched = commands();
+  first = starts();
+  d[3] = make_desc(c, OpKeygen, 8'h00, 32'hA1A1_0003);
+  submit(c, d[3]);
+  wait_command(1'b0, region(c) + DescOffset + 32'(DescBytes * 3), fetched);
+  alarm <= 1'b1;
+  wait_cycles(10);
+  alarm <= 1'b0;
+  expect_job(c, d[3], StAlarm, 3);
+  expect_no_start("no start after an alarm in admission", first);
+  u_dma.extra_latency = 0;
+  write_reg(RegAlarmClear, 32'h1);
+  check_alarm_status(1'b0, 1'b0);
+endtask
+
+// reset in the middle of a job and of a register write, then an access in the first cycle
+task automatic test_reset_in_traffic();
+  int c, first;
+  desc_t d;
+  logic [31:0] data;
+  logic [1:0] resp;
+  c = 0;
+  setup_ctx(c, 8, 8);
+  put_param(region(c) + ParamOffset, small_param());
+  u_seq.run_cycles = 500;
+  first = starts();
+  d = make_desc(c, OpKeygen, 8'h00, 32'h5E5E_0000);
+  submit(c, d);
+  wait_starts(first + 1);
+
+  // a write accepted but not answered
+  awvalid <= 1'b1;
+  awaddr  <= ctx_reg(c, CtxCplHead);
+  wvalid  <= 1'b1;
+  wdata   <= 32'h7;
+  wstrb   <= 4'hF;
+  do @(posedge clk); while (!(awready && wready));
+  awvalid <= 1'b0;
+  wvalid  <= 1'b0;
+  rst_n   <= 1'b0;
+  for (int i = 0; i < 4; i++) begin
+    @(posedge clk);
+    expect_eq("ports quiet in reset", {awready, wready, arready, bvalid, rvalid, irq}, 6'b0);
+  end
+
+  // release with requests waiting in the first cycle
+  u_seq.run_cycles = 40;
+  rst_n <= 1'b1;
+  fork
+    begin
+      write_resp(ctx_reg(c, CtxDescSize), 32'h0000_0011, 4'hF, 0, resp);
+      expect_eq("write after reset", 64'(resp), 64'(Okay));
+    end
+    begin
+      read_resp(RegId, data, resp);
+      expect_eq("read after reset", {30'b0, resp, data}, {30'b0, Okay, 32'h4450_4B4D});
+    end
+    begin
+      @(posedge clk);
+      expect_eq("ready low in the first cycle", {awready, wready, arready}, 3'b0);
+    end
+  join
+  check_reg(RegStatus, 32'h8);
+  check_reg(ctx_reg(c, CtxDescSize), 32'h11);
+  check_reg(ctx_reg(c, CtxCplHead), 32'h0);
+  check_reg(ctx_reg(c, CtxDescHead), 32'h0);
+  check_reg(ctx_reg(c, CtxCtrl), 32'h0);
+endtask
