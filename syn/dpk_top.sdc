@@ -1,9 +1,10 @@
 # asap7 times in picoseconds
 set clock_period 2604
-create_clock -name clk -period $clock_period [get_ports clk_i]
+set clock_port [get_ports clk_i]
+create_clock -name clk -period $clock_period $clock_port
 
 # system bus ports take 30 percent of the period outside the block, and need a hold margin
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni alarm_i}]]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 set_input_delay -max [expr {0.3 * $clock_period}] -clock clk $data_inputs
 set_input_delay -min 50 -clock clk $data_inputs
 set_output_delay -max [expr {0.3 * $clock_period}] -clock clk [all_outputs]
