@@ -6,12 +6,12 @@ module dpk_host_tb_dma
     input logic alarm_i,
     input logic owner_i,
 
-    input  logic         cmd_valid_i,
-    input  dpk_dma_cmd_t cmd_i,
-    output logic         cmd_ready_o,
-    output logic         done_o,
-    output logic [  1:0] err_o,
-    input  dpk_window_t  window_i,
+    input  logic               cmd_valid_i,
+    input  dpk_dma_cmd_t       cmd_i,
+    output logic               cmd_ready_o,
+    output logic               done_o,
+    output logic         [1:0] err_o,
+    input  dpk_window_t        window_i,
 
     output dpk_strm_t rd_strm_o,
     input  logic      rd_ready_i,
@@ -42,13 +42,13 @@ module dpk_host_tb_dma
   logic [31:0] bus_err_hi = '1;
 
   function automatic logic [63:0] read_word(input logic [31:0] addr);
-    logic [31:0] key;
-    key = {addr[31:3], 3'b000};
-    return mem.exists(key) ? mem[key] : 64'd0;
+    if (addr[2:0] != 3'b000) $error("unaligned read at %h", addr);
+    return mem.exists(addr) ? mem[addr] : 64'd0;
   endfunction
 
   function automatic void write_word(input logic [31:0] addr, input logic [63:0] data);
-    mem[{addr[31:3], 3'b000}] = data;
+    if (addr[2:0] != 3'b000) $error("unaligned write at %h", addr);
+    mem[addr] = data;
   endfunction
 
   function automatic logic bus_error(input logic [31:0] addr);
@@ -58,7 +58,7 @@ module dpk_host_tb_dma
   function automatic logic window_ok(input command_t command);
     longint first, stop;
     first = longint'(command.addr);
-    stop = first + longint'(command.bytes);
+    stop  = first + longint'(command.bytes);
     return first >= longint'(command.base) && stop <= longint'(command.limit);
   endfunction
 
@@ -95,9 +95,9 @@ module dpk_host_tb_dma
 
   task automatic serve_read(input command_t command);
     logic err_bus;
-    int words;
+    int   words;
     err_bus = 1'b0;
-    words = (command.bytes + 7) / 8;
+    words   = (command.bytes + 7) / 8;
     if (command.check && !window_ok(command)) begin
       log_q[$].err = 2'b10;
       respond(2'b10);
@@ -127,7 +127,7 @@ module dpk_host_tb_dma
     int words;
     err_bus = 1'b0;
     drained = alarm_i;
-    words = (command.bytes + 7) / 8;
+    words   = (command.bytes + 7) / 8;
     while (data.size() < words) begin
       wr_ready_o <= $urandom_range(99) < data_pct;
       @(posedge clk_i);

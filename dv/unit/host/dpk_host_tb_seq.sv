@@ -5,14 +5,14 @@ module dpk_host_tb_seq
     input logic rst_ni,
     input logic alarm_i,
 
-    input  logic            start_i,
-    input  dpk_desc_t       desc_i,
-    input  dpk_param_t      param_i,
-    input  logic [CtxW-1:0] ctx_i,
-    input  logic            abort_i,
-    output logic            done_o,
-    output dpk_status_e     status_o,
-    output logic            ready_o
+    input  logic                   start_i,
+    input  dpk_desc_t              desc_i,
+    input  dpk_param_t             param_i,
+    input  logic        [CtxW-1:0] ctx_i,
+    input  logic                   abort_i,
+    output logic                   done_o,
+    output dpk_status_e            status_o,
+    output logic                   ready_o
 );
 
   typedef struct {
@@ -39,9 +39,9 @@ module dpk_host_tb_seq
   end
 
   task automatic clear_outputs();
-    done_o <= 1'b0;
+    done_o   <= 1'b0;
     status_o <= StOk;
-    ready_o <= 1'b0;
+    ready_o  <= 1'b0;
     busy = 1'b0;
   endtask
 
@@ -51,21 +51,21 @@ module dpk_host_tb_seq
     logic stop;
     busy = 1'b1;
     ready_o <= 1'b0;
-    left = run_cycles;
+    left   = run_cycles;
     status = result;
-    stop = 1'b0;
+    stop   = 1'b0;
     while (left != 0) begin
       @(posedge clk_i);
       if (abort_i && !stop) begin
         aborts_seen++;
         status = StAbort;
-        stop = 1'b1;
-        left = 4;
+        stop   = 1'b1;
+        left   = 4;
       end
       if (alarm_i && (!stop || status != StAlarm)) begin
         status = StAlarm;
-        stop = 1'b1;
-        left = 6;
+        stop   = 1'b1;
+        left   = 6;
       end
       left--;
     end

@@ -7,10 +7,11 @@ module tb_dpk_host;
   localparam int unsigned Timeout = 20000;
 
   // clock and reset
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
   logic alarm = 1'b0;
 
+  initial clk = 1'b0;
   always #5 clk = !clk;
 
   // dut
@@ -126,14 +127,14 @@ module tb_dpk_host;
   // axi4-lite driver, driven after the rising edge and sampled on the next one
   task automatic axil_idle();
     awvalid <= 1'b0;
-    wvalid <= 1'b0;
-    bready <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b0;
     arvalid <= 1'b0;
-    rready <= 1'b0;
-    awaddr <= '0;
-    araddr <= '0;
-    wdata <= '0;
-    wstrb <= '0;
+    rready  <= 1'b0;
+    awaddr  <= '0;
+    araddr  <= '0;
+    wdata   <= '0;
+    wstrb   <= '0;
   endtask
 
   task automatic send_aw(input logic [11:0] addr, input int delay);
@@ -154,8 +155,8 @@ module tb_dpk_host;
   endtask
 
   // order 0 sends address and data together, 1 address first, 2 data first
-  task automatic write_resp(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                            input int order, output logic [1:0] resp);
+  task automatic write_resp(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, input int order, output logic [1:0] resp);
     int guard;
     fork
       send_aw(addr, order == 2 ? 3 : 0);
@@ -315,8 +316,8 @@ module tb_dpk_host;
     logic [63:0] extra[DescWords];
   } desc_t;
 
-  function automatic desc_t make_desc(input int c, input logic [7:0] opcode, input logic [7:0] flags,
-                                      input logic [31:0] tag);
+  function automatic desc_t make_desc(input int c, input logic [7:0] opcode,
+                                      input logic [7:0] flags, input logic [31:0] tag);
     desc_t d;
     d.opcode = opcode;
     d.flags = flags;
@@ -380,15 +381,17 @@ module tb_dpk_host;
     expect_eq($sformatf("ctx %0d record status", c), 64'(head[39:32]), 64'(status));
     expect_eq($sformatf("ctx %0d record opcode", c), 64'(head[47:40]), 64'(opcode));
     expect_eq($sformatf("ctx %0d record context", c), 64'(head[51:48]), 64'(c));
-    expect_eq($sformatf("ctx %0d record zero", c), {head[63:52], tail[63:48]}, 64'd0);
+    expect_eq($sformatf("ctx %0d record zero", c), head & 64'hFFF0_0000_0000_0000, 64'd0);
+    expect_eq($sformatf("ctx %0d record tail zero", c), tail & 64'hFFFF_0000_0000_0000, 64'd0);
     expect_eq($sformatf("ctx %0d record index", c), 64'(tail[47:32]), 64'(index));
 
     // the count spans the descriptor fetch to the record write, give or take the pipeline
     write_cycle = -1;
-    read_cycle = -1;
+    read_cycle  = -1;
     foreach (u_dma.log_q[i]) begin
-      if (!u_dma.log_q[i].write &&
-          u_dma.log_q[i].addr == region(c) + DescOffset + 32'(DescBytes * index)) begin
+      if (!u_dma.log_q[i].write && u_dma.log_q[i].addr == region(
+              c
+          ) + DescOffset + 32'(DescBytes * index)) begin
         read_cycle  = u_dma.log_q[i].offered;
         write_cycle = -1;
       end
@@ -433,7 +436,7 @@ module tb_dpk_host;
       read_reg(RegStatus, data);
       guard++;
       if (guard > Timeout / 8) $fatal(1, "engine stays busy");
-    end while (data[2] || data[3]);
+    end while ((data & 32'hC) != 0);
   endtask
 
   task automatic reset_dut(input int cycles);

@@ -1,7 +1,7 @@
 // register reset values, read before the sequencer finishes its first sweep
 task automatic test_reset_values();
   logic [31:0] data;
-  logic [1:0] resp;
+  logic [ 1:0] resp;
   logic [11:0] unmapped[7] = '{12'h01C, 12'h0FC, 12'h134, 12'h13C, 12'h4F4, 12'h500, 12'hFFC};
 
   check_reg(RegStatus, 32'h0000_0008);
@@ -22,7 +22,8 @@ task automatic test_reset_values();
 
   foreach (unmapped[i]) begin
     read_resp(unmapped[i], data, resp);
-    expect_eq($sformatf("unmapped read %h", unmapped[i]), {30'b0, resp, data}, {30'b0, Slverr, 32'h0});
+    expect_eq($sformatf("unmapped read %h", unmapped[i]), {30'b0, resp, data}, {30'b0, Slverr, 32'h0
+              });
     write_reg(unmapped[i], 32'hFFFF_FFFF, 4'hF, Slverr);
   end
 endtask
@@ -103,9 +104,13 @@ task automatic test_register_access();
 endtask
 
 task automatic check_start(input int index, input int c, input desc_t d, input param_t p,
-                          input logic [7:0] flags);
-  dpk_desc_t got;
+                           input logic [7:0] flags);
+  dpk_desc_t  got;
   dpk_param_t par;
+  int unsigned m_want, tail_want, words_want;
+  m_want = (p.n + 63) / 64;
+  tail_want = p.n % 64;
+  words_want = (p.l + 63) / 64;
   checks++;
   if (index >= u_seq.start_q.size()) begin
     errors++;
@@ -117,26 +122,26 @@ task automatic check_start(input int index, input int c, input desc_t d, input p
   expect_eq("start context", 64'(u_seq.start_q[index].ctx), 64'(c));
   expect_eq("start opcode", 64'(got.opcode), 64'(d.opcode));
   expect_eq("start flags", {59'b0, got.key_port, got.key_mem, got.hiding, got.lanes_log2},
-            64'(flags[4:0]));
+            64'(flags & 8'h1F));
   expect_eq("start tag", 64'(got.tag), 64'(d.tag));
   expect_eq("start addresses 1", {got.param_addr, got.ek_addr}, {d.addr[1], d.addr[2]});
   expect_eq("start addresses 2", {got.dk0_addr, got.dk1_addr}, {d.addr[3], d.addr[4]});
   expect_eq("start addresses 3", {got.ct_addr, got.key0_addr}, {d.addr[5], d.addr[6]});
   expect_eq("start addresses 4", 64'(got.key1_addr), 64'(d.addr[7]));
   expect_eq("param n", 64'(par.n), 64'(p.n));
-  expect_eq("param m", 64'(par.m), 64'((p.n + 63) / 64));
-  expect_eq("param n_tail", 64'(par.n_tail), 64'(p.n % 64));
-  expect_eq("param weights", {par.omega, par.omega_r}, {8'(p.omega), 8'(p.omega_r)});
+  expect_eq("param m", 64'(par.m), 64'(m_want));
+  expect_eq("param n_tail", 64'(par.n_tail), 64'(tail_want));
+  expect_eq("param weights", 64'({par.omega, par.omega_r}), 64'({8'(p.omega), 8'(p.omega_r)}));
   expect_eq("param l", 64'(par.l), 64'(p.l));
-  expect_eq("param l_words", 64'(par.l_words), 64'((p.l + 63) / 64));
-  expect_eq("param barrett", {par.n_mu, par.threshold}, {24'(p.n_mu), 24'(p.threshold)});
-  expect_eq("param code", {par.n1, par.k, 2'b0, par.delta, par.rm_dup, par.field_poly},
-            {8'(p.n1), 8'(p.k), 8'(p.delta), 8'(p.dup), p.field_poly});
+  expect_eq("param l_words", 64'(par.l_words), 64'(words_want));
+  expect_eq("param barrett", 64'({par.n_mu, par.threshold}), 64'({24'(p.n_mu), 24'(p.threshold)}));
+  expect_eq("param code", 64'({par.n1, par.k, 2'b0, par.delta, par.rm_dup, par.field_poly}), 64'({
+            8'(p.n1), 8'(p.k), 8'(p.delta), 8'(p.dup), p.field_poly}));
   for (int j = 0; j < GenPolyBytes; j++)
     expect_eq("param generator", 64'(par.gen_poly[8*j+:8]), 64'(p.gen[j]));
-  expect_eq("param domains", {par.dom_g, par.dom_h, par.dom_i, par.dom_j, par.dom_xof},
-            40'h01_02_03_04_05);
-  expect_eq("param lanes", {par.hiding, par.lanes_log2}, {flags[2], flags[1:0]});
+  expect_eq("param domains", 64'({par.dom_g, par.dom_h, par.dom_i, par.dom_j, par.dom_xof}),
+            64'h01_02_03_04_05);
+  expect_eq("param lanes", 64'({par.hiding, par.lanes_log2}), 64'(flags & 8'h07));
 endtask
 
 // jobs that pass admission, and statuses returned by the sequencer
@@ -216,16 +221,16 @@ task automatic test_desc_errors();
     base = make_desc(c, OpKeygen, 8'h00, 32'hD000_0000 + 32'(kind));
     d = base;
     unique case (kind)
-      0: d.opcode = 8'd0;
-      1: d.opcode = 8'd4;
-      2: d.flags = 8'h03;
-      3: d.flags = 8'h20;
-      4: d.flags = 8'h80;
-      5: d.extra[0] = 64'h0000_0000_0001_0000;
-      6: d.extra[1] = 64'h0000_0001_0000_0000;
-      7: d.extra[7] = 64'h8000_0000_0000_0000;
-      8: d.extra[8] = 64'h1;
-      9: d.extra[15] = 64'h0000_0100_0000_0000;
+      0:  d.opcode = 8'd0;
+      1:  d.opcode = 8'd4;
+      2:  d.flags = 8'h03;
+      3:  d.flags = 8'h20;
+      4:  d.flags = 8'h80;
+      5:  d.extra[0] = 64'h0000_0000_0001_0000;
+      6:  d.extra[1] = 64'h0000_0001_0000_0000;
+      7:  d.extra[7] = 64'h8000_0000_0000_0000;
+      8:  d.extra[8] = 64'h1;
+      9:  d.extra[15] = 64'h0000_0100_0000_0000;
       10: d.addr[2] = d.addr[2] + 4;
       11: d.addr[5] = d.addr[5] + 1;
       12: d.flags = 8'h08;
@@ -269,7 +274,7 @@ task automatic test_param_errors();
   logic want_ok;
   c = 2;
   setup_ctx(c, 64, 64);
-  good = small_param();
+  good  = small_param();
   index = 0;
 
   for (int kind = 0; kind < 33; kind++) begin
@@ -290,18 +295,18 @@ task automatic test_param_errors();
         p.n_mu = p.n_mu - 1;
         p.threshold = p.n_mu * p.n;
       end
-      3: p.threshold = p.threshold + 1;
-      4: p.omega = 0;
-      5: p.omega = 225;
+      3:  p.threshold = p.threshold + 1;
+      4:  p.omega = 0;
+      5:  p.omega = 225;
       6: begin
         p.omega = 224;
         want_ok = 1'b1;
       end
-      7: p.omega_r = 0;
-      8: p.omega_r = 150;
+      7:  p.omega_r = 0;
+      8:  p.omega_r = 150;
       9: begin
         p.omega_r = 149;
-        want_ok = 1'b1;
+        want_ok   = 1'b1;
       end
       10: p.l = p.l - 128;
       11: begin
@@ -313,7 +318,7 @@ task automatic test_param_errors();
       end
       14: p = make_param(17669, 66, 75, 86, 20, 1);
       15: begin
-        p.delta = 14;
+        p.delta   = 14;
         p.gen[28] = 8'h00;
         p.gen[29] = 8'h00;
       end
@@ -368,10 +373,10 @@ endtask
 // buffer and parameter block windows, and ring faults
 task automatic test_window_errors();
   int c, first, index;
-  desc_t d;
+  desc_t  d;
   param_t p;
   logic [31:0] top, ek_bytes, ct_bytes, addr;
-  logic [63:0] want;
+  dpk_status_e want;
   c = 4;
   setup_ctx(c, 32, 32);
   p = small_param();
@@ -399,8 +404,8 @@ task automatic test_window_errors();
       4: d.addr[4] = region(c) - 8;
       5: d.addr[3] = top;
       6: begin
-        d.opcode = OpEncaps;
-        d.flags = 8'h10;
+        d.opcode  = OpEncaps;
+        d.flags   = 8'h10;
         d.addr[5] = top - ct_bytes + 8;
       end
       7: begin
@@ -410,8 +415,8 @@ task automatic test_window_errors();
         want = StOk;
       end
       8: begin
-        d.opcode = OpEncaps;
-        d.flags = 8'h08;
+        d.opcode  = OpEncaps;
+        d.flags   = 8'h08;
         d.addr[6] = region(c + 1);
       end
       9: begin
@@ -427,13 +432,13 @@ task automatic test_window_errors();
         want = StOk;
       end
       11: begin
-        d.opcode = OpDecaps;
-        d.flags = 8'h10;
+        d.opcode  = OpDecaps;
+        d.flags   = 8'h10;
         d.addr[3] = top - 88;
       end
       12: begin
-        d.opcode = OpDecaps;
-        d.flags = 8'h18;
+        d.opcode  = OpDecaps;
+        d.flags   = 8'h18;
         d.addr[7] = top - 24;
       end
       default: begin
@@ -446,7 +451,7 @@ task automatic test_window_errors();
     first = starts();
     submit(c, d);
     wait_record(c);
-    check_record(c, want[7:0], d.tag, d.opcode, index);
+    check_record(c, want, d.tag, d.opcode, index);
     if (want == StOk) check_start(first, c, d, p, d.flags);
     else expect_no_start($sformatf("no start after window error %0d", kind), first);
     index++;
@@ -589,6 +594,7 @@ endtask
 task automatic test_round_robin();
   desc_t d[NumCtx][2];
   int first, fetched;
+  logic [31:0] addr;
   reset_dut(3);
   wait_idle();
   u_seq.hold = 1'b1;
@@ -605,16 +611,16 @@ task automatic test_round_robin();
   expect_eq("no admission while the sequencer is busy", 64'(commands()), 64'd0);
   first = starts();
   u_seq.hold = 1'b0;
-  for (int i = 0; i < 2; i++)
-    for (int c = 0; c < NumCtx; c++) expect_job(c, d[c][i], StOk, i);
+  for (int i = 0; i < 2; i++) for (int c = 0; c < NumCtx; c++) expect_job(c, d[c][i], StOk, i);
   for (int k = 0; k < 2 * NumCtx; k++)
     expect_eq($sformatf("admission %0d", k), 64'(u_seq.start_q[first+k].ctx), 64'(k % NumCtx));
   fetched = 0;
   foreach (u_dma.log_q[i]) begin
     if (!u_dma.log_q[i].write) begin
-      expect_eq("fetch order", 64'(u_dma.log_q[i].addr),
-                64'(region(fetched / 2 % NumCtx) + (fetched % 2 == 0 ? DescOffset +
-                    32'(DescBytes * (fetched / (2 * NumCtx))) : ParamOffset)));
+      addr = region(fetched / 2 % NumCtx);
+      if (fetched % 2 == 0) addr += DescOffset + 32'(DescBytes * (fetched / (2 * NumCtx)));
+      else addr += ParamOffset;
+      expect_eq("fetch order", 64'(u_dma.log_q[i].addr), 64'(addr));
       fetched++;
     end
   end
@@ -633,7 +639,7 @@ task automatic test_ring_wrap();
     expect_job(c, d[i], StOk, i % 3);
   end
   for (int i = 4; i < 8; i += 2) begin
-    d[i] = make_desc(c, OpKeygen, 8'h00, 32'h9900_0000 + 32'(i));
+    d[i]   = make_desc(c, OpKeygen, 8'h00, 32'h9900_0000 + 32'(i));
     d[i+1] = make_desc(c, OpKeygen, 8'h00, 32'h9900_0000 + 32'(i + 1));
     put_desc(c, d[i]);
     put_desc(c, d[i+1]);
@@ -643,8 +649,8 @@ task automatic test_ring_wrap();
   end
   check_reg(ctx_reg(c, CtxDescHead), 32'(8 % 3));
   check_reg(ctx_reg(c, CtxCplTail), 32'(8 % 3));
-  expect_eq("completion slot after wrap", u_dma.read_word(region(c) + CplOffset + 16),
-            {12'b0, 4'(c), OpKeygen, StOk, 32'h9900_0007});
+  expect_eq("completion slot after wrap", u_dma.read_word(region(c) + CplOffset + 16), {
+            12'b0, 4'(c), OpKeygen, StOk, 32'h9900_0007});
 endtask
 
 task automatic wait_starts(input int count);
@@ -658,14 +664,14 @@ task automatic wait_starts(input int count);
 endtask
 
 task automatic wait_command(input logic write, input logic [31:0] addr, input int after);
-  int guard;
+  int   guard;
   logic seen;
   guard = 0;
   seen  = 1'b0;
   while (!seen) begin
     @(posedge clk);
     for (int i = after; i < u_dma.log_q.size(); i++)
-      if (u_dma.log_q[i].write == write && u_dma.log_q[i].addr == addr) seen = 1'b1;
+    if (u_dma.log_q[i].write == write && u_dma.log_q[i].addr == addr) seen = 1'b1;
     guard++;
     if (guard > Timeout) $fatal(1, "command at %h never issued", addr);
   end
@@ -732,9 +738,9 @@ endtask
 task automatic check_alarm_status(input logic latched, input logic level);
   logic [31:0] data;
   read_reg(RegStatus, data);
-  expect_eq("alarm status bits", 64'(data[1:0]), {62'b0, level, latched});
+  expect_eq("alarm status bits", 64'(data & 32'h3), 64'({level, latched}));
   read_reg(RegIrqStatus, data);
-  expect_eq("alarm interrupt bit", 64'(data[16]), 64'(latched));
+  expect_eq("alarm interrupt bit", 64'(data & 32'h1_0000), 64'({latched, 16'b0}));
 endtask
 
 // alarm in a running job, during a record write and while idle
@@ -840,7 +846,7 @@ task automatic test_reset_in_traffic();
   rst_n   <= 1'b0;
   for (int i = 0; i < 4; i++) begin
     @(posedge clk);
-    expect_eq("ports quiet in reset", {awready, wready, arready, bvalid, rvalid, irq}, 6'b0);
+    expect_eq("ports quiet in reset", 64'({awready, wready, arready, bvalid, rvalid, irq}), 64'd0);
   end
 
   // release with requests waiting in the first cycle
@@ -857,7 +863,7 @@ task automatic test_reset_in_traffic();
     end
     begin
       @(posedge clk);
-      expect_eq("ready low in the first cycle", {awready, wready, arready}, 3'b0);
+      expect_eq("ready low in the first cycle", 64'({awready, wready, arready}), 64'd0);
     end
   join
   check_reg(RegStatus, 32'h8);
