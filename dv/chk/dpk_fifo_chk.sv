@@ -26,7 +26,7 @@ module dpk_fifo_chk #(
 
   // occupancy
   count_bound_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= CountW'(Depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_o) <= Depth);
 
   no_push_full_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (count_o == CountW'(Depth)) |-> !in_ready_o);
