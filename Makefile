@@ -13,7 +13,7 @@ include tools/tools.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
-MUTANT_UNITS :=
+MUTANT_UNITS := host dma keccak prng
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
