@@ -84,7 +84,15 @@ module dpk_dma
   logic rd_done_valid, rd_done_err, done_rd_pop;
   logic [1:0] wr_done_valid, wr_done_err, done_wr_pop;
 
-  assign en = seq_dma_en_i;
+  // nothing is accepted in reset or in the first cycle after it
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else if (!live_q) live_q <= 1'b1;
+  end
+
+  assign en = seq_dma_en_i && live_q;
 
   // an alarm or a clear stops new requests, finishes what the bus has started, then empties the unit
   assign drain_start = seq_dma_clear_i || (alarm_i && !alarm_seen_q);

@@ -163,7 +163,7 @@ module dpk_dma_req
       ar_id_q <= '0;
       ar_addr_q <= '0;
       ar_len_q <= '0;
-    end else if (en_i && ar_free) begin
+    end else if (en_i && ((ar_valid_q && m_axi_arready_i) || req_rd_issue_o)) begin
       ar_valid_q <= req_rd_issue_o;
       if (req_rd_issue_o) begin
         ar_id_q   <= AxiIdW'(gen_share_q);
@@ -180,7 +180,7 @@ module dpk_dma_req
       aw_id_q <= '0;
       aw_addr_q <= '0;
       aw_len_q <= '0;
-    end else if (en_i && aw_free) begin
+    end else if (en_i && ((aw_valid_q && m_axi_awready_i) || req_wr_issue_o)) begin
       aw_valid_q <= req_wr_issue_o;
       if (req_wr_issue_o) begin
         aw_id_q   <= AxiIdW'(gen_share_q);

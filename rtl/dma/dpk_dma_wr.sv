@@ -61,11 +61,11 @@ module dpk_dma_wr
 
   // data channel register
   logic w_valid_q, w_last_q, w_share_q, w_gap_q;
-  logic [ WordW-1:0] w_data_q;
+  logic [ WordW-1:0] w_data_q [2];
   logic [ StrbW-1:0] w_strb_q;
   logic [BeatsW-1:0] w_beat_q;
   logic w_load, w_next, w_burst_last, w_domain_ok;
-  logic [WordW-1:0] w_next_data;
+  logic w_en;
   logic [StrbW-1:0] w_next_strb;
   logic [1:0] w_select;
 
@@ -149,24 +149,22 @@ module dpk_dma_wr
   assign w_select = w_next ? {queue_head.share, !queue_head.share} : 2'b00;
 
   // during a drain the started bursts finish with empty strobes
-  assign w_next_data = stop_i ? '0 :
-      ((buf_out[0] & {WordW{w_select[0]}}) | (buf_out[1] & {WordW{w_select[1]}}));
   assign w_next_strb = stop_i ? '0 :
       ((w_burst_last && queue_head.cmd_end) ? queue_head.last_strb : {StrbW{1'b1}});
+
+  assign w_en = en_i && (w_next || (w_valid_q && m_axi_wready_i) || flush_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
-      w_data_q  <= '0;
       w_strb_q  <= '0;
       w_last_q  <= 1'b0;
       w_share_q <= 1'b0;
       w_gap_q   <= 1'b1;
       w_beat_q  <= '0;
-    end else if (en_i && (w_load || flush_i)) begin
+    end else if (w_en) begin
       if (w_next && !flush_i) begin
         w_valid_q <= 1'b1;
-        w_data_q  <= w_next_data;
         w_strb_q  <= w_next_strb;
         w_last_q  <= w_burst_last;
         w_share_q <= queue_head.share;
@@ -174,7 +172,6 @@ module dpk_dma_wr
         w_beat_q  <= w_burst_last ? '0 : w_beat_q + 1'b1;
       end else begin
         w_valid_q <= 1'b0;
-        w_data_q  <= '0;
         w_strb_q  <= '0;
         w_last_q  <= 1'b0;
         w_gap_q   <= 1'b1;
@@ -183,8 +180,19 @@ module dpk_dma_wr
     end
   end
 
+  // one data register per domain, so the bus merge sees at most one nonzero input
+  for (genvar d = 0; d < 2; d++) begin : g_data
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        w_data_q[d] <= '0;
+      end else if (w_en) begin
+        w_data_q[d] <= (w_next && !flush_i && !stop_i && w_select[d]) ? buf_out[d] : '0;
+      end
+    end
+  end
+
   assign m_axi_wvalid_o = w_valid_q;
-  assign m_axi_wdata_o = w_data_q;
+  assign m_axi_wdata_o = w_data_q[0] | w_data_q[1];
   assign m_axi_wstrb_o = w_strb_q;
   assign m_axi_wlast_o = w_last_q;
 

@@ -57,6 +57,7 @@ module dpk_dma_tb;
   int unsigned wr_valid_pct;
   int unsigned errors;
   bit producer_flush;
+  bit live;
   int unsigned commands_done;
   longint cycle;
 
@@ -310,10 +311,16 @@ module dpk_dma_tb;
 
   always @(posedge clk) begin
     cycle++;
-    if (rst_n && en && !rready) begin
+    if (rst_n && live && en && !rready) begin
       $error("read data channel stalled");
       errors++;
     end
+    if (!rst_n && (cmd_ready || (wr_ready != '0) || rready || bready || arvalid || awvalid ||
+                   wvalid || rd_strm[0].valid || rd_strm[1].valid || done)) begin
+      $error("port active in reset");
+      errors++;
+    end
+    live = rst_n;
     if (trace) begin
       if (arvalid && arready) $display("%0d AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
       if (rvalid && rready) $display("%0d R id %0d last %b resp %0d", cycle, rid, rlast, rresp);
@@ -608,6 +615,43 @@ module dpk_dma_tb;
     $display("%s drain: %0d commands done", use_alarm ? "alarm" : "clear", commands_done);
   endtask
 
+  // reset of the unit and the memory together in mid-traffic, then a command in the first cycle
+  task automatic phase_reset();
+    logic [31:0] write_addr;
+    u_mem.stall_pct = 20;
+    u_mem.b_delay_max = 6;
+    rd_ready_pct = 80;
+    wr_valid_pct = 100;
+    write_addr = WriteRegion + 32'h8000;
+    for (int unsigned round = 0; round < 6; round++) begin
+      queue_cmd(1'b1, round[0], write_addr, 1024);
+      queue_cmd(1'b0, 1'b0, ReadRegion + 32'h2000, 1024);
+      queue_cmd(1'b0, 1'b1, ReadRegion + 32'h4000, 1024);
+      repeat (5 + ($urandom % 200)) @(posedge clk);
+      #1;
+      rst_n = 1'b0;
+      cmd_queue.delete();
+      done_expected.delete();
+      read_expected[0].delete();
+      read_expected[1].delete();
+      write_source[0].delete();
+      write_source[1].delete();
+      repeat (3) @(posedge clk);
+
+      // the shadow takes whatever the interrupted write left
+      for (int unsigned w = write_addr >> 3; w < (write_addr >> 3) + 128; w++) begin
+        for (int b = 0; b < 8; b++) shadow[w*8+b] = u_mem.mem[w][8*b+:8];
+      end
+      queue_cmd(1'b0, round[1], ReadRegion + 32'h0ff8, 24);
+      queue_cmd(1'b1, round[0], WriteRegion + 32'h2ff0, 40);
+      #1;
+      rst_n = 1'b1;
+      wait_idle();
+      check_memory("reset");
+    end
+    $display("reset: %0d commands done", commands_done);
+  endtask
+
   task automatic phase_enable();
     u_mem.stall_pct = 0;
     rd_ready_pct = 0;
@@ -634,6 +678,7 @@ module dpk_dma_tb;
     wr_valid_pct = 100;
     errors = 0;
     producer_flush = 1'b0;
+    live = 1'b0;
     commands_done = 0;
     cycle = 0;
     r_first = -1;
@@ -661,6 +706,7 @@ module dpk_dma_tb;
     phase_bus_errors();
     phase_slow_consumer();
     for (int i = 0; i < 16; i++) phase_drain(i[0], i[1]);
+    phase_reset();
     phase_enable();
 
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
