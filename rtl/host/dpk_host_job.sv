@@ -342,7 +342,9 @@ module dpk_host_job
         end
       end
       JobDescCmd: begin
-        if (cmd_take) begin
+        if (abort_any || alarm_any) begin
+          state_d = JobSettle;
+        end else if (cmd_take) begin
           state_d = JobDescRead;
           fetch_event = 1'b1;
         end
@@ -508,8 +510,9 @@ module dpk_host_job
     host_dma_cmd_valid_o = 1'b0;
     host_dma_cmd_o = '0;
     unique case (state_q)
+      // an abort or alarm withdraws a fetch not yet accepted, so the descriptor stays in its ring
       JobDescCmd: begin
-        host_dma_cmd_valid_o = 1'b1;
+        host_dma_cmd_valid_o = !abort_any && !alarm_any;
         host_dma_cmd_o.addr  = desc_slot_q[AxiAddrW-1:0];
         host_dma_cmd_o.bytes = ByteLenW'(DescBytes);
       end
@@ -528,7 +531,8 @@ module dpk_host_job
     endcase
   end
 
-  assign host_dma_owner_o = state_q != JobRun;
+  // the dma is enabled only while the host uses it, so it stays quiet between jobs
+  assign host_dma_owner_o = active && (state_q != JobRun);
   assign host_dma_ready_o = host_dma_owner_o;
   assign host_dma_window_o = '{
           check: (state_q == JobParamCmd) || (state_q == JobParamRead) || (state_q == JobRun),

@@ -190,7 +190,22 @@ module dpk_host_tb_dma
     end
   end
 
-  // reads during a write and stray read data never appear
+  // a record write is never offered while the alarm is seen
+  logic pending_q, alarm_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      alarm_q   <= 1'b0;
+    end else begin
+      if (cmd_valid_i && cmd_i.write && !pending_q && alarm_q)
+        $error("record write offered during the alarm");
+      pending_q <= cmd_valid_i && !cmd_ready_o;
+      alarm_q   <= alarm_i;
+    end
+  end
+
+  // completion data only while the host owns the engine
   always @(posedge clk_i) begin
     if (rst_ni && wr_strm_i.valid && !owner_i) $error("completion data while not owner");
   end

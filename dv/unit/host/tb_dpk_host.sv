@@ -437,6 +437,7 @@ module tb_dpk_host;
       guard++;
       if (guard > Timeout / 8) $fatal(1, "engine stays busy");
     end while ((data & 32'hC) != 0);
+    expect_eq("engine released when idle", 64'(owner), 64'd0);
   endtask
 
   task automatic reset_dut(input int cycles);

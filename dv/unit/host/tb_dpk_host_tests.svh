@@ -680,7 +680,7 @@ endtask
 // abort of a running job, of a job still in admission and of an idle context
 task automatic test_abort();
   int c, first, aborts, fetched;
-  desc_t d[4];
+  desc_t d[5];
   c = 10;
   setup_ctx(c, 8, 8);
   put_param(region(c) + ParamOffset, small_param());
@@ -733,6 +733,33 @@ task automatic test_abort();
   check_reg(ctx_reg(c, CtxStatus), {16'b0, StAbort, 8'h02});
   write_reg(ctx_reg(c, CtxCtrl), 32'h1);
   expect_job(c, d[3], StOk, 3);
+
+  // admitted, fetch not yet accepted, nothing is consumed
+  u_dma.ready_pct = 0;
+  fetched = commands();
+  d[4] = make_desc(c, OpKeygen, 8'h00, 32'hAB00_0004);
+  submit(c, d[4]);
+  wait_busy();
+  write_reg(ctx_reg(c, CtxCtrl), 32'h2);
+  wait_idle();
+  u_dma.ready_pct = 70;
+  expect_eq("no fetch after an early abort", 64'(commands()), 64'(fetched));
+  check_reg(ctx_reg(c, CtxDescHead), 32'h4);
+  check_reg(ctx_reg(c, CtxCplTail), 32'h4);
+  check_reg(ctx_reg(c, CtxCtrl), 32'h0);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  expect_job(c, d[4], StOk, 4);
+endtask
+
+task automatic wait_busy();
+  logic [31:0] data;
+  int guard;
+  guard = 0;
+  do begin
+    read_reg(RegStatus, data);
+    guard++;
+    if (guard > Timeout / 8) $fatal(1, "no admission");
+  end while ((data & 32'h4) == 0);
 endtask
 
 task automatic check_alarm_status(input logic latched, input logic level);
@@ -746,7 +773,7 @@ endtask
 // alarm in a running job, during a record write and while idle
 task automatic test_alarm();
   int c, first, fetched;
-  desc_t d[4];
+  desc_t d[5];
   logic [31:0] slot;
   c = 12;
   setup_ctx(c, 8, 8);
@@ -817,6 +844,26 @@ task automatic test_alarm();
   u_dma.extra_latency = 0;
   write_reg(RegAlarmClear, 32'h1);
   check_alarm_status(1'b0, 1'b0);
+
+  // alarm before the fetch is accepted, the descriptor stays in its ring
+  u_dma.ready_pct = 0;
+  fetched = commands();
+  d[4] = make_desc(c, OpDecaps, 8'h10, 32'hA1A1_0004);
+  submit(c, d[4]);
+  wait_busy();
+  alarm <= 1'b1;
+  wait_cycles(10);
+  alarm <= 1'b0;
+  wait_idle();
+  u_dma.ready_pct = 70;
+  expect_eq("no fetch after an early alarm", 64'(commands()), 64'(fetched));
+  check_reg(ctx_reg(c, CtxDescHead), 32'h4);
+  check_reg(ctx_reg(c, CtxCplTail), 32'h4);
+  check_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  wait_cycles(100);
+  check_reg(ctx_reg(c, CtxDescHead), 32'h4);
+  write_reg(RegAlarmClear, 32'h1);
+  expect_job(c, d[4], StOk, 4);
 endtask
 
 // reset in the middle of a job and of a register write, then an access in the first cycle
