@@ -1,0 +1,216 @@
+module dpk_conv_submodn #(
+    parameter  int unsigned Width   = 16,
+    localparam int unsigned RandW   = Width + 1,
+    localparam int unsigned Latency = 4 * Width + 2
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             en_i,
+    input  logic             clear_i,
+    input  logic [Width-1:0] n_i,
+    input  logic             req_valid_i,
+    input  logic [Width-1:0] req_share0_i,
+    input  logic [Width-1:0] req_share1_i,
+    input  logic [Width-1:0] req_sa1_i,
+    input  logic [RandW-1:0] rand_i,
+    output logic             rsp_valid_o,
+    output logic [Width-1:0] rsp_sa0_o
+);
+
+  localparam int unsigned Pass2Start = 2 * Width + 1;
+
+  // request validity by age
+  logic [Latency-1:1] valid_age_q;
+  logic [Latency-1:0] valid_age;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) valid_age_q <= '0;
+    else if (en_i || clear_i) valid_age_q <= clear_i ? '0 : valid_age[Latency-2:0];
+  end
+
+  assign valid_age = {valid_age_q, req_valid_i};
+
+  // gated request
+  logic [Width-1:0] in_share0, in_share1, in_sub;
+
+  assign in_share0 = req_valid_i ? req_share0_i : '0;
+  assign in_share1 = req_valid_i ? req_share1_i : '0;
+  assign in_sub    = req_valid_i ? ~req_sa1_i : '0;
+
+  // borrow of the subtraction, delayed to each bit of the second pass
+  logic borrow0, borrow1;
+  logic [2*Width-2:0] borrow0_q, borrow1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      borrow0_q <= '0;
+      borrow1_q <= '0;
+    end else if (en_i || clear_i) begin
+      borrow0_q <= clear_i ? '0 : {borrow0_q[2*Width-3:0], borrow0};
+      borrow1_q <= clear_i ? '0 : {borrow1_q[2*Width-3:0], borrow1};
+    end
+  end
+
+  logic [Width:0] carry0, carry1;
+  logic [Width-1:0] sum0, sum1;
+
+  for (genvar i = 0; i < Width; i++) begin : g_bit
+    logic [1:0] sub_x, sub_y;
+    logic [1:0] add_x;
+    logic x0, x1, y0, y1, c0, c1;
+    logic [1:0] carry_d1, carry_d2;
+    logic ga0, ga1, gb0, gb1, gq0, gq1;
+    logic pass2;
+
+    // first pass operands
+    dpk_conv_delay #(
+        .Width(2),
+        .Depth(2 * i)
+    ) u_sub_x (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i({in_share1[i], in_share0[i]}),
+        .data_o(sub_x)
+    );
+
+    dpk_conv_delay #(
+        .Width(1),
+        .Depth(2 * i)
+    ) u_sub_y (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i(in_sub[i]),
+        .data_o(sub_y[0])
+    );
+    assign sub_y[1] = 1'b0;
+
+    // second pass operands
+    dpk_conv_delay #(
+        .Width(2),
+        .Depth(2 * Width)
+    ) u_add_x (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i({sum1[i], sum0[i]}),
+        .data_o(add_x)
+    );
+
+    assign pass2 = valid_age[Pass2Start+2*i];
+    assign x0 = pass2 ? add_x[0] : sub_x[0];
+    assign x1 = pass2 ? add_x[1] : sub_x[1];
+    assign y0 = pass2 ? n_i[i] & borrow0_q[2*i] : sub_y[0];
+    assign y1 = pass2 ? n_i[i] & borrow1_q[2*i] : sub_y[1];
+
+    // carry in; the first pass adds one
+    if (i == 0) begin : g_first
+      assign c0 = !pass2;
+      assign c1 = 1'b0;
+    end else begin : g_chain
+      assign c0 = carry0[i];
+      assign c1 = carry1[i];
+    end
+
+    // carry = ((x ^ c) & (y ^ c)) ^ c
+    dpk_hpc1_and #(
+        .Width(1)
+    ) u_and (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .a0_i(x0 ^ c0),
+        .a1_i(x1 ^ c1),
+        .b0_i(y0 ^ c0),
+        .b1_i(y1 ^ c1),
+        .ref_rand_i(rand_i[i]),
+        .mul_rand_i(rand_i[Width]),
+        .a0_o(ga0),
+        .a1_o(ga1),
+        .b0_o(gb0),
+        .b1_o(gb1),
+        .q0_o(gq0),
+        .q1_o(gq1)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        carry_d1 <= '0;
+        carry_d2 <= '0;
+      end else if (en_i || clear_i) begin
+        carry_d1 <= clear_i ? '0 : {c1, c0};
+        carry_d2 <= clear_i ? '0 : carry_d1;
+      end
+    end
+
+    assign carry0[i+1] = gq0 ^ carry_d2[0];
+    assign carry1[i+1] = gq1 ^ carry_d2[1];
+
+    // the sum is taken from the refreshed operand, so each share carries fresh randomness
+    assign sum0[i] = ga0 ^ gb0 ^ carry_d1[0];
+    assign sum1[i] = ga1 ^ gb1 ^ carry_d1[1];
+  end
+
+  assign carry0[0] = 1'b0;
+  assign carry1[0] = 1'b0;
+  assign borrow0   = ~carry0[Width];
+  assign borrow1   = carry1[Width];
+
+  // align the second pass sums
+  logic [Width-1:0] res0, res1;
+
+  for (genvar i = 0; i < Width; i++) begin : g_align
+    dpk_conv_delay #(
+        .Width(2),
+        .Depth(2 * (Width - 1 - i))
+    ) u_res (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i({sum1[i], sum0[i]}),
+        .data_o({res1[i], res0[i]})
+    );
+  end
+
+  // unmasking inputs, zero between conversions
+  logic [Width-1:0] result0_q, result1_q;
+  logic result_valid, result_valid_q;
+
+  assign result_valid = valid_age[Latency-2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result0_q <= '0;
+      result1_q <= '0;
+      result_valid_q <= 1'b0;
+    end else if (en_i || clear_i) begin
+      result0_q <= (clear_i || !result_valid) ? '0 : res0;
+      result1_q <= (clear_i || !result_valid) ? '0 : res1;
+      result_valid_q <= !clear_i && result_valid;
+    end
+  end
+
+  // unmasking
+  logic [Width-1:0] sa0_q;
+  logic sa0_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sa0_q <= '0;
+      sa0_valid_q <= 1'b0;
+    end else if (en_i || clear_i) begin
+      sa0_q <= (clear_i || !result_valid_q) ? '0 : result0_q ^ result1_q;
+      sa0_valid_q <= !clear_i && result_valid_q;
+    end
+  end
+
+  assign rsp_valid_o = sa0_valid_q;
+  assign rsp_sa0_o   = sa0_q;
+
+endmodule
