@@ -39,6 +39,8 @@ module dpk_host_job
 );
 
   localparam int unsigned AddrWords = DescWordKey1;
+  localparam int unsigned DescShift = $clog2(DescBytes);
+  localparam int unsigned CplShift = $clog2(CplBytes);
 
   dpk_host_job_e state_q, state_d;
   logic [CtxW-1:0] ctx_q, last_q;
@@ -111,31 +113,25 @@ module dpk_host_job
       desc_index_q <= '0;
     end else if (state_q == JobSnap) begin
       desc_slot_q <= SlotAddrW'(regs_job_view_i.desc_base) +
-          (SlotAddrW'(regs_job_view_i.desc_head) << $clog2(
-          DescBytes
-      ));
+          (SlotAddrW'(regs_job_view_i.desc_head) << DescShift);
       cpl_slot_q <= SlotAddrW'(regs_job_view_i.cpl_base) +
-          (SlotAddrW'(regs_job_view_i.cpl_tail) << $clog2(
-          CplBytes
-      ));
+          (SlotAddrW'(regs_job_view_i.cpl_tail) << CplShift);
       win_base_q <= regs_job_view_i.win_base;
       win_end_q <= regs_job_view_i.win_end;
       desc_index_q <= regs_job_view_i.desc_head;
     end
   end
 
-  logic ring_ok, unused_view;
+  logic desc_slot_ok, cpl_slot_ok, ring_ok, unused_view;
 
   assign unused_view = ^{regs_job_view_i.desc_size, regs_job_view_i.desc_tail,
                          regs_job_view_i.cpl_size, regs_job_view_i.cpl_head,
                          regs_job_view_i.enable, regs_job_view_i.abort_req, regs_job_view_i.irq_en,
                          regs_job_view_i.fault, regs_job_view_i.last_status, regs_job_view_i.irq};
 
-  assign ring_ok = in_window(
-      desc_slot_q, ByteLenW'(DescBytes), win_base_q, win_end_q
-  ) && in_window(
-      cpl_slot_q, ByteLenW'(CplBytes), win_base_q, win_end_q
-  );
+  assign desc_slot_ok = in_window(desc_slot_q, ByteLenW'(DescBytes), win_base_q, win_end_q);
+  assign cpl_slot_ok = in_window(cpl_slot_q, ByteLenW'(CplBytes), win_base_q, win_end_q);
+  assign ring_ok = desc_slot_ok && cpl_slot_ok;
 
   // dma command tracking
   logic cmd_take, done_q, word_take, read_state;
