@@ -30,14 +30,17 @@ module dpk_host_chk
     input logic                       alarm_sync_i,
     input logic                       job_idle_i,
 
-    input logic        host_seq_start_o,
-    input logic        host_seq_abort_o,
-    input logic        seq_host_done_i,
-    input logic        seq_host_ready_i,
-    input logic        cpl_valid_i,
-    input logic        cpl_last_i,
-    input logic [15:0] cpl_index_i,
-    input logic        dma_host_ready_i
+    input logic                  host_seq_start_o,
+    input dpk_desc_t             desc_i,
+    input dpk_param_t            param_i,
+    input logic       [CtxW-1:0] ctx_i,
+    input logic                  host_seq_abort_o,
+    input logic                  seq_host_done_i,
+    input logic                  seq_host_ready_i,
+    input logic                  cpl_valid_i,
+    input logic                  cpl_last_i,
+    input logic       [    15:0] cpl_index_i,
+    input logic                  dma_host_ready_i
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -148,6 +151,15 @@ module dpk_host_chk
   abort_in_job_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) host_seq_abort_o |-> seq_busy_q);
 
+  job_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_busy_q |-> $stable(
+      desc_i
+  ) && $stable(
+      param_i
+  ) && $stable(
+      ctx_i
+  ));
+
   start_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) host_seq_start_o |=> !host_seq_start_o);
 
@@ -230,6 +242,9 @@ bind dpk_host dpk_host_chk u_host_chk (
     .alarm_sync_i    (alarm_sync),
     .job_idle_i      (!job_regs_busy),
     .host_seq_start_o(host_seq_start_o),
+    .desc_i          (host_seq_desc_o),
+    .param_i         (host_seq_param_o),
+    .ctx_i           (host_seq_ctx_o),
     .host_seq_abort_o(host_seq_abort_o),
     .seq_host_done_i (seq_host_done_i),
     .seq_host_ready_i(seq_host_ready_i),

@@ -919,3 +919,43 @@ task automatic test_reset_in_traffic();
   check_reg(ctx_reg(c, CtxDescHead), 32'h0);
   check_reg(ctx_reg(c, CtxCtrl), 32'h0);
 endtask
+
+// abort swept across the end of a job, the completion wins where they meet
+task automatic test_abort_race();
+  int c, first, index, aborted, finished;
+  longint start_cycle;
+  desc_t d;
+  logic [31:0] data;
+  c = 11;
+  setup_ctx(c, 16, 16);
+  put_param(region(c) + ParamOffset, small_param());
+  u_seq.run_cycles = 60;
+  u_seq.settle_cycles = 2;
+  aborted = 0;
+  finished = 0;
+  index = 0;
+  for (int offset = -12; offset <= 4; offset++) begin
+    first = starts();
+    d = make_desc(c, OpKeygen, 8'h00, 32'hCC00_0000 + 32'(offset + 100));
+    submit(c, d);
+    wait_starts(first + 1);
+    start_cycle = u_seq.start_q[first].cycle;
+    while (u_seq.cycle < start_cycle + 60 + offset) @(posedge clk);
+    write_reg(ctx_reg(c, CtxCtrl), 32'h2);
+    wait_record(c);
+    data = 32'(u_dma.read_word(region(c) + CplOffset + 32'(CplBytes * cpl_read_tb[c])) >> 32);
+    if (data[7:0] == StAbort) aborted++;
+    if (data[7:0] == StOk) finished++;
+    check_record(c, dpk_status_e'(data[7:0] == StAbort ? StAbort : StOk), d.tag, d.opcode, index);
+    check_reg(ctx_reg(c, CtxCtrl), 32'h0);
+    write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+    index = ring_step(index, 16);
+  end
+  checks++;
+  if (aborted == 0 || finished == 0) begin
+    errors++;
+    $error("abort sweep saw %0d aborts and %0d completions", aborted, finished);
+  end
+  u_seq.run_cycles = 40;
+  u_seq.settle_cycles = 8;
+endtask
