@@ -28,6 +28,7 @@ module dpk_axil_chk
 
   logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
   logic [CountW-1:0] aw_count_q, w_count_q, b_count_q, ar_count_q, r_count_q;
+  logic in_reset_q;
 
   assign aw_hs = s_axil_awvalid_i && s_axil_awready_o;
   assign w_hs  = s_axil_wvalid_i && s_axil_wready_o;
@@ -54,6 +55,8 @@ module dpk_axil_chk
 
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
+
+  always_ff @(posedge clk_i) in_reset_q <= !rst_ni;
 
   // subordinate responses hold until taken
   b_held_a :
@@ -116,12 +119,15 @@ module dpk_axil_chk
       {s_axil_araddr_i, s_axil_arprot_i}
   ));
 
-  // nothing is accepted in reset
+  // nothing is accepted in reset, from the second reset edge on because a reset present from
+  // time zero reaches the flops only at the first edge
   quiet_in_reset_a :
   assert property (@(posedge clk_i)
-      !rst_ni |-> !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o &&
+      !rst_ni && in_reset_q |-> !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o &&
       !s_axil_bvalid_o && !s_axil_rvalid_o);
 
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
+
+bind dpk_host dpk_axil_chk u_axil_chk (.*);
