@@ -68,10 +68,10 @@ module tb_conv_submodn;
     longint slot;
     if (cycle[0]) begin
       slot = (cycle - 1) / 2;
-      return (slot < 0) ? 1'b0 : debruijn[8'(slot)][0];
+      return (slot < 0) ? 1'b0 : debruijn[slot[7:0]][0];
     end
     slot = cycle / 2 - longint'(Width) - 1;
-    return (slot < 0) ? 1'b0 : debruijn[8'(slot)][1];
+    return (slot < 0) ? 1'b0 : debruijn[slot[7:0]][1];
   endfunction
 
   function automatic logic refresh_bit(input longint cycle, input int unsigned bit_index,
