@@ -9,6 +9,8 @@ module dpk_dma_chk
     input logic                            stop,
     input logic                            cmd_ready_o,
     input logic                            done_o,
+    input logic         [             1:0] err_o,
+    input logic                            idle,
     input dpk_strm_t                       dma_rd_strm0_o,
     input dpk_strm_t                       dma_rd_strm1_o,
     input logic                            rd_ready0_i,
@@ -48,7 +50,7 @@ module dpk_dma_chk
 );
 
   logic [255:0] state;
-  logic ar_waiting_q, aw_waiting_q, w_waiting_q;
+  logic ar_waiting_q, aw_waiting_q, w_waiting_q, enable_q;
   logic ar_new, aw_new, w_new;
 
   assign state = 256'({
@@ -81,12 +83,14 @@ module dpk_dma_chk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_waiting_q <= 1'b0;
+      enable_q <= 1'b0;
       aw_waiting_q <= 1'b0;
-      w_waiting_q  <= 1'b0;
+      w_waiting_q <= 1'b0;
     end else begin
       ar_waiting_q <= m_axi_arvalid_o && !m_axi_arready_i;
+      enable_q <= seq_dma_en_i;
       aw_waiting_q <= m_axi_awvalid_o && !m_axi_awready_i;
-      w_waiting_q  <= m_axi_wvalid_o && !m_axi_wready_i;
+      w_waiting_q <= m_axi_wvalid_o && !m_axi_wready_i;
     end
   end
 
@@ -107,9 +111,10 @@ module dpk_dma_chk
       !dma_wr_ready0_o && !dma_wr_ready1_o && !m_axi_rready_o && !m_axi_bready_o);
 
   enable_kept_in_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
-      seq_dma_en_i
-  ) |-> !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_dma_en_i && enable_q |-> idle);
+
+  err_with_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_o |-> err_o == 2'b00);
 
   // write data is zero whenever no beat is offered
   write_idle_zero_a :
@@ -169,6 +174,8 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .stop           (stop),
     .cmd_ready_o    (cmd_ready_o),
     .done_o         (done_o),
+    .err_o          (err_o),
+    .idle           (idle),
     .dma_rd_strm0_o (dma_rd_strm0_o),
     .dma_rd_strm1_o (dma_rd_strm1_o),
     .rd_ready0_i    (rd_ready0_i),

@@ -234,11 +234,11 @@ module dpk_dma
       end else if (!track_head.write) begin
         retire = rd_done_valid;
         done_rd_pop = rd_done_valid;
-        err_o = {1'b0, rd_done_err};
+        err_o = {1'b0, rd_done_valid && rd_done_err};
       end else begin
         retire = wr_done_valid[track_head.share];
         done_wr_pop[track_head.share] = wr_done_valid[track_head.share];
-        err_o = {1'b0, wr_done_err[track_head.share]};
+        err_o = {1'b0, wr_done_valid[track_head.share] && wr_done_err[track_head.share]};
       end
     end
   end
