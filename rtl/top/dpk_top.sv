@@ -493,12 +493,45 @@ module dpk_top
     .mul_prng_boundary_o    (mul_prng_boundary)
   );
 
-  // conv not landed: idle
-  assign conv_mul_submodn = '0;
-  assign samp_prng_draw = 1'b0;
+  // masking conversions
+  logic samp_conv_adv;
+  logic [dpk_conv_pkg::ConvRandW-1:0] samp_conv_rand;
+  dpk_conv_pkg::dpk_conv_b2a_in_t samp_conv_b2a0, samp_conv_b2a1;
+  dpk_conv_pkg::dpk_conv_b2a_out_t conv_samp_b2a0, conv_samp_b2a1;
+  dpk_conv_pkg::dpk_conv_red_in_t samp_conv_red0, samp_conv_red1;
+  dpk_conv_pkg::dpk_conv_red_out_t conv_samp_red0, conv_samp_red1;
+
+  dpk_conv u_conv (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_n),
+    .seq_conv_en_i          (seq_all_unit_en[UnitConv]),
+    .seq_conv_clear_i       (seq_all_clear[UnitConv]),
+    .seq_all_param_i        (seq_all_param),
+    .mul_conv_submodn_i     (mul_conv_submodn),
+    .mul_conv_submodn_rand_i(mul_conv_submodn_rand),
+    .mul_conv_stall_i       (mul_conv_stall),
+    .conv_mul_submodn_o     (conv_mul_submodn),
+    .samp_conv_adv_i        (samp_conv_adv),
+    .samp_conv_rand_i       (samp_conv_rand),
+    .samp_conv_b2a0_i       (samp_conv_b2a0),
+    .samp_conv_b2a1_i       (samp_conv_b2a1),
+    .conv_samp_b2a0_o       (conv_samp_b2a0),
+    .conv_samp_b2a1_o       (conv_samp_b2a1),
+    .samp_conv_red0_i       (samp_conv_red0),
+    .samp_conv_red1_i       (samp_conv_red1),
+    .conv_samp_red0_o       (conv_samp_red0),
+    .conv_samp_red1_o       (conv_samp_red1)
+  );
   assign all_seq_done[UnitConv] = 1'b0;
 
   // samp not landed: idle
+  assign samp_prng_draw = 1'b0;
+  assign samp_conv_adv = 1'b0;
+  assign samp_conv_rand = '0;
+  assign samp_conv_b2a0 = '0;
+  assign samp_conv_b2a1 = '0;
+  assign samp_conv_red0 = '0;
+  assign samp_conv_red1 = '0;
   assign samp_keccak_ready = 1'b0;
   assign samp_coef0_req = '0;
   assign samp_coef1_req = '0;
