@@ -19,6 +19,24 @@ def build_ok(tree, unit):
     return subprocess.run(cmd, cwd=tree, capture_output=True).returncode == 0
 
 
+def make_tree(name):
+    tree = WORK / name
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for item in COPY:
+        src = ROOT / item
+        if src.is_dir():
+            shutil.copytree(src, tree / item)
+        else:
+            shutil.copy2(src, tree / item)
+    (tree / "build").mkdir()
+    venv = ROOT / "build/venv"
+    if venv.exists():
+        (tree / "build/venv").symlink_to(venv)
+    return tree
+
+
 def main():
     units = sys.argv[1:]
     rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
@@ -28,22 +46,18 @@ def main():
     rows = [r for r in rows if r[1] in units]
     if units and not rows:
         sys.exit(f"no mutants in the table for {' '.join(units)}")
-    venv = ROOT / "build/venv"
+    # every catching test must pass on an unchanged copy first
+    for test in sorted({r[8] for r in rows}):
+        tree = make_tree("baseline")
+        result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True)
+        if result.returncode != 0:
+            print(result.stdout[-3000:], result.stderr[-3000:])
+            sys.exit(f"baseline {test} fails on an unchanged copy")
+        shutil.rmtree(tree)
+
     survivors = []
     for mid, unit, path, line, kind, op, old, new, test in rows:
-        tree = WORK / mid
-        if tree.exists():
-            shutil.rmtree(tree)
-        tree.mkdir(parents=True)
-        for item in COPY:
-            src = ROOT / item
-            if src.is_dir():
-                shutil.copytree(src, tree / item)
-            else:
-                shutil.copy2(src, tree / item)
-        (tree / "build").mkdir()
-        if venv.exists():
-            (tree / "build/venv").symlink_to(venv)
+        tree = make_tree(mid)
         target = tree / path
         lines = target.read_text().splitlines(keepends=True)
         n = int(line) - 1
