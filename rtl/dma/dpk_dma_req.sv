@@ -64,8 +64,8 @@ module dpk_dma_req
 
   // window check
   assign chk_end = {1'b0, chk_cmd_q.addr} + (AxiAddrW + 1)'(chk_cmd_q.bytes);
-  assign chk_in_window = !window_i.check ||
-      ((chk_cmd_q.addr >= window_i.base) && (chk_end <= {1'b0, window_i.limit}));
+  assign chk_in_window = !window_i.check || ((window_i.limit > window_i.base) &&
+      (chk_cmd_q.addr >= window_i.base) && (chk_end <= {1'b0, window_i.limit}));
   assign chk_empty = (chk_cmd_q.bytes == '0);
   assign chk_needs_split = chk_in_window && !chk_empty;
 

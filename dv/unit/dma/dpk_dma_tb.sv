@@ -173,6 +173,7 @@ module dpk_dma_tb;
 
   function automatic bit in_window(input logic [31:0] addr, input int unsigned bytes);
     if (!window.check) return 1'b1;
+    if (window.limit <= window.base) return 1'b0;
     return (addr >= window.base) && ((longint'(addr) + longint'(bytes)) <= longint'(window.limit));
   endfunction
 
@@ -510,6 +511,24 @@ module dpk_dma_tb;
     queue_cmd(1'b0, 1'b1, 32'h0000_2000, 300);
     queue_cmd(1'b0, 1'b1, 32'h0000_ff00, 256);
     wait_idle();
+
+    // empty commands complete at once, and an empty window holds nothing
+    ar_before = u_mem.ar_count;
+    aw_before = u_mem.aw_count;
+    queue_cmd(1'b0, 1'b0, 32'h0000_4000, 0);
+    queue_cmd(1'b1, 1'b1, 32'h0001_2000, 0);
+    wait_idle();
+    set_window(1'b1, 32'h0000_3000, 32'h0000_3000);
+    queue_cmd(1'b0, 1'b0, 32'h0000_3000, 0);
+    queue_cmd(1'b1, 1'b0, 32'h0000_3000, 8);
+    wait_idle();
+    set_window(1'b1, 32'h0000_5000, 32'h0000_4000);
+    queue_cmd(1'b0, 1'b1, 32'h0000_4800, 8);
+    wait_idle();
+    if ((u_mem.ar_count != ar_before) || (u_mem.aw_count != aw_before)) begin
+      $error("empty commands or an empty window reached the bus");
+      errors++;
+    end
 
     // no check, so anything goes
     set_window(1'b0, 32'h0000_3000, 32'h0000_3008);
