@@ -63,7 +63,8 @@ module dpk_dma_tb;
 
   // throughput probes
   longint r_first, r_last, w_first, w_last;
-  int unsigned r_beats, w_beats, empty_beats;
+  int unsigned r_beats, w_beats, empty_beats, overtaken;
+  logic aw_order[$];
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -335,6 +336,18 @@ module dpk_dma_tb;
       r_last = cycle;
       r_beats++;
     end
+    if (!rst_n) aw_order.delete();
+    if (awvalid && awready) aw_order.push_back(awid[0]);
+    if (bvalid && bready) begin
+      // a response that overtakes an older burst of the other ID
+      foreach (aw_order[i]) begin
+        if (aw_order[i] == bid[0]) begin
+          if (i != 0) overtaken++;
+          aw_order.delete(i);
+          break;
+        end
+      end
+    end
     if (wvalid && wready) begin
       if (wstrb == '0) empty_beats++;
       if (w_first < 0) w_first = cycle;
@@ -463,6 +476,13 @@ module dpk_dma_tb;
     rd_ready_pct = 60;
     wr_valid_pct = 70;
     random_commands(80);
+    wait_idle();
+
+    // short writes of alternating shares with slow responses, so responses of the two IDs mix
+    u_mem.b_delay_max = 40;
+    for (int unsigned i = 0; i < 24; i++) begin
+      queue_cmd(1'b1, i[0], WriteRegion + 32'h9000 + 128 * i, 8 + 8 * ($urandom % 8));
+    end
     wait_idle();
     check_memory("backpressure");
     $display("backpressure: %0d commands done", commands_done);
@@ -707,6 +727,7 @@ module dpk_dma_tb;
     r_beats = 0;
     w_beats = 0;
     empty_beats = 0;
+    overtaken = 0;
     rst_n = 1'b0;
     en = 1'b0;
     clear = 1'b0;
@@ -730,8 +751,11 @@ module dpk_dma_tb;
 
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     if (empty_beats == 0) $fatal(1, "FAIL: no drain finished a started write burst");
-    $display("PASS dpk_dma: %0d commands, reads %0d beats, writes %0d beats, %0d emptied in drains",
-             commands_done, u_mem.r_count, u_mem.w_count, empty_beats);
+    if (overtaken < 4)
+      $fatal(1, "FAIL: only %0d write responses overtook one of the other ID", overtaken);
+    $display(
+        "PASS dpk_dma: %0d commands, reads %0d beats, writes %0d beats, %0d emptied in drains, %0d responses out of order",
+        commands_done, u_mem.r_count, u_mem.w_count, empty_beats, overtaken);
     $finish;
   end
 
