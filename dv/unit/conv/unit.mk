@@ -1,5 +1,5 @@
 CONV_LIB := rtl/lib/dpk_pkg.sv rtl/lib/dpk_hpc1_and.sv rtl/lib/dpk_hpc2_and.sv
-CONV_SRC := $(CONV_LIB) -f rtl/conv/conv.f
+CONV_SRC := $(CONV_LIB) -f rtl/conv/conv.f dv/chk/dpk_p2_chk.sv dv/chk/dpk_conv_chk.sv
 CONV_OUT := $(BUILD)/conv
 
 UNIT_TESTS += test-conv

@@ -1,0 +1,92 @@
+// the checker takes whole ports and reads only their valid fields
+/* verilator lint_off UNUSEDSIGNAL */
+module dpk_conv_chk
+  import dpk_pkg::*;
+  import dpk_conv_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              seq_conv_en_i,
+    input logic              seq_conv_clear_i,
+    input dpk_submodn_req_t  mul_conv_submodn_i,
+    input logic              mul_conv_stall_i,
+    input dpk_submodn_rsp_t  conv_mul_submodn_o,
+    input logic              samp_conv_adv_i,
+    input dpk_conv_b2a_in_t  samp_conv_b2a0_i,
+    input dpk_conv_b2a_in_t  samp_conv_b2a1_i,
+    input dpk_conv_b2a_out_t conv_samp_b2a0_o,
+    input dpk_conv_b2a_out_t conv_samp_b2a1_o,
+    input dpk_conv_red_in_t  samp_conv_red0_i,
+    input dpk_conv_red_in_t  samp_conv_red1_i,
+    input dpk_conv_red_out_t conv_samp_red0_o,
+    input dpk_conv_red_out_t conv_samp_red1_o
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned Pass2Offset = 2 * SubModNW + 1;
+
+  // requests by age in unstalled cycles
+  logic submodn_adv;
+  logic [SubModNLatency:1] request_age_q;
+
+  assign submodn_adv = seq_conv_en_i && !mul_conv_stall_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) request_age_q <= '0;
+    else if (submodn_adv)
+      request_age_q <= {request_age_q[SubModNLatency-1:1], mul_conv_submodn_i.valid};
+  end
+
+  // at most one request every second cycle
+  submodn_spacing_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      submodn_adv && mul_conv_submodn_i.valid |-> !request_age_q[1]);
+
+  // the second pass of a request in flight would meet the first pass of this one
+  submodn_pass_clash_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      submodn_adv && mul_conv_submodn_i.valid |-> !request_age_q[Pass2Offset]);
+
+  // results come exactly the stated latency after their requests
+  submodn_latency_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      submodn_adv && !seq_conv_clear_i |=> conv_mul_submodn_o.valid == request_age_q[SubModNLatency]);
+
+  // both share domains move in step
+  b2a_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_conv_b2a0_i.valid == samp_conv_b2a1_i.valid);
+
+  red_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_conv_red0_i.valid == samp_conv_red1_i.valid);
+
+  b2a_out_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      conv_samp_b2a0_o.valid == conv_samp_b2a1_o.valid);
+
+  red_out_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      conv_samp_red0_o.valid == conv_samp_red1_o.valid);
+
+  // nothing moves while the unit is disabled
+  idle_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_conv_en_i |=> $stable(
+      conv_mul_submodn_o
+  ) && $stable(
+      conv_samp_b2a0_o
+  ) && $stable(
+      conv_samp_b2a1_o
+  ) && $stable(
+      conv_samp_red0_o
+  ) && $stable(
+      conv_samp_red1_o
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind dpk_conv dpk_conv_chk u_conv_chk (.*);

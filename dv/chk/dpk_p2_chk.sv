@@ -1,0 +1,49 @@
+module dpk_p2_chk #(
+    parameter int unsigned Width = 16
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             en_i,
+    input logic             clear_i,
+    input logic             result_valid_q,
+    input logic [Width-1:0] result0_q,
+    input logic [Width-1:0] result1_q,
+    input logic             sa0_valid_q,
+    input logic [Width-1:0] sa0_q
+);
+
+  // disable iff samples the asynchronous reset as data, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+
+  // unmasking inputs hold one conversion or zero
+  result_zero_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !result_valid_q |-> (result0_q == '0) && (result1_q == '0));
+
+  result_returns_to_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_q && en_i |=> !result_valid_q && (result0_q == '0) && (result1_q == '0));
+
+  // the unmasking register alternates with zero
+  sa0_zero_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sa0_valid_q |-> (sa0_q == '0));
+
+  sa0_returns_to_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sa0_valid_q && en_i |=> !sa0_valid_q && (sa0_q == '0));
+
+  // a held conversion stays the same conversion
+  result_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !en_i && !clear_i |=> $stable(
+      result0_q
+  ) && $stable(
+      result1_q
+  ) && $stable(
+      sa0_q
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_conv_submodn dpk_p2_chk #(.Width(Width)) u_p2_chk (.*);
