@@ -10,7 +10,7 @@ package dpk_dma_pkg;
   localparam int unsigned RdBufDepth = 32;
   localparam int unsigned WrBufDepth = 32;
   localparam int unsigned BufCountW = 6;
-  localparam int unsigned CmdSlots = 4;
+  localparam int unsigned CmdSlots = 8;
 
   // bus word addressing
   localparam int unsigned BusWordAddrW = AxiAddrW - 3;

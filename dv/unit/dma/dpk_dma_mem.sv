@@ -36,6 +36,7 @@ module dpk_dma_mem #(
     int unsigned len;
     int unsigned beat;
     logic [1:0]  resp;
+    longint      due;
   } burst_t;
 
   typedef struct {
@@ -57,6 +58,7 @@ module dpk_dma_mem #(
   // stall percentages and response delay, zero for a zero-wait memory
   int unsigned stall_pct;
   int unsigned b_delay_max;
+  int unsigned r_latency;
 
   // traffic counters
   int unsigned ar_count;
@@ -76,6 +78,7 @@ module dpk_dma_mem #(
   initial begin
     stall_pct = 0;
     b_delay_max = 0;
+    r_latency = 0;
     ar_count = 0;
     aw_count = 0;
     r_count = 0;
@@ -105,7 +108,7 @@ module dpk_dma_mem #(
     foreach (reads[i]) begin
       if (!seen[reads[i].id]) begin
         seen[reads[i].id] = 1'b1;
-        candidates.push_back(i);
+        if (reads[i].due <= now) candidates.push_back(i);
       end
     end
     if (candidates.size() == 0) return -1;
@@ -148,12 +151,12 @@ module dpk_dma_mem #(
       // address channels
       if (axi_arvalid_i && axi_arready_o) begin
         reads.push_back('{id: axi_arid_i, word: word_of(axi_araddr_i), len: 32'(axi_arlen_i),
-                        beat: 0, resp: 2'b00});
+                        beat: 0, resp: 2'b00, due: now + longint'(r_latency)});
         ar_count++;
       end
       if (axi_awvalid_i && axi_awready_o) begin
         writes.push_back('{id: axi_awid_i, word: word_of(axi_awaddr_i), len: 32'(axi_awlen_i),
-                         beat: 0, resp: 2'b00});
+                         beat: 0, resp: 2'b00, due: now});
         aw_count++;
       end
       if (axi_wvalid_i && axi_wready_o) begin

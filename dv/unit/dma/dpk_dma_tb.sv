@@ -65,6 +65,7 @@ module dpk_dma_tb;
   longint r_first, r_last, w_first, w_last;
   int unsigned r_beats, w_beats, empty_beats, overtaken;
   logic aw_order[$];
+  int reads_out, most_reads;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -337,6 +338,10 @@ module dpk_dma_tb;
       r_beats++;
     end
     if (!rst_n) aw_order.delete();
+    if (!rst_n) reads_out = 0;
+    else
+      reads_out = reads_out + ((arvalid && arready) ? 1 : 0) - ((rvalid && rready && rlast) ? 1 : 0);
+    if (reads_out > most_reads) most_reads = reads_out;
     if (awvalid && awready) aw_order.push_back(awid[0]);
     if (bvalid && bready) begin
       // a response that overtakes an older burst of the other ID
@@ -499,6 +504,26 @@ module dpk_dma_tb;
     end
     wait_idle();
     $display("slow consumer: %0d commands done", commands_done);
+  endtask
+
+  // a slow memory with short bursts fills all eight read slots
+  task automatic phase_in_flight();
+    u_mem.stall_pct = 0;
+    u_mem.b_delay_max = 0;
+    u_mem.r_latency = 30;
+    rd_ready_pct = 100;
+    most_reads = 0;
+    for (int unsigned i = 0; i < 24; i++) queue_cmd(1'b0, 1'b0, ReadRegion + 32'h7000 + 8 * i, 8);
+    for (int unsigned i = 0; i < 12; i++) begin
+      queue_cmd(1'b0, 1'b1, ReadRegion + 32'h7ff0 + 16 * i, 16);
+    end
+    wait_idle();
+    u_mem.r_latency = 0;
+    $display("reads in flight: at most %0d", most_reads);
+    if (most_reads != 8) begin
+      $error("expected eight reads in flight, saw %0d", most_reads);
+      errors++;
+    end
   endtask
 
   task automatic phase_window();
@@ -728,6 +753,8 @@ module dpk_dma_tb;
     w_beats = 0;
     empty_beats = 0;
     overtaken = 0;
+    reads_out = 0;
+    most_reads = 0;
     rst_n = 1'b0;
     en = 1'b0;
     clear = 1'b0;
@@ -745,6 +772,7 @@ module dpk_dma_tb;
     phase_window();
     phase_bus_errors();
     phase_slow_consumer();
+    phase_in_flight();
     for (int i = 0; i < 16; i++) phase_drain(i[0], i[1]);
     phase_reset();
     phase_enable();
