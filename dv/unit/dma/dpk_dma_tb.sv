@@ -517,6 +517,9 @@ module dpk_dma_tb;
     for (int unsigned i = 0; i < 12; i++) begin
       queue_cmd(1'b0, 1'b1, ReadRegion + 32'h7ff0 + 16 * i, 16);
     end
+
+    // each of these crosses a page, so eight commands would make sixteen bursts
+    for (int unsigned i = 1; i < 13; i++) queue_cmd(1'b0, 1'b0, ReadRegion + 4096 * i - 8, 16);
     wait_idle();
     u_mem.r_latency = 0;
     $display("reads in flight: at most %0d", most_reads);
