@@ -98,7 +98,7 @@ module dpk_dma
   assign drain_start = seq_dma_clear_i || (alarm_i && !alarm_seen_q);
   assign stop = alarm_i || seq_dma_clear_i || drain_q;
   assign wipe = drain_start || drain_q;
-  assign idle = rd_req_idle && wr_idle && !m_axi_arvalid_o && !m_axi_awvalid_o;
+  assign idle = rd_req_idle && wr_idle;
   assign flush = drain_q && idle;
   assign drain_en = en && (drain_start || drain_q || (alarm_i != alarm_seen_q));
 
