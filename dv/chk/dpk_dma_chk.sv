@@ -32,9 +32,11 @@ module dpk_dma_chk
     input logic                            alarm_seen_q,
     input logic                            chk_valid_q,
     input dpk_dma_cmd_t                    chk_cmd_q,
-    input logic                            gen_valid_q,
-    input logic         [BusWordAddrW-1:0] gen_word_q,
-    input logic         [   CmdWordsW-1:0] gen_left_q,
+    input logic         [             1:0] gen_valid_q,
+    input logic         [BusWordAddrW-1:0] gen_word0_q,
+    input logic         [BusWordAddrW-1:0] gen_word1_q,
+    input logic         [   CmdWordsW-1:0] gen_left0_q,
+    input logic         [   CmdWordsW-1:0] gen_left1_q,
     input logic         [   BufCountW-1:0] reserved_q,
     input logic                            rd_err_q,
     input logic         [             1:0] cap_valid_q,
@@ -49,18 +51,20 @@ module dpk_dma_chk
     input logic         [   BufCountW-1:0] wr_count1
 );
 
-  logic [255:0] state;
+  logic [511:0] state;
   logic ar_waiting_q, aw_waiting_q, w_waiting_q, enable_q;
   logic ar_new, aw_new, w_new;
 
-  assign state = 256'({
+  assign state = 512'({
     drain_q,
     alarm_seen_q,
     chk_valid_q,
     chk_cmd_q,
     gen_valid_q,
-    gen_word_q,
-    gen_left_q,
+    gen_word0_q,
+    gen_word1_q,
+    gen_left0_q,
+    gen_left1_q,
     reserved_q,
     rd_err_q,
     cap_valid_q,
@@ -197,8 +201,10 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .chk_valid_q    (u_req.chk_valid_q),
     .chk_cmd_q      (u_req.chk_cmd_q),
     .gen_valid_q    (u_req.gen_valid_q),
-    .gen_word_q     (u_req.gen_word_q),
-    .gen_left_q     (u_req.gen_left_q),
+    .gen_word0_q    (u_req.gen_word_q[0]),
+    .gen_word1_q    (u_req.gen_word_q[1]),
+    .gen_left0_q    (u_req.gen_left_q[0]),
+    .gen_left1_q    (u_req.gen_left_q[1]),
     .reserved_q     (u_rd.reserved_q),
     .rd_err_q       (u_rd.err_q),
     .cap_valid_q    (u_rd.cap_valid_q),

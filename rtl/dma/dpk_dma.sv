@@ -75,7 +75,7 @@ module dpk_dma
   logic [TrackCountW-1:0] track_count;
 
   // unit links
-  dpk_dma_burst_t req_burst;
+  dpk_dma_burst_t req_rd_burst, req_wr_burst;
   logic req_rd_issue, req_wr_issue;
   logic [1:0][BufCountW:0] rd_req_free, wr_req_avail;
   logic rd_req_slot_ready, rd_req_idle, rd_req_share;
@@ -129,10 +129,11 @@ module dpk_dma
       .rd_req_idle_i      (rd_req_idle),
       .rd_req_share_i     (rd_req_share),
       .req_rd_issue_o     (req_rd_issue),
+      .req_rd_burst_o     (req_rd_burst),
       .wr_req_avail_i     (wr_req_avail),
       .wr_req_slot_ready_i(wr_req_slot_ready),
       .req_wr_issue_o     (req_wr_issue),
-      .req_burst_o        (req_burst),
+      .req_wr_burst_o     (req_wr_burst),
       .m_axi_arvalid_o    (m_axi_arvalid_o),
       .m_axi_arready_i    (m_axi_arready_i),
       .m_axi_arid_o       (m_axi_arid_o),
@@ -153,7 +154,7 @@ module dpk_dma
       .wipe_i             (wipe),
       .flush_i            (flush),
       .req_rd_issue_i     (req_rd_issue),
-      .req_burst_i        (req_burst),
+      .req_burst_i        (req_rd_burst),
       .rd_req_free_o      (rd_req_free),
       .rd_req_slot_ready_o(rd_req_slot_ready),
       .rd_req_idle_o      (rd_req_idle),
@@ -181,7 +182,7 @@ module dpk_dma
       .wipe_i             (wipe),
       .flush_i            (flush),
       .req_wr_issue_i     (req_wr_issue),
-      .req_burst_i        (req_burst),
+      .req_burst_i        (req_wr_burst),
       .wr_req_avail_o     (wr_req_avail),
       .wr_req_slot_ready_o(wr_req_slot_ready),
       .wr_idle_o          (wr_idle),

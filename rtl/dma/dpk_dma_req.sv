@@ -21,11 +21,12 @@ module dpk_dma_req
     input  logic                                       rd_req_idle_i,
     input  logic                                       rd_req_share_i,
     output logic                                       req_rd_issue_o,
+    output dpk_dma_burst_t                             req_rd_burst_o,
     // write side state
     input  logic           [         1:0][BufCountW:0] wr_req_avail_i,
     input  logic           [         1:0]              wr_req_slot_ready_i,
     output logic                                       req_wr_issue_o,
-    output dpk_dma_burst_t                             req_burst_o,
+    output dpk_dma_burst_t                             req_wr_burst_o,
     // read address channel
     output logic                                       m_axi_arvalid_o,
     input  logic                                       m_axi_arready_i,
@@ -46,14 +47,14 @@ module dpk_dma_req
   logic [AxiAddrW:0] chk_end;
   logic chk_in_window, chk_empty, chk_needs_split, chk_advance, chk_en;
 
-  // address generator
-  logic gen_valid_q, gen_write_q, gen_share_q;
-  logic [BusWordAddrW-1:0] gen_word_q;
-  logic [CmdWordsW-1:0] gen_left_q;
-  logic [StrbW-1:0] gen_strb_q;
-  logic [PageWordW:0] gen_page_left;
-  logic [BeatsW-1:0] gen_beats;
-  logic gen_burst_end, gen_rd_ok, gen_wr_ok, gen_issue, gen_load, gen_en;
+  // address generators, one per direction
+  logic [1:0] gen_valid_q, gen_share_q, gen_burst_end, gen_ok, gen_issue, gen_load;
+  logic [BusWordAddrW-1:0] gen_word_q[2];
+  logic [CmdWordsW-1:0] gen_left_q[2];
+  logic [StrbW-1:0] gen_strb_q[2];
+  logic [BeatsW-1:0] gen_beats[2];
+  dpk_dma_burst_t gen_burst[2];
+  logic chk_write;
 
   // address channel registers
   logic ar_valid_q, aw_valid_q;
@@ -69,8 +70,9 @@ module dpk_dma_req
   assign chk_empty = (chk_cmd_q.bytes == '0);
   assign chk_needs_split = chk_in_window && !chk_empty;
 
-  assign chk_advance = chk_valid_q && !stop_i && track_req_ready_i &&
-      (!chk_needs_split || !gen_valid_q || (gen_issue && gen_burst_end));
+  assign chk_write = chk_cmd_q.write;
+  assign chk_advance = chk_valid_q && !stop_i && track_req_ready_i && (!chk_needs_split ||
+      !gen_valid_q[chk_write] || (gen_issue[chk_write] && gen_burst_end[chk_write]));
 
   assign cmd_ready_o = en_i && !stop_i && (!chk_valid_q || chk_advance);
 
@@ -94,67 +96,72 @@ module dpk_dma_req
           empty: chk_empty
       };
 
-  // burst split at 16 beats and at 4 KB pages
-  assign gen_page_left = (PageWordW + 1)'(PageWords) - {1'b0, gen_word_q[PageWordW-1:0]};
-
-  always_comb begin
-    gen_beats = BeatsW'(MaxBeats);
-    if (gen_left_q < CmdWordsW'(gen_beats)) gen_beats = BeatsW'(gen_left_q);
-    if (gen_page_left < (PageWordW + 1)'(gen_beats)) gen_beats = BeatsW'(gen_page_left);
-  end
-
-  assign gen_burst_end = (gen_left_q == CmdWordsW'(gen_beats));
-
   assign ar_free = !ar_valid_q || m_axi_arready_i;
   assign aw_free = !aw_valid_q || m_axi_awready_i;
 
   // a read waits for its whole burst to fit, and a domain change waits for the other domain to drain
-  assign gen_rd_ok = !gen_write_q && ar_free && rd_req_slot_ready_i &&
-      (rd_req_idle_i || (rd_req_share_i == gen_share_q)) &&
-      ((BufCountW + 1)'(gen_beats) <= rd_req_free_i[gen_share_q]);
+  assign gen_ok[0] = ar_free && rd_req_slot_ready_i &&
+      (rd_req_idle_i || (rd_req_share_i == gen_share_q[0])) &&
+      ((BufCountW + 1)'(gen_beats[0]) <= rd_req_free_i[gen_share_q[0]]);
 
   // a write waits until its words sit in the buffer
-  assign gen_wr_ok = gen_write_q && aw_free && wr_req_slot_ready_i[gen_share_q] &&
-      ((BufCountW + 1)'(gen_beats) <= wr_req_avail_i[gen_share_q]);
+  assign gen_ok[1] = aw_free && wr_req_slot_ready_i[gen_share_q[1]] &&
+      ((BufCountW + 1)'(gen_beats[1]) <= wr_req_avail_i[gen_share_q[1]]);
 
-  assign gen_issue = en_i && gen_valid_q && !stop_i && (gen_rd_ok || gen_wr_ok);
-  assign gen_load = en_i && chk_advance && chk_needs_split;
-  assign gen_en = gen_issue || gen_load || (en_i && stop_i);
+  for (genvar d = 0; d < 2; d++) begin : g_gen
+    logic [PageWordW:0] page_left;
+    logic gen_en;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_valid_q <= 1'b0;
-      gen_write_q <= 1'b0;
-      gen_share_q <= 1'b0;
-      gen_word_q  <= '0;
-      gen_left_q  <= '0;
-      gen_strb_q  <= '0;
-    end else if (gen_en) begin
-      if (stop_i) begin
-        gen_valid_q <= 1'b0;
-      end else if (gen_load) begin
-        gen_valid_q <= 1'b1;
-        gen_write_q <= chk_cmd_q.write;
-        gen_share_q <= chk_cmd_q.share;
-        gen_word_q  <= chk_cmd_q.addr[AxiAddrW-1:3];
-        gen_left_q  <= CmdWordsW'(({1'b0, chk_cmd_q.bytes} + 17'd7) >> 3);
-        gen_strb_q  <= last_strb_of(chk_cmd_q.bytes[2:0]);
-      end else begin
-        gen_valid_q <= !gen_burst_end;
-        gen_word_q  <= gen_word_q + BusWordAddrW'(gen_beats);
-        gen_left_q  <= gen_left_q - CmdWordsW'(gen_beats);
+    // burst split at 16 beats and at 4 KB pages
+    assign page_left = (PageWordW + 1)'(PageWords) - {1'b0, gen_word_q[d][PageWordW-1:0]};
+
+    always_comb begin
+      gen_beats[d] = BeatsW'(MaxBeats);
+      if (gen_left_q[d] < CmdWordsW'(gen_beats[d])) gen_beats[d] = BeatsW'(gen_left_q[d]);
+      if (page_left < (PageWordW + 1)'(gen_beats[d])) gen_beats[d] = BeatsW'(page_left);
+    end
+
+    assign gen_burst_end[d] = (gen_left_q[d] == CmdWordsW'(gen_beats[d]));
+    assign gen_issue[d] = en_i && gen_valid_q[d] && !stop_i && gen_ok[d];
+    assign gen_load[d] = en_i && chk_advance && chk_needs_split && (chk_write == 1'(d));
+    assign gen_en = gen_issue[d] || gen_load[d] || (en_i && stop_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gen_valid_q[d] <= 1'b0;
+        gen_share_q[d] <= 1'b0;
+        gen_word_q[d]  <= '0;
+        gen_left_q[d]  <= '0;
+        gen_strb_q[d]  <= '0;
+      end else if (gen_en) begin
+        if (stop_i) begin
+          gen_valid_q[d] <= 1'b0;
+        end else if (gen_load[d]) begin
+          gen_valid_q[d] <= 1'b1;
+          gen_share_q[d] <= chk_cmd_q.share;
+          gen_word_q[d]  <= chk_cmd_q.addr[AxiAddrW-1:3];
+          gen_left_q[d]  <= CmdWordsW'(({1'b0, chk_cmd_q.bytes} + 17'd7) >> 3);
+          gen_strb_q[d]  <= last_strb_of(chk_cmd_q.bytes[2:0]);
+        end else begin
+          gen_valid_q[d] <= !gen_burst_end[d];
+          gen_word_q[d]  <= gen_word_q[d] + BusWordAddrW'(gen_beats[d]);
+          gen_left_q[d]  <= gen_left_q[d] - CmdWordsW'(gen_beats[d]);
+        end
       end
     end
+
+    assign gen_burst[d] = '{
+            share: gen_share_q[d],
+            beats: gen_beats[d],
+            cmd_end: gen_burst_end[d],
+            last_strb: gen_strb_q[d]
+        };
   end
 
-  assign req_rd_issue_o = gen_issue && !gen_write_q;
-  assign req_wr_issue_o = gen_issue && gen_write_q;
-  assign req_burst_o = '{
-          share: gen_share_q,
-          beats: gen_beats,
-          cmd_end: gen_burst_end,
-          last_strb: gen_strb_q
-      };
+  assign req_rd_issue_o = gen_issue[0];
+  assign req_wr_issue_o = gen_issue[1];
+  assign req_rd_burst_o = gen_burst[0];
+  assign req_wr_burst_o = gen_burst[1];
 
   // read address register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -166,9 +173,9 @@ module dpk_dma_req
     end else if (en_i && ((ar_valid_q && m_axi_arready_i) || req_rd_issue_o)) begin
       ar_valid_q <= req_rd_issue_o;
       if (req_rd_issue_o) begin
-        ar_id_q   <= AxiIdW'(gen_share_q);
-        ar_addr_q <= {gen_word_q, 3'b000};
-        ar_len_q  <= 8'(gen_beats - 1'b1);
+        ar_id_q   <= AxiIdW'(gen_share_q[0]);
+        ar_addr_q <= {gen_word_q[0], 3'b000};
+        ar_len_q  <= 8'(gen_beats[0] - 1'b1);
       end
     end
   end
@@ -183,9 +190,9 @@ module dpk_dma_req
     end else if (en_i && ((aw_valid_q && m_axi_awready_i) || req_wr_issue_o)) begin
       aw_valid_q <= req_wr_issue_o;
       if (req_wr_issue_o) begin
-        aw_id_q   <= AxiIdW'(gen_share_q);
-        aw_addr_q <= {gen_word_q, 3'b000};
-        aw_len_q  <= 8'(gen_beats - 1'b1);
+        aw_id_q   <= AxiIdW'(gen_share_q[1]);
+        aw_addr_q <= {gen_word_q[1], 3'b000};
+        aw_len_q  <= 8'(gen_beats[1] - 1'b1);
       end
     end
   end

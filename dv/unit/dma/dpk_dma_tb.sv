@@ -472,6 +472,23 @@ module dpk_dma_tb;
       $error("write throughput below one beat per cycle");
       errors++;
     end
+
+    // both directions at once
+    r_first = -1;
+    r_beats = 0;
+    w_first = -1;
+    w_beats = 0;
+    queue_cmd(1'b1, 1'b0, WriteRegion + 32'h4000, 4096);
+    queue_cmd(1'b0, 1'b1, ReadRegion + 32'h5000, 4096);
+    wait_idle();
+    $display(
+        "both ways: reads %0d beats in %0d cycles, writes %0d beats in %0d cycles, %0d cycles apart",
+        r_beats, r_last - r_first + 1, w_beats, w_last - w_first + 1, r_first - w_first);
+    if ((r_beats != 512) || (r_last - r_first + 1 != 512) || (w_beats != 512) ||
+        (w_last - w_first + 1 != 512) || (r_first - w_first > 32) || (w_first - r_first > 32)) begin
+      $error("reads and writes do not run together at one beat per cycle");
+      errors++;
+    end
     check_memory("throughput");
   endtask
 
