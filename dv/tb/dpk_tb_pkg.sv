@@ -1,0 +1,270 @@
+package dpk_tb_pkg;
+
+  import dpk_pkg::*;
+
+  typedef logic [15:0][63:0] dpk_tb_block_t;
+
+  // axi response codes
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
+
+  // buffer lengths in bytes
+  function automatic int unsigned words_of(input int unsigned bits);
+    return (bits + 63) / 64;
+  endfunction
+
+  function automatic int unsigned ek_bytes(input int unsigned n);
+    return 32 + 8 * words_of(n);
+  endfunction
+
+  function automatic int unsigned ct_bytes(input int unsigned n, input int unsigned l);
+    return 8 * words_of(n) + 8 * words_of(l) + 16;
+  endfunction
+
+  localparam int unsigned DkBytes = 96;
+  localparam int unsigned KeyBytes = 32;
+
+  // parameter block fields
+  typedef struct {
+    int unsigned n;
+    int unsigned omega;
+    int unsigned omega_r;
+    int unsigned l;
+    int unsigned n_mu;
+    int unsigned threshold;
+    int unsigned n1;
+    int unsigned k;
+    int unsigned delta;
+    int unsigned rm_dup;
+    int unsigned field_poly;
+    byte unsigned dom_g;
+    byte unsigned dom_h;
+    byte unsigned dom_i;
+    byte unsigned dom_j;
+    byte unsigned dom_xof;
+    logic [GenPolyBytes*8-1:0] gen_poly;
+  } dpk_tb_param_t;
+
+  function automatic dpk_tb_block_t param_block(input dpk_tb_param_t p);
+    dpk_tb_block_t w;
+    w = '0;
+    w[0][15:0] = 16'(p.n);
+    w[0][23:16] = 8'(p.omega);
+    w[0][31:24] = 8'(p.omega_r);
+    w[0][47:32] = 16'(p.l);
+    w[1][23:0] = 24'(p.n_mu);
+    w[1][55:32] = 24'(p.threshold);
+    w[2][7:0] = 8'(p.n1);
+    w[2][15:8] = 8'(p.k);
+    w[2][23:16] = 8'(p.delta);
+    w[2][31:24] = 8'(p.rm_dup);
+    w[2][39:32] = 8'(p.field_poly);
+    w[3][7:0] = p.dom_g;
+    w[3][15:8] = p.dom_h;
+    w[3][23:16] = p.dom_i;
+    w[3][31:24] = p.dom_j;
+    w[3][39:32] = p.dom_xof;
+    for (int i = 0; i < 8; i++) w[4+i] = p.gen_poly[64*i+:64];
+    return w;
+  endfunction
+
+  // barrett constant and threshold for n
+  function automatic void set_barrett(inout dpk_tb_param_t p);
+    p.n_mu = (1 << 24) / p.n;
+    p.threshold = p.n_mu * p.n;
+  endfunction
+
+  // descriptor
+  typedef struct {
+    int unsigned opcode;
+    int unsigned flags;
+    int unsigned tag;
+    longint unsigned addr[7];
+  } dpk_tb_desc_t;
+
+  function automatic dpk_tb_block_t desc_block(input dpk_tb_desc_t d);
+    dpk_tb_block_t w;
+    w = '0;
+    w[0][7:0] = 8'(d.opcode);
+    w[0][15:8] = 8'(d.flags);
+    w[0][63:32] = d.tag;
+    for (int i = 0; i < 7; i++) w[1+i] = d.addr[i];
+    return w;
+  endfunction
+
+  function automatic int unsigned desc_flags(input int unsigned lanes_log2, input bit hiding,
+                                             input bit key_mem, input bit key_port);
+    return lanes_log2 | (int'(hiding) << FlagHiding) | (int'(key_mem) << FlagKeyMem)
+        | (int'(key_port) << FlagKeyPort);
+  endfunction
+
+  // completion record
+  typedef struct {
+    int unsigned tag;
+    int unsigned status;
+    int unsigned opcode;
+    int unsigned ctx;
+    int unsigned cycles;
+    int unsigned desc_index;
+    logic [63:0] w0;
+    logic [63:0] w1;
+  } dpk_tb_cpl_t;
+
+  function automatic dpk_tb_cpl_t cpl_decode(input logic [63:0] w0, input logic [63:0] w1);
+    dpk_tb_cpl_t c;
+    c.tag = w0[31:0];
+    c.status = w0[39:32];
+    c.opcode = w0[47:40];
+    c.ctx = w0[51:48];
+    c.cycles = w1[31:0];
+    c.desc_index = w1[47:32];
+    c.w0 = w0;
+    c.w1 = w1;
+    return c;
+  endfunction
+
+  function automatic string status_name(input int unsigned s);
+    case (s)
+      0: return "OK";
+      1: return "DESC";
+      2: return "PARAM";
+      3: return "WINDOW";
+      4: return "BUS";
+      5: return "ENTROPY";
+      6: return "ABORT";
+      7: return "ALARM";
+      default: return $sformatf("code %0d", s);
+    endcase
+  endfunction
+
+  // register addresses
+  function automatic logic [11:0] ctx_reg(input int unsigned ctx, input logic [5:0] offset);
+    return RegCtxBase + 12'(ctx * CtxStride) + 12'(offset);
+  endfunction
+
+  // deterministic word streams
+  function automatic logic [63:0] mix64(input logic [63:0] x);
+    logic [63:0] z;
+    z = x + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  // bus transaction log entry
+  typedef struct {
+    longint unsigned cycle;
+    bit write;
+    int unsigned id;
+    longint unsigned addr;
+    int unsigned beats;
+    logic [1:0] resp;
+  } dpk_tb_bus_rec_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned addr;
+    logic [63:0] data;
+    logic [7:0] strb;
+    int unsigned id;
+  } dpk_tb_wbeat_t;
+
+  // sparse memory shared by the bus model and the tests
+  class dpk_tb_memory;
+    logic [7:0] bytes[longint unsigned];
+    dpk_tb_bus_rec_t bursts[$];
+    dpk_tb_wbeat_t wbeats[$];
+
+    function logic [63:0] read64(longint unsigned addr);
+      logic [63:0] d;
+      for (int i = 0; i < 8; i++) begin
+        if (bytes.exists(addr + i)) d[8*i+:8] = bytes[addr+i];
+        else d[8*i+:8] = 8'h00;
+      end
+      return d;
+    endfunction
+
+    function void write64(longint unsigned addr, logic [63:0] data, logic [7:0] strb = 8'hFF);
+      for (int i = 0; i < 8; i++) if (strb[i]) bytes[addr+i] = data[8*i+:8];
+    endfunction
+
+    function void write_block(longint unsigned addr, dpk_tb_block_t w);
+      for (int i = 0; i < 16; i++) write64(addr + 8 * i, w[i]);
+    endfunction
+
+    function bit written(longint unsigned addr);
+      return bytes.exists(addr);
+    endfunction
+
+    function void clear();
+      bytes.delete();
+      bursts.delete();
+      wbeats.delete();
+    endfunction
+  endclass
+
+  // memory model settings, changed by the tests at any time
+  class dpk_tb_mem_cfg;
+    int unsigned ar_ready_pct = 100;
+    int unsigned aw_ready_pct = 100;
+    int unsigned w_ready_pct = 100;
+    int unsigned r_valid_pct = 100;
+    int unsigned b_valid_pct = 100;
+    int unsigned latency = 2;
+    bit interleave = 0;
+    bit ar_hold = 0;
+    bit aw_hold = 0;
+    longint unsigned err_lo = 0;
+    longint unsigned err_hi = 0;
+    logic [1:0] err_resp = RespSlvErr;
+
+    function void zero_wait();
+      ar_ready_pct = 100;
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      r_valid_pct = 100;
+      b_valid_pct = 100;
+      latency = 1;
+      interleave = 0;
+    endfunction
+
+    function void backpressure(int unsigned pct);
+      ar_ready_pct = pct;
+      aw_ready_pct = pct;
+      w_ready_pct = pct;
+      r_valid_pct = pct;
+      b_valid_pct = pct;
+      latency = 3;
+      interleave = 1;
+    endfunction
+  endclass
+
+  // entropy source settings and log
+  class dpk_tb_entropy_cfg;
+    longint unsigned seed = 64'h5EED;
+    int unsigned valid_pct = 100;
+    int unsigned repeat_after = 0;
+    longint unsigned index = 0;
+    logic [63:0] taken[$];
+
+    function logic [63:0] word(longint unsigned i);
+      if (repeat_after != 0 && i >= repeat_after) return mix64(seed ^ 64'(repeat_after));
+      return mix64(seed ^ i);
+    endfunction
+  endclass
+
+  // key port beat log
+  typedef struct {
+    longint unsigned cycle;
+    logic [255:0] data;
+    int unsigned ctx;
+    bit share;
+  } dpk_tb_key_beat_t;
+
+  class dpk_tb_key_cfg;
+    int unsigned ready_pct = 100;
+    dpk_tb_key_beat_t beats[$];
+  endclass
+
+endpackage

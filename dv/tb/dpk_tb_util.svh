@@ -1,0 +1,289 @@
+  // memory layout, one 64 KB region per context
+  localparam longint unsigned MemBase = 64'h1000_0000;
+  localparam longint unsigned RegionBytes = 64'h1_0000;
+  localparam longint unsigned OffDesc = 64'h0000;
+  localparam longint unsigned OffDescEnd = 64'h2000;
+  localparam longint unsigned OffCpl = 64'h4000;
+  localparam longint unsigned OffCplEnd = 64'h5000;
+  localparam longint unsigned OffParam = 64'h5000;
+  localparam longint unsigned OffParamEnd = 64'h6000;
+  localparam longint unsigned OffEk = 64'h6000;
+  localparam longint unsigned OffDk0 = 64'h7000;
+  localparam longint unsigned OffDk1 = 64'h7100;
+  localparam longint unsigned OffCt = 64'h8000;
+  localparam longint unsigned OffKey0 = 64'hA000;
+  localparam longint unsigned OffKey1 = 64'hA100;
+
+  function automatic longint unsigned region(int unsigned ctx);
+    return MemBase + RegionBytes * ctx;
+  endfunction
+
+  function automatic void fail(string what);
+    tb_errors++;
+    $error("%s: %s", test_name, what);
+  endfunction
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic finish_test();
+    wait_cycles(20);
+    if (u_mem.errors != 0) fail($sformatf("memory model saw %0d protocol errors", u_mem.errors));
+    if (u_entropy.errors != 0) fail("entropy model errors");
+    if (u_key.errors != 0) fail("key port errors");
+    if (tb_errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, tb_errors);
+    $display("PASS %s (%0d cycles)", test_name, cycle);
+    $finish;
+  endtask
+
+  // register access
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    u_axil.write32(addr, data, resp, strb);
+    if (!u_axil.aborted && resp !== RespOkay)
+      fail($sformatf("write 0x%08h to 0x%03h answered %b", data, addr, resp));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    u_axil.read32(addr, data, resp);
+    if (!u_axil.aborted && resp !== RespOkay)
+      fail($sformatf("read of 0x%03h answered %b", addr, resp));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected,
+                            input logic [31:0] mask = '1, input string what = "");
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) !== (expected & mask))
+      fail($sformatf("register 0x%03h %s reads 0x%08h, expected 0x%08h (mask 0x%08h)", addr, what,
+                     data, expected, mask));
+  endtask
+
+  // poll until (register & mask) == value
+  task automatic reg_poll(input logic [11:0] addr, input logic [31:0] mask,
+                          input logic [31:0] value, input int unsigned budget, input string what);
+    logic [31:0] data;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      reg_read(addr, data);
+      if ((data & mask) === value) return;
+      if (cycle - start > budget) begin
+        fail($sformatf("%s: register 0x%03h stuck at 0x%08h", what, addr, data));
+        return;
+      end
+      wait_cycles(8);
+    end
+  endtask
+
+  // firmware view of every context
+  longint unsigned fw_desc_base[NumCtx];
+  longint unsigned fw_cpl_base[NumCtx];
+  int unsigned fw_desc_size[NumCtx];
+  int unsigned fw_cpl_size[NumCtx];
+  int unsigned fw_desc_tail[NumCtx];
+  int unsigned fw_cpl_head[NumCtx];
+
+  task automatic ctx_open(input int unsigned ctx, input int unsigned desc_size = 16,
+                          input int unsigned cpl_size = 16, input bit enable = 1'b1,
+                          input bit irq_en = 1'b0);
+    logic [31:0] data;
+    fw_desc_base[ctx] = region(ctx) + OffDesc;
+    fw_cpl_base[ctx] = region(ctx) + OffCpl;
+    fw_desc_size[ctx] = desc_size;
+    fw_cpl_size[ctx] = cpl_size;
+    reg_write(ctx_reg(ctx, CtxDescBase), 32'(fw_desc_base[ctx]));
+    reg_write(ctx_reg(ctx, CtxDescSize), desc_size);
+    reg_write(ctx_reg(ctx, CtxCplBase), 32'(fw_cpl_base[ctx]));
+    reg_write(ctx_reg(ctx, CtxCplSize), cpl_size);
+    reg_write(ctx_reg(ctx, CtxWinBase), 32'(region(ctx)));
+    reg_write(ctx_reg(ctx, CtxWinEnd), 32'(region(ctx) + RegionBytes));
+    reg_read(ctx_reg(ctx, CtxDescHead), data);
+    fw_desc_tail[ctx] = data[15:0];
+    reg_write(ctx_reg(ctx, CtxDescTail), fw_desc_tail[ctx]);
+    reg_read(ctx_reg(ctx, CtxCplTail), data);
+    fw_cpl_head[ctx] = data[15:0];
+    reg_write(ctx_reg(ctx, CtxCplHead), fw_cpl_head[ctx]);
+    reg_write(ctx_reg(ctx, CtxCtrl), {29'd0, irq_en, 1'b0, enable});
+  endtask
+
+  // write descriptors into the ring, then ring the doorbell once
+  task automatic post(input int unsigned ctx, input dpk_tb_block_t desc, output int unsigned slot,
+                      input bit doorbell = 1'b1);
+    slot = fw_desc_tail[ctx];
+    u_mem.store.write_block(fw_desc_base[ctx] + 128 * slot, desc);
+    fw_desc_tail[ctx] = (fw_desc_tail[ctx] + 1) % fw_desc_size[ctx];
+    if (doorbell) reg_write(ctx_reg(ctx, CtxDescTail), fw_desc_tail[ctx]);
+  endtask
+
+  task automatic doorbell(input int unsigned ctx);
+    reg_write(ctx_reg(ctx, CtxDescTail), fw_desc_tail[ctx]);
+  endtask
+
+  // take the next completion record of a context
+  task automatic wait_cpl(input int unsigned ctx, output dpk_tb_cpl_t cpl,
+                          input int unsigned budget = 20000, input bit advance = 1'b1);
+    logic [31:0] data;
+    longint unsigned start;
+    longint unsigned addr;
+    start = cycle;
+    cpl = cpl_decode(64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF);
+    forever begin
+      reg_read(ctx_reg(ctx, CtxCplTail), data);
+      if (data[15:0] != 16'(fw_cpl_head[ctx])) break;
+      if (cycle - start > budget) begin
+        fail($sformatf("context %0d wrote no completion within %0d cycles", ctx, budget));
+        return;
+      end
+      wait_cycles(8);
+    end
+    addr = fw_cpl_base[ctx] + 16 * fw_cpl_head[ctx];
+    if (!u_mem.store.written(addr)) fail($sformatf("completion slot 0x%08h never written", addr));
+    cpl = cpl_decode(u_mem.store.read64(addr), u_mem.store.read64(addr + 8));
+    if (advance) begin
+      fw_cpl_head[ctx] = (fw_cpl_head[ctx] + 1) % fw_cpl_size[ctx];
+      reg_write(ctx_reg(ctx, CtxCplHead), fw_cpl_head[ctx]);
+    end
+  endtask
+
+  task automatic expect_cpl(input dpk_tb_cpl_t cpl, input int unsigned ctx, input int unsigned tag,
+                            input int unsigned status, input int unsigned opcode,
+                            input int unsigned desc_index, input string what,
+                            input bit check_tag = 1'b1);
+    if (cpl.status != status)
+      fail($sformatf("%s: status %s, expected %s", what, status_name(cpl.status),
+                     status_name(status)));
+    if (check_tag && cpl.tag != tag)
+      fail($sformatf("%s: tag 0x%08h, expected 0x%08h", what, cpl.tag, tag));
+    if (check_tag && cpl.opcode != opcode)
+      fail($sformatf("%s: opcode %0d, expected %0d", what, cpl.opcode, opcode));
+    if (cpl.ctx != ctx) fail($sformatf("%s: context %0d, expected %0d", what, cpl.ctx, ctx));
+    if (cpl.desc_index != desc_index)
+      fail($sformatf("%s: descriptor index %0d, expected %0d", what, cpl.desc_index, desc_index));
+    if (cpl.w0[63:52] != '0 || cpl.w1[63:48] != '0)
+      fail($sformatf("%s: reserved completion bits set (0x%016h 0x%016h)", what, cpl.w0, cpl.w1));
+    if (cpl.cycles == 0 || cpl.cycles > cycle_budget)
+      fail($sformatf("%s: cycle count %0d", what, cpl.cycles));
+  endtask
+
+  // no completion and no ring movement for a while
+  task automatic expect_quiet(input int unsigned ctx, input int unsigned cycles, input string what);
+    logic [31:0] data;
+    wait_cycles(cycles);
+    reg_read(ctx_reg(ctx, CtxCplTail), data);
+    if (data[15:0] != 16'(fw_cpl_head[ctx]))
+      fail($sformatf("%s: context %0d wrote a completion", what, ctx));
+  endtask
+
+  // every burst since mark must be a ring access or a parameter block fetch
+  function automatic void check_shell_traffic(int unsigned mark, string what);
+    for (int unsigned i = mark; i < u_mem.store.bursts.size(); i++) begin
+      dpk_tb_bus_rec_t b;
+      longint unsigned offset;
+      bit ok;
+      b = u_mem.store.bursts[i];
+      ok = 1'b0;
+      if (b.addr >= MemBase && b.addr < MemBase + NumCtx * RegionBytes) begin
+        offset = (b.addr - MemBase) % RegionBytes;
+        if (!b.write && offset + 8 * b.beats <= OffDescEnd) ok = 1'b1;
+        if (!b.write && offset >= OffParam && offset + 8 * b.beats <= OffParamEnd) ok = 1'b1;
+        if (b.write && offset >= OffCpl && offset + 8 * b.beats <= OffCplEnd) ok = 1'b1;
+      end
+      if (!ok)
+        fail($sformatf("%s: %s burst of %0d beats at 0x%08h is not a ring or parameter access",
+                       what, b.write ? "write" : "read", b.beats, b.addr));
+    end
+  endfunction
+
+  function automatic int unsigned bus_mark();
+    return u_mem.store.bursts.size();
+  endfunction
+
+  function automatic int unsigned bursts_touching(int unsigned mark, longint unsigned lo,
+                                                  longint unsigned hi);
+    int unsigned count;
+    count = 0;
+    for (int unsigned i = mark; i < u_mem.store.bursts.size(); i++) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      if (b.addr < hi && b.addr + 8 * b.beats > lo) count++;
+    end
+    return count;
+  endfunction
+
+  // parameter sets read from the case files
+  dpk_tb_param_t param_hqc1;
+  dpk_tb_param_t param_small;
+
+  task automatic load_param(input string file, output dpk_tb_param_t p, output dpk_tb_block_t block);
+    logic [63:0] words[16];
+    foreach (words[i]) words[i] = 'x;
+    $readmemh({case_dir, "/", file}, words);
+    foreach (words[i]) begin
+      if ($isunknown(words[i])) $fatal(1, "case file %s/%s missing or short", case_dir, file);
+      block[i] = words[i];
+    end
+    p.n = words[0][15:0];
+    p.omega = words[0][23:16];
+    p.omega_r = words[0][31:24];
+    p.l = words[0][47:32];
+    p.n_mu = words[1][23:0];
+    p.threshold = words[1][55:32];
+    p.n1 = words[2][7:0];
+    p.k = words[2][15:8];
+    p.delta = words[2][23:16];
+    p.rm_dup = words[2][31:24];
+    p.field_poly = words[2][39:32];
+    p.dom_g = words[3][7:0];
+    p.dom_h = words[3][15:8];
+    p.dom_i = words[3][23:16];
+    p.dom_j = words[3][31:24];
+    p.dom_xof = words[3][39:32];
+    for (int i = 0; i < 8; i++) p.gen_poly[64*i+:64] = words[4+i];
+    if (param_block(p) != block) fail({"parameter block encoding disagrees with ", file});
+  endtask
+
+  task automatic load_cases();
+    dpk_tb_block_t block;
+    load_param("top_param_hqc1.hex", param_hqc1, block);
+    if (param_hqc1.n != 17669 || param_hqc1.omega != 66 || param_hqc1.omega_r != 75
+        || param_hqc1.l != 17664 || param_hqc1.n1 != 46 || param_hqc1.k != 16
+        || param_hqc1.delta != 15 || param_hqc1.rm_dup != 3 || param_hqc1.field_poly != 'h1D
+        || param_hqc1.n_mu != (1 << 24) / 17669 || param_hqc1.threshold != param_hqc1.n_mu * 17669)
+      fail("top_param_hqc1.hex does not hold the expected parameter set");
+    load_param("top_param_small.hex", param_small, block);
+  endtask
+
+  // descriptors with every buffer inside the context window
+  function automatic dpk_tb_desc_t job_desc(int unsigned ctx, int unsigned opcode, int unsigned tag,
+                                            int unsigned param_slot = 0);
+    dpk_tb_desc_t d;
+    longint unsigned base;
+    base = region(ctx);
+    d.opcode = opcode;
+    d.flags = (opcode == OpKeygen) ? 0 : desc_flags(0, 1'b0, 1'b1, 1'b0);
+    d.tag = tag;
+    d.addr[0] = base + OffParam + 128 * param_slot;
+    d.addr[1] = base + OffEk;
+    d.addr[2] = (opcode == OpEncaps) ? 0 : base + OffDk0;
+    d.addr[3] = (opcode == OpEncaps) ? 0 : base + OffDk1;
+    d.addr[4] = (opcode == OpKeygen) ? 0 : base + OffCt;
+    d.addr[5] = (opcode == OpKeygen) ? 0 : base + OffKey0;
+    d.addr[6] = (opcode == OpKeygen) ? 0 : base + OffKey1;
+    return d;
+  endfunction
+
+  // a job that ends at the descriptor check, for tests of the shell
+  function automatic dpk_tb_block_t quick_desc(int unsigned ctx, int unsigned tag);
+    dpk_tb_desc_t d;
+    d = job_desc(ctx, OpKeygen, tag);
+    d.opcode = 0;
+    return desc_block(d);
+  endfunction
+
+  task automatic put_param(input int unsigned ctx, input int unsigned slot, input dpk_tb_param_t p);
+    u_mem.store.write_block(region(ctx) + OffParam + 128 * slot, param_block(p));
+  endtask

@@ -1,0 +1,59 @@
+#!/usr/bin/env python3
+
+import argparse
+import pathlib
+
+import galois
+
+FIELD_POLY = 0x11D
+DOMAINS = {"g": 0x03, "h": 0x04, "i": 0x02, "j": 0x05, "xof": 0x01}
+
+
+def generator(delta):
+    field = galois.GF(2**8, irreducible_poly=FIELD_POLY)
+    alpha = field(2)
+    g = galois.Poly([1], field=field)
+    for i in range(1, 2 * delta + 1):
+        g *= galois.Poly([1, alpha**i], field=field)
+    # cross-check against the library's narrow-sense code of full length
+    code = galois.ReedSolomon(255, 255 - 2 * delta, field=field, alpha=alpha)
+    assert code.generator_poly == g
+    coeffs = [int(c) for c in g.coeffs[::-1]]
+    assert len(coeffs) == 2 * delta + 1 and coeffs[-1] == 1
+    return coeffs[:-1]
+
+
+def block(n, omega, omega_r, n1, k, delta, rm_dup):
+    l = n1 * 128 * rm_dup
+    n_mu = (1 << 24) // n
+    threshold = n_mu * n
+    assert n_mu * n <= 1 << 24 < (n_mu + 1) * n
+    assert l <= n and n1 - k == 2 * delta
+    words = [0] * 16
+    words[0] = n | omega << 16 | omega_r << 24 | l << 32
+    words[1] = n_mu | threshold << 32
+    words[2] = n1 | k << 8 | delta << 16 | rm_dup << 24 | (FIELD_POLY & 0xFF) << 32
+    words[3] = (DOMAINS["g"] | DOMAINS["h"] << 8 | DOMAINS["i"] << 16 | DOMAINS["j"] << 24
+                | DOMAINS["xof"] << 32)
+    poly = bytes(generator(delta)).ljust(64, b"\0")
+    for i in range(8):
+        words[4 + i] = int.from_bytes(poly[8 * i:8 * i + 8], "little")
+    return words
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("outdir", type=pathlib.Path)
+    args = parser.parse_args()
+    sets = {
+        "top_param_hqc1.hex": block(17669, 66, 75, 46, 16, 15, 3),
+        "top_param_small.hex": block(960, 10, 10, 3, 1, 1, 1),
+    }
+    args.outdir.mkdir(parents=True, exist_ok=True)
+    for name, words in sets.items():
+        text = "".join(f"{w:016x}\n" for w in words)
+        (args.outdir / name).write_text(text)
+
+
+if __name__ == "__main__":
+    main()

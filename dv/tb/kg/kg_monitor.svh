@@ -1,0 +1,114 @@
+  // completion record writes seen on the write address channel
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned cycle;
+    int unsigned entropy_start;
+    int unsigned entropy_end;
+    longint unsigned sweep_first;
+    longint unsigned sweep_last;
+    int unsigned sweep_entropy;
+  } kg_record_t;
+
+  logic [63:0] kg_entropy[$];
+  longint unsigned kg_entropy_cycle[$];
+  int unsigned kg_entropy_mark = 0;
+  kg_record_t kg_records[$];
+
+  // multiplier sweep of the job in progress, from the sequencer's unit enables
+  longint unsigned kg_sweep_first = 0;
+  longint unsigned kg_sweep_last = 0;
+  int unsigned kg_sweep_entropy = 0;
+  int unsigned kg_sweep_stall = 0;
+  bit kg_sweep_now;
+
+  // release edges counted after rst_n rises
+  int unsigned kg_release_edges = 0;
+  int unsigned kg_reset_errors = 0;
+
+  function automatic bit kg_is_cpl_slot(longint unsigned addr);
+    for (int c = 0; c < NumCtx; c++)
+      if (fw_cpl_size[c] != 0 && addr >= fw_cpl_base[c] && addr < fw_cpl_base[c] + 16 * fw_cpl_size[c])
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kg_entropy_mark = kg_entropy.size();
+      kg_sweep_first = 0;
+      kg_sweep_last = 0;
+      kg_sweep_entropy = 0;
+    end else begin
+      kg_sweep_now = (dut.seq_all_unit_en[UnitMul] === 1'b1);
+      if (kg_sweep_now) begin
+        if (kg_sweep_first == 0) kg_sweep_first = cycle;
+        kg_sweep_last = cycle;
+      end
+      if (entropy_valid && entropy_ready) begin
+        kg_entropy.push_back(entropy_data);
+        kg_entropy_cycle.push_back(cycle);
+        if (kg_sweep_first != 0) kg_sweep_entropy++;
+      end
+      if (kg_sweep_now && entropy_ready && !entropy_valid) kg_sweep_stall++;
+
+      if (m_axi_awvalid && m_axi_awready && kg_is_cpl_slot(m_axi_awaddr)) begin
+        kg_record_t r;
+        r.addr = m_axi_awaddr;
+        r.cycle = cycle;
+        r.entropy_start = kg_entropy_mark;
+        r.entropy_end = kg_entropy.size();
+        r.sweep_first = kg_sweep_first;
+        r.sweep_last = kg_sweep_last;
+        r.sweep_entropy = kg_sweep_entropy;
+        kg_records.push_back(r);
+        kg_entropy_mark = kg_entropy.size();
+        kg_sweep_first = 0;
+        kg_sweep_last = 0;
+        kg_sweep_entropy = 0;
+      end
+    end
+  end
+
+  // no port accepts or offers a transfer in reset and for two edges after its release
+  always @(posedge clk) begin
+    if (cycle > 2 && (!rst_n || kg_release_edges < 2)) begin
+      if (s_axil_awready || s_axil_wready || s_axil_arready || m_axi_rready || m_axi_bready
+          || entropy_ready || s_axil_bvalid || s_axil_rvalid || m_axi_awvalid || m_axi_wvalid
+          || m_axi_arvalid || key_valid || irq) begin
+        kg_reset_errors++;
+        fail($sformatf("port active %s reset (cycle %0d)", rst_n ? "in the release of" : "in",
+                       cycle));
+      end
+    end
+    if (!rst_n) kg_release_edges = 0;
+    else if (kg_release_edges < 2) kg_release_edges++;
+  end
+
+  // sweep in progress, for tests that act in its middle
+  task automatic kg_wait_sweep(input int unsigned delay, input int unsigned budget);
+    longint unsigned start;
+    start = cycle;
+    while (dut.seq_all_unit_en[UnitMul] !== 1'b1) begin
+      @(posedge clk);
+      if (cycle - start > budget) begin
+        fail($sformatf("multiplier sweep not seen within %0d cycles", budget));
+        return;
+      end
+    end
+    repeat (delay) @(posedge clk);
+    if (dut.seq_all_unit_en[UnitMul] !== 1'b1)
+      fail($sformatf("multiplier sweep over within %0d cycles of its start", delay));
+  endtask
+
+  // the observable stand-ins for empty RAMs, see the specification's power section
+  task automatic kg_expect_idle(input int unsigned cycles, input string what);
+    int unsigned busy_cycles;
+    busy_cycles = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (dut.ram_any_cs !== 1'b0 || dut.seq_all_unit_en !== '0) busy_cycles++;
+    end
+    if (busy_cycles != 0)
+      fail($sformatf("%s: RAM chip select or unit enables active in %0d of %0d idle cycles", what,
+                     busy_cycles, cycles));
+  endtask

@@ -1,0 +1,263 @@
+`ifdef DPK_MODEL
+  import "DPI-C" function void dpk_model_setup(
+    input int unsigned desc_index,
+    input int unsigned win_base,
+    input int unsigned win_end,
+    input int unsigned entropy_cutoff
+  );
+`endif
+
+  // buffers of a job, two slots per context so back-to-back jobs keep their outputs apart
+  localparam longint unsigned KgOffEk = 64'h8000;
+  localparam longint unsigned KgEkStride = 64'h2000;
+  localparam longint unsigned KgOffDk0 = 64'hC000;
+  localparam longint unsigned KgOffDk1 = 64'hD000;
+  localparam longint unsigned KgDkStride = 64'h200;
+
+  typedef struct {
+    int unsigned ctx;
+    int unsigned slot;
+    string set;
+    dpk_tb_block_t desc;
+    dpk_tb_block_t param;
+    int unsigned n;
+    longint unsigned ek;
+    longint unsigned dk0;
+    longint unsigned dk1;
+    longint unsigned cpl_addr;
+  } kg_job_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned id;
+  } kg_range_t;
+
+  dpk_tb_param_t kg_param[string];
+  dpk_tb_block_t kg_param_block[string];
+  kg_range_t kg_write_ranges[$];
+  kg_range_t kg_read_ranges[$];
+  int unsigned kg_entropy_cutoff = 16;
+  int unsigned kg_jobs_checked = 0;
+  int unsigned kg_jobs_expected = 0;
+  int unsigned kg_fill = 0;
+
+  // parameter sets, each checked against the values it must hold
+  task automatic kg_load(input string set, input int unsigned n, input int unsigned omega,
+                         input int unsigned omega_r, input int unsigned n1, input int unsigned k,
+                         input int unsigned delta, input int unsigned rm_dup);
+    dpk_tb_param_t p;
+    dpk_tb_block_t block;
+    load_param({set, ".hex"}, p, block);
+    if (p.n != n || p.omega != omega || p.omega_r != omega_r || p.n1 != n1 || p.k != k
+        || p.delta != delta || p.rm_dup != rm_dup || p.l != n1 * 128 * rm_dup
+        || p.n_mu != (1 << 24) / n || p.threshold != p.n_mu * n || p.field_poly != 'h1D
+        || p.gen_poly[7:0] == 0)
+      fail({set, ".hex does not hold the expected parameter set"});
+    kg_param[set] = p;
+    kg_param_block[set] = block;
+  endtask
+
+  task automatic kg_load_all();
+    kg_load("kg_param_hqc1", 17669, 66, 75, 46, 16, 15, 3);
+    kg_load("kg_param_hqc1w", 17669, 67, 75, 46, 16, 15, 3);
+    kg_load("kg_param_hqc3", 35851, 100, 114, 56, 24, 16, 5);
+    kg_load("kg_param_hqc3w", 35851, 101, 114, 56, 24, 16, 5);
+    kg_load("kg_param_hqc5", 57637, 131, 149, 90, 32, 29, 5);
+    kg_load("kg_param_hqc5w", 57637, 132, 149, 90, 32, 29, 5);
+  endtask
+
+  task automatic kg_open(input int unsigned ctx, input int unsigned size = 8);
+    ctx_open(ctx, size, size);
+    kg_write_ranges.push_back('{fw_cpl_base[ctx], fw_cpl_base[ctx] + 16 * size, 0});
+    kg_read_ranges.push_back('{fw_desc_base[ctx], fw_desc_base[ctx] + 128 * size, 0});
+  endtask
+
+  function automatic void kg_prefill(longint unsigned addr, int unsigned bytes);
+    for (int unsigned i = 0; i < bytes / 8; i++) begin
+      u_mem.store.write64(addr + 8 * i, mix64(64'hF111_0000_0000_0000 + 64'(kg_fill)));
+      kg_fill++;
+    end
+  endfunction
+
+  // descriptor for one lane, buffers prefilled so that a missing write shows
+  function automatic kg_job_t kg_make(input int unsigned ctx, input int unsigned slot,
+                                      input string set, input longint unsigned ek_shift = 0);
+    kg_job_t job;
+    dpk_tb_desc_t d;
+    int unsigned buffer;
+    buffer = slot % 2;
+    job.ctx = ctx;
+    job.slot = slot;
+    job.set = set;
+    job.param = kg_param_block[set];
+    job.n = kg_param[set].n;
+    job.ek = region(ctx) + KgOffEk + KgEkStride * buffer + ek_shift;
+    job.dk0 = region(ctx) + KgOffDk0 + KgDkStride * buffer;
+    job.dk1 = region(ctx) + KgOffDk1 + KgDkStride * buffer;
+    job.cpl_addr = 0;
+    d.opcode = OpKeygen;
+    d.flags = desc_flags(0, 1'b0, 1'b0, 1'b0);
+    d.tag = 32'h4B00_0000 | (ctx << 16) | (slot << 8) | (kg_fill & 8'hFF);
+    d.addr[0] = region(ctx) + OffParam + 128 * (slot % 32);
+    d.addr[1] = job.ek;
+    d.addr[2] = job.dk0;
+    d.addr[3] = job.dk1;
+    for (int i = 4; i < 7; i++) d.addr[i] = 0;
+    job.desc = desc_block(d);
+    return job;
+  endfunction
+
+  // place the parameter block, the prefilled outputs and the descriptor, optionally ring
+  task automatic kg_post(input int unsigned ctx, input string set, output kg_job_t job,
+                         input bit ring = 1'b1, input longint unsigned ek_shift = 0);
+    int unsigned slot;
+    int unsigned ek_len;
+    job = kg_make(ctx, fw_desc_tail[ctx], set, ek_shift);
+    ek_len = ek_bytes(job.n);
+    u_mem.store.write_block(job.desc[1], job.param);
+    kg_prefill(job.ek, ek_len);
+    kg_prefill(job.dk0, DkBytes);
+    kg_prefill(job.dk1, DkBytes);
+    kg_write_ranges.push_back('{job.ek, job.ek + ek_len, 0});
+    kg_write_ranges.push_back('{job.dk0, job.dk0 + DkBytes, 0});
+    kg_write_ranges.push_back('{job.dk1, job.dk1 + DkBytes, 1});
+    kg_read_ranges.push_back('{job.desc[1], job.desc[1] + 128, 0});
+    post(ctx, job.desc, slot, ring);
+    if (slot != job.slot) fail("descriptor slot bookkeeping");
+  endtask
+
+  function automatic int kg_find_record(longint unsigned addr);
+    for (int i = kg_records.size() - 1; i >= 0; i--) if (kg_records[i].addr == addr) return i;
+    return -1;
+  endfunction
+
+  // completion of the context's next record, checked against the job
+  task automatic kg_collect(inout kg_job_t job, input int unsigned status,
+                            input int unsigned budget, output kg_record_t rec);
+    dpk_tb_cpl_t cpl;
+    int index;
+    job.cpl_addr = fw_cpl_base[job.ctx] + 16 * fw_cpl_head[job.ctx];
+    wait_cpl(job.ctx, cpl, budget);
+    expect_cpl(cpl, job.ctx, job.desc[0][63:32], status, OpKeygen, job.slot,
+               $sformatf("%s job on context %0d slot %0d", job.set, job.ctx, job.slot));
+    index = kg_find_record(job.cpl_addr);
+    if (index < 0) begin
+      fail($sformatf("no record write to 0x%08h seen, %0d entropy words taken, sweep %s, unit enables %b",
+                     job.cpl_addr, kg_entropy.size() - kg_entropy_mark,
+                     kg_sweep_first == 0 ? "not started" : "started", dut.seq_all_unit_en));
+      rec = '{default: 0};
+      return;
+    end
+    rec = kg_records[index];
+    $display("%s: context %0d slot %0d status %s, %0d cycles, %0d entropy words", job.set,
+             job.ctx, job.slot, status_name(cpl.status), cpl.cycles,
+             rec.entropy_end - rec.entropy_start);
+    if (status == StOk) kg_score(job, cpl, rec);
+    kg_jobs_checked++;
+  endtask
+
+  // outputs against the reference model
+  task automatic kg_score(input kg_job_t job, input dpk_tb_cpl_t cpl, input kg_record_t rec);
+`ifdef DPK_MODEL
+    longint unsigned desc_words[16];
+    longint unsigned param_words[16];
+    longint unsigned image_addr[];
+    longint unsigned image_data[];
+    longint unsigned entropy[];
+    longint unsigned write_addr[];
+    longint unsigned write_data[];
+    longint unsigned cpl_words[2];
+    longint unsigned key_words[8];
+    int unsigned write_count;
+    int unsigned key_count;
+    int unsigned ek_len;
+    int unsigned ek_seen;
+    int unsigned dk_seen;
+    int result;
+    foreach (desc_words[i]) desc_words[i] = job.desc[i];
+    foreach (param_words[i]) param_words[i] = job.param[i];
+    image_addr = new[0];
+    image_data = new[0];
+    entropy = new[rec.entropy_end - rec.entropy_start];
+    foreach (entropy[i]) entropy[i] = kg_entropy[rec.entropy_start + i];
+    write_addr = new[4096];
+    write_data = new[4096];
+    dpk_model_setup(job.slot, 32'(region(job.ctx)), 32'(region(job.ctx) + RegionBytes),
+                    kg_entropy_cutoff);
+    result = dpk_model_run_job(job.ctx, desc_words, param_words, image_addr, image_data, entropy,
+                               write_addr, write_data, write_count, cpl_words, key_words,
+                               key_count);
+    if (result != 0) begin
+      fail($sformatf("reference model returned %0d on %0d entropy words", result, entropy.size()));
+      return;
+    end
+    if (cpl_words[0] != cpl.w0)
+      fail($sformatf("record word 0 is 0x%016h, model 0x%016h", cpl.w0, cpl_words[0]));
+    if (cpl_words[1][63:32] != cpl.w1[63:32])
+      fail($sformatf("record word 1 is 0x%016h, model 0x%016h", cpl.w1, cpl_words[1]));
+    if (key_count != 0) fail("model delivered a key for key generation");
+
+    ek_len = ek_bytes(job.n);
+    ek_seen = 0;
+    dk_seen = 0;
+    for (int unsigned i = 0; i < write_count; i++) begin
+      longint unsigned addr;
+      logic [63:0] share0;
+      logic [63:0] share1;
+      logic [63:0] value;
+      addr = write_addr[i];
+      if (addr >= job.ek && addr < job.ek + ek_len) begin
+        value = u_mem.store.read64(addr);
+        if (value != write_data[i])
+          fail($sformatf("ek word %0d is 0x%016h, model 0x%016h", (addr - job.ek) / 8, value,
+                         write_data[i]));
+        ek_seen++;
+      end else if (addr >= job.dk0 && addr < job.dk0 + DkBytes) begin
+        share0 = u_mem.store.read64(addr);
+        share1 = u_mem.store.read64(job.dk1 + (addr - job.dk0));
+        value = share0 ^ share1;
+        if (value != write_data[i])
+          fail($sformatf("dk word %0d recombines to 0x%016h, model 0x%016h", (addr - job.dk0) / 8,
+                         value, write_data[i]));
+        if (share0 == share1 || share0 == value || share1 == value)
+          fail($sformatf("dk word %0d written unmasked (0x%016h, 0x%016h)", (addr - job.dk0) / 8,
+                         share0, share1));
+        dk_seen++;
+      end else begin
+        fail($sformatf("model wrote 0x%08h outside the job's buffers", addr));
+      end
+    end
+    if (ek_seen != ek_len / 8 || dk_seen != DkBytes / 8)
+      fail($sformatf("model gave %0d ek and %0d dk words, expected %0d and %0d", ek_seen, dk_seen,
+                     ek_len / 8, DkBytes / 8));
+`else
+    fail("built without the reference model, outputs cannot be checked");
+`endif
+  endtask
+
+  function automatic bit kg_inside(ref kg_range_t ranges[$], input dpk_tb_bus_rec_t b);
+    foreach (ranges[i])
+      if (b.addr >= ranges[i].lo && b.addr + 8 * b.beats <= ranges[i].hi && b.id == ranges[i].id)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // every burst of the test hits a buffer of a job with the right share ID
+  function automatic void kg_check_bursts();
+    foreach (u_mem.store.bursts[i]) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      if (b.write ? !kg_inside(kg_write_ranges, b) : !kg_inside(kg_read_ranges, b))
+        fail($sformatf("%s burst of %0d beats at 0x%08h with ID %0d is outside the job buffers",
+                       b.write ? "write" : "read", b.beats, b.addr, b.id));
+    end
+    if (u_key.cfg.beats.size() != 0) fail("key generation sent beats on the key port");
+  endfunction
+
+  task automatic kg_finish();
+    kg_check_bursts();
+    if (kg_jobs_checked < kg_jobs_expected || kg_jobs_expected == 0)
+      fail($sformatf("%0d of %0d jobs checked", kg_jobs_checked, kg_jobs_expected));
+    finish_test();
+  endtask

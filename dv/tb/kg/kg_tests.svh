@@ -1,0 +1,333 @@
+  localparam int unsigned KgJobBudget = 400000;
+  localparam logic [31:0] KgCtrlEnable = 32'h1;
+  localparam logic [31:0] KgCtrlAbort = 32'h2;
+
+  function automatic logic [11:0] kg_ctrl(int unsigned ctx);
+    return ctx_reg(ctx, CtxCtrl);
+  endfunction
+
+  // context registers after a job that ended with the given status
+  task automatic kg_expect_ctx(input int unsigned ctx, input bit enable, input bit pending,
+                               input int unsigned status, input int unsigned head,
+                               input string what);
+    reg_expect(ctx_reg(ctx, CtxCtrl), {31'd0, enable}, 32'h0000_0003, {what, ", CTRL"});
+    reg_expect(ctx_reg(ctx, CtxStatus), {16'd0, 8'(status), 6'd0, pending, 1'b0},
+               32'h0000_FF0B, {what, ", context STATUS"});
+    reg_expect(ctx_reg(ctx, CtxDescHead), head, 32'h0000_FFFF, {what, ", DESC_HEAD"});
+    reg_expect(ctx_reg(ctx, CtxIrq), 32'h1, 32'h3, {what, ", IRQ"});
+  endtask
+
+  // one job per parameter set, the two largest sets in a target of their own
+  task automatic test_kg_basic(input bit largest);
+    string sets[$];
+    kg_job_t job;
+    kg_record_t rec;
+    int unsigned ctx;
+    kg_load_all();
+    if (largest) sets = '{"kg_param_hqc5", "kg_param_hqc5w"};
+    else sets = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w"};
+    cycle_budget = 100000 + sets.size() * KgJobBudget;
+    kg_jobs_expected = sets.size();
+    foreach (sets[i]) begin
+      ctx = largest ? 14 + i : 3 * i;
+      kg_open(ctx);
+      kg_post(ctx, sets[i], job);
+      kg_collect(job, StOk, KgJobBudget, rec);
+      kg_expect_ctx(ctx, 1'b1, 1'b0, StOk, 1, sets[i]);
+    end
+    kg_expect_idle(500, "after the last job");
+  endtask
+
+  // two jobs on each of four contexts, posted before the first one ends
+  task automatic test_kg_back_to_back();
+    int unsigned contexts[4] = '{2, 5, 9, 14};
+    kg_job_t jobs[8];
+    kg_record_t rec;
+    int unsigned first;
+    kg_load_all();
+    cycle_budget = 8 * 120000;
+    kg_jobs_expected = 8;
+    foreach (contexts[i]) kg_open(contexts[i]);
+    first = kg_records.size();
+    for (int j = 0; j < 2; j++)
+      foreach (contexts[i])
+        kg_post(contexts[i], ((i + j) % 2 == 0) ? "kg_param_hqc1" : "kg_param_hqc1w",
+                jobs[4 * j + i], 1'b0);
+    foreach (contexts[i]) doorbell(contexts[i]);
+
+    for (int j = 0; j < 2; j++) foreach (contexts[i]) kg_collect(jobs[4 * j + i], StOk, 8 * 60000, rec);
+
+    // round robin from the context after the last one admitted
+    if (kg_records.size() - first != 8)
+      fail($sformatf("%0d record writes for 8 jobs", kg_records.size() - first));
+    else
+      for (int r = 0; r < 8; r++)
+        if (kg_records[first+r].addr != jobs[r].cpl_addr)
+          fail($sformatf("record %0d written to 0x%08h, expected context %0d slot %0d at 0x%08h",
+                         r, kg_records[first+r].addr, jobs[r].ctx, jobs[r].slot,
+                         jobs[r].cpl_addr));
+    foreach (contexts[i]) kg_expect_ctx(contexts[i], 1'b1, 1'b0, StOk, 2, "back to back");
+    kg_expect_idle(500, "after the last job");
+  endtask
+
+  // random backpressure on every channel, entropy gaps and a long entropy stall in the sweep
+  task automatic test_kg_backpressure();
+    kg_job_t job;
+    kg_record_t rec;
+    int unsigned stall_before;
+    kg_load_all();
+    cycle_budget = 2 * 300000;
+    kg_jobs_expected = 2;
+    u_mem.cfg.backpressure(60);
+    u_axil.ready_pct = 60;
+    u_axil.order = 3;
+    u_entropy.cfg.valid_pct = 40;
+    u_entropy.cfg.seed = 64'hB5C0_0000_0000_0001;
+    reg_write(RegReseedLimit, 32'd32);
+
+    for (int round = 0; round < 2; round++) begin
+      int unsigned ctx;
+      ctx = round == 0 ? 3 : 11;
+      kg_open(ctx);
+      stall_before = kg_sweep_stall;
+      // the second ek starts 24 bytes before a 4 KB page
+      kg_post(ctx, round == 0 ? "kg_param_hqc1" : "kg_param_hqc1w", job, 1'b1,
+              round == 0 ? 0 : 64'hFE8);
+      fork
+        begin
+          kg_wait_sweep(400 + 300 * round, 200000);
+          u_entropy.cfg.valid_pct = 0;
+          repeat (3000) @(posedge clk);
+          u_entropy.cfg.valid_pct = 40;
+        end
+        kg_collect(job, StOk, 300000, rec);
+      join
+      if (kg_sweep_stall - stall_before < 100)
+        fail($sformatf("the entropy stall in the sweep met only %0d waiting cycles",
+                       kg_sweep_stall - stall_before));
+      $display("round %0d: %0d cycles of the sweep waited for entropy", round,
+               kg_sweep_stall - stall_before);
+    end
+  endtask
+
+  // reseeds falling due in the middle of the job
+  task automatic test_kg_reseed();
+    kg_job_t job;
+    kg_record_t rec;
+    int unsigned words;
+    int unsigned in_sweep;
+    kg_load_all();
+    cycle_budget = 3 * 250000;
+    kg_jobs_expected = 3;
+    kg_open(6);
+
+    // no reseed within the job
+    reg_write(RegReseedLimit, 32'd0);
+    kg_post(6, "kg_param_hqc1", job);
+    kg_collect(job, StOk, 250000, rec);
+    words = rec.entropy_end - rec.entropy_start;
+    if (words != 40) fail($sformatf("RESEED_LIMIT 0: %0d entropy words, expected 40", words));
+
+    // a short limit, changed while the job runs, which keeps its snapshot
+    for (int round = 0; round < 2; round++) begin
+      reg_write(RegReseedLimit, round == 0 ? 32'd16 : 32'd5);
+      u_entropy.cfg.valid_pct = round == 0 ? 100 : 50;
+      kg_post(6, round == 0 ? "kg_param_hqc1w" : "kg_param_hqc1", job);
+      kg_wait_sweep(10, 200000);
+      reg_write(RegReseedLimit, 32'd0);
+      kg_collect(job, StOk, 250000, rec);
+      words = rec.entropy_end - rec.entropy_start;
+      in_sweep = 0;
+      for (int unsigned i = rec.entropy_start; i < rec.entropy_end; i++)
+        if (kg_entropy_cycle[i] > rec.sweep_first && kg_entropy_cycle[i] < rec.sweep_last)
+          in_sweep++;
+      $display("limit %0d: %0d entropy words, %0d inside the sweep", round == 0 ? 16 : 5, words,
+               in_sweep);
+      if (words < 40 + 24 || (words - 40) % 24 != 0)
+        fail($sformatf("%0d entropy words, expected 40 and whole reseeds of 24", words));
+      if (in_sweep < 24) fail("no reseed taken inside the multiplier sweep");
+    end
+  endtask
+
+  // error responses on a write of the job, then a job on another context
+  task automatic test_kg_bus_err();
+    kg_job_t job;
+    kg_record_t rec;
+    kg_load_all();
+    cycle_budget = 4 * 200000;
+    kg_jobs_expected = 4;
+    kg_open(2);
+    kg_open(7);
+
+    for (int round = 0; round < 2; round++) begin
+      kg_post(2, "kg_param_hqc1", job, 1'b0);
+      // SLVERR on a word of s, then DECERR on the share-1 dk buffer
+      u_mem.cfg.err_resp = round == 0 ? RespSlvErr : RespDecErr;
+      u_mem.cfg.err_lo = round == 0 ? job.ek + 32 + 8 * 100 : job.dk1 + 8;
+      u_mem.cfg.err_hi = u_mem.cfg.err_lo + 8;
+      doorbell(2);
+      kg_collect(job, StBus, 200000, rec);
+      u_mem.cfg.err_lo = 0;
+      u_mem.cfg.err_hi = 0;
+      kg_expect_ctx(2, 1'b1, 1'b0, StBus, round + 1, "after BUS");
+      reg_write(ctx_reg(2, CtxIrq), 32'h1);
+      kg_expect_idle(300, "after BUS");
+
+      kg_post(7, round == 0 ? "kg_param_hqc1w" : "kg_param_hqc1", job);
+      kg_collect(job, StOk, 200000, rec);
+      reg_write(ctx_reg(7, CtxIrq), 32'h1);
+    end
+  endtask
+
+  // abort in the sweep, the pending descriptor stays until the context is enabled again
+  task automatic test_kg_abort();
+    kg_job_t job;
+    kg_job_t held;
+    kg_record_t rec;
+    kg_load_all();
+    cycle_budget = 3 * 200000 + 50000;
+    kg_jobs_expected = 3;
+    kg_open(4);
+    kg_open(9);
+
+    kg_post(4, "kg_param_hqc1", job);
+    kg_post(4, "kg_param_hqc1w", held);
+    kg_wait_sweep(800, 200000);
+    reg_write(kg_ctrl(4), KgCtrlAbort);
+    kg_collect(job, StAbort, 100000, rec);
+    kg_expect_ctx(4, 1'b0, 1'b1, StAbort, 1, "after ABORT");
+    expect_quiet(4, 3000, "aborted context");
+    kg_expect_idle(300, "after ABORT");
+
+    kg_post(9, "kg_param_hqc1w", job);
+    kg_collect(job, StOk, 200000, rec);
+
+    reg_write(kg_ctrl(4), KgCtrlEnable);
+    kg_collect(held, StOk, 200000, rec);
+    kg_expect_ctx(4, 1'b1, 1'b0, StOk, 2, "held descriptor");
+  endtask
+
+  // alarm in the sweep, record once the input is low, admission only after ALARM_CLEAR
+  task automatic test_kg_alarm();
+    kg_job_t job;
+    kg_record_t rec;
+    longint unsigned raised;
+    longint unsigned seen;
+    int unsigned record_count;
+    int unsigned beat_mark;
+    int unsigned zeroize_cs;
+    logic [31:0] data;
+    kg_load_all();
+    cycle_budget = 2 * 200000 + 100000;
+    kg_jobs_expected = 2;
+    kg_open(1);
+    kg_post(1, "kg_param_hqc1", job);
+    kg_wait_sweep(1000, 200000);
+
+    // asynchronous rise between clock edges
+    #3;
+    alarm = 1'b1;
+    raised = cycle;
+    while (irq !== 1'b1 && cycle - raised < 20) @(posedge clk);
+    seen = cycle;
+    if (seen - raised > 6) fail($sformatf("irq_o high %0d cycles after the alarm", seen - raised));
+    beat_mark = u_mem.store.wbeats.size();
+    record_count = kg_records.size();
+
+    // zeroization while the input stays high, and no record yet
+    zeroize_cs = 0;
+    repeat (4000) begin
+      @(posedge clk);
+      if (dut.ram_any_cs === 1'b1) zeroize_cs++;
+    end
+    if (zeroize_cs == 0) fail("no RAM chip select during the alarm, RAMs not zeroized");
+    reg_expect(RegStatus, 32'h3, 32'h3, "STATUS with the alarm input high");
+    reg_expect(RegIrqStatus, 32'h1_0000, 32'h1_0000, "IRQ_STATUS with the alarm input high");
+    if (kg_records.size() != record_count) fail("record written while the alarm input is high");
+    reg_expect(ctx_reg(1, CtxCplTail), 0, 32'hFFFF, "CPL_TAIL with the alarm input high");
+
+    #3;
+    alarm = 1'b0;
+    kg_collect(job, StAlarm, 50000, rec);
+    for (int unsigned i = beat_mark; i < u_mem.store.wbeats.size(); i++) begin
+      dpk_tb_wbeat_t w;
+      w = u_mem.store.wbeats[i];
+      if (w.cycle > seen + 2 && w.cycle < rec.cycle && (w.strb != 0 || w.data != 0))
+        fail($sformatf("write beat at 0x%08h with data after the alarm (cycle %0d)", w.addr,
+                       w.cycle));
+    end
+    reg_expect(RegStatus, 32'h1, 32'h3, "STATUS after the alarm input fell");
+    if (irq !== 1'b1) fail("irq_o fell before ALARM_CLEAR");
+    reg_read(ctx_reg(1, CtxCtrl), data);
+    if (data[0] !== 1'b1) fail("alarm cleared ENABLE");
+    kg_expect_idle(300, "after ALARM");
+
+    // admission waits for ALARM_CLEAR
+    kg_open(6);
+    kg_post(6, "kg_param_hqc1w", job);
+    expect_quiet(6, 3000, "admission with the alarm latched");
+    reg_expect(ctx_reg(6, CtxDescHead), 0, 32'hFFFF, "DESC_HEAD with the alarm latched");
+    reg_expect(RegStatus, 32'h0, 32'h4, "BUSY with the alarm latched");
+    reg_write(RegAlarmClear, 32'h1);
+    kg_collect(job, StOk, 200000, rec);
+    reg_expect(RegStatus, 32'h0, 32'h3, "STATUS after ALARM_CLEAR");
+    reg_expect(RegIrqStatus, 32'h0, 32'h1_0000, "IRQ_STATUS after ALARM_CLEAR");
+    if (irq !== 1'b0) fail("irq_o high after ALARM_CLEAR");
+    $display("alarm seen by irq_o %0d cycles after it rose", seen - raised);
+  endtask
+
+  // reset in the middle of a job, an access in the first cycle after it, then a clean job
+  task automatic test_kg_reset();
+    kg_job_t job;
+    kg_record_t rec;
+    logic [31:0] data;
+    logic [1:0] resp;
+    int unsigned records;
+    kg_load_all();
+    cycle_budget = 3 * 200000;
+    kg_jobs_expected = 1;
+
+    for (int round = 0; round < 2; round++) begin
+      u_mem.cfg.backpressure(70);
+      kg_open(0);
+      kg_post(0, "kg_param_hqc1", job);
+      if (round == 0) kg_wait_sweep(1500, 200000);
+      else begin
+        while (kg_entropy.size() == kg_entropy_mark) @(posedge clk);
+        repeat (5) @(posedge clk);
+      end
+      records = kg_records.size();
+
+      @(negedge clk);
+      #2;
+      rst_n = 1'b0;
+      repeat (4 + 3 * round) @(negedge clk);
+      rst_n = 1'b1;
+      if (round == 0) begin
+        u_axil.read32(RegId, data, resp, 1'b1);
+        if (resp !== RespOkay || data !== BlockId)
+          fail($sformatf("read in the first cycle after reset: resp %b data 0x%08h", resp, data));
+      end else begin
+        u_axil.write32(RegReseedLimit, 32'h0000_0123, resp, 4'hF, 1'b1);
+        if (resp !== RespOkay) fail($sformatf("write in the first cycle after reset: resp %b", resp));
+        reg_expect(RegReseedLimit, 32'h123, '1, "RESEED_LIMIT written in the first cycle");
+        reg_write(RegReseedLimit, 32'd4096);
+      end
+
+      // registers at their reset values, nothing of the lost job left
+      u_mem.cfg.zero_wait();
+      reg_poll(RegStatus, 32'h8, 32'h0, 50000, "zeroization after reset");
+      reg_expect(RegStatus, 32'h0, 32'hF0F, "STATUS after reset");
+      reg_expect(ctx_reg(0, CtxCtrl), 32'h0, '1, "CTRL after reset");
+      reg_expect(ctx_reg(0, CtxDescHead), 32'h0, '1, "DESC_HEAD after reset");
+      reg_expect(ctx_reg(0, CtxCplTail), 32'h0, '1, "CPL_TAIL after reset");
+      reg_expect(ctx_reg(0, CtxStatus), 32'h4, '1, "context STATUS after reset");
+      if (round == 0) reg_expect(RegReseedLimit, 32'd4096, '1, "RESEED_LIMIT after reset");
+      if (kg_records.size() != records) fail("record written for the job cut by reset");
+      kg_expect_idle(300, "after reset");
+    end
+
+    kg_open(0);
+    kg_post(0, "kg_param_hqc1w", job);
+    kg_collect(job, StOk, 200000, rec);
+  endtask

@@ -1,0 +1,7 @@
++incdir+dv/tb
+dv/tb/dpk_tb_pkg.sv
+dv/tb/dpk_tb_axil_driver.sv
+dv/tb/dpk_tb_axi_mem.sv
+dv/tb/dpk_tb_entropy.sv
+dv/tb/dpk_tb_key_sink.sv
+dv/tb/tb_dpk_top.sv

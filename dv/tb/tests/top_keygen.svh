@@ -1,0 +1,173 @@
+  function automatic bit range_written(longint unsigned addr, int unsigned bytes);
+    for (longint unsigned a = addr; a < addr + bytes; a++) if (!u_mem.store.written(a)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // one keygen with one lane at the smallest parameter set
+  task automatic test_keygen();
+    int unsigned ctx;
+    int unsigned slot;
+    int unsigned mark;
+    int unsigned entropy_mark;
+    int unsigned m;
+    int unsigned ek_len;
+    longint unsigned ek;
+    longint unsigned dk0;
+    longint unsigned dk1;
+    dpk_tb_desc_t d;
+    dpk_tb_cpl_t cpl;
+    logic [63:0] share0[12];
+    logic [63:0] share1[12];
+    logic [63:0] last_word;
+    bit differ;
+    bit nonzero0;
+    bit nonzero1;
+    string dump_file;
+
+    cycle_budget = 600000;
+    ctx = 0;
+    load_cases();
+    m = words_of(param_hqc1.n);
+    ek_len = ek_bytes(param_hqc1.n);
+
+    // ek crosses a 4 KB boundary so the manager has to split its bursts
+    ek = region(ctx) + 64'h6C00;
+    dk0 = region(ctx) + 64'h7800;
+    dk1 = region(ctx) + 64'h7900;
+    put_param(ctx, 0, param_hqc1);
+    ctx_open(ctx, 8, 8);
+    u_mem.cfg.backpressure(80);
+    u_entropy.cfg.valid_pct = 80;
+    u_entropy.cfg.seed = 64'h0123_4567_89AB_CDEF;
+
+    d = job_desc(ctx, OpKeygen, 32'h4B47_0001);
+    d.addr[1] = ek;
+    d.addr[2] = dk0;
+    d.addr[3] = dk1;
+    mark = bus_mark();
+    entropy_mark = u_entropy.cfg.taken.size();
+    post(ctx, desc_block(d), slot);
+    wait_cpl(ctx, cpl, 500000);
+    expect_cpl(cpl, ctx, d.tag, StOk, OpKeygen, slot, "keygen");
+    $display("keygen: %0d cycles from admission to completion", cpl.cycles);
+
+    // buffers written in full, nothing else touched
+    if (!range_written(ek, ek_len)) fail("ek buffer not written in full");
+    if (!range_written(dk0, DkBytes)) fail("dk share 0 not written in full");
+    if (!range_written(dk1, DkBytes)) fail("dk share 1 not written in full");
+    for (int unsigned i = mark; i < u_mem.store.bursts.size(); i++) begin
+      dpk_tb_bus_rec_t b;
+      longint unsigned hi;
+      b = u_mem.store.bursts[i];
+      hi = b.addr + 8 * b.beats;
+      if (b.write && !((b.addr >= ek && hi <= ek + ek_len) || (b.addr >= dk0 && hi <= dk0 + DkBytes)
+                       || (b.addr >= dk1 && hi <= dk1 + DkBytes)
+                       || (b.addr >= fw_cpl_base[ctx] && hi <= fw_cpl_base[ctx] + 16 * 8)))
+        fail($sformatf("keygen wrote %0d beats at 0x%08h", b.beats, b.addr));
+      if (!b.write && !((b.addr >= region(ctx) + OffParam && hi <= region(ctx) + OffParam + 128)
+                        || (b.addr >= fw_desc_base[ctx] && hi <= fw_desc_base[ctx] + 128 * 8)))
+        fail($sformatf("keygen read %0d beats at 0x%08h", b.beats, b.addr));
+    end
+
+    // s has no bits at or above n
+    last_word = u_mem.store.read64(ek + 32 + 8 * (m - 1));
+    if ((last_word >> (param_hqc1.n % 64)) != 0)
+      fail($sformatf("s word %0d has bits above n: 0x%016h", m - 1, last_word));
+
+    // dk shares differ, and seed_KEM and sigma recombine to the entropy draws
+    differ = 1'b0;
+    nonzero0 = 1'b0;
+    nonzero1 = 1'b0;
+    for (int i = 0; i < 12; i++) begin
+      share0[i] = u_mem.store.read64(dk0 + 8 * i);
+      share1[i] = u_mem.store.read64(dk1 + 8 * i);
+      if (share0[i] != share1[i]) differ = 1'b1;
+      if (share0[i] != 0) nonzero0 = 1'b1;
+      if (share1[i] != 0) nonzero1 = 1'b1;
+    end
+    if (!differ) fail("dk shares are equal");
+    if (!nonzero0 || !nonzero1) fail("a dk share is all zero");
+    if (u_entropy.cfg.taken.size() < entropy_mark + PrngSeedWords + 16)
+      fail($sformatf("keygen took %0d entropy words", u_entropy.cfg.taken.size() - entropy_mark));
+    else begin
+      for (int j = 0; j < 4; j++) begin
+        logic [63:0] seed_kem;
+        logic [63:0] sigma;
+        seed_kem = u_entropy.cfg.taken[entropy_mark + 24 + j]
+            ^ u_entropy.cfg.taken[entropy_mark + 28 + j];
+        sigma = u_entropy.cfg.taken[entropy_mark + 32 + j]
+            ^ u_entropy.cfg.taken[entropy_mark + 36 + j];
+        if ((share0[8+j] ^ share1[8+j]) != seed_kem)
+          fail($sformatf("seed_KEM word %0d does not match the entropy draw", j));
+        if ((share0[4+j] ^ share1[4+j]) != sigma)
+          fail($sformatf("sigma word %0d does not match the entropy draw", j));
+      end
+    end
+    if (u_key.cfg.beats.size() != 0) fail("keygen used the key port");
+
+    // dump for the hash and product check
+    if ($value$plusargs("dump=%s", dump_file)) begin
+      int fd;
+      dpk_tb_block_t pb;
+      fd = $fopen(dump_file, "w");
+      if (fd == 0) $fatal(1, "cannot write %s", dump_file);
+      pb = param_block(param_hqc1);
+      for (int i = 0; i < 16; i++) $fwrite(fd, "param %016h\n", pb[i]);
+      for (int unsigned i = entropy_mark; i < u_entropy.cfg.taken.size(); i++)
+        $fwrite(fd, "entropy %016h\n", u_entropy.cfg.taken[i]);
+      for (int unsigned i = 0; i < ek_len / 8; i++)
+        $fwrite(fd, "ek %016h\n", u_mem.store.read64(ek + 8 * i));
+      for (int i = 0; i < 12; i++) $fwrite(fd, "dk %016h %016h\n", share0[i], share1[i]);
+      $fclose(fd);
+    end
+
+`ifdef DPK_MODEL
+    check_against_model(ctx, desc_block(d), param_block(param_hqc1), entropy_mark, cpl);
+`endif
+  endtask
+
+`ifdef DPK_MODEL
+  // expected writes of a two-share buffer are compared as share 0 xor share 1
+  task automatic check_against_model(input int unsigned ctx, input dpk_tb_block_t desc,
+                                     input dpk_tb_block_t param, input int unsigned entropy_mark,
+                                     input dpk_tb_cpl_t cpl);
+    longint unsigned desc_words[16];
+    longint unsigned param_words[16];
+    longint unsigned image_addr[];
+    longint unsigned image_data[];
+    longint unsigned entropy[];
+    longint unsigned write_addr[];
+    longint unsigned write_data[];
+    longint unsigned cpl_words[2];
+    longint unsigned key_words[8];
+    int unsigned write_count;
+    int unsigned key_count;
+    int status;
+    foreach (desc_words[i]) desc_words[i] = desc[i];
+    foreach (param_words[i]) param_words[i] = param[i];
+    image_addr = new[0];
+    image_data = new[0];
+    entropy = new[u_entropy.cfg.taken.size() - entropy_mark];
+    foreach (entropy[i]) entropy[i] = u_entropy.cfg.taken[entropy_mark + i];
+    write_addr = new[4096];
+    write_data = new[4096];
+    status = dpk_model_run_job(ctx, desc_words, param_words, image_addr, image_data, entropy,
+                               write_addr, write_data, write_count, cpl_words, key_words,
+                               key_count);
+    if (status != 0) fail($sformatf("reference model returned %0d", status));
+    if (cpl_words[0] != cpl.w0 || cpl_words[1][63:32] != cpl.w1[63:32])
+      fail("completion record differs from the model");
+    for (int unsigned i = 0; i < write_count; i++) begin
+      logic [63:0] got;
+      longint unsigned addr;
+      addr = write_addr[i];
+      got = u_mem.store.read64(addr);
+      if (addr >= desc[3] && addr < desc[3] + DkBytes)
+        got = got ^ u_mem.store.read64(desc[4] + (addr - desc[3]));
+      if (desc[6] != 0 && addr >= desc[6] && addr < desc[6] + KeyBytes)
+        got = got ^ u_mem.store.read64(desc[7] + (addr - desc[6]));
+      if (got != write_data[i])
+        fail($sformatf("word at 0x%08h is 0x%016h, model 0x%016h", addr, got, write_data[i]));
+    end
+  endtask
+`endif

@@ -1,0 +1,42 @@
+TB_OUT := $(BUILD)/tb
+TB_SOURCES := -f dv/tb/tb.f -f $(RTL_LIST)
+
+TOP_TESTS += test-top-regs
+TOP_TESTS += test-top-desc-err
+TOP_TESTS += test-top-param-err
+TOP_TESTS += test-top-window
+TOP_TESTS += test-top-ring-fault
+TOP_TESTS += test-top-bus-err
+TOP_TESTS += test-top-abort
+TOP_TESTS += test-top-alarm
+TOP_TESTS += test-top-rr
+TOP_TESTS += test-top-rings
+TOP_TESTS += test-top-cpl-full
+TOP_TESTS += test-top-reset
+TOP_TESTS += test-top-idle
+
+# tests of features that are not built yet
+TOP_TESTS_KNOWN_FAIL += test-top-keygen
+TOP_TESTS_KNOWN_FAIL += test-top-abort-run
+TOP_TESTS_KNOWN_FAIL += test-top-alarm-run
+
+.PHONY: test-known-fail top-cases tb-verilator $(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL)
+
+test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
+
+test-top-%:
+	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_$(subst -,_,$*)
+
+# the keygen outputs are also recomputed from the dumped entropy with hashlib
+test-top-keygen: venv
+	$(SIM) $(TB_OUT)/keygen tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_keygen \
+	  +dump=$(TB_OUT)/keygen/keygen.dump
+	$(PYTHON) dv/tb/check_keygen.py $(TB_OUT)/keygen/keygen.dump
+
+top-cases: venv
+	$(PYTHON) dv/tb/gen_cases.py dv/tests/cases
+
+# the coverage build; loops are kept rolled to hold the generated code small
+tb-verilator:
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+	  --top-module tb_dpk_top -Mdir $(TB_OUT)/verilator $(TB_SOURCES)
