@@ -655,6 +655,14 @@ module dpk_dma_tb;
     aw_at = u_mem.aw_count + (awvalid ? 1 : 0);
     clear <= 1'b0;
 
+    // the data buffers are emptied by the edge that sees the alarm or the clear
+    #1;
+    if ((u_dma.u_rd.buf_count[0] != 0) || (u_dma.u_rd.buf_count[1] != 0) ||
+        (u_dma.u_wr.buf_count[0] != 0) || (u_dma.u_wr.buf_count[1] != 0)) begin
+      $error("buffers not emptied at once");
+      errors++;
+    end
+
     // the testbench drops what the interrupted commands would have produced or checked, and
     // during an alarm its producers keep offering words that the unit must refuse
     producer_flush = !use_alarm;
