@@ -67,6 +67,11 @@ module dpk_dma_tb;
   logic aw_order[$];
   int reads_out, most_reads;
 
+  // cover points of the test plan
+  int unsigned ar_lengths[16], aw_lengths[16], page_splits[2], id_changes[2], resp_codes[4];
+  int unsigned drain_mix[3];
+  logic last_arid;
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -343,6 +348,18 @@ module dpk_dma_tb;
       reads_out = reads_out + ((arvalid && arready) ? 1 : 0) - ((rvalid && rready && rlast) ? 1 : 0);
     if (reads_out > most_reads) most_reads = reads_out;
     if (awvalid && awready) aw_order.push_back(awid[0]);
+    if (arvalid && arready) begin
+      ar_lengths[arlen[3:0]]++;
+      if (((32'(araddr[11:0]) + 32'(arlen) * 8 + 8) == 4096) && (arlen != 15)) page_splits[0]++;
+      if (arid[0] != last_arid) id_changes[arid[0]]++;
+      last_arid = arid[0];
+    end
+    if (awvalid && awready) begin
+      aw_lengths[awlen[3:0]]++;
+      if (((32'(awaddr[11:0]) + 32'(awlen) * 8 + 8) == 4096) && (awlen != 15)) page_splits[1]++;
+    end
+    if (rvalid && rready && rresp[1]) resp_codes[{1'b0, rresp[0]}]++;
+    if (bvalid && bready && bresp[1]) resp_codes[{1'b1, bresp[0]}]++;
     if (bvalid && bready) begin
       // a response that overtakes an older burst of the other ID
       foreach (aw_order[i]) begin
@@ -571,6 +588,7 @@ module dpk_dma_tb;
 
     // inside, mixed with violations
     queue_cmd(1'b0, 1'b0, 32'h0000_3000, 300);
+    queue_cmd(1'b1, 1'b0, 32'h0001_2f00, 256);
     queue_cmd(1'b1, 1'b1, 32'h0001_2ff8, 8);
     queue_cmd(1'b1, 1'b0, 32'h0001_2f00, 300);
     queue_cmd(1'b0, 1'b1, 32'h0000_2000, 300);
@@ -630,7 +648,8 @@ module dpk_dma_tb;
     $display("bus errors: %0d commands done", commands_done);
   endtask
 
-  task automatic phase_drain(input bit use_alarm, input bit fast);
+  // mix 0 puts reads and writes in flight, mix 1 reads only, mix 2 writes only
+  task automatic phase_drain(input bit use_alarm, input bit fast, input int mix);
     int unsigned ar_at, aw_at;
     logic [31:0] write_addr;
     u_mem.stall_pct = fast ? 0 : 40;
@@ -640,14 +659,20 @@ module dpk_dma_tb;
     write_addr = WriteRegion + 32'h4000;
 
     // single-word reads keep the address generator issuing every cycle
-    if (fast) begin
+    if (fast && (mix != 2)) begin
       for (int unsigned i = 0; i < 40; i++) queue_cmd(1'b0, 1'b0, ReadRegion + 32'h6000 + 8 * i, 8);
     end
-    queue_cmd(1'b1, 1'b1, write_addr, 2048);
-    queue_cmd(1'b0, 1'b0, ReadRegion + 32'h3000, 2048);
-    queue_cmd(1'b0, 1'b1, ReadRegion + 32'h5000, 2048);
+    if (mix != 1) queue_cmd(1'b1, 1'b1, write_addr, 2048);
+    if (mix != 2) begin
+      queue_cmd(1'b0, 1'b0, ReadRegion + 32'h3000, 2048);
+      queue_cmd(1'b0, 1'b1, ReadRegion + 32'h5000, 2048);
+    end
     repeat (5 + ($urandom % (fast ? 40 : 150))) @(posedge clk);
 
+    // what the drain has to finish
+    if ((reads_out != 0) && (aw_order.size() != 0)) drain_mix[0]++;
+    else if (reads_out != 0) drain_mix[1]++;
+    else if (aw_order.size() != 0) drain_mix[2]++;
     if (use_alarm) alarm <= 1'b1;
     else clear <= 1'b1;
     @(posedge clk);
@@ -765,6 +790,24 @@ module dpk_dma_tb;
     $display("enable: %0d commands done", commands_done);
   endtask
 
+  task automatic check_cover();
+    int unsigned missed;
+    missed = 0;
+    foreach (ar_lengths[i]) if ((ar_lengths[i] == 0) || (aw_lengths[i] == 0)) missed++;
+    foreach (page_splits[i]) if (page_splits[i] == 0) missed++;
+    foreach (id_changes[i]) if (id_changes[i] == 0) missed++;
+    foreach (resp_codes[i]) if (resp_codes[i] == 0) missed++;
+    foreach (drain_mix[i]) if (drain_mix[i] == 0) missed++;
+    $display(
+        "cover: page splits %0d/%0d, read ID changes %0d/%0d, SLVERR/DECERR on R %0d/%0d and on B %0d/%0d, drains with both/reads/writes %0d/%0d/%0d",
+        page_splits[0], page_splits[1], id_changes[0], id_changes[1], resp_codes[0], resp_codes[1],
+        resp_codes[2], resp_codes[3], drain_mix[0], drain_mix[1], drain_mix[2]);
+    if (missed != 0) begin
+      $error("%0d cover points not reached", missed);
+      errors++;
+    end
+  endtask
+
   initial begin
     rd_ready_pct = 100;
     wr_valid_pct = 100;
@@ -783,6 +826,13 @@ module dpk_dma_tb;
     overtaken = 0;
     reads_out = 0;
     most_reads = 0;
+    last_arid = 1'b0;
+    foreach (ar_lengths[i]) ar_lengths[i] = 0;
+    foreach (aw_lengths[i]) aw_lengths[i] = 0;
+    foreach (page_splits[i]) page_splits[i] = 0;
+    foreach (id_changes[i]) id_changes[i] = 0;
+    foreach (resp_codes[i]) resp_codes[i] = 0;
+    foreach (drain_mix[i]) drain_mix[i] = 0;
     rst_n = 1'b0;
     en = 1'b0;
     clear = 1'b0;
@@ -801,10 +851,11 @@ module dpk_dma_tb;
     phase_bus_errors();
     phase_slow_consumer();
     phase_in_flight();
-    for (int i = 0; i < 16; i++) phase_drain(i[0], i[1]);
+    for (int i = 0; i < 24; i++) phase_drain(i[0], i[1], i % 3);
     phase_reset();
     phase_enable();
 
+    check_cover();
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     if (empty_beats == 0) $fatal(1, "FAIL: no drain finished a started write burst");
     if (overtaken < 4)
