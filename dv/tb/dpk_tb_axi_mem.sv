@@ -61,7 +61,7 @@ module dpk_tb_axi_mem
   burst_t resp_q[$];
   int r_index;
   int b_index;
-  longint unsigned read0_last_cycle;
+  longint unsigned read_end_cycle[2];
   bit wdata_zero_seen;
   int last_wdom;
   bit in_reset = 1'b0;
@@ -131,7 +131,7 @@ module dpk_tb_axi_mem
       resp_q.delete();
       r_index = -1;
       b_index = -1;
-      read0_last_cycle = 0;
+      read_end_cycle = '{0, 0};
       wdata_zero_seen = 1'b1;
       last_wdom = -1;
       aw_wait_q <= 1'b0;
@@ -169,8 +169,9 @@ module dpk_tb_axi_mem
       // share domains on the read channel
       if (arvalid_i && other_domain_reading(arid_i))
         fail($sformatf("read of domain %0d issued with the other domain outstanding", arid_i));
-      if (arvalid_i && arid_i == 4'd1 && read0_last_cycle != 0 && cycle < read0_last_cycle + 2)
-        fail("share-1 read issued without an idle cycle after the share-0 last beat");
+      if (arvalid_i && arid_i < 2 && read_end_cycle[1-arid_i] != 0
+          && cycle < read_end_cycle[1-arid_i] + 2)
+        fail("read of the other domain issued without an idle cycle after the last beat");
 
       // read address
       if (arvalid_i && arready_o) begin
@@ -193,7 +194,7 @@ module dpk_tb_axi_mem
         if (r_index < 0 || r_index >= read_q.size()) fail("read beat without a burst");
         else begin
           if (read_q[r_index].beat == read_q[r_index].len) begin
-            if (read_q[r_index].id == 0) read0_last_cycle = cycle;
+            if (read_q[r_index].id < 2) read_end_cycle[read_q[r_index].id] = cycle;
             read_q.delete(r_index);
           end else begin
             read_q[r_index].beat++;
@@ -239,6 +240,9 @@ module dpk_tb_axi_mem
       end
 
       // write data, one zero cycle between the domains
+      if (!wvalid_i && (wdata_i != '0 || wstrb_i != '0)) fail("write data nonzero with valid low");
+      if (wvalid_i && wstrb_i != 8'hFF && wstrb_i != 8'h00)
+        fail($sformatf("write strobe 0x%02h", wstrb_i));
       if (!wvalid_i && wdata_i == '0 && wstrb_i == '0) wdata_zero_seen = 1'b1;
       if (wvalid_i && wready_o) begin
         if (write_q.size() == 0) fail("write data accepted without an address");

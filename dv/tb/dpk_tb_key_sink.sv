@@ -39,14 +39,20 @@ module dpk_tb_key_sink
     end else begin
       in_reset = 1'b0;
       cycle++;
-      if (wait_q && (!valid_i || payload_q != {data_i, ctx_i, share_i}))
-        fail("beat changed before ready");
+      // abort and alarm may withdraw a beat, nothing else may
+      if (wait_q && (!valid_i || payload_q != {data_i, ctx_i, share_i})) begin
+        if (cfg.allow_withdraw && !valid_i && data_i == '0) cfg.withdrawn++;
+        else fail("beat changed before ready");
+      end
+      if (!valid_i && (data_i != '0 || ctx_i != '0 || share_i != 1'b0))
+        fail("data, context or share nonzero while valid is low");
       wait_q <= valid_i && !ready_o;
       payload_q <= {data_i, ctx_i, share_i};
 
       if (!valid_i && data_i == '0) zero_seen = 1'b1;
       if (valid_i && ready_o) begin
-        if (share_i != expect_share1) fail($sformatf("share %0d out of order", share_i));
+        if (share_i && !expect_share1) fail("share 1 without share 0 before it");
+        if (!share_i && expect_share1 && !cfg.allow_withdraw) fail("share 0 twice in a row");
         if (share_i && int'(ctx_i) != ctx_q) fail("share 1 tagged with another context");
         if (!zero_seen) fail("no zero cycle before this beat");
         zero_seen = 1'b0;

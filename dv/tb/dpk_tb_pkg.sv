@@ -264,6 +264,8 @@ package dpk_tb_pkg;
 
   class dpk_tb_key_cfg;
     int unsigned ready_pct = 100;
+    bit allow_withdraw = 0;
+    int unsigned withdrawn = 0;
     dpk_tb_key_beat_t beats[$];
   endclass
 

@@ -32,6 +32,7 @@
     if (u_mem.errors != 0) fail($sformatf("memory model saw %0d protocol errors", u_mem.errors));
     if (u_entropy.errors != 0) fail("entropy model errors");
     if (u_key.errors != 0) fail("key port errors");
+    if (reset_port_errors != 0) fail("ports active while in reset");
     if (tb_errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, tb_errors);
     $display("PASS %s (%0d cycles)", test_name, cycle);
     $finish;
@@ -151,14 +152,12 @@
 
   task automatic expect_cpl(input dpk_tb_cpl_t cpl, input int unsigned ctx, input int unsigned tag,
                             input int unsigned status, input int unsigned opcode,
-                            input int unsigned desc_index, input string what,
-                            input bit check_tag = 1'b1);
+                            input int unsigned desc_index, input string what);
     if (cpl.status != status)
       fail($sformatf("%s: status %s, expected %s", what, status_name(cpl.status),
                      status_name(status)));
-    if (check_tag && cpl.tag != tag)
-      fail($sformatf("%s: tag 0x%08h, expected 0x%08h", what, cpl.tag, tag));
-    if (check_tag && cpl.opcode != opcode)
+    if (cpl.tag != tag) fail($sformatf("%s: tag 0x%08h, expected 0x%08h", what, cpl.tag, tag));
+    if (cpl.opcode != opcode)
       fail($sformatf("%s: opcode %0d, expected %0d", what, cpl.opcode, opcode));
     if (cpl.ctx != ctx) fail($sformatf("%s: context %0d, expected %0d", what, cpl.ctx, ctx));
     if (cpl.desc_index != desc_index)
@@ -186,11 +185,15 @@
       bit ok;
       b = u_mem.store.bursts[i];
       ok = 1'b0;
-      if (b.addr >= MemBase && b.addr < MemBase + NumCtx * RegionBytes) begin
+      // descriptors in one 16-beat burst, records in one 2-beat burst, all with ID 0
+      if (b.addr >= MemBase && b.addr < MemBase + NumCtx * RegionBytes && b.id == 0) begin
         offset = (b.addr - MemBase) % RegionBytes;
-        if (!b.write && offset + 8 * b.beats <= OffDescEnd) ok = 1'b1;
+        if (!b.write && offset + 8 * b.beats <= OffDescEnd && b.beats == 16 && offset % 128 == 0)
+          ok = 1'b1;
         if (!b.write && offset >= OffParam && offset + 8 * b.beats <= OffParamEnd) ok = 1'b1;
-        if (b.write && offset >= OffCpl && offset + 8 * b.beats <= OffCplEnd) ok = 1'b1;
+        if (b.write && offset >= OffCpl && offset + 8 * b.beats <= OffCplEnd && b.beats == 2
+            && offset % 16 == 0)
+          ok = 1'b1;
       end
       if (!ok)
         fail($sformatf("%s: %s burst of %0d beats at 0x%08h is not a ring or parameter access",

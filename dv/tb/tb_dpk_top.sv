@@ -218,9 +218,15 @@ module tb_dpk_top;
   );
 
   // ports that must be quiet while in reset
+  int unsigned reset_port_errors = 0;
+
   always @(posedge clk) begin
-    if (!rst_n && cycle > 2 && (s_axil_awready || s_axil_wready || s_axil_arready))
-      fail("register port ready while in reset");
+    if (!rst_n && cycle > 2
+        && (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid
+            || m_axi_rready || m_axi_bready || irq)) begin
+      reset_port_errors++;
+      $error("port ready or valid, or irq_o, high while in reset");
+    end
   end
 
   `include "dpk_tb_model.svh"

@@ -23,7 +23,7 @@
 
   // release edges counted after rst_n rises
   int unsigned kg_release_edges = 0;
-  int unsigned kg_reset_errors = 0;
+  int unsigned reset_port_errors = 0;
 
   function automatic bit kg_is_cpl_slot(longint unsigned addr);
     for (int c = 0; c < NumCtx; c++)
@@ -39,7 +39,15 @@
       kg_sweep_last = 0;
       kg_sweep_entropy = 0;
     end else begin
-      kg_sweep_now = (dut.seq_all_unit_en[UnitMul] === 1'b1);
+      // the zeroization after reset enables the multiplier too, so a job's sweep counts only
+      // after its first entropy word
+      if (entropy_valid && entropy_ready && kg_entropy.size() == kg_entropy_mark) begin
+        kg_sweep_first = 0;
+        kg_sweep_last = 0;
+        kg_sweep_entropy = 0;
+      end
+      kg_sweep_now = (dut.seq_all_unit_en[UnitMul] === 1'b1)
+          && kg_entropy.size() >= kg_entropy_mark + 40;
       if (kg_sweep_now) begin
         if (kg_sweep_first == 0) kg_sweep_first = cycle;
         kg_sweep_last = cycle;
@@ -75,7 +83,7 @@
       if (s_axil_awready || s_axil_wready || s_axil_arready || m_axi_rready || m_axi_bready
           || entropy_ready || s_axil_bvalid || s_axil_rvalid || m_axi_awvalid || m_axi_wvalid
           || m_axi_arvalid || key_valid || irq) begin
-        kg_reset_errors++;
+        reset_port_errors++;
         fail($sformatf("port active %s reset (cycle %0d)", rst_n ? "in the release of" : "in",
                        cycle));
       end
@@ -88,7 +96,7 @@
   task automatic kg_wait_sweep(input int unsigned delay, input int unsigned budget);
     longint unsigned start;
     start = cycle;
-    while (dut.seq_all_unit_en[UnitMul] !== 1'b1) begin
+    while (dut.seq_all_unit_en[UnitMul] !== 1'b1 || kg_entropy.size() < kg_entropy_mark + 40) begin
       @(posedge clk);
       if (cycle - start > budget) begin
         fail($sformatf("multiplier sweep not seen within %0d cycles", budget));

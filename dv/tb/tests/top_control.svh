@@ -54,6 +54,7 @@
     u_entropy.cfg.valid_pct = 70;
     start_keygen(6, 32'hAB00_0006, slot);
     wait_cycles(2000);
+    u_key.cfg.allow_withdraw = 1'b1;
     reg_write(ctx_reg(6, CtxCtrl), 32'h3);
     wait_cpl(6, cpl, 20000);
     expect_cpl(cpl, 6, 32'hAB00_0006, StAbort, OpKeygen, slot, "abort of a running keygen");
@@ -115,14 +116,17 @@
     cycle_budget = 400000;
     start_keygen(2, 32'hA1A0_0002, slot);
     wait_cycles(3000);
+    u_key.cfg.allow_withdraw = 1'b1;
     alarm = 1'b1;
     wait_cycles(200);
     if (key_valid) fail("key port valid during the alarm");
+
+    // the record waits for the input to fall
+    expect_quiet(2, 500, "record while the alarm input is high");
+    alarm = 1'b0;
     wait_cpl(2, cpl, 20000);
     expect_cpl(cpl, 2, 32'hA1A0_0002, StAlarm, OpKeygen, slot, "alarm during keygen");
     if (u_mem.outstanding() != 0) fail("memory transactions left open after the alarm");
-    alarm = 1'b0;
-    wait_cycles(10);
     reg_write(RegAlarmClear, 32'h1);
     reg_expect(RegStatus, 32'h0, 32'h3, "STATUS after the clear");
     ctx_open(3, 8, 8);

@@ -6,7 +6,7 @@
   // post one descriptor, expect one completion with the code and no datapath traffic
   task automatic run_error_case(input int unsigned ctx, input dpk_tb_block_t desc,
                                 input int unsigned status, input string name,
-                                input bit check_tag = 1'b1);
+                                input bit untrusted = 1'b0);
     dpk_tb_cpl_t cpl;
     int unsigned slot;
     int unsigned mark;
@@ -14,7 +14,9 @@
     mark = bus_mark();
     post(ctx, desc, slot);
     wait_cpl(ctx, cpl);
-    expect_cpl(cpl, ctx, desc[0][63:32], status, desc[0][7:0], slot, name, check_tag);
+    // a descriptor lost to a bus error is reported with tag and opcode zero
+    if (untrusted) expect_cpl(cpl, ctx, 0, status, 0, slot, name);
+    else expect_cpl(cpl, ctx, desc[0][63:32], status, desc[0][7:0], slot, name);
     wait_cycles(10);
     check_shell_traffic(mark, name);
     reg_read(ctx_reg(ctx, CtxStatus), data);
@@ -75,8 +77,8 @@
       cases.push_back('{"keygen with key to key port", b});
     end
 
-    // addresses of a keygen job
-    for (int word = 1; word <= 4; word++) begin
+    // addresses, used by the opcode or not
+    for (int word = 1; word <= 7; word++) begin
       dpk_tb_block_t b;
       b = block;
       b[word] = b[word] + 4;
@@ -392,6 +394,22 @@
       if (irq !== 1'b0) fail("irq_o high after the ring fault was cleared");
     end
 
+    // an error response to the record write is a ring fault as well
+    begin
+      int unsigned ctx;
+      ctx = 11;
+      ctx_open(ctx, 8, 8, 1'b1, 1'b1);
+      u_mem.cfg.err_lo = fw_cpl_base[ctx];
+      u_mem.cfg.err_hi = fw_cpl_base[ctx] + 16;
+      post(ctx, quick_desc(ctx, 32'hF000_0000 + ctx), slot);
+      reg_poll(ctx_reg(ctx, CtxStatus), 32'h8, 32'h8, 4000, "ring fault on the record write");
+      reg_expect(ctx_reg(ctx, CtxCtrl), 32'h0, 32'h1, "context disabled by the record fault");
+      reg_expect(ctx_reg(ctx, CtxIrq), 32'h2, 32'h3, "IRQ fault bit without done");
+      reg_expect(ctx_reg(ctx, CtxCplTail), 32'h0, '1, "CPL_TAIL after the record fault");
+      reg_expect(ctx_reg(ctx, CtxStatus), 32'h0, 32'hFF00, "last status after the record fault");
+      u_mem.cfg.err_hi = 0;
+    end
+
     // another context still runs
     ctx_open(10, 8, 8);
     run_error_case(10, quick_desc(10, 32'hF100_0000), StDesc, "job after ring faults");
@@ -415,7 +433,7 @@
       u_mem.cfg.err_hi = u_mem.cfg.err_lo + 8;
       d = job_desc(ctx, OpKeygen, 32'hC000_0000 + i);
       run_error_case(ctx, desc_block(d), StBus, $sformatf("descriptor fetch resp %b",
-                     u_mem.cfg.err_resp), 1'b0);
+                     u_mem.cfg.err_resp), 1'b1);
 
       // parameter block
       u_mem.cfg.err_lo = region(ctx) + OffParam + 120;

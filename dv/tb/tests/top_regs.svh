@@ -13,15 +13,17 @@
     reg_poll(RegStatus, 32'h8, 32'h0, 20000, "zeroization after reset");
     reg_expect(RegId, BlockId, '1, "ID");
     reg_expect(RegVersion, BlockVersion, '1, "VERSION");
-    reg_expect(RegStatus, 32'h0000_000F, 32'h0000_000F, "STATUS");
+    reg_expect(RegStatus, 32'h0, 32'h0000_0F0F, "STATUS");
     reg_expect(RegIrqStatus, 32'h0, '1, "IRQ_STATUS");
     reg_expect(RegEntropyCutoff, 32'd16, '1, "ENTROPY_CUTOFF");
     reg_expect(RegReseedLimit, 32'd4096, '1, "RESEED_LIMIT");
 
     // context reset values
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      // an empty completion ring reads as full
       for (int unsigned offset = 0; offset <= CtxIrq; offset += 4)
-        reg_expect(ctx_reg(ctx, 6'(offset)), 32'h0, '1, $sformatf("context %0d reset value", ctx));
+        reg_expect(ctx_reg(ctx, 6'(offset)), (offset == CtxStatus) ? 32'h4 : 32'h0, '1,
+                   $sformatf("context %0d reset value", ctx));
     end
 
     // read-only registers ignore writes with OKAY
