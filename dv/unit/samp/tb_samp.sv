@@ -1,0 +1,260 @@
+module tb_samp;
+
+  import dpk_pkg::*;
+  import dpk_conv_pkg::*;
+
+  localparam int unsigned StreamWords = 1536;
+  localparam int unsigned Timeout = 200000;
+
+  logic clk, rst_n;
+  logic en, clear, start, done;
+  dpk_samp_cmd_t cmd;
+  dpk_param_t param;
+  dpk_strm_t strm0, strm1;
+  logic strm_ready;
+  dpk_coef_req_t coef0_req, coef1_req;
+  logic [CoefW-1:0] coef0_rdata, coef1_rdata;
+  dpk_dense_req_t dense_req;
+  logic [RandSampW-1:0] prng_rand;
+  logic prng_valid, prng_draw;
+  logic conv_adv;
+  logic [ConvRandW-1:0] conv_rand;
+  dpk_conv_b2a_in_t b2a_in0, b2a_in1;
+  dpk_conv_b2a_out_t b2a_out0, b2a_out1;
+  dpk_conv_red_in_t red_in0, red_in1;
+  dpk_conv_red_out_t red_out0, red_out1;
+  dpk_submodn_rsp_t submodn_rsp;
+
+  dpk_samp dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .seq_samp_en_i      (en),
+      .seq_samp_clear_i   (clear),
+      .seq_samp_start_i   (start),
+      .seq_samp_cmd_i     (cmd),
+      .samp_seq_done_o    (done),
+      .seq_all_param_i    (param),
+      .keccak_samp_strm0_i(strm0),
+      .keccak_samp_strm1_i(strm1),
+      .samp_keccak_ready_o(strm_ready),
+      .samp_coef0_req_o   (coef0_req),
+      .samp_coef1_req_o   (coef1_req),
+      .coef0_samp_rdata_i (coef0_rdata),
+      .coef1_samp_rdata_i (coef1_rdata),
+      .samp_dense_req_o   (dense_req),
+      .prng_samp_rand_i   (prng_rand),
+      .prng_samp_valid_i  (prng_valid),
+      .samp_prng_draw_o   (prng_draw),
+      .samp_conv_adv_o    (conv_adv),
+      .samp_conv_rand_o   (conv_rand),
+      .samp_conv_b2a0_o   (b2a_in0),
+      .samp_conv_b2a1_o   (b2a_in1),
+      .conv_samp_b2a0_i   (b2a_out0),
+      .conv_samp_b2a1_i   (b2a_out1),
+      .samp_conv_red0_o   (red_in0),
+      .samp_conv_red1_o   (red_in1),
+      .conv_samp_red0_i   (red_out0),
+      .conv_samp_red1_i   (red_out1)
+  );
+
+  dpk_conv u_conv (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .seq_conv_en_i          (en),
+      .seq_conv_clear_i       (clear),
+      .seq_all_param_i        (param),
+      .mul_conv_submodn_i     ('0),
+      .mul_conv_submodn_rand_i('0),
+      .mul_conv_stall_i       (1'b0),
+      .conv_mul_submodn_o     (submodn_rsp),
+      .samp_conv_adv_i        (conv_adv),
+      .samp_conv_rand_i       (conv_rand),
+      .samp_conv_b2a0_i       (b2a_in0),
+      .samp_conv_b2a1_i       (b2a_in1),
+      .conv_samp_b2a0_o       (b2a_out0),
+      .conv_samp_b2a1_o       (b2a_out1),
+      .samp_conv_red0_i       (red_in0),
+      .samp_conv_red1_i       (red_in1),
+      .conv_samp_red0_o       (red_out0),
+      .conv_samp_red1_o       (red_out1)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // coefficient rams, one per share, read data held until the next read
+  logic [CoefW-1:0] coef0_mem[ CoefDepth];
+  logic [CoefW-1:0] coef1_mem[ CoefDepth];
+  logic [WordW-1:0] dense_mem[DenseDepth];
+
+  always_ff @(posedge clk) begin
+    if (coef0_req.cs && coef0_req.we) coef0_mem[coef0_req.addr] <= coef0_req.wdata;
+    if (coef0_req.cs && !coef0_req.we) coef0_rdata <= coef0_mem[coef0_req.addr];
+    if (coef1_req.cs && coef1_req.we) coef1_mem[coef1_req.addr] <= coef1_req.wdata;
+    if (coef1_req.cs && !coef1_req.we) coef1_rdata <= coef1_mem[coef1_req.addr];
+    if (dense_req.cs && dense_req.we) dense_mem[dense_req.addr] <= dense_req.wdata;
+  end
+
+  // squeeze stream with random gaps; share 1 is a fresh mask per word
+  logic [WordW-1:0] stream_mem[StreamWords];
+  logic [WordW-1:0] mask_mem[StreamWords];
+  int unsigned stream_ptr;
+  logic public_stream;
+  logic gap;
+
+  always_comb begin
+    strm0 = '0;
+    strm1 = '0;
+    if (rst_n && !gap && stream_ptr < StreamWords) begin
+      strm0.valid = 1'b1;
+      strm1.valid = 1'b1;
+      strm0.strb = '1;
+      strm1.strb = '1;
+      strm0.data = public_stream ? stream_mem[stream_ptr]
+                                 : stream_mem[stream_ptr] ^ mask_mem[stream_ptr];
+      strm1.data = public_stream ? '0 : mask_mem[stream_ptr];
+    end
+  end
+
+  int   draws;
+  logic stream_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_ptr <= 0;
+      gap <= 1'b0;
+      prng_valid <= 1'b0;
+      prng_rand <= '0;
+      draws <= 0;
+    end else begin
+      if (stream_restart) stream_ptr <= 0;
+      else if (strm0.valid && strm_ready) stream_ptr <= stream_ptr + 1;
+      if (!strm0.valid || strm_ready) gap <= ($urandom_range(0, 9) < 2);
+      prng_valid <= ($urandom_range(0, 19) != 0);
+      for (int k = 0; k < int'(RandSampW); k += 32) prng_rand[k+:32] <= $urandom();
+      if (prng_draw && !prng_valid) $fatal(1, "draw without valid randomness");
+      if (prng_draw) draws <= draws + 1;
+      if (submodn_rsp != '0) $fatal(1, "conversion answered a request nobody made");
+    end
+  end
+
+  // one case from the model's files
+  int errors;
+
+  task automatic run_case(input string dir);
+    int fd, code;
+    logic [1:0] mode, vectors;
+    logic [15:0] n;
+    logic [23:0] n_mu, threshold;
+    logic [WordCountW-1:0] m;
+    logic [5:0] n_tail;
+    logic [7:0] weight;
+    logic [CoefAddrW-1:0] base;
+    int count;
+    logic [WordW-1:0] expect_mem[$];
+    logic [WordW-1:0] expect_words[2048];
+    int cycles;
+    int case_errors;
+    fd = $fopen({dir, "/case.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL samp: no case file in %s", dir);
+    code = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d",
+        mode,
+        n,
+        n_mu,
+        threshold,
+        m,
+        n_tail,
+        vectors,
+        weight,
+        base,
+        count
+    );
+    $fclose(fd);
+    if (code != 10) $fatal(1, "FAIL samp: bad case file in %s", dir);
+    $readmemh({dir, "/stream.hex"}, stream_mem);
+    $readmemh({dir, "/expect.hex"}, expect_words);
+    for (int j = 0; j < StreamWords; j++) mask_mem[j] = {$urandom(), $urandom()};
+    for (int j = 0; j < CoefDepth; j++) begin
+      coef0_mem[j] = 16'($urandom());
+      coef1_mem[j] = 16'($urandom());
+    end
+    for (int j = 0; j < DenseDepth; j++) dense_mem[j] = {$urandom(), $urandom()};
+    public_stream = (mode == 2'd2);
+    param = '0;
+    param.n = n;
+    param.m = m;
+    param.n_tail = n_tail;
+    param.n_mu = n_mu;
+    param.threshold = threshold;
+    param.omega = weight;
+    @(negedge clk);
+    stream_restart = 1'b1;
+    @(negedge clk);
+    stream_restart = 1'b0;
+    cmd = '{mode: dpk_samp_mode_e'(mode), vectors: vectors, weight: weight, base: base};
+    start = 1'b1;
+    @(negedge clk);
+    start  = 1'b0;
+    cycles = 0;
+    while (!done && cycles < Timeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (!done) $fatal(1, "FAIL samp: %s did not finish", dir);
+    @(negedge clk);
+    if (done) $fatal(1, "FAIL samp: %s done longer than one cycle", dir);
+    case_errors = 0;
+    for (int j = 0; j < count; j++) begin
+      logic [WordW-1:0] got;
+      got = (mode == 2'd2) ? dense_mem[j]
+          : WordW'(coef0_mem[int'(base)+j] ^ coef1_mem[int'(base)+j]);
+      if (got != expect_words[j]) begin
+        errors++;
+        case_errors++;
+        if (errors < 20)
+          $error("%s: position %0d got %0h expected %0h", dir, j, got, expect_words[j]);
+      end
+    end
+    $display("case %s: %0d values checked, %0d mismatches, %0d cycles, %0d stream words", dir,
+             count, case_errors, cycles, stream_ptr);
+    // zeroize between cases
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+  endtask
+
+  initial begin
+    string case_root, name;
+    int fd, cases;
+    errors = 0;
+    cases = 0;
+    en = 1'b0;
+    clear = 1'b0;
+    start = 1'b0;
+    cmd = '0;
+    param = '0;
+    stream_restart = 1'b0;
+    public_stream = 1'b0;
+    if (!$value$plusargs("cases=%s", case_root)) $fatal(1, "FAIL samp: no +cases given");
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    en = 1'b1;
+    fd = $fopen({case_root, "/cases.txt"}, "r");
+    if (fd == 0) $fatal(1, "FAIL samp: no case list in %s", case_root);
+    while ($fscanf(
+        fd, "%s", name
+    ) == 1) begin
+      run_case({case_root, "/", name});
+      cases++;
+    end
+    $fclose(fd);
+    if (cases == 0) $fatal(1, "FAIL samp: empty case list");
+    if (errors != 0) $fatal(1, "FAIL samp: %0d mismatches", errors);
+    $display("PASS samp: %0d cases", cases);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,572 @@
+module dpk_samp
+  import dpk_pkg::*;
+  import dpk_conv_pkg::*;
+  import dpk_samp_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              seq_samp_en_i,
+    input  logic                              seq_samp_clear_i,
+    input  logic                              seq_samp_start_i,
+    input  dpk_samp_cmd_t                     seq_samp_cmd_i,
+    output logic                              samp_seq_done_o,
+    input  dpk_param_t                        seq_all_param_i,
+    input  dpk_strm_t                         keccak_samp_strm0_i,
+    input  dpk_strm_t                         keccak_samp_strm1_i,
+    output logic                              samp_keccak_ready_o,
+    output dpk_coef_req_t                     samp_coef0_req_o,
+    output dpk_coef_req_t                     samp_coef1_req_o,
+    input  logic              [    CoefW-1:0] coef0_samp_rdata_i,
+    input  logic              [    CoefW-1:0] coef1_samp_rdata_i,
+    output dpk_dense_req_t                    samp_dense_req_o,
+    input  logic              [RandSampW-1:0] prng_samp_rand_i,
+    input  logic                              prng_samp_valid_i,
+    output logic                              samp_prng_draw_o,
+    output logic                              samp_conv_adv_o,
+    output logic              [ConvRandW-1:0] samp_conv_rand_o,
+    output dpk_conv_b2a_in_t                  samp_conv_b2a0_o,
+    output dpk_conv_b2a_in_t                  samp_conv_b2a1_o,
+    input  dpk_conv_b2a_out_t                 conv_samp_b2a0_i,
+    input  dpk_conv_b2a_out_t                 conv_samp_b2a1_i,
+    output dpk_conv_red_in_t                  samp_conv_red0_o,
+    output dpk_conv_red_in_t                  samp_conv_red1_o,
+    input  dpk_conv_red_out_t                 conv_samp_red0_i,
+    input  dpk_conv_red_out_t                 conv_samp_red1_i
+);
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StVect,
+    StFill,
+    StDrain,
+    StPlan,
+    StLoad,
+    StPass,
+    StSettle,
+    StDecide,
+    StWrite,
+    StDone
+  } samp_state_e;
+
+  localparam int unsigned PtrW = CoefAddrW + 1;
+  localparam int unsigned SettleCycles = MatchLatency + 2;
+  localparam logic [PtrW-1:0] FillLimit = PtrW'(CoefDepth - 48);
+
+  samp_state_e state_q, state_d;
+  logic samp_clear, rand_en, ctrl_en, fixed_mode;
+
+  assign samp_clear = seq_samp_en_i && seq_samp_clear_i;
+  assign fixed_mode = (state_q != StIdle) && (state_q != StVect) && (state_q != StDone);
+  assign rand_en = seq_samp_en_i && !seq_samp_clear_i && fixed_mode && prng_samp_valid_i;
+  assign ctrl_en = samp_clear || (seq_samp_en_i && (!fixed_mode || prng_samp_valid_i));
+
+  assign samp_prng_draw_o = rand_en;
+  assign samp_conv_adv_o = rand_en;
+  assign samp_conv_rand_o = prng_samp_rand_i[SampRandConvLsb+:ConvRandW];
+
+  // command
+  logic [1:0] vectors_q;
+  logic [7:0] weight_q;
+  logic [CoefAddrW-1:0] base_q;
+  logic start;
+
+  assign start = seq_samp_en_i && !seq_samp_clear_i && seq_samp_start_i && (state_q == StIdle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vectors_q <= '0;
+      weight_q <= '0;
+      base_q <= '0;
+    end else if (samp_clear || start) begin
+      vectors_q <= samp_clear ? '0 : seq_samp_cmd_i.vectors;
+      weight_q <= samp_clear ? '0 : seq_samp_cmd_i.weight;
+      base_q <= samp_clear ? '0 : seq_samp_cmd_i.base;
+    end
+  end
+
+  // squeeze bytes, one buffer per share
+  logic [8*BufferBytes-1:0] bytes0_q, bytes1_q, bytes0_d, bytes1_d;
+  logic [BufferCountW-1:0] byte_count_q, byte_count_d, byte_count_mid;
+  logic [BlockCountW-1:0] block_words_q;
+  logic extract, take_word, word_room, block_open, bytes_en;
+  logic vect_ready, vect_take;
+
+  assign block_open = (state_q == StFill) && (block_words_q != BlockCountW'(BlockWords));
+  assign extract = rand_en && (state_q == StFill) && (byte_count_q >= BufferCountW'(SampleBytes));
+  assign byte_count_mid = extract ? byte_count_q - BufferCountW'(SampleBytes) : byte_count_q;
+  assign word_room = (byte_count_mid <= BufferCountW'(BufferBytes - StrbW));
+  assign vect_ready = seq_samp_en_i && !seq_samp_clear_i && (state_q == StVect);
+  assign samp_keccak_ready_o = (rand_en && block_open && word_room) || vect_ready;
+  assign take_word = rand_en && block_open && word_room && keccak_samp_strm0_i.valid;
+  assign vect_take = vect_ready && keccak_samp_strm0_i.valid;
+
+  always_comb begin
+    bytes0_d = extract ? bytes0_q >> (8 * SampleBytes) : bytes0_q;
+    bytes1_d = extract ? bytes1_q >> (8 * SampleBytes) : bytes1_q;
+    byte_count_d = byte_count_mid;
+    if (take_word) begin
+      bytes0_d = bytes0_d | ((8 * BufferBytes)'(keccak_samp_strm0_i.data) << (8 * byte_count_mid));
+      bytes1_d = bytes1_d | ((8 * BufferBytes)'(keccak_samp_strm1_i.data) << (8 * byte_count_mid));
+      byte_count_d = byte_count_mid + BufferCountW'(StrbW);
+    end
+  end
+
+  assign bytes_en = samp_clear || start || extract || take_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bytes0_q <= '0;
+      bytes1_q <= '0;
+      byte_count_q <= '0;
+    end else if (bytes_en) begin
+      bytes0_q <= (samp_clear || start) ? '0 : bytes0_d;
+      bytes1_q <= (samp_clear || start) ? '0 : bytes1_d;
+      byte_count_q <= (samp_clear || start) ? '0 : byte_count_d;
+    end
+  end
+
+  // conversion to arithmetic shares
+  logic [SampleW-1:0] sample0, sample1;
+
+  assign sample0 = extract ? bytes0_q[SampleW-1:0] : '0;
+  assign sample1 = extract ? bytes1_q[SampleW-1:0] : '0;
+  assign samp_conv_b2a0_o = '{valid: extract, value: B2AW'(sample0)};
+  assign samp_conv_b2a1_o = '{valid: extract, value: B2AW'(sample1)};
+
+  // threshold compare; only its carry is opened
+  logic thr_cout0, thr_cout1;
+  logic [1:0] unused_thr;
+  logic [SampleW-1:0] unused_thr_sum0, unused_thr_sum1;
+
+  dpk_conv_adder #(
+      .Width  (SampleW),
+      .PublicY(1'b1)
+  ) u_threshold (
+      .clk_i,
+      .rst_ni,
+      .en_i   (rand_en),
+      .clear_i(samp_clear),
+      .x0_i   (sample0),
+      .x1_i   (sample1),
+      .y0_i   (~seq_all_param_i.threshold),
+      .y1_i   ('0),
+      .cin0_i (1'b1),
+      .cin1_i (1'b0),
+      .rand_i (prng_samp_rand_i[SampRandThresholdLsb+:ThresholdRandW]),
+      .sum0_o (unused_thr_sum0),
+      .sum1_o (unused_thr_sum1),
+      .tap0_o (unused_thr[0]),
+      .tap1_o (unused_thr[1]),
+      .cout0_o(thr_cout0),
+      .cout1_o(thr_cout1)
+  );
+
+  logic slot_at_threshold;
+
+  dpk_conv_delay #(
+      .Width(1),
+      .Depth(ThresholdLatency - 1)
+  ) u_slot (
+      .clk_i,
+      .rst_ni,
+      .en_i   (rand_en),
+      .clear_i(samp_clear),
+      .data_i (extract),
+      .data_o (slot_at_threshold)
+  );
+
+  logic below_threshold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) below_threshold_q <= 1'b0;
+    else if (rand_en || samp_clear)
+      below_threshold_q <= !samp_clear && slot_at_threshold && !(thr_cout0 ^ thr_cout1);
+  end
+
+  logic accept_at_output;
+
+  dpk_conv_delay #(
+      .Width(1),
+      .Depth(AcceptDelay)
+  ) u_accept (
+      .clk_i,
+      .rst_ni,
+      .en_i   (rand_en),
+      .clear_i(samp_clear),
+      .data_i (below_threshold_q),
+      .data_o (accept_at_output)
+  );
+
+  // sharewise barrett reduction
+  logic [ReduceW-1:0] rem0, rem1;
+  logic rem_carry0, rem_carry1, rem_valid;
+  logic unused_b2a;
+
+  assign unused_b2a = ^{conv_samp_b2a0_i.arith[B2AW-1:SampleW], conv_samp_b2a1_i.arith[B2AW-1:SampleW],
+                        conv_samp_b2a0_i.carry_word, conv_samp_b2a1_i.carry_word,
+                        conv_samp_b2a1_i.valid};
+
+  dpk_samp_barrett u_barrett0 (
+      .clk_i,
+      .rst_ni,
+      .en_i   (rand_en),
+      .clear_i(samp_clear),
+      .n_i    (seq_all_param_i.n),
+      .n_mu_i (seq_all_param_i.n_mu),
+      .value_i(conv_samp_b2a0_i.arith[SampleW-1:0]),
+      .carry_i(conv_samp_b2a0_i.carry_sample),
+      .rem_o  (rem0),
+      .carry_o(rem_carry0)
+  );
+
+  dpk_samp_barrett u_barrett1 (
+      .clk_i,
+      .rst_ni,
+      .en_i   (rand_en),
+      .clear_i(samp_clear),
+      .n_i    (seq_all_param_i.n),
+      .n_mu_i (seq_all_param_i.n_mu),
+      .value_i(conv_samp_b2a1_i.arith[SampleW-1:0]),
+      .carry_i(conv_samp_b2a1_i.carry_sample),
+      .rem_o  (rem1),
+      .carry_o(rem_carry1)
+  );
+
+  dpk_conv_delay #(
+      .Width(1),
+      .Depth(BarrettLatency)
+  ) u_rem_valid (
+      .clk_i,
+      .rst_ni,
+      .en_i   (rand_en),
+      .clear_i(samp_clear),
+      .data_i (conv_samp_b2a0_i.valid),
+      .data_o (rem_valid)
+  );
+
+  assign samp_conv_red0_o = '{valid: rem_valid, arith: A2BW'(rem0), carry: rem_carry0};
+  assign samp_conv_red1_o = '{valid: rem_valid, arith: A2BW'(rem1), carry: rem_carry1};
+
+  // samples in flight
+  logic [InflightW-1:0] inflight_q;
+  logic sample_out, store;
+  logic unused_red;
+
+  assign sample_out = rand_en && conv_samp_red0_i.valid;
+  assign store = sample_out && accept_at_output;
+  assign unused_red = conv_samp_red1_i.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) inflight_q <= '0;
+    else if (samp_clear || extract || sample_out)
+      inflight_q <= samp_clear ? '0 : inflight_q + InflightW'(extract) - InflightW'(sample_out);
+  end
+
+  // slot pointers: next output slot, next stream sample, end of stored samples
+  logic [PtrW-1:0] wp_q, rp_q, sp_q, vec_start_q, vec_end_q;
+  logic [1:0] vec_idx_q;
+  logic [PtrW-1:0] avail, needed, vec_left, final_end;
+  logic [BankCountW-1:0] bank_count_q, bank_count_d;
+
+  assign avail = sp_q - rp_q;
+  assign final_end = PtrW'(base_q) + PtrW'(vectors_q) * PtrW'(weight_q);
+  assign needed = final_end - wp_q;
+  assign vec_left = vec_end_q - wp_q;
+
+  always_comb begin
+    bank_count_d = BankCountW'(BankSize);
+    if (vec_left < PtrW'(bank_count_d)) bank_count_d = BankCountW'(vec_left);
+    if (avail < PtrW'(bank_count_d)) bank_count_d = BankCountW'(avail);
+  end
+
+  // bank of candidates, one register set per share
+  logic [CoefW-1:0] bank0_q[BankSize];
+  logic [CoefW-1:0] bank1_q[BankSize];
+  logic [PtrW-1:0] step_q;
+  logic capture_q;
+  logic [BankIdxW-1:0] capture_idx_q;
+  logic [BankSize-1:0] accept_q;
+  logic [4:0] settle_q;
+
+  // comparand of the pass, one cycle after its read
+  logic cmp_valid_q, cmp_from_ram_q;
+  logic [BankIdxW-1:0] cmp_bank_q;
+  logic [PtrW-1:0] pass_ram, pass_total;
+  logic pass_issue, pass_ram_read;
+
+  assign pass_ram = wp_q - vec_start_q;
+  assign pass_total = pass_ram + PtrW'(bank_count_q) - PtrW'(1);
+  assign pass_issue = (state_q == StPass) && (step_q < pass_total);
+  assign pass_ram_read = pass_issue && (step_q < pass_ram);
+
+  // state machine
+  logic done_q;
+  logic vect_last;
+  logic [WordCountW-1:0] vect_count_q;
+
+  assign vect_last = (vect_count_q == seq_all_param_i.m - WordCountW'(1));
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StIdle:
+      if (start) begin
+        if (seq_samp_cmd_i.mode == SampVect) state_d = StVect;
+        else if (seq_samp_cmd_i.mode == SampFixedWeightRej) state_d = StFill;
+      end
+      StVect:   if (keccak_samp_strm0_i.valid && vect_last) state_d = StDone;
+      StFill:   if (!block_open && (byte_count_q < BufferCountW'(SampleBytes))) state_d = StDrain;
+      StDrain:  if (inflight_q == '0) state_d = StPlan;
+      StPlan: begin
+        if (wp_q == final_end) state_d = StDone;
+        else if (wp_q == vec_end_q) state_d = StPlan;
+        else if ((avail < needed) && (sp_q <= FillLimit)) state_d = StFill;
+        else if (avail == '0) state_d = StFill;
+        else state_d = StLoad;
+      end
+      StLoad:   if (step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
+      StPass:   if (!pass_issue) state_d = StSettle;
+      StSettle: if (settle_q == 5'(SettleCycles)) state_d = StDecide;
+      StDecide: state_d = StWrite;
+      StWrite:  if (step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPlan;
+      StDone:   state_d = StIdle;
+      default:  state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) state_q <= StIdle;
+    else if (ctrl_en) state_q <= samp_clear ? StIdle : state_d;
+  end
+
+  // counters and pointers
+  logic write_slot;
+
+  assign write_slot = (state_q == StWrite) && accept_q[step_q[BankIdxW-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wp_q <= '0;
+      rp_q <= '0;
+      sp_q <= '0;
+      vec_start_q <= '0;
+      vec_end_q <= '0;
+      vec_idx_q <= '0;
+      block_words_q <= '0;
+      bank_count_q <= '0;
+      step_q <= '0;
+      settle_q <= '0;
+      vect_count_q <= '0;
+    end else if (ctrl_en) begin
+      if (samp_clear) begin
+        wp_q <= '0;
+        rp_q <= '0;
+        sp_q <= '0;
+        vec_start_q <= '0;
+        vec_end_q <= '0;
+        vec_idx_q <= '0;
+        block_words_q <= '0;
+        bank_count_q <= '0;
+        step_q <= '0;
+        settle_q <= '0;
+        vect_count_q <= '0;
+      end else begin
+        unique case (state_q)
+          StIdle: begin
+            wp_q <= PtrW'(seq_samp_cmd_i.base);
+            rp_q <= PtrW'(seq_samp_cmd_i.base);
+            sp_q <= PtrW'(seq_samp_cmd_i.base);
+            vec_start_q <= PtrW'(seq_samp_cmd_i.base);
+            vec_end_q <= PtrW'(seq_samp_cmd_i.base) + PtrW'(seq_samp_cmd_i.weight);
+            vec_idx_q <= '0;
+            block_words_q <= '0;
+            vect_count_q <= '0;
+          end
+          StVect:   if (keccak_samp_strm0_i.valid) vect_count_q <= vect_count_q + WordCountW'(1);
+          StFill:   if (take_word) block_words_q <= block_words_q + BlockCountW'(1);
+          StDrain:  if (store) sp_q <= sp_q + PtrW'(1);
+          StPlan: begin
+            step_q <= '0;
+            bank_count_q <= bank_count_d;
+            block_words_q <= '0;
+            if (wp_q == vec_end_q && wp_q != final_end) begin
+              vec_idx_q   <= vec_idx_q + 2'd1;
+              vec_start_q <= wp_q;
+              vec_end_q   <= wp_q + PtrW'(weight_q);
+            end else if (!((avail < needed) && (sp_q <= FillLimit)) && (avail == '0)) begin
+              // every stored sample is used up, so the next block lands at the first open slot
+              rp_q <= wp_q;
+              sp_q <= wp_q;
+            end
+          end
+          StLoad:   step_q <= (state_d == StPass) ? '0 : step_q + PtrW'(1);
+          StPass:   step_q <= pass_issue ? step_q + PtrW'(1) : '0;
+          StSettle: settle_q <= (state_d == StDecide) ? '0 : settle_q + 5'd1;
+          StWrite: begin
+            step_q <= step_q + PtrW'(1);
+            if (write_slot) wp_q <= wp_q + PtrW'(1);
+            if (state_d == StPlan) rp_q <= rp_q + PtrW'(bank_count_q);
+          end
+          default:  ;
+        endcase
+        if (state_q == StFill && store) sp_q <= sp_q + PtrW'(1);
+      end
+    end
+  end
+
+  // bank loads land one cycle after their reads
+  logic load_read;
+
+  assign load_read = (state_q == StLoad);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q <= 1'b0;
+      capture_idx_q <= '0;
+    end else if (ctrl_en) begin
+      capture_q <= !samp_clear && load_read;
+      capture_idx_q <= samp_clear ? '0 : step_q[BankIdxW-1:0];
+    end
+  end
+
+  for (genvar k = 0; k < BankSize; k++) begin : g_bank
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank0_q[k] <= '0;
+        bank1_q[k] <= '0;
+      end else if (samp_clear || (ctrl_en && capture_q && capture_idx_q == BankIdxW'(k))) begin
+        bank0_q[k] <= samp_clear ? '0 : coef0_samp_rdata_i;
+        bank1_q[k] <= samp_clear ? '0 : coef1_samp_rdata_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_valid_q <= 1'b0;
+      cmp_from_ram_q <= 1'b0;
+      cmp_bank_q <= '0;
+    end else if (ctrl_en) begin
+      cmp_valid_q <= !samp_clear && pass_issue;
+      cmp_from_ram_q <= !samp_clear && pass_ram_read;
+      cmp_bank_q <= samp_clear ? '0 : BankIdxW'(step_q - pass_ram);
+    end
+  end
+
+  // masked compares against every final value of the vector and the bank members before
+  logic [CoefW-1:0] word0, word1;
+  logic [BankSize-1:0] seen0, seen1;
+  logic match_restart;
+
+  assign word0 = cmp_from_ram_q ? coef0_samp_rdata_i : bank0_q[cmp_bank_q];
+  assign word1 = cmp_from_ram_q ? coef1_samp_rdata_i : bank1_q[cmp_bank_q];
+  assign match_restart = (state_q == StLoad);
+
+  logic [BankSize-1:0] live_mask, later_mask;
+
+  assign live_mask  = ~({BankSize{1'b1}} << bank_count_q);
+  assign later_mask = {BankSize{1'b1}} << (cmp_bank_q + 3'd1);
+
+  for (genvar k = 0; k < BankSize; k++) begin : g_match
+    logic word_valid;
+
+    assign word_valid = cmp_valid_q && live_mask[k] && (cmp_from_ram_q || later_mask[k]);
+
+    dpk_samp_match #(
+        .Width(CoefW)
+    ) u_match (
+        .clk_i,
+        .rst_ni,
+        .en_i        (rand_en),
+        .clear_i     (samp_clear),
+        .restart_i   (match_restart),
+        .word_valid_i(word_valid),
+        .cand0_i     (bank0_q[k]),
+        .cand1_i     (bank1_q[k]),
+        .word0_i     (word0),
+        .word1_i     (word1),
+        .rand_i      (prng_samp_rand_i[SampRandMatchLsb+k*MatchRandW+:MatchRandW]),
+        .seen0_o     (seen0[k]),
+        .seen1_o     (seen1[k])
+    );
+  end
+
+  // the accept bits are the only opened result of the duplicate check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) accept_q <= '0;
+    else if (samp_clear || (ctrl_en && state_q == StDecide))
+      accept_q <= samp_clear ? '0 : ~(seen0 ^ seen1);
+  end
+
+  // coefficient ram requests
+  logic ram_read, ram_write;
+  logic [PtrW-1:0] ram_addr;
+  logic [CoefW-1:0] ram_wdata0, ram_wdata1;
+
+  always_comb begin
+    ram_read   = 1'b0;
+    ram_write  = 1'b0;
+    ram_addr   = '0;
+    ram_wdata0 = '0;
+    ram_wdata1 = '0;
+    if (store && (state_q == StFill || state_q == StDrain)) begin
+      ram_write  = 1'b1;
+      ram_addr   = sp_q;
+      ram_wdata0 = conv_samp_red0_i.index;
+      ram_wdata1 = conv_samp_red1_i.index;
+    end else if (ctrl_en && load_read) begin
+      ram_read = 1'b1;
+      ram_addr = rp_q + step_q;
+    end else if (ctrl_en && pass_ram_read) begin
+      ram_read = 1'b1;
+      ram_addr = vec_start_q + step_q;
+    end else if (ctrl_en && write_slot) begin
+      ram_write  = 1'b1;
+      ram_addr   = wp_q;
+      ram_wdata0 = bank0_q[step_q[BankIdxW-1:0]];
+      ram_wdata1 = bank1_q[step_q[BankIdxW-1:0]];
+    end
+  end
+
+  assign samp_coef0_req_o = '{
+          cs: ram_read || ram_write,
+          we: ram_write,
+          addr: CoefAddrW'(ram_addr),
+          wdata: ram_wdata0
+      };
+  assign samp_coef1_req_o = '{
+          cs: ram_read || ram_write,
+          we: ram_write,
+          addr: CoefAddrW'(ram_addr),
+          wdata: ram_wdata1
+      };
+
+  // dense vector writes
+  logic [WordW-1:0] tail_mask;
+
+  assign tail_mask = (seq_all_param_i.n_tail == '0) ? '1 : ~({WordW{1'b1}} << seq_all_param_i.n_tail);
+  assign samp_dense_req_o = '{
+          cs: vect_take,
+          we: vect_take,
+          addr: vect_take ? DenseAddrW'(vect_count_q) : '0,
+          wdata: vect_take ? keccak_samp_strm0_i.data & (vect_last ? tail_mask : '1) : '0
+      };
+
+  // done after the last write has landed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done_q <= 1'b0;
+    else if (seq_samp_en_i) done_q <= !seq_samp_clear_i && (state_q == StDone);
+  end
+
+  assign samp_seq_done_o = done_q;
+
+  logic unused_inputs;
+  logic unused_addr;
+
+  assign unused_addr = ram_addr[PtrW-1];
+
+  assign unused_inputs = ^{prng_samp_rand_i[RandSampW-1:SampRandUsedW], keccak_samp_strm0_i.last,
+                           keccak_samp_strm0_i.strb, keccak_samp_strm1_i.valid,
+                           keccak_samp_strm1_i.last, keccak_samp_strm1_i.strb, seq_all_param_i};
+
+endmodule

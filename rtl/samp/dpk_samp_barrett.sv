@@ -1,0 +1,107 @@
+module dpk_samp_barrett
+  import dpk_pkg::*;
+  import dpk_conv_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               en_i,
+    input  logic               clear_i,
+    input  logic [     NW-1:0] n_i,
+    input  logic [       23:0] n_mu_i,
+    input  logic [SampleW-1:0] value_i,
+    input  logic               carry_i,
+    output logic [ReduceW-1:0] rem_o,
+    output logic               carry_o
+);
+
+  logic flop_en;
+
+  assign flop_en = en_i || clear_i;
+
+  // quotient estimate, (value * n_mu) >> 24 over two stages
+  logic [35:0] mu_low_q, mu_high_q;
+  logic [SampleW-1:0] value_s1_q;
+  logic carry_s1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mu_low_q   <= '0;
+      mu_high_q  <= '0;
+      value_s1_q <= '0;
+      carry_s1_q <= 1'b0;
+    end else if (flop_en) begin
+      mu_low_q   <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_i[11:0]);
+      mu_high_q  <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_i[23:12]);
+      value_s1_q <= clear_i ? '0 : value_i;
+      carry_s1_q <= !clear_i && carry_i;
+    end
+  end
+
+  logic [47:0] mu_product;
+  logic [ReduceW-1:0] quotient_q;
+  logic [SampleW-1:0] value_s2_q;
+  logic carry_s2_q;
+  logic unused_product;
+
+  assign mu_product = 48'(mu_low_q) + (48'(mu_high_q) << 12);
+  assign unused_product = ^{mu_product[23:0], mu_product[47:24+ReduceW]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quotient_q <= '0;
+      value_s2_q <= '0;
+      carry_s2_q <= 1'b0;
+    end else if (flop_en) begin
+      quotient_q <= clear_i ? '0 : mu_product[24+:ReduceW];
+      value_s2_q <= clear_i ? '0 : value_s1_q;
+      carry_s2_q <= !clear_i && carry_s1_q;
+    end
+  end
+
+  // quotient times n over two stages
+  logic [25:0] qn_low_q, qn_high_q;
+  logic [SampleW-1:0] value_s3_q;
+  logic carry_s3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qn_low_q   <= '0;
+      qn_high_q  <= '0;
+      value_s3_q <= '0;
+      carry_s3_q <= 1'b0;
+    end else if (flop_en) begin
+      qn_low_q   <= clear_i ? '0 : 26'(quotient_q) * 26'(n_i[7:0]);
+      qn_high_q  <= clear_i ? '0 : 26'(quotient_q) * 26'(n_i[15:8]);
+      value_s3_q <= clear_i ? '0 : value_s2_q;
+      carry_s3_q <= !clear_i && carry_s2_q;
+    end
+  end
+
+  // remainder below 2n, then one conditional subtraction
+  logic [SampleW-1:0] qn, rem_wide;
+  logic [ReduceW-1:0] rem_s4_q, rem_s5_q;
+  logic carry_s4_q, carry_s5_q;
+  logic unused_rem;
+
+  assign qn = SampleW'(qn_low_q) + SampleW'(qn_high_q << 8);
+  assign rem_wide = value_s3_q - qn;
+  assign unused_rem = ^{rem_wide[SampleW-1:ReduceW], qn_low_q[25:SampleW], qn_high_q[25:SampleW-8]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rem_s4_q   <= '0;
+      carry_s4_q <= 1'b0;
+      rem_s5_q   <= '0;
+      carry_s5_q <= 1'b0;
+    end else if (flop_en) begin
+      rem_s4_q <= clear_i ? '0 : rem_wide[ReduceW-1:0];
+      carry_s4_q <= !clear_i && carry_s3_q;
+      rem_s5_q <= clear_i ? '0 : (rem_s4_q >= ReduceW'(n_i)) ? rem_s4_q - ReduceW'(n_i) : rem_s4_q;
+      carry_s5_q <= !clear_i && carry_s4_q;
+    end
+  end
+
+  assign rem_o   = rem_s5_q;
+  assign carry_o = carry_s5_q;
+
+endmodule

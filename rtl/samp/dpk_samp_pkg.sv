@@ -1,0 +1,33 @@
+package dpk_samp_pkg;
+
+  import dpk_pkg::*;
+  import dpk_conv_pkg::*;
+
+  // squeeze stream
+  localparam int unsigned SampleBytes = 3;
+  localparam int unsigned BlockWords = ShakeRateLanes;
+  localparam int unsigned BufferBytes = 16;
+  localparam int unsigned BufferCountW = 5;
+  localparam int unsigned BlockCountW = 5;
+
+  // duplicate check
+  localparam int unsigned BankSize = 4;
+  localparam int unsigned BankIdxW = 2;
+  localparam int unsigned BankCountW = 3;
+  localparam int unsigned MatchRandW = CoefW;
+  localparam int unsigned MatchLatency = 2 * 4 + 2;
+
+  // randomness field
+  localparam int unsigned ThresholdRandW = SampleW;
+  localparam int unsigned SampRandConvLsb = 0;
+  localparam int unsigned SampRandThresholdLsb = ConvRandW;
+  localparam int unsigned SampRandMatchLsb = SampRandThresholdLsb + ThresholdRandW;
+  localparam int unsigned SampRandUsedW = SampRandMatchLsb + BankSize * MatchRandW;
+
+  // sample pipeline, in advancing cycles from extraction
+  localparam int unsigned ThresholdLatency = SampleW + 3;
+  localparam int unsigned BarrettLatency = 5;
+  localparam int unsigned AcceptDelay = B2ALatency - ThresholdLatency + BarrettLatency + RedLatency;
+  localparam int unsigned InflightW = 8;
+
+endpackage

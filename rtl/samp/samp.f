@@ -1,0 +1,4 @@
+rtl/samp/dpk_samp_pkg.sv
+rtl/samp/dpk_samp_barrett.sv
+rtl/samp/dpk_samp_match.sv
+rtl/samp/dpk_samp.sv
