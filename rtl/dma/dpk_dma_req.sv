@@ -44,6 +44,7 @@ module dpk_dma_req
   // check stage
   logic chk_valid_q;
   dpk_dma_cmd_t chk_cmd_q;
+  dpk_window_t chk_window_q;
   logic [AxiAddrW:0] chk_end;
   logic chk_in_window, chk_empty, chk_needs_split, chk_advance, chk_en;
 
@@ -63,10 +64,10 @@ module dpk_dma_req
   logic [7:0] ar_len_q, aw_len_q;
   logic ar_free, aw_free;
 
-  // window check
+  // window check, against the window given with the command
   assign chk_end = {1'b0, chk_cmd_q.addr} + (AxiAddrW + 1)'(chk_cmd_q.bytes);
-  assign chk_in_window = !window_i.check || ((window_i.limit > window_i.base) &&
-      (chk_cmd_q.addr >= window_i.base) && (chk_end <= {1'b0, window_i.limit}));
+  assign chk_in_window = !chk_window_q.check || ((chk_window_q.limit > chk_window_q.base) &&
+      (chk_cmd_q.addr >= chk_window_q.base) && (chk_end <= {1'b0, chk_window_q.limit}));
   assign chk_empty = (chk_cmd_q.bytes == '0);
   assign chk_needs_split = chk_in_window && !chk_empty;
 
@@ -80,11 +81,15 @@ module dpk_dma_req
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chk_valid_q <= 1'b0;
-      chk_cmd_q   <= '0;
+      chk_valid_q  <= 1'b0;
+      chk_cmd_q    <= '0;
+      chk_window_q <= '0;
     end else if (chk_en) begin
       chk_valid_q <= cmd_valid_i && cmd_ready_o;
-      if (cmd_valid_i && cmd_ready_o) chk_cmd_q <= cmd_i;
+      if (cmd_valid_i && cmd_ready_o) begin
+        chk_cmd_q    <= cmd_i;
+        chk_window_q <= window_i;
+      end
     end
   end
 

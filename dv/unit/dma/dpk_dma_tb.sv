@@ -14,6 +14,8 @@ module dpk_dma_tb;
     logic [31:0] addr;
     int unsigned bytes;
     logic [1:0]  err;
+    dpk_window_t window;
+    dpk_window_t window_setting;
   } cmd_t;
 
   typedef struct {
@@ -28,6 +30,7 @@ module dpk_dma_tb;
   dpk_dma_cmd_t cmd;
   logic [1:0] err;
   dpk_window_t window;
+  dpk_window_t window_setting;
   dpk_strm_t rd_strm[2];
   logic [1:0] rd_ready;
   dpk_strm_t wr_strm[2];
@@ -179,9 +182,10 @@ module dpk_dma_tb;
   endfunction
 
   function automatic bit in_window(input logic [31:0] addr, input int unsigned bytes);
-    if (!window.check) return 1'b1;
-    if (window.limit <= window.base) return 1'b0;
-    return (addr >= window.base) && ((longint'(addr) + longint'(bytes)) <= longint'(window.limit));
+    if (!window_setting.check) return 1'b1;
+    if (window_setting.limit <= window_setting.base) return 1'b0;
+    return (addr >= window_setting.base) &&
+        ((longint'(addr) + longint'(bytes)) <= longint'(window_setting.limit));
   endfunction
 
   // queues one command with its expected completion, read words and write source words
@@ -192,7 +196,12 @@ module dpk_dma_tb;
     bit faulted;
     words = (bytes + 7) / 8;
     first = addr >> 3;
-    c = '{write: write, share: share, addr: addr, bytes: bytes, err: 2'b00};
+    c.write = write;
+    c.share = share;
+    c.addr = addr;
+    c.bytes = bytes;
+    c.err = 2'b00;
+    c.window = window_setting;
     if (!in_window(addr, bytes)) begin
       c.err = 2'b10;
     end else if (!write) begin
@@ -230,6 +239,7 @@ module dpk_dma_tb;
     if (!rst_n) begin
       cmd_valid <= 1'b0;
       cmd <= '0;
+      window <= '0;
     end else begin
       if (producer_flush) begin
         cmd_valid <= 1'b0;
@@ -239,6 +249,7 @@ module dpk_dma_tb;
           c = cmd_queue.pop_front();
           cmd_valid <= 1'b1;
           cmd <= '{write: c.write, share: c.share, addr: c.addr, bytes: ByteLenW'(c.bytes)};
+          window <= c.window;
           done_expected.push_back(c.err);
         end else begin
           cmd_valid <= 1'b0;
@@ -441,7 +452,7 @@ module dpk_dma_tb;
   endtask
 
   task automatic set_window(input logic check, input logic [31:0] base, input logic [31:0] limit);
-    window = '{check: check, base: base, limit: limit};
+    window_setting = '{check: check, base: base, limit: limit};
   endtask
 
   // phases
@@ -612,6 +623,13 @@ module dpk_dma_tb;
       $error("empty commands or an empty window reached the bus");
       errors++;
     end
+
+    // the window travels with its command, so neighbours may use different windows
+    for (int unsigned i = 0; i < 12; i++) begin
+      set_window(i[0], 32'h0000_3000, 32'h0000_3100);
+      queue_cmd(1'b0, i[1], 32'h0000_2f00 + 64 * i, 64);
+    end
+    wait_idle();
 
     // no check, so anything goes
     set_window(1'b0, 32'h0000_3000, 32'h0000_3008);
@@ -837,7 +855,7 @@ module dpk_dma_tb;
     en = 1'b0;
     clear = 1'b0;
     alarm = 1'b0;
-    window = '0;
+    window_setting = '0;
     fill_memory();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
