@@ -34,25 +34,11 @@ module dpk_samp
     input  dpk_conv_red_out_t                 conv_samp_red1_i
 );
 
-  typedef enum logic [3:0] {
-    StIdle,
-    StVect,
-    StFill,
-    StDrain,
-    StPlan,
-    StLoad,
-    StPass,
-    StSettle,
-    StDecide,
-    StWrite,
-    StDone
-  } samp_state_e;
-
   localparam int unsigned PtrW = CoefAddrW + 1;
   localparam int unsigned SettleCycles = MatchLatency + 2;
   localparam logic [PtrW-1:0] FillLimit = PtrW'(CoefDepth - 48);
 
-  samp_state_e state_q, state_d;
+  dpk_samp_state_e state_q, state_d;
   logic samp_clear, rand_en, ctrl_en, fixed_mode;
 
   assign samp_clear = seq_samp_en_i && seq_samp_clear_i;

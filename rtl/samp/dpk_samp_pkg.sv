@@ -30,4 +30,19 @@ package dpk_samp_pkg;
   localparam int unsigned AcceptDelay = B2ALatency - ThresholdLatency + BarrettLatency + RedLatency;
   localparam int unsigned InflightW = 8;
 
+  // sampler states
+  typedef enum logic [3:0] {
+    StIdle,
+    StVect,
+    StFill,
+    StDrain,
+    StPlan,
+    StLoad,
+    StPass,
+    StSettle,
+    StDecide,
+    StWrite,
+    StDone
+  } dpk_samp_state_e;
+
 endpackage

@@ -100,12 +100,13 @@ module tb_samp;
   logic [WordW-1:0] mask_mem[StreamWords];
   int unsigned stream_ptr;
   logic public_stream;
+  logic stream_on;
   logic gap;
 
   always_comb begin
     strm0 = '0;
     strm1 = '0;
-    if (rst_n && !gap && stream_ptr < StreamWords) begin
+    if (rst_n && stream_on && !gap && stream_ptr < StreamWords) begin
       strm0.valid = 1'b1;
       strm1.valid = 1'b1;
       strm0.strb = '1;
@@ -193,6 +194,7 @@ module tb_samp;
     stream_restart = 1'b1;
     @(negedge clk);
     stream_restart = 1'b0;
+    stream_on = 1'b1;
     cmd = '{mode: dpk_samp_mode_e'(mode), vectors: vectors, weight: weight, base: base};
     start = 1'b1;
     @(negedge clk);
@@ -219,8 +221,9 @@ module tb_samp;
     end
     $display("case %s: %0d values checked, %0d mismatches, %0d cycles, %0d stream words", dir,
              count, case_errors, cycles, stream_ptr);
-    // zeroize between cases
+    // zeroize between cases; the stream source is cleared with it
     clear = 1'b1;
+    stream_on = 1'b0;
     @(negedge clk);
     clear = 1'b0;
   endtask
@@ -236,6 +239,7 @@ module tb_samp;
     cmd = '0;
     param = '0;
     stream_restart = 1'b0;
+    stream_on = 1'b0;
     public_stream = 1'b0;
     if (!$value$plusargs("cases=%s", case_root)) $fatal(1, "FAIL samp: no +cases given");
     rst_n = 1'b0;

@@ -1,5 +1,6 @@
 SAMP_SRC := rtl/lib/dpk_pkg.sv rtl/lib/dpk_hpc1_and.sv rtl/lib/dpk_hpc2_and.sv \
-	-f rtl/conv/conv.f -f rtl/samp/samp.f dv/chk/dpk_p2_chk.sv dv/chk/dpk_conv_chk.sv
+	-f rtl/conv/conv.f -f rtl/samp/samp.f dv/chk/dpk_p2_chk.sv dv/chk/dpk_conv_chk.sv \
+	dv/chk/dpk_samp_chk.sv
 SAMP_OUT := $(BUILD)/samp
 
 UNIT_TESTS += test-samp

@@ -1,0 +1,122 @@
+// the checker takes whole ports and reads only some of their fields
+/* verilator lint_off UNUSEDSIGNAL */
+module dpk_samp_chk
+  import dpk_pkg::*;
+  import dpk_samp_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           seq_samp_en_i,
+    input logic                           seq_samp_clear_i,
+    input logic                           seq_samp_start_i,
+    input logic                           samp_seq_done_o,
+    input dpk_strm_t                      keccak_samp_strm0_i,
+    input dpk_strm_t                      keccak_samp_strm1_i,
+    input logic                           samp_keccak_ready_o,
+    input dpk_coef_req_t                  samp_coef0_req_o,
+    input dpk_coef_req_t                  samp_coef1_req_o,
+    input dpk_dense_req_t                 samp_dense_req_o,
+    input logic                           prng_samp_valid_i,
+    input logic                           samp_prng_draw_o,
+    input logic                           samp_conv_adv_o,
+    input dpk_samp_state_e                state_q,
+    input logic                           store,
+    input logic                           accept_at_output,
+    input logic                           write_slot,
+    input logic            [BankSize-1:0] accept_q,
+    input logic            [ CoefAddrW:0] step_q,
+    input logic            [ CoefAddrW:0] wp_q,
+    input logic                           vect_take
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic in_fill;
+
+  assign in_fill = (state_q == StFill) || (state_q == StDrain);
+
+  // randomness handshake
+  draw_needs_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) samp_prng_draw_o |-> prng_samp_valid_i);
+
+  conv_moves_with_draw_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) samp_conv_adv_o == samp_prng_draw_o);
+
+  // squeeze stream: share domains in step, data held until taken or the step is cleared
+  stream_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keccak_samp_strm0_i.valid == keccak_samp_strm1_i.valid);
+
+  stream_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keccak_samp_strm0_i.valid && !samp_keccak_ready_o |=> seq_samp_clear_i
+          || (keccak_samp_strm0_i.valid && (keccak_samp_strm0_i.data == $past(
+      keccak_samp_strm0_i.data
+  )) && (keccak_samp_strm1_i.data == $past(
+      keccak_samp_strm1_i.data
+  ))));
+
+  ready_only_when_taking_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_keccak_ready_o |-> (state_q == StFill) || (state_q == StVect));
+
+  // coefficient rams move in step, and only while enabled
+  coef_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_coef0_req_o.cs == samp_coef1_req_o.cs && samp_coef0_req_o.we == samp_coef1_req_o.we
+          && samp_coef0_req_o.addr == samp_coef1_req_o.addr);
+
+  coef_quiet_when_disabled_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !seq_samp_en_i |-> !samp_coef0_req_o.cs && !samp_dense_req_o.cs);
+
+  // the opened threshold carry is the only write enable of a fresh sample
+  fill_write_needs_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_coef0_req_o.cs && samp_coef0_req_o.we && in_fill |-> store && accept_at_output);
+
+  // the opened accept bit is the only write enable of a final slot
+  slot_write_needs_accept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_coef0_req_o.cs && samp_coef0_req_o.we && (state_q == StWrite)
+          |-> write_slot && accept_q[step_q[BankIdxW-1:0]]);
+
+  slot_pointer_follows_accept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_samp_en_i && prng_samp_valid_i && !seq_samp_clear_i && (state_q == StWrite)
+          |=> wp_q == $past(
+      wp_q
+  ) + (CoefAddrW + 1)'($past(
+      write_slot
+  )));
+
+  no_write_elsewhere_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_coef0_req_o.cs && samp_coef0_req_o.we |-> in_fill || (state_q == StWrite));
+
+  // dense writes only for SampleVect
+  dense_only_in_vect_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_dense_req_o.cs |-> (state_q == StVect) && vect_take);
+
+  // done is one pulse per command
+  done_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) samp_seq_done_o |=> !samp_seq_done_o);
+
+  start_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_samp_en_i && seq_samp_start_i |-> state_q == StIdle);
+
+  disabled_holds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_samp_en_i |=> $stable(
+      state_q
+  ) && $stable(
+      wp_q
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind dpk_samp dpk_samp_chk u_samp_chk (.*);
