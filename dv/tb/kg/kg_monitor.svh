@@ -23,7 +23,6 @@
 
   // release edges counted after rst_n rises
   int unsigned kg_release_edges = 0;
-  int unsigned reset_port_errors = 0;
 
   function automatic bit kg_is_cpl_slot(longint unsigned addr);
     for (int c = 0; c < NumCtx; c++)

@@ -231,6 +231,7 @@
     while (irq !== 1'b1 && cycle - raised < 20) @(posedge clk);
     seen = cycle;
     if (seen - raised > 6) fail($sformatf("irq_o high %0d cycles after the alarm", seen - raised));
+    repeat (2) @(posedge clk);
     beat_mark = u_mem.store.wbeats.size();
     record_count = kg_records.size();
 
@@ -252,9 +253,8 @@
     for (int unsigned i = beat_mark; i < u_mem.store.wbeats.size(); i++) begin
       dpk_tb_wbeat_t w;
       w = u_mem.store.wbeats[i];
-      if (w.cycle > seen + 2 && w.cycle < rec.cycle && (w.strb != 0 || w.data != 0))
-        fail($sformatf("write beat at 0x%08h with data after the alarm (cycle %0d)", w.addr,
-                       w.cycle));
+      if ((w.addr < job.cpl_addr || w.addr >= job.cpl_addr + 16) && (w.strb != 0 || w.data != 0))
+        fail($sformatf("write beat at 0x%08h with data after the alarm", w.addr));
     end
     reg_expect(RegStatus, 32'h1, 32'h3, "STATUS after the alarm input fell");
     if (irq !== 1'b1) fail("irq_o fell before ALARM_CLEAR");

@@ -196,6 +196,8 @@ module tb_dpk_kg;
     .share_i(key_share)
   );
 
+  int unsigned reset_port_errors = 0;
+
   `include "dpk_tb_model.svh"
   `include "dpk_tb_util.svh"
   `include "kg_monitor.svh"
