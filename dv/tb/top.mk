@@ -14,17 +14,17 @@ TOP_TESTS += test-top-rings
 TOP_TESTS += test-top-cpl-full
 TOP_TESTS += test-top-reset
 TOP_TESTS += test-top-idle
+TOP_TESTS += test-top-abort-run
+TOP_TESTS += test-top-alarm-run
 
 # tests of features that are not built yet
 TOP_TESTS_KNOWN_FAIL += test-top-keygen
-TOP_TESTS_KNOWN_FAIL += test-top-abort-run
-TOP_TESTS_KNOWN_FAIL += test-top-alarm-run
 
 .PHONY: test-known-fail top-cases tb-verilator $(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL)
 
 test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
 
-test-top-%:
+$(filter-out test-top-keygen,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL)): test-top-%:
 	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_$(subst -,_,$*)
 
 # the keygen outputs are also recomputed from the dumped entropy with hashlib

@@ -3,6 +3,26 @@
     return 1'b1;
   endfunction
 
+  // where a job stands, for a report on a hang
+  task automatic report_progress(input int unsigned ctx, input int unsigned mark,
+                                 input int unsigned entropy_mark);
+    logic [31:0] global_status;
+    logic [31:0] ctx_status;
+    reg_read(RegStatus, global_status);
+    reg_read(ctx_reg(ctx, CtxStatus), ctx_status);
+    $display("progress: STATUS 0x%08h, context STATUS 0x%08h, unit enables 0x%03h",
+             global_status, ctx_status, dut.seq_all_unit_en);
+    $display("progress: %0d entropy words taken, %0d bursts, %0d write beats",
+             u_entropy.cfg.taken.size() - entropy_mark, bus_mark() - mark,
+             u_mem.store.wbeats.size());
+    for (int unsigned i = mark; i < bus_mark(); i++) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      $display("progress: cycle %0d %s id %0d 0x%08h %0d beats resp %b", b.cycle,
+               b.write ? "write" : "read", b.id, b.addr, b.beats, b.resp);
+    end
+  endtask
+
   // one keygen with one lane at the smallest parameter set
   task automatic test_keygen();
     int unsigned ctx;
@@ -24,7 +44,7 @@
     bit nonzero1;
     string dump_file;
 
-    cycle_budget = 600000;
+    cycle_budget = 400000;
     ctx = 0;
     load_cases();
     m = words_of(param_hqc1.n);
@@ -47,7 +67,11 @@
     mark = bus_mark();
     entropy_mark = u_entropy.cfg.taken.size();
     post(ctx, desc_block(d), slot);
-    wait_cpl(ctx, cpl, 500000);
+    wait_cpl(ctx, cpl, 300000);
+    if (cpl.w0 == '1) begin
+      report_progress(ctx, mark, entropy_mark);
+      return;
+    end
     expect_cpl(cpl, ctx, d.tag, StOk, OpKeygen, slot, "keygen");
     $display("keygen: %0d cycles from admission to completion", cpl.cycles);
 
