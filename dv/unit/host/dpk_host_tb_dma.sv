@@ -104,8 +104,14 @@ module dpk_host_tb_dma
       return;
     end
     repeat (extra_latency) @(posedge clk_i);
+    // one assignment of the stream per cycle keeps every simulator in step
     for (int w = 0; w < words; w++) begin
-      while ($urandom_range(99) >= data_pct) @(posedge clk_i);
+      while ($urandom_range(
+          99
+      ) >= data_pct) begin
+        rd_strm_o <= '0;
+        @(posedge clk_i);
+      end
       err_bus |= bus_error(command.addr + 32'(8 * w));
       rd_strm_o <= '{
           valid: 1'b1,
@@ -114,8 +120,8 @@ module dpk_host_tb_dma
           data: read_word(command.addr + 32'(8 * w))
       };
       do @(posedge clk_i); while (!rd_ready_i);
-      rd_strm_o <= '0;
     end
+    rd_strm_o <= '0;
     log_q[$].err = {1'b0, err_bus};
     respond({1'b0, err_bus});
   endtask
