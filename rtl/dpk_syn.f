@@ -4,6 +4,7 @@
 -f rtl/prng/prng.f
 -f rtl/keccak/keccak.f
 -f rtl/conv/conv.f
+-f rtl/samp/samp.f
 -f rtl/mul/mul.f
 rtl/seq/dpk_seq_pkg.sv
 rtl/seq/dpk_seq_rom.sv

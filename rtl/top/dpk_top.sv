@@ -524,19 +524,38 @@ module dpk_top
   );
   assign all_seq_done[UnitConv] = 1'b0;
 
-  // samp not landed: idle
-  assign samp_prng_draw = 1'b0;
-  assign samp_conv_adv = 1'b0;
-  assign samp_conv_rand = '0;
-  assign samp_conv_b2a0 = '0;
-  assign samp_conv_b2a1 = '0;
-  assign samp_conv_red0 = '0;
-  assign samp_conv_red1 = '0;
-  assign samp_keccak_ready = 1'b0;
-  assign samp_coef0_req = '0;
-  assign samp_coef1_req = '0;
-  assign samp_dense_req = '0;
-  assign all_seq_done[UnitSamp] = 1'b0;
+  // samplers
+  dpk_samp u_samp (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .seq_samp_en_i      (seq_all_unit_en[UnitSamp]),
+    .seq_samp_clear_i   (seq_all_clear[UnitSamp]),
+    .seq_samp_start_i   (seq_all_start[UnitSamp]),
+    .seq_samp_cmd_i     (seq_samp_cmd),
+    .samp_seq_done_o    (all_seq_done[UnitSamp]),
+    .seq_all_param_i    (seq_all_param),
+    .keccak_samp_strm0_i(keccak_samp_strm0),
+    .keccak_samp_strm1_i(keccak_samp_strm1),
+    .samp_keccak_ready_o(samp_keccak_ready),
+    .samp_coef0_req_o   (samp_coef0_req),
+    .samp_coef1_req_o   (samp_coef1_req),
+    .coef0_samp_rdata_i (coef0_rdata),
+    .coef1_samp_rdata_i (coef1_rdata),
+    .samp_dense_req_o   (samp_dense_req),
+    .prng_samp_rand_i   (prng_samp_rand),
+    .prng_samp_valid_i  (prng_samp_valid),
+    .samp_prng_draw_o   (samp_prng_draw),
+    .samp_conv_adv_o    (samp_conv_adv),
+    .samp_conv_rand_o   (samp_conv_rand),
+    .samp_conv_b2a0_o   (samp_conv_b2a0),
+    .samp_conv_b2a1_o   (samp_conv_b2a1),
+    .conv_samp_b2a0_i   (conv_samp_b2a0),
+    .conv_samp_b2a1_i   (conv_samp_b2a1),
+    .samp_conv_red0_o   (samp_conv_red0),
+    .samp_conv_red1_o   (samp_conv_red1),
+    .conv_samp_red0_i   (conv_samp_red0),
+    .conv_samp_red1_i   (conv_samp_red1)
+  );
 
 
   // units still to come drive idle outputs
