@@ -2,25 +2,25 @@ module dpk_conv
   import dpk_pkg::*;
   import dpk_conv_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                seq_conv_en_i,
-    input  logic                                seq_conv_clear_i,
-    input  dpk_param_t                          seq_all_param_i,
-    input  dpk_submodn_req_t                    mul_conv_submodn_i,
-    input  logic              [RandMulAuxW-1:0] mul_conv_submodn_rand_i,
-    input  logic                                mul_conv_stall_i,
-    output dpk_submodn_rsp_t                    conv_mul_submodn_o,
-    input  logic                                samp_conv_adv_i,
-    input  logic              [  ConvRandW-1:0] samp_conv_rand_i,
-    input  dpk_conv_b2a_in_t                    samp_conv_b2a0_i,
-    input  dpk_conv_b2a_in_t                    samp_conv_b2a1_i,
-    output dpk_conv_b2a_out_t                   conv_samp_b2a0_o,
-    output dpk_conv_b2a_out_t                   conv_samp_b2a1_o,
-    input  dpk_conv_red_in_t                    samp_conv_red0_i,
-    input  dpk_conv_red_in_t                    samp_conv_red1_i,
-    output dpk_conv_red_out_t                   conv_samp_red0_o,
-    output dpk_conv_red_out_t                   conv_samp_red1_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 seq_conv_en_i,
+    input  logic                                 seq_conv_clear_i,
+    input  dpk_param_t                           seq_all_param_i,
+    input  dpk_submodn_req_t                     mul_conv_submodn_i,
+    input  logic              [SubModNRandW-1:0] mul_conv_submodn_rand_i,
+    input  logic                                 mul_conv_stall_i,
+    output dpk_submodn_rsp_t                     conv_mul_submodn_o,
+    input  logic                                 samp_conv_adv_i,
+    input  logic              [   ConvRandW-1:0] samp_conv_rand_i,
+    input  dpk_conv_b2a_in_t                     samp_conv_b2a0_i,
+    input  dpk_conv_b2a_in_t                     samp_conv_b2a1_i,
+    output dpk_conv_b2a_out_t                    conv_samp_b2a0_o,
+    output dpk_conv_b2a_out_t                    conv_samp_b2a1_o,
+    input  dpk_conv_red_in_t                     samp_conv_red0_i,
+    input  dpk_conv_red_in_t                     samp_conv_red1_i,
+    output dpk_conv_red_out_t                    conv_samp_red0_o,
+    output dpk_conv_red_out_t                    conv_samp_red1_o
 );
 
   logic conv_clear, submodn_en, samp_en;
@@ -32,7 +32,11 @@ module dpk_conv
   assign submodn_en = seq_conv_en_i && !mul_conv_stall_i;
   assign samp_en = seq_conv_en_i && samp_conv_adv_i;
 
-  // submodn for the multiplier
+  // submodn for the multiplier, timed by the package latency
+  if (SubModNLatency != submodn_latency(SubModNW)) begin : g_latency_mismatch
+    $error("SubModN latency differs from the package value");
+  end
+
   logic submodn_valid;
   logic [NW-1:0] submodn_sa0;
 

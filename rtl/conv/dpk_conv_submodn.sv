@@ -19,13 +19,22 @@ module dpk_conv_submodn #(
 
   localparam int unsigned Pass2Start = 2 * Width + 1;
 
+
   // request validity by age
   logic [Latency-1:1] valid_age_q;
+
+  // the pipeline only moves while a conversion is in flight
+  logic busy, step_en;
+  logic result_valid_q, sa0_valid_q;
+
+  assign busy = req_valid_i || (valid_age_q != '0) || result_valid_q || sa0_valid_q;
+  assign step_en = en_i && busy;
+
   logic [Latency-1:0] valid_age;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_age_q <= '0;
-    else if (en_i || clear_i) valid_age_q <= clear_i ? '0 : valid_age[Latency-2:0];
+    else if (step_en || clear_i) valid_age_q <= clear_i ? '0 : valid_age[Latency-2:0];
   end
 
   assign valid_age = {valid_age_q, req_valid_i};
@@ -45,7 +54,7 @@ module dpk_conv_submodn #(
     if (!rst_ni) begin
       borrow0_q <= '0;
       borrow1_q <= '0;
-    end else if (en_i || clear_i) begin
+    end else if (step_en || clear_i) begin
       borrow0_q <= clear_i ? '0 : {borrow0_q[2*Width-3:0], borrow0};
       borrow1_q <= clear_i ? '0 : {borrow1_q[2*Width-3:0], borrow1};
     end
@@ -69,7 +78,7 @@ module dpk_conv_submodn #(
     ) u_sub_x (
         .clk_i,
         .rst_ni,
-        .en_i,
+        .en_i  (step_en),
         .clear_i,
         .data_i({in_share1[i], in_share0[i]}),
         .data_o(sub_x)
@@ -81,7 +90,7 @@ module dpk_conv_submodn #(
     ) u_sub_y (
         .clk_i,
         .rst_ni,
-        .en_i,
+        .en_i  (step_en),
         .clear_i,
         .data_i(in_sub[i]),
         .data_o(sub_y[0])
@@ -95,7 +104,7 @@ module dpk_conv_submodn #(
     ) u_add_x (
         .clk_i,
         .rst_ni,
-        .en_i,
+        .en_i  (step_en),
         .clear_i,
         .data_i({sum1[i], sum0[i]}),
         .data_o(add_x)
@@ -122,7 +131,7 @@ module dpk_conv_submodn #(
     ) u_and (
         .clk_i,
         .rst_ni,
-        .en_i,
+        .en_i(step_en),
         .clear_i,
         .a0_i(x0 ^ c0),
         .a1_i(x1 ^ c1),
@@ -142,7 +151,7 @@ module dpk_conv_submodn #(
       if (!rst_ni) begin
         carry_d1 <= '0;
         carry_d2 <= '0;
-      end else if (en_i || clear_i) begin
+      end else if (step_en || clear_i) begin
         carry_d1 <= clear_i ? '0 : {c1, c0};
         carry_d2 <= clear_i ? '0 : carry_d1;
       end
@@ -171,7 +180,7 @@ module dpk_conv_submodn #(
     ) u_res (
         .clk_i,
         .rst_ni,
-        .en_i,
+        .en_i  (step_en),
         .clear_i,
         .data_i({sum1[i], sum0[i]}),
         .data_o({res1[i], res0[i]})
@@ -180,7 +189,7 @@ module dpk_conv_submodn #(
 
   // unmasking inputs, zero between conversions
   logic [Width-1:0] result0_q, result1_q;
-  logic result_valid, result_valid_q;
+  logic result_valid;
 
   assign result_valid = valid_age[Latency-2];
 
@@ -189,7 +198,7 @@ module dpk_conv_submodn #(
       result0_q <= '0;
       result1_q <= '0;
       result_valid_q <= 1'b0;
-    end else if (en_i || clear_i) begin
+    end else if (step_en || clear_i) begin
       result0_q <= (clear_i || !result_valid) ? '0 : res0;
       result1_q <= (clear_i || !result_valid) ? '0 : res1;
       result_valid_q <= !clear_i && result_valid;
@@ -198,13 +207,12 @@ module dpk_conv_submodn #(
 
   // unmasking
   logic [Width-1:0] sa0_q;
-  logic sa0_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sa0_q <= '0;
       sa0_valid_q <= 1'b0;
-    end else if (en_i || clear_i) begin
+    end else if (step_en || clear_i) begin
       sa0_q <= (clear_i || !result_valid_q) ? '0 : result0_q ^ result1_q;
       sa0_valid_q <= !clear_i && result_valid_q;
     end

@@ -211,7 +211,8 @@ module tb_conv;
         submodn_req = '{valid: 1'b1, share0: mask, share1: mask ^ s_value, sa1: sa1};
         submodn_expect.push_back(16'((32'(s_value) + n - 32'(sa1)) % n));
         submodn_sent++;
-        submodn_gap = ($urandom_range(0, 3) == 0) ? 3 : 1;
+        // even spacing inside a burst, or a pause long enough to drain the pipeline
+        submodn_gap = ($urandom_range(0, 15) == 0) ? 79 : ($urandom_range(0, 3) == 0) ? 3 : 1;
       end
     end
   endtask
