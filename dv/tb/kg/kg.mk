@@ -3,18 +3,29 @@ KG_SEED := 1
 KG_MODEL := dv/model/dpk_model_code.c dv/model/dpk_model_dpi.c dv/model/dpk_model_job.c \
 	dv/model/dpk_model_keccak.c dv/model/dpk_model_ring.c dv/model/dpk_model_samp.c
 KG_SOURCES := -f $(RTL_LIST) -f dv/tb/kg/kg.f $(KG_MODEL) +define+DPK_MODEL
+KG_CHECKED := basic basic-hqc5
+KG_PLAIN := back-to-back backpressure reseed bus-err abort alarm reset
 KG_PASSING :=
-KG_FAILING := basic basic-hqc5 back-to-back backpressure reseed bus-err abort alarm reset
+KG_FAILING := $(KG_CHECKED) $(KG_PLAIN)
 
 TOP_TESTS += $(addprefix test-kg-,$(KG_PASSING))
 TOP_TESTS_KNOWN_FAIL += $(addprefix test-kg-,$(KG_FAILING))
 
-.PHONY: test-kg kg-cases $(addprefix test-kg-,$(KG_PASSING) $(KG_FAILING))
+.PHONY: test-kg kg-cases $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN))
 
-test-kg: $(addprefix test-kg-,$(KG_PASSING) $(KG_FAILING))
+test-kg: $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN))
 
-$(addprefix test-kg-,$(KG_PASSING) $(KG_FAILING)): test-kg-%:
+$(addprefix test-kg-,$(KG_PLAIN)): test-kg-%:
 	$(SIM) $(KG_BUILD)/$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kg_$(subst -,_,$*)
+
+# these jobs are also recomputed outside the simulator with hashlib
+$(addprefix test-kg-,$(KG_CHECKED)): test-kg-%:
+	rm -f $(KG_BUILD)/$*/jobs.dump
+	status=0; \
+	$(SIM) $(KG_BUILD)/$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kg_$(subst -,_,$*) \
+	  +dump=$(KG_BUILD)/$*/jobs.dump || status=1; \
+	python3 dv/tb/kg/kg_check.py $(KG_BUILD)/$*/jobs.dump || status=1; \
+	exit $$status
 
 kg-cases: venv
 	$(PYTHON) dv/tb/kg/kg_cases.py dv/tests/cases

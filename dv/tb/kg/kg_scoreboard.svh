@@ -153,7 +153,10 @@
     $display("%s: context %0d slot %0d status %s, %0d cycles, %0d entropy words", job.set,
              job.ctx, job.slot, status_name(cpl.status), cpl.cycles,
              rec.entropy_end - rec.entropy_start);
-    if (status == StOk) kg_score(job, cpl, rec);
+    if (status == StOk) begin
+      kg_score(job, cpl, rec);
+      kg_dump(job, rec);
+    end
     kg_jobs_checked++;
   endtask
 
@@ -206,6 +209,8 @@
       logic [63:0] share0;
       logic [63:0] share1;
       logic [63:0] value;
+      logic [63:0] drawn;
+      longint unsigned word;
       addr = write_addr[i];
       if (addr >= job.ek && addr < job.ek + ek_len) begin
         value = u_mem.store.read64(addr);
@@ -220,6 +225,14 @@
         if (value != write_data[i])
           fail($sformatf("dk word %0d recombines to 0x%016h, model 0x%016h", (addr - job.dk0) / 8,
                          value, write_data[i]));
+        word = (addr - job.dk0) / 8;
+        if (word >= 4 && entropy.size() >= 40) begin
+          drawn = word < 8 ? entropy[32 + word - 4] ^ entropy[36 + word - 4]
+                           : entropy[24 + word - 8] ^ entropy[28 + word - 8];
+          if (value != drawn)
+            fail($sformatf("dk word %0d recombines to 0x%016h, entropy draw 0x%016h", word, value,
+                           drawn));
+        end
         if (share0 == share1 || share0 == value || share1 == value)
           fail($sformatf("dk word %0d written unmasked (0x%016h, 0x%016h)", (addr - job.dk0) / 8,
                          share0, share1));
@@ -234,6 +247,28 @@
 `else
     fail("built without the reference model, outputs cannot be checked");
 `endif
+  endtask
+
+  // job inputs and outputs for the hash check outside the simulator
+  int kg_dump_fd = 0;
+
+  task automatic kg_dump(input kg_job_t job, input kg_record_t rec);
+    string file;
+    if (kg_dump_fd == 0) begin
+      if (!$value$plusargs("dump=%s", file)) return;
+      kg_dump_fd = $fopen(file, "w");
+      if (kg_dump_fd == 0) $fatal(1, "cannot write %s", file);
+    end
+    $fwrite(kg_dump_fd, "job %s %0d %0d\n", job.set, job.ctx, job.slot);
+    for (int i = 0; i < 16; i++) $fwrite(kg_dump_fd, "param %016h\n", job.param[i]);
+    for (int unsigned i = rec.entropy_start; i < rec.entropy_end; i++)
+      $fwrite(kg_dump_fd, "entropy %016h\n", kg_entropy[i]);
+    for (int unsigned i = 0; i < ek_bytes(job.n) / 8; i++)
+      $fwrite(kg_dump_fd, "ek %016h\n", u_mem.store.read64(job.ek + 8 * i));
+    for (int i = 0; i < DkBytes / 8; i++)
+      $fwrite(kg_dump_fd, "dk %016h %016h\n", u_mem.store.read64(job.dk0 + 8 * i),
+              u_mem.store.read64(job.dk1 + 8 * i));
+    $fflush(kg_dump_fd);
   endtask
 
   function automatic bit kg_inside(ref kg_range_t ranges[$], input dpk_tb_bus_rec_t b);

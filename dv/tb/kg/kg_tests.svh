@@ -193,6 +193,8 @@
     kg_post(4, "kg_param_hqc1", job);
     kg_post(4, "kg_param_hqc1w", held);
     kg_wait_sweep(800, 200000);
+    reg_expect(RegStatus, 32'h0000_0404, 32'h0000_0F0C, "STATUS in the sweep");
+    reg_expect(ctx_reg(4, CtxStatus), 32'h3, 32'hB, "context STATUS in the sweep");
     reg_write(kg_ctrl(4), KgCtrlAbort);
     kg_collect(job, StAbort, 100000, rec);
     kg_expect_ctx(4, 1'b0, 1'b1, StAbort, 1, "after ABORT");
