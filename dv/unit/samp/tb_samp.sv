@@ -142,7 +142,7 @@ module tb_samp;
   // one case from the model's files
   int errors;
 
-  task automatic run_case(input string dir);
+  task automatic run_case(input string dir, input int abort_after);
     int fd, code;
     logic [1:0] mode, vectors;
     logic [15:0] n;
@@ -200,9 +200,27 @@ module tb_samp;
     @(negedge clk);
     start  = 1'b0;
     cycles = 0;
-    while (!done && cycles < Timeout) begin
+    while (!done && cycles < Timeout && (abort_after == 0 || cycles < abort_after)) begin
       @(negedge clk);
       cycles++;
+    end
+    if (abort_after != 0) begin
+      // zeroize in the middle of the command; every secret register is clear a cycle later
+      clear = 1'b1;
+      stream_on = 1'b0;
+      @(negedge clk);
+      clear = 1'b0;
+      if (dut.state_q != dpk_samp_pkg::StIdle || dut.bytes0_q != '0 || dut.bytes1_q != '0
+          || dut.bank0_q[0] != '0 || dut.bank1_q[3] != '0 || dut.inflight_q != '0
+          || dut.u_barrett0.value_s1_q != '0 || dut.u_barrett1.rem_s5_q != '0
+          || u_conv.u_b2a.arith0_q != '0 || u_conv.u_b2a.arith1_q != '0
+          || dut.g_match[0].u_match.seen1_o != 1'b0
+          || coef0_req.cs || coef1_req.cs) begin
+        errors++;
+        $error("%s: state left after the clear", dir);
+      end
+      $display("case %s: cleared after %0d cycles", dir, cycles);
+      return;
     end
     if (!done) $fatal(1, "FAIL samp: %s did not finish", dir);
     @(negedge clk);
@@ -251,7 +269,9 @@ module tb_samp;
     while ($fscanf(
         fd, "%s", name
     ) == 1) begin
-      run_case({case_root, "/", name});
+      // the first case is also cut short once, mid-way, before it runs in full
+      if (cases == 0) run_case({case_root, "/", name}, 700);
+      run_case({case_root, "/", name}, 0);
       cases++;
     end
     $fclose(fd);
