@@ -1,0 +1,88 @@
+#ifndef DPK_MODEL_H
+#define DPK_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* return values of dpk_model_job, the job's own outcome is in the completion record */
+#define DPK_MODEL_OK           0
+#define DPK_MODEL_ERR_ARG      1
+#define DPK_MODEL_ERR_IMAGE    2
+#define DPK_MODEL_ERR_ENTROPY  3
+#define DPK_MODEL_ERR_CAPACITY 4
+
+/* Share writes carry the model's own split, so only a share-0 word xor its partner share-1 word
+   can be compared with the block. The key beats are compared the same way. */
+enum dpk_model_kind {
+  DPK_MODEL_PUBLIC = 0,
+  DPK_MODEL_SHARE0 = 1,
+  DPK_MODEL_SHARE1 = 2
+};
+
+struct dpk_model_write {
+  uint64_t addr;
+  uint64_t data;
+  uint32_t kind;
+  uint32_t partner;
+};
+
+struct dpk_model_setup {
+  uint32_t ctx;
+  uint32_t desc_index;
+  uint32_t window_valid;
+  uint32_t win_base;
+  uint32_t win_end;
+  uint32_t entropy_cutoff;
+};
+
+struct dpk_model_input {
+  struct dpk_model_setup setup;
+  const uint64_t *desc;
+  const uint64_t *param;
+  const uint64_t *image_addr;
+  const uint64_t *image_data;
+  size_t image_count;
+  const uint64_t *entropy;
+  size_t entropy_count;
+};
+
+struct dpk_model_output {
+  struct dpk_model_write *writes;
+  size_t write_capacity;
+  size_t write_count;
+  uint64_t cpl[2];
+  uint64_t key[2][4];
+  uint32_t key_beats;
+  uint32_t entropy_used;
+  uint32_t decaps_match;
+};
+
+int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *output);
+
+/* admission checks alone, 0 when they pass or the status code */
+uint32_t dpk_model_check_desc(const uint64_t desc[16]);
+uint32_t dpk_model_check_param(const uint64_t param[16], const uint64_t desc[16]);
+
+/* primitives, exported for the self-test */
+void dpk_hash(const uint8_t *data, size_t length, uint8_t domain, uint8_t *out, size_t out_length);
+void dpk_ring_mul_sparse(uint64_t *out, const uint64_t *dense, const uint32_t *support,
+                         unsigned weight, unsigned n);
+void dpk_sample_fixed_weight_rej(const uint8_t seed[32], uint8_t dom_xof, unsigned n,
+                                 uint32_t threshold, unsigned omega, uint32_t *y, uint32_t *x);
+void dpk_sample_fixed_weight(const uint8_t seed[32], uint8_t dom_xof, unsigned n,
+                             unsigned omega_r, uint32_t *r2, uint32_t *e, uint32_t *r1);
+void dpk_sample_vect(const uint8_t seed[32], uint8_t dom_xof, unsigned n, uint64_t *h);
+int dpk_encode(const uint64_t param[16], const uint8_t *message, uint8_t *codeword,
+               uint64_t *vector);
+int dpk_decode(const uint64_t param[16], const uint64_t *vector, uint8_t *codeword,
+               uint8_t *message);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

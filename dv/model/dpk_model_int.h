@@ -1,0 +1,54 @@
+#ifndef DPK_MODEL_INT_H
+#define DPK_MODEL_INT_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "dpk_model.h"
+
+#define DPK_SHAKE_RATE 136u
+#define DPK_MAX_WORDS 1024u
+#define DPK_MAX_SUPPORT 256u
+#define DPK_MAX_N1 128u
+
+/* sponge */
+struct dpk_shake {
+  uint64_t state[25];
+  unsigned position;
+  int squeezing;
+};
+
+void dpk_keccak_f1600(uint64_t state[25]);
+void dpk_shake_init(struct dpk_shake *shake);
+void dpk_shake_absorb(struct dpk_shake *shake, const uint8_t *data, size_t length);
+void dpk_shake_words(struct dpk_shake *shake, const uint64_t *words, size_t count);
+void dpk_shake_finish(struct dpk_shake *shake);
+void dpk_shake_squeeze(struct dpk_shake *shake, uint8_t *out, size_t length);
+void dpk_store64(uint8_t *bytes, uint64_t word);
+uint64_t dpk_load64(const uint8_t *bytes);
+
+/* ring */
+void dpk_ring_clear_tail(uint64_t *vector, unsigned bits);
+void dpk_ring_from_support(uint64_t *out, const uint32_t *support, unsigned weight, unsigned n);
+
+/* samplers */
+void dpk_xof_init(struct dpk_shake *xof, const uint8_t seed[32], uint8_t dom_xof);
+
+/* codes */
+struct dpk_code {
+  unsigned n1;
+  unsigned k;
+  unsigned delta;
+  unsigned rm_dup;
+  unsigned field_poly;
+  uint8_t generator[2 * 32 + 1];
+};
+
+uint8_t dpk_gf_mul(unsigned field_poly, uint8_t a, uint8_t b);
+uint8_t dpk_gf_inv(unsigned field_poly, uint8_t a);
+void dpk_rs_encode(const struct dpk_code *code, const uint8_t *message, uint8_t *codeword);
+void dpk_rs_decode(const struct dpk_code *code, const uint8_t *received, uint8_t *message);
+void dpk_rm_encode(const struct dpk_code *code, const uint8_t *codeword, uint64_t *vector);
+void dpk_rm_decode(const struct dpk_code *code, const uint64_t *vector, uint8_t *codeword);
+
+#endif
