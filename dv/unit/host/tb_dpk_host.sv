@@ -472,6 +472,7 @@ module tb_dpk_host;
     test_ring_wrap();
     test_abort();
     test_abort_race();
+    test_admission_steps();
     test_alarm();
     test_round_robin();
     test_reset_in_traffic();

@@ -959,3 +959,84 @@ task automatic test_abort_race();
   u_seq.run_cycles = 40;
   u_seq.settle_cycles = 8;
 endtask
+
+// abort and alarm in each admission step before the sequencer starts
+task automatic test_admission_steps();
+  int c, first, fetched, index;
+  desc_t d;
+  logic [1:0] resp;
+  c = 13;
+  setup_ctx(c, 16, 16);
+  put_param(region(c) + ParamOffset, small_param());
+  index = 0;
+
+  // abort swept over the first cycles after admission, before any fetch is accepted
+  d = make_desc(c, OpKeygen, 8'h00, 32'hAD00_0000);
+  put_desc(c, d);
+  fetched = commands();
+  for (int offset = 0; offset < 8; offset++) begin
+    wait_idle();
+    u_seq.hold = 1'b1;
+    u_dma.ready_pct = 0;
+    write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+    doorbell(c);
+    wait_cycles(20);
+    u_seq.hold = 1'b0;
+    wait_cycles(offset);
+    write_resp(ctx_reg(c, CtxCtrl), 32'h2, 4'hF, 0, resp);
+    wait_idle();
+  end
+  u_dma.ready_pct = 70;
+  expect_eq("no fetch after aborts in admission", 64'(commands()), 64'(fetched));
+  check_reg(ctx_reg(c, CtxDescHead), 32'h0);
+  check_reg(ctx_reg(c, CtxCplTail), 32'h0);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  expect_job(c, d, StOk, index++);
+
+  // abort and alarm while the parameter block is read
+  u_dma.extra_latency = 40;
+  for (int kind = 0; kind < 2; kind++) begin
+    first = starts();
+    fetched = commands();
+    d = make_desc(c, OpKeygen, 8'h00, 32'hAD00_0010 + 32'(kind));
+    submit(c, d);
+    wait_command(1'b0, region(c) + ParamOffset, fetched);
+    if (kind == 0) begin
+      write_reg(ctx_reg(c, CtxCtrl), 32'h2);
+    end else begin
+      alarm <= 1'b1;
+      wait_cycles(8);
+      alarm <= 1'b0;
+    end
+    expect_job(c, d, kind == 0 ? StAbort : StAlarm, index++);
+    expect_no_start("no start after a stop in the parameter read", first);
+    write_reg(RegAlarmClear, 32'h1);
+    write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  end
+  u_dma.extra_latency = 0;
+
+  // abort and alarm while the sequencer is not yet ready to start
+  for (int kind = 0; kind < 2; kind++) begin
+    first = starts();
+    fetched = commands();
+    d = make_desc(c, OpEncaps, 8'h10, 32'hAD00_0020 + 32'(kind));
+    submit(c, d);
+    wait_command(1'b0, region(c) + ParamOffset, fetched);
+    u_seq.hold = 1'b1;
+    wait_cycles(60);
+    if (kind == 0) begin
+      write_reg(ctx_reg(c, CtxCtrl), 32'h2);
+    end else begin
+      alarm <= 1'b1;
+      wait_cycles(8);
+      alarm <= 1'b0;
+    end
+    wait_record(c);
+    check_record(c, kind == 0 ? StAbort : StAlarm, d.tag, d.opcode, index++);
+    expect_no_start("no start after a stop before the sequencer", first);
+    u_seq.hold = 1'b0;
+    write_reg(RegAlarmClear, 32'h1);
+    write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  end
+  check_alarm_status(1'b0, 1'b0);
+endtask
