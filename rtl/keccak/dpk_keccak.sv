@@ -32,6 +32,9 @@ module dpk_keccak
   logic [ByteIdxW-1:0] abs_tail_q, abs_tail_d;
   logic [ByteIdxW-1:0] sqz_tail_q, sqz_tail_d;
   logic [ByteIdxW-1:0] pad_byte_q, pad_byte_d;
+  logic dom_in_q, dom_in_d;
+  logic [PadPosW-1:0] pad_pos, suffix_pos;
+  logic pad_fits;
   logic [LaneIdxW-1:0] lane_q, lane_d, lane_next;
   logic [PhaseW-1:0] phase_q, phase_d;
   logic [RoundW-1:0] round_q, round_d, iota_round;
@@ -109,6 +112,7 @@ module dpk_keccak
     abs_tail_d = abs_tail_q;
     sqz_tail_d = sqz_tail_q;
     pad_byte_d = pad_byte_q;
+    dom_in_d = dom_in_q;
     lane_d = lane_q;
     phase_d = phase_q;
     round_d = round_q;
@@ -125,6 +129,7 @@ module dpk_keccak
       abs_tail_d = '0;
       sqz_tail_d = '0;
       pad_byte_d = '0;
+      dom_in_d = 1'b0;
       lane_d = '0;
       phase_d = '0;
       round_d = '0;
@@ -139,6 +144,7 @@ module dpk_keccak
       abs_tail_d = seq_keccak_cmd_i.absorb_bytes[ByteIdxW-1:0];
       sqz_tail_d = seq_keccak_cmd_i.squeeze_bytes[ByteIdxW-1:0];
       pad_byte_d = '0;
+      dom_in_d = 1'b0;
       lane_d = '0;
       phase_d = '0;
       round_d = '0;
@@ -163,7 +169,8 @@ module dpk_keccak
         end
 
         SpongePad: begin
-          padded_d = 1'b1;
+          padded_d = pad_fits;
+          dom_in_d = !pad_fits;
           lane_d = '0;
           pad_byte_d = '0;
           sponge_d = SpongePerm;
@@ -230,6 +237,7 @@ module dpk_keccak
       abs_tail_q <= '0;
       sqz_tail_q <= '0;
       pad_byte_q <= '0;
+      dom_in_q <= 1'b0;
       lane_q <= '0;
       phase_q <= '0;
       round_q <= '0;
@@ -245,6 +253,7 @@ module dpk_keccak
       abs_tail_q <= abs_tail_d;
       sqz_tail_q <= sqz_tail_d;
       pad_byte_q <= pad_byte_d;
+      dom_in_q <= dom_in_d;
       lane_q <= lane_d;
       phase_q <= phase_d;
       round_q <= round_d;
@@ -253,6 +262,11 @@ module dpk_keccak
   end
 
   assign keccak_seq_done_o = enable && done_q;
+
+  // byte position of the domain byte and of the suffix within the rate block
+  assign pad_pos = PadPosW'({lane_q, pad_byte_q});
+  assign pad_fits = dom_in_q || (pad_pos != PadPosW'(RateBytes - 1));
+  assign suffix_pos = dom_in_q ? pad_pos : pad_pos + PadPosW'(1);
 
   // rate words, sharewise; the pad goes to share 0 only
   always_comb begin
@@ -265,15 +279,14 @@ module dpk_keccak
       end
     end
 
-    // message || dom is padded with pad10*1, dom taking the place of the usual 0x1f suffix
-    // byte, so dom = 0x1f gives SHAKE256 exactly and 0x80 lands on the last rate byte
+    // the domain byte ends the message and the usual shake suffix 0x1f and the final 0x80 follow;
+    // a domain byte in the last rate byte pushes the suffix into a block of its own
     if (sponge_q == SpongePad) begin
-      for (int lane = 0; lane < RateLanes; lane++) begin
-        if (lane_q == LaneIdxW'(lane)) begin
-          rate_xor0[lane*KeccakLaneW+:KeccakLaneW] ^= KeccakLaneW'(dom_q) << (8 * pad_byte_q);
-        end
+      for (int b = 0; b < RateBytes; b++) begin
+        if (!dom_in_q && pad_pos == PadPosW'(b)) rate_xor0[8*b+:8] ^= dom_q;
+        if (pad_fits && suffix_pos == PadPosW'(b)) rate_xor0[8*b+:8] ^= 8'h1f;
       end
-      rate_xor0[RateW-1-:8] ^= 8'h80;
+      if (pad_fits) rate_xor0[RateW-1-:8] ^= 8'h80;
     end
   end
 

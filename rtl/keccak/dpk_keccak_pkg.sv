@@ -10,6 +10,8 @@ package dpk_keccak_pkg;
   localparam int unsigned RateW = RateLanes * KeccakLaneW;
   localparam int unsigned LaneIdxW = 5;
   localparam int unsigned ByteIdxW = 3;
+  localparam int unsigned RateBytes = ShakeRateBytes;
+  localparam int unsigned PadPosW = LaneIdxW + ByteIdxW;
 
   // round schedule, one linear cycle and four chi cycles per round
   localparam int unsigned Rounds = 24;

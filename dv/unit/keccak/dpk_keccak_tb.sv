@@ -321,7 +321,8 @@ module dpk_keccak_tb;
     // a case after a reset starts in the first cycle out of reset
     restarted = (flags & FlagReset) != 0;
     // one 800-bit draw per chi cycle, four per round
-    permutations = bytes / ShakeRateBytes + (squeeze + ShakeRateBytes - 1) / ShakeRateBytes;
+    permutations = (bytes + 2 + ShakeRateBytes - 1) / ShakeRateBytes
+        + (squeeze + ShakeRateBytes - 1) / ShakeRateBytes - 1;
     if ((flags & (FlagAbort | FlagReset | FlagEndless)) == 0 &&
         draw_count != DrawsPerPermutation * permutations) begin
       $error("%0d draws for %0d permutations", draw_count, permutations);

@@ -63,10 +63,8 @@ def keccak_f(lanes):
 
 
 def sponge(message, dom, length):
-    padded = bytearray(message)
-    padded.append(0)
+    padded = bytearray(message) + bytes([dom, 0x1F])
     padded.extend(bytes(-len(padded) % RATE))
-    padded[len(message)] ^= dom
     padded[-1] ^= 0x80
     lanes = [0] * 25
     for start in range(0, len(padded), RATE):
@@ -83,18 +81,9 @@ def sponge(message, dom, length):
 
 def expected(message, dom, length):
     modelled = sponge(message, dom, length)
-    if dom == 0x1F:
-        reference = hashlib.shake_256(message).digest(length)
-        assert modelled == reference, "model disagrees with shake_256"
-        return reference
-    if dom == 0x06 and length <= 32:
-        # SHA3-256 has the same rate, so dom 0x06 must reproduce it
-        reference = hashlib.sha3_256(message).digest()[:length]
-        assert modelled == reference, "model disagrees with sha3_256"
-        return reference
-    if dom == 0x06:
-        assert modelled[:32] == hashlib.sha3_256(message).digest()
-    return modelled
+    reference = hashlib.shake_256(message + bytes([dom])).digest(length)
+    assert modelled == reference, "model disagrees with shake_256"
+    return reference
 
 
 def words(data):
@@ -127,6 +116,10 @@ def main():
     cases.append((0, rng.randbytes(135), 0x06, 32, 0))
     cases.append((FLAG_PUBLIC, rng.randbytes(200), 0x06, 300, 0))
     cases.append((0, rng.randbytes(136), 0x5A, 137, 0))
+    # domain byte in the last rate byte, and the suffix meeting the final pad bit
+    cases.append((FLAG_PUBLIC, rng.randbytes(135), 0x9F, 64, 0))
+    cases.append((0, rng.randbytes(134), 0x80, 200, 0))
+    cases.append((0, rng.randbytes(271), 0x02, 32, 0))
     cases.append((FLAG_PUBLIC, b"", 0x00, 64, 0))
 
     # squeeze until clear, then aborts and resets in mid-job, each followed by a normal case
