@@ -83,21 +83,29 @@ def main():
     ap.add_argument("count", type=int)
     ap.add_argument("test")
     ap.add_argument("--seed", default="dupion")
+    ap.add_argument("--top-up", action="store_true",
+                    help="add rows to a unit whose row left the table, up to the count")
     args = ap.parse_args()
 
     existing = []
     if TABLE.exists():
         existing = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
-    if any(r[1] == args.unit for r in existing):
+    held = [r for r in existing if r[1] == args.unit]
+    if held and not args.top_up:
         sys.exit(f"{args.unit} already has rows; later draws only add rows for new units")
+    used = {(r[2], r[6]) for r in held}
+    kinds_held = {"control": sum(1 for r in held if r[4] == "control"),
+                  "data": sum(1 for r in held if r[4] == "data")}
 
-    rows = candidates(unit_files(args.unit))
+    rows = [r for r in candidates(unit_files(args.unit)) if (r[0], r[3].strip()) not in used]
     control = [r for r in rows if r[2] == "control"]
     data = [r for r in rows if r[2] == "data"]
-    want = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    want = {"control": max(0, (args.count + 1) // 2 - kinds_held["control"]),
+            "data": max(0, args.count // 2 - kinds_held["data"])}
     picked = []
     for kind, pool in (("control", control), ("data", data)):
-        keys = shuf([f"{f}:{n}" for f, n, _, _ in pool], f"{args.seed}:{args.unit}:{kind}")
+        salt = ":top-up" if args.top_up else ""
+        keys = shuf([f"{f}:{n}" for f, n, _, _ in pool], f"{args.seed}:{args.unit}:{kind}{salt}")
         index = {f"{f}:{n}": (f, n, k, t) for f, n, k, t in pool}
         for key in keys:
             if sum(1 for p in picked if p[2] == kind) == want[kind]:

@@ -62,7 +62,11 @@ def main():
         lines = target.read_text().splitlines(keepends=True)
         n = int(line) - 1
         if n >= len(lines) or lines[n].strip() != old:
-            sys.exit(f"{mid}: line {path}:{line} no longer reads '{old}'")
+            # a line that moved is followed, a line that is gone or repeated stops the run
+            matches = [i for i, text in enumerate(lines) if text.strip() == old]
+            if len(matches) != 1:
+                sys.exit(f"{mid}: {path} no longer holds '{old}' exactly once")
+            n = matches[0]
         lines[n] = lines[n].replace(old, new, 1)
         target.write_text("".join(lines))
         if not build_ok(tree, unit):
