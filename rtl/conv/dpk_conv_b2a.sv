@@ -25,7 +25,7 @@ module dpk_conv_b2a #(
   logic [Width-1:0] mask, sum0, sum1;
   logic tap0, tap1, cout0, cout1;
 
-  // share 1 of the result is a fresh mask; share 0 is x - mask, opened below
+  // share 1 is a fresh mask and share 0 is x minus the mask, opened below
   assign mask = rand_i[Width-1:0];
 
   dpk_conv_adder #(
@@ -66,7 +66,7 @@ module dpk_conv_b2a #(
       .data_o({valid_line, mask_line})
   );
 
-  // opening of share 0; a borrow of the subtraction is a carry of the arithmetic shares
+  // open share 0 and turn the borrows into carries of the arithmetic shares
   logic [Width-1:0] arith0_q, arith1_q;
   logic valid_q;
   logic [1:0] tap_q, carry_q;

@@ -100,8 +100,8 @@ module dpk_conv_reduce #(
 
   assign unused_diff = ^{diff0[Width-2:0], diff1[Width-2:0]};
 
-  // add back 0, n or 2n; the sign of v and the sign of u select it share by share,
-  // which works because u < 0 implies v < 0, so the two selects never overlap
+  // add back 0, n or 2n, selected share by share by the signs of v and u. The selects
+  // never overlap because u < 0 implies v < 0.
   logic [Width-1:0] back0, back1;
   logic [Width-1:0] final0, final1;
 

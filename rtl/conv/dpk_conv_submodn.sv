@@ -116,7 +116,7 @@ module dpk_conv_submodn #(
     assign y0 = pass2 ? n_i[i] & borrow0_q[2*i] : sub_y[0];
     assign y1 = pass2 ? n_i[i] & borrow1_q[2*i] : sub_y[1];
 
-    // carry in; the first pass adds one
+    // the first pass adds one as its carry in
     if (i == 0) begin : g_first
       assign c0 = !pass2;
       assign c1 = 1'b0;

@@ -14,7 +14,7 @@ module dpk_hpc2_and #(
     output logic [Width-1:0] q1_o
 );
 
-  // b and rand are taken one cycle ahead of a; q follows a by one cycle
+  // b and rand are taken one cycle ahead of a, and q follows a by one cycle
   logic [Width-1:0] b0_q, b1_q, r_q, b0r_q, b1r_q;
   logic [Width-1:0] p00_q, p01_q, p0r_q, p11_q, p10_q, p1r_q;
   logic flop_en;

@@ -119,7 +119,7 @@ module dpk_samp
   assign samp_conv_b2a0_o = '{valid: extract, value: B2AW'(sample0)};
   assign samp_conv_b2a1_o = '{valid: extract, value: B2AW'(sample1)};
 
-  // threshold compare; only its carry is opened
+  // threshold compare, whose carry alone is opened
   logic thr_cout0, thr_cout1;
   logic [1:0] unused_thr;
   logic [SampleW-1:0] unused_thr_sum0, unused_thr_sum1;

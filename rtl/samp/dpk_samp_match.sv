@@ -23,7 +23,7 @@ module dpk_samp_match #(
   assign same0 = word_valid_i ? ~(cand0_i ^ word0_i) : '0;
   assign same1 = word_valid_i ? (cand1_i ^ word1_i) : '0;
 
-  // and tree; each level registers its a side so both operands arrive as hpc2 expects
+  // and tree, each level registering its a side as hpc2 expects
   localparam int unsigned Levels = $clog2(Width);
 
   logic [Width-1:0] level0[Levels+1];
