@@ -2,6 +2,7 @@
 import argparse
 import ctypes
 import hashlib
+import pathlib
 import random
 import sys
 
@@ -377,6 +378,7 @@ def check_kem(model, checks, sets):
             checks.equal("kem", memory, key_words if flags & 0x08 else [None] * 4, f"{name} K buffers")
             checks.equal("kem", port, key_words if flags & 0x10 else None, f"{name} K port")
             checks.equal("kem", list(output.cpl), expected_record(desc, ST_OK, 0, 0), f"{name} record")
+            checks.equal("kem", output.entropy_used, len(draws), f"{name} entropy words")
 
             # decapsulation of the same ciphertext and of tampered ones
             for tamper in ["none", "u", "v", "salt", "u above n"]:
@@ -588,12 +590,72 @@ def check_admission(model, checks, sets):
     checks.equal("admission", result, 4, "write list too small")
 
 
+def write_dpi_cases(path, sets):
+    """Jobs for the testbench that runs the model over DPI, with the expected results taken from the
+    Python reference. Share buffers are expected as share 0 xor share 1 at the share-0 address."""
+    rng = random.Random(71)
+    lines = []
+
+    def case(name, desc, params, entropy, image, writes, record, keys, ctx=0, index=0,
+             window=(0, 0xFFFF_FFF8)):
+        lines.append(name)
+        lines.append(f"ctx {ctx} {index}")
+        lines.append(f"window {window[0]:x} {window[1]:x} 16")
+        lines.extend([f"desc {i} {w:x}" for i, w in enumerate(desc)])
+        lines.extend([f"param {i} {w:x}" for i, w in enumerate(params.block())])
+        lines.extend([f"image {a:x} {d:x}" for a, d in image.items()])
+        lines.extend([f"entropy {w:x}" for w in entropy])
+        lines.extend([f"write {a:x} {d:x}" for a, d in writes.items()])
+        lines.append(f"cpl {record[0]:x} {record[1]:x}")
+        key_words = ref.bytes_to_words(keys) if keys else [0] * 4
+        lines.append(f"keys {2 if keys else 0} " + " ".join(f"{w:x}" for w in key_words + [0] * 4))
+        lines.append("end")
+
+    params, codes = sets["hqc1"]
+    desc = descriptor(1, tag=0xA5A5_0001)
+    entropy = entropy_words(rng, 40)
+    ek, dk = ref.keygen(params, entropy)
+    writes = {desc[2] + 8 * i: w for i, w in enumerate(ek)}
+    writes.update({desc[3] + 8 * i: w for i, w in enumerate(dk)})
+    case("keygen", desc, params, entropy, {}, writes, expected_record(desc, ST_OK, 5, 3), None,
+         ctx=5, index=3, window=(0x10000, 0x10000 + 0x8000 * 8))
+
+    params, codes = sets["small"]
+    ek, dk = ref.keygen(params, entropy_words(rng, 40))
+    desc = descriptor(2, flags=0x18, tag=0xA5A5_0002)
+    image = {desc[2] + 8 * i: w for i, w in enumerate(ek)}
+    draws = entropy_words(rng, 28)
+    ct, key = ref.encaps(params, codes, ek, draws)
+    writes = {desc[5] + 8 * i: w for i, w in enumerate(ct)}
+    writes.update({desc[6] + 8 * i: w for i, w in enumerate(ref.bytes_to_words(key))})
+    case("encaps", desc, params, draws, image, writes, expected_record(desc, ST_OK, 9, 0), key, ctx=9)
+
+    desc = descriptor(3, flags=0x10, tag=0xA5A5_0003)
+    ct[0] ^= 1
+    mask = entropy_words(rng, 12)
+    image = {desc[2] + 8 * i: w for i, w in enumerate(ek)}
+    image.update({desc[5] + 8 * i: w for i, w in enumerate(ct)})
+    image.update({desc[3] + 8 * i: mask[i] for i in range(12)})
+    image.update({desc[4] + 8 * i: mask[i] ^ dk[i] for i in range(12)})
+    key, valid = ref.decaps(params, codes, ek, dk, ct)
+    assert not valid
+    case("decaps", desc, params, entropy_words(rng, 24), image, {}, expected_record(desc, ST_OK, 15, 65535),
+         key, ctx=15, index=65535)
+
+    desc = descriptor(2, flags=0x08, tag=0xA5A5_0004)
+    case("window", desc, params, entropy_words(rng, 28), {}, {},
+         expected_record(desc, ST_WINDOW, 1, 2), None, ctx=1, index=2, window=(0x18000, 0x30000))
+
+    pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+
 SECTIONS = ["shake", "ring", "codes", "samplers", "keygen", "kem", "admission"]
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lib", required=True)
+    parser.add_argument("--dpi-cases", help="write the jobs of the DPI testbench here")
     args = parser.parse_args()
 
     model = Model(args.lib)
@@ -606,6 +668,8 @@ def main():
     check_keygen(model, checks, sets)
     check_kem(model, checks, sets)
     check_admission(model, checks, sets)
+    if args.dpi_cases:
+        write_dpi_cases(args.dpi_cases, sets)
     if not checks.summary(SECTIONS):
         print(f"model self-test failed with {checks.failures} mismatches")
         return 1

@@ -1,0 +1,154 @@
+module dpk_model_dpi_tb;
+
+  import "DPI-C" function int dpk_model_run_job(
+    input  int unsigned     ctx,
+    input  longint unsigned desc[16],
+    input  longint unsigned param[16],
+    input  longint unsigned image_addr[],
+    input  longint unsigned image_data[],
+    input  longint unsigned entropy[],
+    output longint unsigned write_addr[],
+    output longint unsigned write_data[],
+    output int unsigned     write_count,
+    output longint unsigned cpl[2],
+    output longint unsigned key_words[8],
+    output int unsigned     key_count
+  );
+
+  import "DPI-C" function void dpk_model_setup(
+    input int unsigned desc_index,
+    input int unsigned win_base,
+    input int unsigned win_end,
+    input int unsigned entropy_cutoff
+  );
+
+  typedef longint unsigned word_t;
+
+  int unsigned failures;
+  int unsigned compared;
+
+  function automatic void check(bit ok, string what);
+    compared++;
+    if (!ok) begin
+      failures++;
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  // one job of the case file, compared field by field
+  task automatic run_case(int fd, string name);
+    string tag;
+    int unsigned ctx;
+    int unsigned desc_index;
+    int unsigned win_base;
+    int unsigned win_end;
+    int unsigned cutoff;
+    int unsigned expect_count;
+    int unsigned expect_keys;
+    word_t desc[16];
+    word_t param[16];
+    word_t image_addr[$];
+    word_t image_data[$];
+    word_t entropy_q[$];
+    word_t expect_addr[$];
+    word_t expect_data[$];
+    word_t expect_cpl[2];
+    word_t expect_key[8];
+    word_t image_addr_a[];
+    word_t image_data_a[];
+    word_t entropy_a[];
+    word_t write_addr[];
+    word_t write_data[];
+    word_t cpl[2];
+    word_t key_words[8];
+    word_t got[word_t];
+    int unsigned write_count;
+    int unsigned key_count;
+    int result;
+    int index;
+    word_t a;
+    word_t d;
+
+    forever begin
+      void'($fscanf(fd, "%s", tag));
+      case (tag)
+        "ctx": void'($fscanf(fd, "%d %d", ctx, desc_index));
+        "window": void'($fscanf(fd, "%h %h %d", win_base, win_end, cutoff));
+        "desc": begin
+          void'($fscanf(fd, "%d %h", index, d));
+          desc[index] = d;
+        end
+        "param": begin
+          void'($fscanf(fd, "%d %h", index, d));
+          param[index] = d;
+        end
+        "image": begin
+          void'($fscanf(fd, "%h %h", a, d));
+          image_addr.push_back(a);
+          image_data.push_back(d);
+        end
+        "entropy": begin
+          void'($fscanf(fd, "%h", d));
+          entropy_q.push_back(d);
+        end
+        "write": begin
+          void'($fscanf(fd, "%h %h", a, d));
+          expect_addr.push_back(a);
+          expect_data.push_back(d);
+        end
+        "cpl": void'($fscanf(fd, "%h %h", expect_cpl[0], expect_cpl[1]));
+        "keys": begin
+          void'($fscanf(fd, "%d", expect_keys));
+          for (int i = 0; i < 8; i++) void'($fscanf(fd, "%h", expect_key[i]));
+        end
+        "end": break;
+        default: $fatal(1, "unknown tag %s in case %s", tag, name);
+      endcase
+    end
+
+    image_addr_a = new[image_addr.size()];
+    image_data_a = new[image_data.size()];
+    entropy_a = new[entropy_q.size()];
+    foreach (image_addr[i]) image_addr_a[i] = image_addr[i];
+    foreach (image_data[i]) image_data_a[i] = image_data[i];
+    foreach (entropy_q[i]) entropy_a[i] = entropy_q[i];
+    write_addr = new[4096];
+    write_data = new[4096];
+
+    dpk_model_setup(desc_index, win_base, win_end, cutoff);
+    result = dpk_model_run_job(ctx, desc, param, image_addr_a, image_data_a, entropy_a, write_addr,
+                               write_data, write_count, cpl, key_words, key_count);
+
+    check(result == 0, $sformatf("%s: model returned %0d", name, result));
+    check(write_count == expect_addr.size(),
+          $sformatf("%s: %0d writes, expected %0d", name, write_count, expect_addr.size()));
+    for (int unsigned i = 0; i < write_count && i < write_addr.size(); i++) got[write_addr[i]] = write_data[i];
+    foreach (expect_addr[i])
+      check(got.exists(expect_addr[i]) && got[expect_addr[i]] == expect_data[i],
+            $sformatf("%s: word at %h, expected %h", name, expect_addr[i], expect_data[i]));
+    check(cpl[0] == expect_cpl[0] && cpl[1] == expect_cpl[1],
+          $sformatf("%s: record %h %h, expected %h %h", name, cpl[0], cpl[1], expect_cpl[0],
+                    expect_cpl[1]));
+    check(key_count == expect_keys, $sformatf("%s: %0d key beats, expected %0d", name, key_count,
+                                               expect_keys));
+    for (int i = 0; i < 4; i++)
+      check((key_words[i] ^ key_words[i+4]) == (expect_key[i] ^ expect_key[i+4]),
+            $sformatf("%s: key word %0d", name, i));
+  endtask
+
+  initial begin
+    string path;
+    string name;
+    int fd;
+    if (!$value$plusargs("cases=%s", path)) $fatal(1, "no +cases file");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot read %s", path);
+    while ($fscanf(fd, "%s", name) == 1) run_case(fd, name);
+    $fclose(fd);
+    if (compared == 0) $fatal(1, "no case ran");
+    if (failures == 0) $display("PASS model over DPI, %0d checks", compared);
+    else $display("FAIL model over DPI, %0d of %0d checks", failures, compared);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,36 @@
+MODEL_OUT := $(BUILD)/model
+MODEL_C := dv/model/dpk_model_keccak.c dv/model/dpk_model_ring.c dv/model/dpk_model_samp.c \
+	dv/model/dpk_model_code.c dv/model/dpk_model_job.c
+MODEL_H := dv/model/dpk_model.h dv/model/dpk_model_int.h
+MODEL_DPI_C := dv/model/dpk_model_dpi.c $(MODEL_C)
+MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra
+MODEL_SVDPI = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+
+UNIT_TESTS += test-model
+
+.PHONY: test-model model-lib model-dpi
+
+model-lib: $(MODEL_OUT)/libdpk_model.so
+
+model-dpi: $(MODEL_OUT)/dpk_model_dpi.so
+
+$(MODEL_OUT)/libdpk_model.so: $(MODEL_C) $(MODEL_H)
+	mkdir -p $(MODEL_OUT)
+	gcc $(MODEL_CFLAGS) -fPIC -shared -o $@ $(MODEL_C)
+
+# the wrapper is compiled against the prototype that the testbench declares, so a change on either
+# side fails here
+$(MODEL_OUT)/proto/Vdpk_model_proto__Dpi.h: dv/model/dpk_model_proto.sv dv/tb/dpk_tb_model.svh
+	mkdir -p $(MODEL_OUT)/proto
+	verilator --cc +define+DPK_MODEL -Idv/tb --Mdir $(MODEL_OUT)/proto --top-module dpk_model_proto \
+		dv/model/dpk_model_proto.sv
+
+$(MODEL_OUT)/dpk_model_dpi.so: $(MODEL_DPI_C) $(MODEL_H) $(MODEL_OUT)/proto/Vdpk_model_proto__Dpi.h
+	gcc $(MODEL_CFLAGS) -fPIC -shared -I$(MODEL_SVDPI) \
+		-include $(MODEL_OUT)/proto/Vdpk_model_proto__Dpi.h -o $@ $(MODEL_DPI_C)
+
+test-model: venv $(MODEL_OUT)/libdpk_model.so $(MODEL_OUT)/dpk_model_dpi.so
+	$(PYTHON) dv/model/test_model.py --lib $(MODEL_OUT)/libdpk_model.so \
+		--dpi-cases $(MODEL_OUT)/dpi_cases.txt
+	$(SIM) $(MODEL_OUT)/sim dpk_model_dpi_tb $(SEED) dv/model/dpk_model_dpi_tb.sv $(MODEL_DPI_C) \
+		+cases=$(MODEL_OUT)/dpi_cases.txt
