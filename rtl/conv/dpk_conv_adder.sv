@@ -2,6 +2,7 @@ module dpk_conv_adder #(
     parameter  int unsigned Width    = 32,
     parameter  int unsigned CarryTap = Width,
     parameter  bit          PublicY  = 1'b0,
+    parameter  bit          KeepSum  = 1'b1,
     localparam int unsigned RandW    = PublicY ? Width : 2 * Width
 ) (
     input  logic             clk_i,
@@ -125,17 +126,25 @@ module dpk_conv_adder #(
     assign bit_sum1[i] = pa[1] ^ carry1[i];
 
     // sums line up with the carry out at cycle Width + 2
-    dpk_conv_delay #(
-        .Width(2),
-        .Depth(Width - i + 1)
-    ) u_deskew (
-        .clk_i,
-        .rst_ni,
-        .en_i,
-        .clear_i,
-        .data_i({bit_sum1[i], bit_sum0[i]}),
-        .data_o({sum1_o[i], sum0_o[i]})
-    );
+    if (KeepSum) begin : g_sum
+      dpk_conv_delay #(
+          .Width(2),
+          .Depth(Width - i + 1)
+      ) u_deskew (
+          .clk_i,
+          .rst_ni,
+          .en_i,
+          .clear_i,
+          .data_i({bit_sum1[i], bit_sum0[i]}),
+          .data_o({sum1_o[i], sum0_o[i]})
+      );
+    end else begin : g_no_sum
+      logic unused_sum;
+
+      assign unused_sum = ^{bit_sum1[i], bit_sum0[i]};
+      assign sum0_o[i]  = 1'b0;
+      assign sum1_o[i]  = 1'b0;
+    end
   end
 
   // carry taps, aligned with the sums

@@ -126,7 +126,8 @@ module dpk_samp
 
   dpk_conv_adder #(
       .Width  (SampleW),
-      .PublicY(1'b1)
+      .PublicY(1'b1),
+      .KeepSum(1'b0)
   ) u_threshold (
       .clk_i,
       .rst_ni,
