@@ -107,7 +107,7 @@
       fail($sformatf("multiplier sweep over within %0d cycles of its start", delay));
   endtask
 
-  // the observable stand-ins for empty RAMs, see the specification's power section
+  // no RAM chip select and no unit enable while idle
   task automatic kg_expect_idle(input int unsigned cycles, input string what);
     int unsigned busy_cycles;
     busy_cycles = 0;
