@@ -2,7 +2,8 @@
 
 #include "dpk_model_int.h"
 
-/* Arithmetic works for any field_poly, because the block does not check it is primitive. */
+/* Products reduce by x^8 + field_poly whatever it is, because the block does not check that it is
+   primitive. Inverses assume a field. */
 uint8_t dpk_gf_mul(unsigned field_poly, uint8_t a, uint8_t b)
 {
   unsigned product = 0;
