@@ -984,6 +984,7 @@ task automatic test_admission_steps();
     u_seq.hold = 1'b0;
     wait_cycles(offset);
     write_resp(ctx_reg(c, CtxCtrl), 32'h2, 4'hF, 0, resp);
+    expect_eq("abort write response", 64'(resp), 64'(Okay));
     wait_idle();
   end
   u_dma.ready_pct = 70;
@@ -1039,4 +1040,31 @@ task automatic test_admission_steps();
     write_reg(ctx_reg(c, CtxCtrl), 32'h1);
   end
   check_alarm_status(1'b0, 1'b0);
+
+  // abort and alarm swept from the parameter read into the sequencer run
+  u_dma.ready_pct = 100;
+  u_dma.data_pct  = 100;
+  for (int kind = 0; kind < 2; kind++) begin
+    for (int offset = 0; offset < 36; offset += 2) begin
+      fetched = commands();
+      d = make_desc(c, OpKeygen, 8'h00, 32'hAD01_0000 + 32'(offset + 64 * kind));
+      submit(c, d);
+      wait_command(1'b0, region(c) + ParamOffset, fetched);
+      wait_cycles(offset);
+      if (kind == 0) begin
+        write_resp(ctx_reg(c, CtxCtrl), 32'h2, 4'hF, 0, resp);
+      end else begin
+        alarm <= 1'b1;
+        wait_cycles(4);
+        alarm <= 1'b0;
+      end
+      wait_record(c);
+      check_record(c, kind == 0 ? StAbort : StAlarm, d.tag, d.opcode, index);
+      index = ring_step(index, 16);
+      write_reg(RegAlarmClear, 32'h1);
+      write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+    end
+  end
+  u_dma.ready_pct = 70;
+  u_dma.data_pct  = 80;
 endtask
