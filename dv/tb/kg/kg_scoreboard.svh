@@ -25,6 +25,7 @@
     longint unsigned dk0;
     longint unsigned dk1;
     longint unsigned cpl_addr;
+    longint unsigned posted;
   } kg_job_t;
 
   typedef struct {
@@ -96,6 +97,7 @@
     job.dk0 = region(ctx) + KgOffDk0 + KgDkStride * buffer;
     job.dk1 = region(ctx) + KgOffDk1 + KgDkStride * buffer;
     job.cpl_addr = 0;
+    job.posted = cycle;
     d.opcode = OpKeygen;
     d.flags = desc_flags(0, 1'b0, 1'b0, 1'b0);
     d.tag = 32'h4B00_0000 | (ctx << 16) | (slot << 8) | (kg_fill & 8'hFF);
@@ -153,6 +155,14 @@
     $display("%s: context %0d slot %0d status %s, %0d cycles, %0d entropy words", job.set,
              job.ctx, job.slot, status_name(cpl.status), cpl.cycles,
              rec.entropy_end - rec.entropy_start);
+    // the count runs from admission, after the doorbell, to the stop, before the record
+    if (cpl.cycles >= rec.cycle - job.posted)
+      fail($sformatf("record counts %0d cycles, %0d passed from the doorbell to the record",
+                     cpl.cycles, rec.cycle - job.posted));
+    if (status == StOk && cpl.cycles < rec.sweep_last - rec.sweep_first)
+      fail($sformatf("record counts %0d cycles, the sweep alone took %0d", cpl.cycles,
+                     rec.sweep_last - rec.sweep_first));
+    if (status == StOk && rec.sweep_first == 0) fail("no multiplier sweep seen in the job");
     if (status == StOk) begin
       kg_score(job, cpl, rec);
       kg_dump(job, rec);

@@ -185,8 +185,8 @@
     kg_job_t held;
     kg_record_t rec;
     kg_load_all();
-    cycle_budget = 3 * 200000 + 50000;
-    kg_jobs_expected = 3;
+    cycle_budget = 4 * 200000 + 50000;
+    kg_jobs_expected = 4;
     kg_open(4);
     kg_open(9);
 
@@ -207,6 +207,14 @@
     reg_write(kg_ctrl(4), KgCtrlEnable);
     kg_collect(held, StOk, 200000, rec);
     kg_expect_ctx(4, 1'b1, 1'b0, StOk, 2, "held descriptor");
+
+    // abort during the reseed, written together with ENABLE, which still ends cleared
+    kg_post(4, "kg_param_hqc1", job);
+    while (kg_entropy.size() < kg_entropy_mark + 8) @(posedge clk);
+    reg_write(kg_ctrl(4), KgCtrlAbort | KgCtrlEnable);
+    kg_collect(job, StAbort, 100000, rec);
+    kg_expect_ctx(4, 1'b0, 1'b0, StAbort, 3, "after ABORT with ENABLE");
+    kg_expect_idle(300, "after the second ABORT");
   endtask
 
   // alarm in the sweep, record once the input is low, admission only after ALARM_CLEAR
