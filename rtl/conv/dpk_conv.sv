@@ -115,7 +115,7 @@ module dpk_conv
   // arithmetic to boolean
   logic a2b_valid;
   logic [A2BW-1:0] a2b_share0, a2b_share1;
-  logic [1:0] a2b_carry;
+  logic a2b_carry0, a2b_carry1;
 
   dpk_conv_a2b #(
       .Width(A2BW)
@@ -134,15 +134,27 @@ module dpk_conv
   );
 
   dpk_conv_delay #(
-      .Width(2),
+      .Width(1),
       .Depth(A2BLatency)
-  ) u_a2b_carry (
+  ) u_a2b_carry0 (
       .clk_i,
       .rst_ni,
       .en_i   (samp_en),
       .clear_i(conv_clear),
-      .data_i ({samp_conv_red1_i.carry, samp_conv_red0_i.carry}),
-      .data_o (a2b_carry)
+      .data_i (samp_conv_red0_i.carry),
+      .data_o (a2b_carry0)
+  );
+
+  dpk_conv_delay #(
+      .Width(1),
+      .Depth(A2BLatency)
+  ) u_a2b_carry1 (
+      .clk_i,
+      .rst_ni,
+      .en_i   (samp_en),
+      .clear_i(conv_clear),
+      .data_i (samp_conv_red1_i.carry),
+      .data_o (a2b_carry1)
   );
 
   // carry error and final reduction
@@ -166,8 +178,8 @@ module dpk_conv
       .error_i (carry_error),
       .sum0_i  (a2b_share0[ReduceW-1:0]),
       .sum1_i  (a2b_share1[ReduceW-1:0]),
-      .carry0_i(a2b_carry[0]),
-      .carry1_i(a2b_carry[1]),
+      .carry0_i(a2b_carry0),
+      .carry1_i(a2b_carry1),
       .rand_i  (reduce_rand),
       .index0_o(index0),
       .index1_o(index1)

@@ -28,42 +28,65 @@ module dpk_conv_adder #(
   logic [Width-1:0] bit_sum0, bit_sum1;
 
   // carry in enters with bit 0, one cycle after the inputs
-  logic [1:0] cin_q;
+  logic cin0_q, cin1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cin_q <= '0;
-    else if (en_i || clear_i) cin_q <= clear_i ? '0 : {cin1_i, cin0_i};
+    if (!rst_ni) begin
+      cin0_q <= 1'b0;
+      cin1_q <= 1'b0;
+    end else if (en_i || clear_i) begin
+      cin0_q <= !clear_i && cin0_i;
+      cin1_q <= !clear_i && cin1_i;
+    end
   end
 
-  assign carry0[0] = cin_q[0];
-  assign carry1[0] = cin_q[1];
+  assign carry0[0] = cin0_q;
+  assign carry1[0] = cin1_q;
 
   for (genvar i = 0; i < Width; i++) begin : g_bit
-    logic [1:0] xb, yb, pb, xa, pa;
-    logic [1:0] prop_and, gen_and;
+    logic xb0, xb1, yb0, yb1, pb0, pb1;
+    logic xa0_q, xa1_q, pa0_q, pa1_q;
+    logic prop0, prop1, gen0, gen1;
 
     // operands skewed to their bit slot: b side at cycle i, a side at cycle i + 1
     dpk_conv_delay #(
-        .Width(4),
+        .Width(2),
         .Depth(i)
-    ) u_skew_b (
+    ) u_skew0 (
         .clk_i,
         .rst_ni,
         .en_i,
         .clear_i,
-        .data_i({x1_i[i], x0_i[i], PublicY ? 1'b0 : y1_i[i], y0_i[i]}),
-        .data_o({xb, yb})
+        .data_i({x0_i[i], y0_i[i]}),
+        .data_o({xb0, yb0})
     );
 
-    assign pb = xb ^ yb;
+    dpk_conv_delay #(
+        .Width(2),
+        .Depth(i)
+    ) u_skew1 (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i({x1_i[i], PublicY ? 1'b0 : y1_i[i]}),
+        .data_o({xb1, yb1})
+    );
+
+    assign pb0 = xb0 ^ yb0;
+    assign pb1 = xb1 ^ yb1;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        xa <= '0;
-        pa <= '0;
+        xa0_q <= 1'b0;
+        xa1_q <= 1'b0;
+        pa0_q <= 1'b0;
+        pa1_q <= 1'b0;
       end else if (en_i || clear_i) begin
-        xa <= clear_i ? '0 : xb;
-        pa <= clear_i ? '0 : pb;
+        xa0_q <= !clear_i && xb0;
+        xa1_q <= !clear_i && xb1;
+        pa0_q <= !clear_i && pb0;
+        pa1_q <= !clear_i && pb1;
       end
     end
 
@@ -77,31 +100,36 @@ module dpk_conv_adder #(
         .clear_i,
         .a0_i  (carry0[i]),
         .a1_i  (carry1[i]),
-        .b0_i  (pb[0]),
-        .b1_i  (pb[1]),
+        .b0_i  (pb0),
+        .b1_i  (pb1),
         .rand_i(rand_i[i]),
-        .q0_o  (prop_and[0]),
-        .q1_o  (prop_and[1])
+        .q0_o  (prop0),
+        .q1_o  (prop1)
     );
 
     // generate
     if (PublicY) begin : g_public
-      logic [1:0] gen_q, gen_qq;
+      logic gen0_q, gen1_q, gen0_qq, gen1_qq;
       logic unused_xa;
 
-      assign unused_xa = ^xa;
+      assign unused_xa = xa0_q ^ xa1_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          gen_q  <= '0;
-          gen_qq <= '0;
+          gen0_q  <= 1'b0;
+          gen1_q  <= 1'b0;
+          gen0_qq <= 1'b0;
+          gen1_qq <= 1'b0;
         end else if (en_i || clear_i) begin
-          gen_q  <= clear_i ? '0 : xb & {2{yb[0]}};
-          gen_qq <= clear_i ? '0 : gen_q;
+          gen0_q  <= !clear_i && xb0 && yb0;
+          gen1_q  <= !clear_i && xb1 && yb0;
+          gen0_qq <= !clear_i && gen0_q;
+          gen1_qq <= !clear_i && gen1_q;
         end
       end
 
-      assign gen_and = gen_qq;
+      assign gen0 = gen0_qq;
+      assign gen1 = gen1_qq;
     end else begin : g_masked
       dpk_hpc2_and #(
           .Width(1)
@@ -110,68 +138,93 @@ module dpk_conv_adder #(
           .rst_ni,
           .en_i,
           .clear_i,
-          .a0_i  (xa[0]),
-          .a1_i  (xa[1]),
-          .b0_i  (yb[0]),
-          .b1_i  (yb[1]),
+          .a0_i  (xa0_q),
+          .a1_i  (xa1_q),
+          .b0_i  (yb0),
+          .b1_i  (yb1),
           .rand_i(rand_i[Width+i]),
-          .q0_o  (gen_and[0]),
-          .q1_o  (gen_and[1])
+          .q0_o  (gen0),
+          .q1_o  (gen1)
       );
     end
 
-    assign carry0[i+1] = gen_and[0] ^ prop_and[0];
-    assign carry1[i+1] = gen_and[1] ^ prop_and[1];
-    assign bit_sum0[i] = pa[0] ^ carry0[i];
-    assign bit_sum1[i] = pa[1] ^ carry1[i];
+    assign carry0[i+1] = gen0 ^ prop0;
+    assign carry1[i+1] = gen1 ^ prop1;
+    assign bit_sum0[i] = pa0_q ^ carry0[i];
+    assign bit_sum1[i] = pa1_q ^ carry1[i];
 
     // sums line up with the carry out at cycle Width + 2
     if (KeepSum) begin : g_sum
       dpk_conv_delay #(
-          .Width(2),
+          .Width(1),
           .Depth(Width - i + 1)
-      ) u_deskew (
+      ) u_deskew0 (
           .clk_i,
           .rst_ni,
           .en_i,
           .clear_i,
-          .data_i({bit_sum1[i], bit_sum0[i]}),
-          .data_o({sum1_o[i], sum0_o[i]})
+          .data_i(bit_sum0[i]),
+          .data_o(sum0_o[i])
+      );
+
+      dpk_conv_delay #(
+          .Width(1),
+          .Depth(Width - i + 1)
+      ) u_deskew1 (
+          .clk_i,
+          .rst_ni,
+          .en_i,
+          .clear_i,
+          .data_i(bit_sum1[i]),
+          .data_o(sum1_o[i])
       );
     end else begin : g_no_sum
       logic unused_sum;
 
-      assign unused_sum = ^{bit_sum1[i], bit_sum0[i]};
+      assign unused_sum = bit_sum0[i] ^ bit_sum1[i];
       assign sum0_o[i]  = 1'b0;
       assign sum1_o[i]  = 1'b0;
     end
   end
 
   // carry taps, aligned with the sums
-  logic [1:0] tap_line;
-
   dpk_conv_delay #(
-      .Width(2),
+      .Width(1),
       .Depth(Width - CarryTap + 1)
-  ) u_tap (
+  ) u_tap0 (
       .clk_i,
       .rst_ni,
       .en_i,
       .clear_i,
-      .data_i({carry1[CarryTap], carry0[CarryTap]}),
-      .data_o(tap_line)
+      .data_i(carry0[CarryTap]),
+      .data_o(tap0_o)
   );
 
-  logic [1:0] cout_q;
+  dpk_conv_delay #(
+      .Width(1),
+      .Depth(Width - CarryTap + 1)
+  ) u_tap1 (
+      .clk_i,
+      .rst_ni,
+      .en_i,
+      .clear_i,
+      .data_i(carry1[CarryTap]),
+      .data_o(tap1_o)
+  );
+
+  logic cout0_q, cout1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cout_q <= '0;
-    else if (en_i || clear_i) cout_q <= clear_i ? '0 : {carry1[Width], carry0[Width]};
+    if (!rst_ni) begin
+      cout0_q <= 1'b0;
+      cout1_q <= 1'b0;
+    end else if (en_i || clear_i) begin
+      cout0_q <= !clear_i && carry0[Width];
+      cout1_q <= !clear_i && carry1[Width];
+    end
   end
 
-  assign tap0_o  = tap_line[0];
-  assign tap1_o  = tap_line[1];
-  assign cout0_o = cout_q[0];
-  assign cout1_o = cout_q[1];
+  assign cout0_o = cout0_q;
+  assign cout1_o = cout1_q;
 
 endmodule

@@ -69,30 +69,34 @@ module dpk_conv_b2a #(
   // open share 0 and turn the borrows into carries of the arithmetic shares
   logic [Width-1:0] arith0_q, arith1_q;
   logic valid_q;
-  logic [1:0] tap_q, carry_q;
+  logic tap0_q, tap1_q, carry0_q, carry1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arith0_q <= '0;
       arith1_q <= '0;
-      valid_q <= 1'b0;
-      tap_q <= '0;
-      carry_q <= '0;
+      valid_q  <= 1'b0;
+      tap0_q   <= 1'b0;
+      tap1_q   <= 1'b0;
+      carry0_q <= 1'b0;
+      carry1_q <= 1'b0;
     end else if (en_i || clear_i) begin
       arith0_q <= (clear_i || !valid_line) ? '0 : sum0 ^ sum1;
       arith1_q <= clear_i ? '0 : mask_line;
-      valid_q <= !clear_i && valid_line;
-      tap_q <= clear_i ? '0 : {tap1, ~tap0};
-      carry_q <= clear_i ? '0 : {cout1, ~cout0};
+      valid_q  <= !clear_i && valid_line;
+      tap0_q   <= !clear_i && !tap0;
+      tap1_q   <= !clear_i && tap1;
+      carry0_q <= !clear_i && !cout0;
+      carry1_q <= !clear_i && cout1;
     end
   end
 
   assign out_valid_o  = valid_q;
   assign out_arith0_o = arith0_q;
   assign out_arith1_o = arith1_q;
-  assign out_tap0_o   = tap_q[0];
-  assign out_tap1_o   = tap_q[1];
-  assign out_carry0_o = carry_q[0];
-  assign out_carry1_o = carry_q[1];
+  assign out_tap0_o   = tap0_q;
+  assign out_tap1_o   = tap1_q;
+  assign out_carry0_o = carry0_q;
+  assign out_carry1_o = carry1_q;
 
 endmodule

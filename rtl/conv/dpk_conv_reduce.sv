@@ -84,18 +84,30 @@ module dpk_conv_reduce #(
       .cout1_o(unused_sub_carry[3])
   );
 
-  logic [1:0] diff_sign;
+  logic diff_sign0, diff_sign1;
 
   dpk_conv_delay #(
-      .Width(2),
+      .Width(1),
       .Depth(AdderLatency)
-  ) u_sign (
+  ) u_sign0 (
       .clk_i,
       .rst_ni,
       .en_i,
       .clear_i,
-      .data_i({diff1[Width-1], diff0[Width-1]}),
-      .data_o(diff_sign)
+      .data_i(diff0[Width-1]),
+      .data_o(diff_sign0)
+  );
+
+  dpk_conv_delay #(
+      .Width(1),
+      .Depth(AdderLatency)
+  ) u_sign1 (
+      .clk_i,
+      .rst_ni,
+      .en_i,
+      .clear_i,
+      .data_i(diff1[Width-1]),
+      .data_o(diff_sign1)
   );
 
   assign unused_diff = ^{diff0[Width-2:0], diff1[Width-2:0]};
@@ -105,8 +117,8 @@ module dpk_conv_reduce #(
   logic [Width-1:0] back0, back1;
   logic [Width-1:0] final0, final1;
 
-  assign back0 = (less0[Width-1] ? n_ext : '0) ^ (diff_sign[0] ? (n_ext ^ n_twice) : '0);
-  assign back1 = (less1[Width-1] ? n_ext : '0) ^ (diff_sign[1] ? (n_ext ^ n_twice) : '0);
+  assign back0 = (less0[Width-1] ? n_ext : '0) ^ (diff_sign0 ? (n_ext ^ n_twice) : '0);
+  assign back1 = (less1[Width-1] ? n_ext : '0) ^ (diff_sign1 ? (n_ext ^ n_twice) : '0);
 
   dpk_conv_adder #(
       .Width(Width)

@@ -64,24 +64,35 @@ module dpk_conv_submodn #(
   logic [Width-1:0] sum0, sum1;
 
   for (genvar i = 0; i < Width; i++) begin : g_bit
-    logic [1:0] sub_x, sub_y;
-    logic [1:0] add_x;
+    logic sub_x0, sub_x1, sub_y0, add_x0, add_x1;
     logic x0, x1, y0, y1, c0, c1;
-    logic [1:0] carry_d1, carry_d2;
+    logic carry0_d1_q, carry1_d1_q, carry0_d2_q, carry1_d2_q;
     logic ga0, ga1, gb0, gb1, gq0, gq1;
     logic pass2;
 
     // first pass operands
     dpk_conv_delay #(
-        .Width(2),
+        .Width(1),
         .Depth(2 * i)
-    ) u_sub_x (
+    ) u_sub_x0 (
         .clk_i,
         .rst_ni,
         .en_i  (step_en),
         .clear_i,
-        .data_i({in_share1[i], in_share0[i]}),
-        .data_o(sub_x)
+        .data_i(in_share0[i]),
+        .data_o(sub_x0)
+    );
+
+    dpk_conv_delay #(
+        .Width(1),
+        .Depth(2 * i)
+    ) u_sub_x1 (
+        .clk_i,
+        .rst_ni,
+        .en_i  (step_en),
+        .clear_i,
+        .data_i(in_share1[i]),
+        .data_o(sub_x1)
     );
 
     dpk_conv_delay #(
@@ -93,28 +104,39 @@ module dpk_conv_submodn #(
         .en_i  (step_en),
         .clear_i,
         .data_i(in_sub[i]),
-        .data_o(sub_y[0])
+        .data_o(sub_y0)
     );
-    assign sub_y[1] = 1'b0;
 
     // second pass operands
     dpk_conv_delay #(
-        .Width(2),
+        .Width(1),
         .Depth(2 * Width)
-    ) u_add_x (
+    ) u_add_x0 (
         .clk_i,
         .rst_ni,
         .en_i  (step_en),
         .clear_i,
-        .data_i({sum1[i], sum0[i]}),
-        .data_o(add_x)
+        .data_i(sum0[i]),
+        .data_o(add_x0)
+    );
+
+    dpk_conv_delay #(
+        .Width(1),
+        .Depth(2 * Width)
+    ) u_add_x1 (
+        .clk_i,
+        .rst_ni,
+        .en_i  (step_en),
+        .clear_i,
+        .data_i(sum1[i]),
+        .data_o(add_x1)
     );
 
     assign pass2 = valid_age[Pass2Start+2*i];
-    assign x0 = pass2 ? add_x[0] : sub_x[0];
-    assign x1 = pass2 ? add_x[1] : sub_x[1];
-    assign y0 = pass2 ? n_i[i] & borrow0_q[2*i] : sub_y[0];
-    assign y1 = pass2 ? n_i[i] & borrow1_q[2*i] : sub_y[1];
+    assign x0 = pass2 ? add_x0 : sub_x0;
+    assign x1 = pass2 ? add_x1 : sub_x1;
+    assign y0 = pass2 ? n_i[i] & borrow0_q[2*i] : sub_y0;
+    assign y1 = pass2 && n_i[i] && borrow1_q[2*i];
 
     // the first pass adds one as its carry in
     if (i == 0) begin : g_first
@@ -149,20 +171,24 @@ module dpk_conv_submodn #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        carry_d1 <= '0;
-        carry_d2 <= '0;
+        carry0_d1_q <= 1'b0;
+        carry1_d1_q <= 1'b0;
+        carry0_d2_q <= 1'b0;
+        carry1_d2_q <= 1'b0;
       end else if (step_en || clear_i) begin
-        carry_d1 <= clear_i ? '0 : {c1, c0};
-        carry_d2 <= clear_i ? '0 : carry_d1;
+        carry0_d1_q <= !clear_i && c0;
+        carry1_d1_q <= !clear_i && c1;
+        carry0_d2_q <= !clear_i && carry0_d1_q;
+        carry1_d2_q <= !clear_i && carry1_d1_q;
       end
     end
 
-    assign carry0[i+1] = gq0 ^ carry_d2[0];
-    assign carry1[i+1] = gq1 ^ carry_d2[1];
+    assign carry0[i+1] = gq0 ^ carry0_d2_q;
+    assign carry1[i+1] = gq1 ^ carry1_d2_q;
 
     // the sum is taken from the refreshed operand, so each share carries fresh randomness
-    assign sum0[i] = ga0 ^ gb0 ^ carry_d1[0];
-    assign sum1[i] = ga1 ^ gb1 ^ carry_d1[1];
+    assign sum0[i] = ga0 ^ gb0 ^ carry0_d1_q;
+    assign sum1[i] = ga1 ^ gb1 ^ carry1_d1_q;
   end
 
   assign carry0[0] = 1'b0;
@@ -175,15 +201,27 @@ module dpk_conv_submodn #(
 
   for (genvar i = 0; i < Width; i++) begin : g_align
     dpk_conv_delay #(
-        .Width(2),
+        .Width(1),
         .Depth(2 * (Width - 1 - i))
-    ) u_res (
+    ) u_res0 (
         .clk_i,
         .rst_ni,
         .en_i  (step_en),
         .clear_i,
-        .data_i({sum1[i], sum0[i]}),
-        .data_o({res1[i], res0[i]})
+        .data_i(sum0[i]),
+        .data_o(res0[i])
+    );
+
+    dpk_conv_delay #(
+        .Width(1),
+        .Depth(2 * (Width - 1 - i))
+    ) u_res1 (
+        .clk_i,
+        .rst_ni,
+        .en_i  (step_en),
+        .clear_i,
+        .data_i(sum1[i]),
+        .data_o(res1[i])
     );
   end
 
