@@ -8,6 +8,8 @@
 #define DEFAULT_ENTROPY_CUTOFF 16u
 
 static struct dpk_model_setup next_setup = {0, 0, 0, 0, 0, DEFAULT_ENTROPY_CUTOFF};
+static struct dpk_model_write *last_writes;
+static size_t last_count;
 
 static size_t open_size(const svOpenArrayHandle handle)
 {
@@ -98,6 +100,10 @@ int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
   input.image_data = data;
   input.entropy = entropy_words;
 
+  free(last_writes);
+  last_writes = NULL;
+  last_count = 0;
+
   result = dpk_model_job(&input, &output);
   if (result != DPK_MODEL_OK)
     goto done;
@@ -119,6 +125,10 @@ int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
     kept++;
   }
 
+  last_writes = output.writes;
+  last_count = output.write_count;
+  output.writes = NULL;
+
   *write_count = (unsigned int)kept;
   cpl[0] = output.cpl[0];
   cpl[1] = output.cpl[1];
@@ -133,4 +143,25 @@ done:
   free(entropy_words);
   free(output.writes);
   return result;
+}
+
+/* the last job's writes with both shares as the model holds them, kind 0 public, 1 share 0 and
+   2 share 1 */
+int dpk_model_last_writes(const svOpenArrayHandle write_addr, const svOpenArrayHandle write_data,
+                          const svOpenArrayHandle write_kind, unsigned int *write_count)
+{
+  size_t capacity = open_size(write_addr);
+
+  *write_count = 0;
+  if (open_size(write_data) < capacity || open_size(write_kind) < capacity)
+    return DPK_MODEL_ERR_ARG;
+  if (last_count > capacity)
+    return DPK_MODEL_ERR_CAPACITY;
+  for (size_t i = 0; i < last_count; i++) {
+    *open_element(write_addr, i) = last_writes[i].addr;
+    *open_element(write_data, i) = last_writes[i].data;
+    *(uint32_t *)svGetArrElemPtr1(write_kind, svLow(write_kind, 1) + (int)i) = last_writes[i].kind;
+  }
+  *write_count = (unsigned int)last_count;
+  return DPK_MODEL_OK;
 }

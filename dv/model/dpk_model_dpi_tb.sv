@@ -22,6 +22,13 @@ module dpk_model_dpi_tb;
     input int unsigned entropy_cutoff
   );
 
+  import "DPI-C" function int dpk_model_last_writes(
+    output longint unsigned write_addr[],
+    output longint unsigned write_data[],
+    output int unsigned     write_kind[],
+    output int unsigned     write_count
+  );
+
   typedef longint unsigned word_t;
 
   int unsigned failures;
@@ -62,6 +69,13 @@ module dpk_model_dpi_tb;
     word_t cpl[2];
     word_t key_words[8];
     word_t got[word_t];
+    word_t share1[word_t];
+    word_t split_addr[];
+    word_t split_data[];
+    int unsigned split_kind[];
+    int unsigned split_count;
+    int unsigned public_count;
+    int unsigned share0_count;
     int unsigned write_count;
     int unsigned key_count;
     int result;
@@ -126,6 +140,40 @@ module dpk_model_dpi_tb;
     foreach (expect_addr[i])
       check(got.exists(expect_addr[i]) && got[expect_addr[i]] == expect_data[i],
             $sformatf("%s: word at %h, expected %h", name, expect_addr[i], expect_data[i]));
+    // both shares, paired by their offset in the buffers of the descriptor
+    split_addr = new[4096];
+    split_data = new[4096];
+    split_kind = new[4096];
+    result = dpk_model_last_writes(split_addr, split_data, split_kind, split_count);
+    check(result == 0, $sformatf("%s: share view returned %0d", name, result));
+    public_count = 0;
+    share0_count = 0;
+    for (int unsigned i = 0; i < split_count; i++)
+      if (split_kind[i] == 2) share1[split_addr[i]] = split_data[i];
+    for (int unsigned i = 0; i < split_count; i++) begin
+      word_t partner;
+      case (split_kind[i])
+        0: begin
+          public_count++;
+          check(got.exists(split_addr[i]) && got[split_addr[i]] == split_data[i],
+                $sformatf("%s: public word at %h differs between the views", name, split_addr[i]));
+        end
+        1: begin
+          share0_count++;
+          if (split_addr[i] - desc[3] < 96) partner = desc[4] + (split_addr[i] - desc[3]);
+          else partner = desc[7] + (split_addr[i] - desc[6]);
+          check(share1.exists(partner) && got.exists(split_addr[i]) &&
+                (split_data[i] ^ share1[partner]) == got[split_addr[i]],
+                $sformatf("%s: shares at %h and %h", name, split_addr[i], partner));
+        end
+        2: ;
+        default: check(1'b0, $sformatf("%s: write kind %0d", name, split_kind[i]));
+      endcase
+    end
+    check(share1.size() == share0_count && public_count + share0_count == write_count,
+          $sformatf("%s: %0d public, %0d share 0 and %0d share 1 words for %0d folded", name,
+                    public_count, share0_count, share1.size(), write_count));
+
     check(cpl[0] == expect_cpl[0] && cpl[1] == expect_cpl[1],
           $sformatf("%s: record %h %h, expected %h %h", name, cpl[0], cpl[1], expect_cpl[0],
                     expect_cpl[1]));
