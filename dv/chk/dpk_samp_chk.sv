@@ -40,7 +40,11 @@ module dpk_samp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) samp_prng_draw_o |-> prng_samp_valid_i);
 
   conv_moves_with_draw_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) samp_conv_adv_o == samp_prng_draw_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) samp_conv_adv_o |-> samp_prng_draw_o);
+
+  no_draw_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == StIdle) || (state_q == StVect) || (state_q == StDone) |-> !samp_prng_draw_o);
 
   // squeeze stream: share domains in step, data held until taken or the step is cleared
   stream_in_step_a :
@@ -83,7 +87,7 @@ module dpk_samp_chk
 
   slot_pointer_follows_accept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_samp_en_i && prng_samp_valid_i && !seq_samp_clear_i && (state_q == StWrite)
+      seq_samp_en_i && !seq_samp_clear_i && (state_q == StWrite)
           |=> wp_q == $past(
       wp_q
   ) + (CoefAddrW + 1)'($past(

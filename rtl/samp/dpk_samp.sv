@@ -39,15 +39,21 @@ module dpk_samp
   localparam logic [PtrW-1:0] FillLimit = PtrW'(CoefDepth - 48);
 
   dpk_samp_state_e state_q, state_d;
-  logic samp_clear, rand_en, ctrl_en, fixed_mode;
+  logic samp_clear, rand_en, ctrl_en, pipe_en, match_en;
+  logic in_pipe, in_match;
 
   assign samp_clear = seq_samp_en_i && seq_samp_clear_i;
-  assign fixed_mode = (state_q != StIdle) && (state_q != StVect) && (state_q != StDone);
-  assign rand_en = seq_samp_en_i && !seq_samp_clear_i && fixed_mode && prng_samp_valid_i;
-  assign ctrl_en = samp_clear || (seq_samp_en_i && (!fixed_mode || prng_samp_valid_i));
+  // the sample pipeline and the compares draw randomness only in their own states, and their
+  // control waits with them
+  assign in_pipe = (state_q == StFill) || (state_q == StDrain);
+  assign in_match = (state_q == StLoad) || (state_q == StPass) || (state_q == StSettle);
+  assign rand_en = seq_samp_en_i && !seq_samp_clear_i && prng_samp_valid_i;
+  assign pipe_en = rand_en && in_pipe;
+  assign match_en = rand_en && in_match;
+  assign ctrl_en = samp_clear || (seq_samp_en_i && (!(in_pipe || in_match) || prng_samp_valid_i));
 
-  assign samp_prng_draw_o = rand_en;
-  assign samp_conv_adv_o = rand_en;
+  assign samp_prng_draw_o = pipe_en || match_en;
+  assign samp_conv_adv_o = pipe_en;
   assign samp_conv_rand_o = prng_samp_rand_i[SampRandConvLsb+:ConvRandW];
 
   // command
@@ -78,12 +84,12 @@ module dpk_samp
   logic vect_ready, vect_take;
 
   assign block_open = (state_q == StFill) && (block_words_q != BlockCountW'(BlockWords));
-  assign extract = rand_en && (state_q == StFill) && (byte_count_q >= BufferCountW'(SampleBytes));
+  assign extract = pipe_en && (state_q == StFill) && (byte_count_q >= BufferCountW'(SampleBytes));
   assign byte_count_mid = extract ? byte_count_q - BufferCountW'(SampleBytes) : byte_count_q;
   assign word_room = (byte_count_mid <= BufferCountW'(BufferBytes - StrbW));
   assign vect_ready = seq_samp_en_i && !seq_samp_clear_i && (state_q == StVect);
-  assign samp_keccak_ready_o = (rand_en && block_open && word_room) || vect_ready;
-  assign take_word = rand_en && block_open && word_room && keccak_samp_strm0_i.valid;
+  assign samp_keccak_ready_o = (pipe_en && block_open && word_room) || vect_ready;
+  assign take_word = pipe_en && block_open && word_room && keccak_samp_strm0_i.valid;
   assign vect_take = vect_ready && keccak_samp_strm0_i.valid;
 
   always_comb begin
@@ -131,7 +137,7 @@ module dpk_samp
   ) u_threshold (
       .clk_i,
       .rst_ni,
-      .en_i   (rand_en),
+      .en_i   (pipe_en),
       .clear_i(samp_clear),
       .x0_i   (sample0),
       .x1_i   (sample1),
@@ -156,7 +162,7 @@ module dpk_samp
   ) u_slot (
       .clk_i,
       .rst_ni,
-      .en_i   (rand_en),
+      .en_i   (pipe_en),
       .clear_i(samp_clear),
       .data_i (extract),
       .data_o (slot_at_threshold)
@@ -166,7 +172,7 @@ module dpk_samp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) below_threshold_q <= 1'b0;
-    else if (rand_en || samp_clear)
+    else if (pipe_en || samp_clear)
       below_threshold_q <= !samp_clear && slot_at_threshold && !(thr_cout0 ^ thr_cout1);
   end
 
@@ -178,7 +184,7 @@ module dpk_samp
   ) u_accept (
       .clk_i,
       .rst_ni,
-      .en_i   (rand_en),
+      .en_i   (pipe_en),
       .clear_i(samp_clear),
       .data_i (below_threshold_q),
       .data_o (accept_at_output)
@@ -196,7 +202,7 @@ module dpk_samp
   dpk_samp_barrett u_barrett0 (
       .clk_i,
       .rst_ni,
-      .en_i   (rand_en),
+      .en_i   (pipe_en),
       .clear_i(samp_clear),
       .n_i    (seq_all_param_i.n),
       .n_mu_i (seq_all_param_i.n_mu),
@@ -209,7 +215,7 @@ module dpk_samp
   dpk_samp_barrett u_barrett1 (
       .clk_i,
       .rst_ni,
-      .en_i   (rand_en),
+      .en_i   (pipe_en),
       .clear_i(samp_clear),
       .n_i    (seq_all_param_i.n),
       .n_mu_i (seq_all_param_i.n_mu),
@@ -225,7 +231,7 @@ module dpk_samp
   ) u_rem_valid (
       .clk_i,
       .rst_ni,
-      .en_i   (rand_en),
+      .en_i   (pipe_en),
       .clear_i(samp_clear),
       .data_i (conv_samp_b2a0_i.valid),
       .data_o (rem_valid)
@@ -239,7 +245,7 @@ module dpk_samp
   logic sample_out, store;
   logic unused_red;
 
-  assign sample_out = rand_en && conv_samp_red0_i.valid;
+  assign sample_out = pipe_en && conv_samp_red0_i.valid;
   assign store = sample_out && accept_at_output;
   assign unused_red = conv_samp_red1_i.valid;
 
@@ -464,7 +470,7 @@ module dpk_samp
     ) u_match (
         .clk_i,
         .rst_ni,
-        .en_i        (rand_en),
+        .en_i        (match_en),
         .clear_i     (samp_clear),
         .restart_i   (match_restart),
         .word_valid_i(word_valid),
