@@ -160,6 +160,34 @@ def parameter_sets():
     return sets
 
 
+PRIMITIVE_POLYS = [0x1D, 0x2B, 0x2D, 0x4D, 0x5F, 0x63, 0x65, 0x69, 0x71, 0x87, 0x8D, 0xA9, 0xC3, 0xCF,
+                   0xE7, 0xF5]
+
+
+def random_sets(count, seed):
+    """Valid parameter blocks of random shape, with odd message lengths and domain bytes."""
+    rng = random.Random(seed)
+    sets = {}
+    while len(sets) < count:
+        k = rng.randint(1, 32)
+        delta = rng.randint(1, 32)
+        n1 = k + 2 * delta
+        rm_dup = rng.randint(1, 7)
+        l = n1 * 128 * rm_dup
+        if n1 > 128 or l > 65535:
+            continue
+        n = rng.randint(l, min(65535, l + 3000))
+        if n & (n - 1) == 0:
+            continue
+        field_poly = rng.choice(PRIMITIVE_POLYS)
+        codes, generator = ref.reedsolo_codes(n1, k, delta, rm_dup, field_poly)
+        domains = tuple(rng.getrandbits(8) for _ in range(5))
+        params = ref.Params(n, rng.randint(1, 224), rng.randint(1, 149), n1, k, delta, rm_dup,
+                            field_poly, generator, domains)
+        sets[f"random{len(sets)}"] = (params, codes)
+    return sets
+
+
 def descriptor(opcode, flags=0, tag=0x1234_5678, base=0x10000):
     desc = [0] * 16
     desc[0] = opcode | flags << 8 | tag << 32
@@ -354,7 +382,7 @@ def key_outputs(output, writes, desc):
     return public, memory, port
 
 
-def check_kem(model, checks, sets):
+def check_kem(model, checks, sets, decodable=True):
     rng = random.Random(53)
     for name, (params, codes) in sets.items():
         entropy = entropy_words(rng, 40)
@@ -404,7 +432,9 @@ def check_kem(model, checks, sets):
                                                    image=dimage)
                 checks.equal("kem", result, 0, f"{name} decaps result")
                 expected_key, valid = ref.decaps(params, codes, ek_read, dk, bad)
-                checks.equal("kem", valid, tamper == "none", f"{name} reference verdict {tamper}")
+                # random shapes may carry more noise than their code corrects
+                if decodable or tamper != "none":
+                    checks.equal("kem", valid, tamper == "none", f"{name} reference verdict {tamper}")
                 checks.equal("kem", output.decaps_match, int(valid), f"{name} decaps verdict {tamper}")
                 key_words = ref.bytes_to_words(expected_key)
                 public, memory, port = key_outputs(output, writes, ddesc)
@@ -413,7 +443,7 @@ def check_kem(model, checks, sets):
                              f"{name} decaps K buffers {tamper}")
                 checks.equal("kem", port, key_words if flags & 0x10 else None,
                              f"{name} decaps K port {tamper}")
-                if tamper == "none":
+                if tamper == "none" and decodable:
                     checks.equal("kem", expected_key, key, f"{name} decaps returns the encaps key")
 
 
@@ -667,6 +697,9 @@ def main():
     check_samplers(model, checks)
     check_keygen(model, checks, sets)
     check_kem(model, checks, sets)
+    extra = random_sets(6, 83)
+    check_keygen(model, checks, extra)
+    check_kem(model, checks, extra, decodable=False)
     check_admission(model, checks, sets)
     if args.dpi_cases:
         write_dpi_cases(args.dpi_cases, sets)
