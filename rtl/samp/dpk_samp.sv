@@ -36,7 +36,7 @@ module dpk_samp
 
   localparam int unsigned PtrW = CoefAddrW + 1;
   localparam int unsigned SettleCycles = MatchLatency + 2;
-  localparam logic [PtrW-1:0] FillLimit = PtrW'(CoefDepth - 48);
+  localparam int unsigned BlockSamples = 48;
 
   dpk_samp_state_e state_q, state_d;
   logic samp_clear, rand_en, ctrl_en, pipe_en, match_en;
@@ -258,12 +258,15 @@ module dpk_samp
   // slot pointers: next output slot, next stream sample, end of stored samples
   logic [PtrW-1:0] wp_q, rp_q, sp_q, vec_start_q, vec_end_q;
   logic [1:0] vec_idx_q;
-  logic [PtrW-1:0] avail, needed, vec_left, final_end;
+  logic [PtrW-1:0] avail, needed, vec_left, final_end, fill_limit;
   logic [BankCountW-1:0] bank_count_q, bank_count_d;
 
   assign avail = sp_q - rp_q;
   assign final_end = PtrW'(base_q) + PtrW'(vectors_q) * PtrW'(weight_q);
   assign needed = final_end - wp_q;
+
+  // a block is appended only while it stays inside the spare slots after the last vector
+  assign fill_limit = final_end + PtrW'(SpareCoefs - BlockSamples);
   assign vec_left = vec_end_q - wp_q;
 
   always_comb begin
@@ -313,7 +316,7 @@ module dpk_samp
       StPlan: begin
         if (wp_q == final_end) state_d = StDone;
         else if (wp_q == vec_end_q) state_d = StPlan;
-        else if ((avail < needed) && (sp_q <= FillLimit)) state_d = StFill;
+        else if ((avail < needed) && (sp_q <= fill_limit)) state_d = StFill;
         else if (avail == '0) state_d = StFill;
         else state_d = StLoad;
       end
@@ -386,7 +389,7 @@ module dpk_samp
               vec_idx_q   <= vec_idx_q + 2'd1;
               vec_start_q <= wp_q;
               vec_end_q   <= wp_q + PtrW'(weight_q);
-            end else if (!((avail < needed) && (sp_q <= FillLimit)) && (avail == '0)) begin
+            end else if (!((avail < needed) && (sp_q <= fill_limit)) && (avail == '0)) begin
               // every stored sample is used up, so the next block lands at the first open slot
               rp_q <= wp_q;
               sp_q <= wp_q;

@@ -119,6 +119,8 @@ module tb_samp;
 
   int   draws;
   logic stream_restart;
+  int unsigned region_lo, region_hi;
+  int refills, compactions;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +129,22 @@ module tb_samp;
       prng_valid <= 1'b0;
       prng_rand <= '0;
       draws <= 0;
+      refills <= 0;
+      compactions <= 0;
     end else begin
+      // the sampler writes only its vectors and the spare slots after them
+      if (coef0_req.cs && coef0_req.we
+          && (int'(coef0_req.addr) < region_lo || int'(coef0_req.addr) >= region_hi))
+        $fatal(
+            1, "coefficient write at %0d outside [%0d, %0d)", coef0_req.addr, region_lo, region_hi
+        );
+      // blocks squeezed after the duplicate check began, and blocks placed at the first open slot
+      if (dut.ctrl_en && dut.state_q == dpk_samp_pkg::StPlan && dut.state_d == dpk_samp_pkg::StFill
+          && int'(dut.rp_q) != region_lo)
+        refills <= refills + 1;
+      if (dut.ctrl_en && dut.state_q == dpk_samp_pkg::StPlan && dut.state_d == dpk_samp_pkg::StFill
+          && dut.avail == '0 && dut.sp_q > dut.fill_limit)
+        compactions <= compactions + 1;
       if (stream_restart) stream_ptr <= 0;
       else if (strm0.valid && strm_ready) stream_ptr <= stream_ptr + 1;
       if (!strm0.valid || strm_ready) gap <= ($urandom_range(0, 9) < 2);
@@ -183,6 +200,8 @@ module tb_samp;
     end
     for (int j = 0; j < DenseDepth; j++) dense_mem[j] = {$urandom(), $urandom()};
     public_stream = (mode == 2'd2);
+    region_lo = int'(base);
+    region_hi = int'(base) + int'(vectors) * int'(weight) + SpareCoefs;
     param = '0;
     param.n = n;
     param.m = m;
@@ -258,6 +277,8 @@ module tb_samp;
     param = '0;
     stream_restart = 1'b0;
     stream_on = 1'b0;
+    region_lo = 0;
+    region_hi = CoefDepth;
     public_stream = 1'b0;
     if (!$value$plusargs("cases=%s", case_root)) $fatal(1, "FAIL samp: no +cases given");
     rst_n = 1'b0;
@@ -276,6 +297,12 @@ module tb_samp;
     end
     $fclose(fd);
     if (cases == 0) $fatal(1, "FAIL samp: empty case list");
+    if (refills == 0 || compactions == 0)
+      $fatal(
+          1, "FAIL samp: refills %0d, compactions %0d, both paths must run", refills, compactions
+      );
+    $display("blocks squeezed after the check began %0d, of them at the first open slot %0d",
+             refills, compactions);
     if (errors != 0) $fatal(1, "FAIL samp: %0d mismatches", errors);
     $display("PASS samp: %0d cases", cases);
     $finish;
