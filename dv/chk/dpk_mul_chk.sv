@@ -137,6 +137,62 @@ module dpk_mul_chk
       sweep_end && ctrl_lane[r] && !lane_dummy[r] |-> dense_seen_q[r] == all_words);
   end
 
+  // the same rule as counted in the sweep proof: the k-th access of a sweep goes to
+  // (first + k) mod m, and a sweep makes exactly m of them
+  localparam int unsigned Ports = MaxLanes + 2;
+
+  logic [Ports-1:0] access;
+  logic [Ports-1:0][AccAddrW-1:0] access_addr;
+  logic [Ports-1:0][StepW-1:0] count_q;
+  logic [Ports-1:0][AccAddrW-1:0] first_addr_q;
+  logic [Ports-1:0][StepW-1:0] expected;
+  logic [Ports-1:0] counted;
+
+  always_comb begin
+    for (int r = 0; r < MaxLanes; r++) begin
+      access[r] = mul_dense_req_o[r].cs;
+      access_addr[r] = mul_dense_req_o[r].addr;
+      counted[r] = ctrl_lane[r] && !lane_dummy[r];
+    end
+    access[MaxLanes] = mul_acc0_rd_o.cs;
+    access_addr[MaxLanes] = mul_acc0_rd_o.addr;
+    counted[MaxLanes] = !ctrl_first;
+    access[MaxLanes+1] = acc0_wr_cs;
+    access_addr[MaxLanes+1] = acc0_wr_addr;
+    counted[MaxLanes+1] = 1'b1;
+    for (int p = 0; p < Ports; p++) begin
+      expected[p] = StepW'(first_addr_q[p]) + count_q[p];
+      if (expected[p] >= StepW'(ctrl_m)) expected[p] = expected[p] - StepW'(ctrl_m);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      first_addr_q <= '0;
+    end else if (seq_mul_en_i && (ctrl_setup || seq_mul_clear_i)) begin
+      count_q <= '0;
+      first_addr_q <= '0;
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        if (access[p]) begin
+          count_q[p] <= count_q[p] + StepW'(1);
+          if (count_q[p] == '0) first_addr_q[p] <= access_addr[p];
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_count
+    a_sweep_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access[p] |-> (count_q[p] < StepW'(ctrl_m))
+                    && ((count_q[p] == '0) || (StepW'(access_addr[p]) == expected[p])));
+    a_sweep_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_end |-> count_q[p] + StepW'(access[p]) == (counted[p] ? StepW'(ctrl_m) : '0));
+  end
+
   a_acc_shares_paired :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (mul_acc0_rd_o == mul_acc1_rd_o) && (acc0_wr_cs == acc1_wr_cs)

@@ -24,4 +24,4 @@ test-mul: venv $(MUL_OUT)/cases/.done
 formal-mul:
 	rm -rf $(MUL_OUT)/formal
 	mkdir -p $(MUL_OUT)/formal
-	cd $(MUL_OUT)/formal && sby -f $(CURDIR)/dv/formal/mul/sweep.sby
+	sby -d $(MUL_OUT)/formal/bmc dv/formal/mul/sweep.sby bmc

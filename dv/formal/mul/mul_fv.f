@@ -1,0 +1,11 @@
+dpk_pkg.sv
+dpk_mul_pkg.sv
+dpk_mul_rot.sv
+dpk_mul_mask.sv
+dpk_mul_branch.sv
+dpk_mul_wr.sv
+dpk_mul_prep.sv
+dpk_mul_ctrl.sv
+dpk_mul.sv
+dpk_mul_sweep_fv.sv
+dpk_mul_fv.sv
