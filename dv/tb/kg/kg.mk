@@ -11,12 +11,21 @@ KG_FAILING :=
 TOP_TESTS += $(addprefix test-kg-,$(KG_PASSING))
 TOP_TESTS_KNOWN_FAIL += $(addprefix test-kg-,$(KG_FAILING))
 
-.PHONY: test-kg kg-cases $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN))
+.PHONY: test-kg kg-cases tb-kg-verilator $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN))
 
 test-kg: $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN))
 
+# the tests of stalls, errors and resets run on a second seed as well
+KG_SEEDS_backpressure := 1 2
+KG_SEEDS_bus-err := 1 2
+KG_SEEDS_abort := 1 2
+KG_SEEDS_alarm := 1 2
+KG_SEEDS_reset := 1 2
+
 $(addprefix test-kg-,$(KG_PLAIN)): test-kg-%:
-	$(SIM) $(KG_BUILD)/$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kg_$(subst -,_,$*)
+	for seed in $(or $(KG_SEEDS_$*),$(KG_SEED)); do \
+	  $(SIM) $(KG_BUILD)/$* tb_dpk_kg $$seed $(KG_SOURCES) +test=kg_$(subst -,_,$*) || exit 1; \
+	done
 
 # these jobs are also recomputed outside the simulator with hashlib
 $(addprefix test-kg-,$(KG_CHECKED)): test-kg-%:
@@ -29,3 +38,8 @@ $(addprefix test-kg-,$(KG_CHECKED)): test-kg-%:
 
 kg-cases: venv
 	$(PYTHON) dv/tb/kg/kg_cases.py dv/tests/cases
+
+# coverage build; the model's open-array import does not build there, so scoring fails in it
+tb-kg-verilator:
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+	  --top-module tb_dpk_kg -Mdir $(KG_BUILD)/verilator -f $(RTL_LIST) -f dv/tb/kg/kg.f

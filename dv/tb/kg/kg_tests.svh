@@ -82,7 +82,6 @@
     u_axil.ready_pct = 60;
     u_axil.order = 3;
     u_entropy.cfg.valid_pct = 40;
-    u_entropy.cfg.seed = 64'hB5C0_0000_0000_0001;
     reg_write(RegReseedLimit, 32'd32);
 
     for (int round = 0; round < 2; round++) begin
@@ -226,7 +225,6 @@
     int unsigned record_count;
     int unsigned beat_mark;
     int unsigned zeroize_cs;
-    logic [31:0] data;
     kg_load_all();
     cycle_budget = 2 * 200000 + 100000;
     kg_jobs_expected = 2;
@@ -268,8 +266,7 @@
     end
     reg_expect(RegStatus, 32'h1, 32'h3, "STATUS after the alarm input fell");
     if (irq !== 1'b1) fail("irq_o fell before ALARM_CLEAR");
-    reg_read(ctx_reg(1, CtxCtrl), data);
-    if (data[0] !== 1'b1) fail("alarm cleared ENABLE");
+    kg_expect_ctx(1, 1'b1, 1'b0, StAlarm, 1, "after ALARM");
     kg_expect_idle(300, "after ALARM");
 
     // admission waits for ALARM_CLEAR

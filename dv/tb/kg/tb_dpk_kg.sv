@@ -207,6 +207,7 @@ module tb_dpk_kg;
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("cases=%s", case_dir));
+    u_entropy.cfg.seed = {$urandom, $urandom};
     repeat (6) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
