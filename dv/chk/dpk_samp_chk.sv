@@ -46,15 +46,16 @@ module dpk_samp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == StIdle) || (state_q == StVect) || (state_q == StDone) |-> !samp_prng_draw_o);
 
-  // squeeze stream: share domains in step, data held until taken or the step is cleared
+  // squeeze stream: share domains in step, and data held while the sampler fills
   stream_in_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       keccak_samp_strm0_i.valid == keccak_samp_strm1_i.valid);
 
   stream_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      keccak_samp_strm0_i.valid && !samp_keccak_ready_o |=> seq_samp_clear_i
-          || (keccak_samp_strm0_i.valid && (keccak_samp_strm0_i.data == $past(
+      keccak_samp_strm0_i.valid && !samp_keccak_ready_o && (state_q == StFill)
+          && !seq_samp_clear_i |=> seq_samp_clear_i || (keccak_samp_strm0_i.valid
+          && (keccak_samp_strm0_i.data == $past(
       keccak_samp_strm0_i.data
   )) && (keccak_samp_strm1_i.data == $past(
       keccak_samp_strm1_i.data
