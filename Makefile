@@ -16,7 +16,9 @@ TOP_TESTS :=
 MUTANT_UNITS := host dma keccak prng
 
 -include dv/unit/*/unit.mk
+-include dv/model/model.mk
 -include dv/tb/top.mk
+-include dv/tb/kg/kg.mk
 
 
 .PHONY: ci all lint lint-verilator lint-slang test elab mutants venv clean
