@@ -750,6 +750,10 @@ to w15. The PARAM check fails when any of these rules is broken:
 * the reserved bits and bytes are zero,
 * HIDING is not set when m = ceil(n/64) is below 16.
 
+The products are compared at full width, so no rule passes by wrapping. A power of two n can never
+pass, because its threshold n_mu * n is 2^24, which the 24-bit field cannot hold. Since n1 >= 3
+follows from the other rules, l >= 384 and the smallest n that passes is 384.
+
 The decoder finds the errors at the roots alpha^1 to alpha^(2 * delta) of the generator polynomial,
 where alpha is the class of x in GF(2^8). The block does not check that g is that product or that
 field_poly is primitive. With any other g, encapsulation still follows the definitions below, but
