@@ -117,7 +117,8 @@ module tb_samp;
     end
   end
 
-  int   draws;
+  int draws;
+  int unsigned rand_gap;
   logic stream_restart;
   int unsigned region_lo, region_hi;
   int refills, compactions;
@@ -148,7 +149,7 @@ module tb_samp;
       if (stream_restart) stream_ptr <= 0;
       else if (strm0.valid && strm_ready) stream_ptr <= stream_ptr + 1;
       if (!strm0.valid || strm_ready) gap <= ($urandom_range(0, 9) < 2);
-      prng_valid <= ($urandom_range(0, 19) != 0);
+      prng_valid <= ($urandom_range(0, rand_gap - 1) != 0);
       for (int k = 0; k < int'(RandSampW); k += 32) prng_rand[k+:32] <= $urandom();
       if (prng_draw && !prng_valid) $fatal(1, "draw without valid randomness");
       if (prng_draw) draws <= draws + 1;
@@ -159,7 +160,7 @@ module tb_samp;
   // one case from the model's files
   int errors;
 
-  task automatic run_case(input string dir, input int abort_after);
+  task automatic run_case(input string dir, input int abort_after, input bit with_clear);
     int fd, code;
     logic [1:0] mode, vectors;
     logic [15:0] n;
@@ -258,11 +259,13 @@ module tb_samp;
     end
     $display("case %s: %0d values checked, %0d mismatches, %0d cycles, %0d stream words", dir,
              count, case_errors, cycles, stream_ptr);
-    // zeroize between cases; the stream source is cleared with it
-    clear = 1'b1;
+    // zeroize after every other case; the stream source stops either way
     stream_on = 1'b0;
-    @(negedge clk);
-    clear = 1'b0;
+    if (with_clear) begin
+      clear = 1'b1;
+      @(negedge clk);
+      clear = 1'b0;
+    end
   endtask
 
   initial begin
@@ -281,6 +284,7 @@ module tb_samp;
     region_hi = CoefDepth;
     public_stream = 1'b0;
     if (!$value$plusargs("cases=%s", case_root)) $fatal(1, "FAIL samp: no +cases given");
+    if (!$value$plusargs("rand_gap=%d", rand_gap)) rand_gap = 20;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -291,8 +295,8 @@ module tb_samp;
         fd, "%s", name
     ) == 1) begin
       // the first case is also cut short once, mid-way, before it runs in full
-      if (cases == 0) run_case({case_root, "/", name}, 700);
-      run_case({case_root, "/", name}, 0);
+      if (cases == 0) run_case({case_root, "/", name}, 700, 1'b1);
+      run_case({case_root, "/", name}, 0, cases[0]);
       cases++;
     end
     $fclose(fd);

@@ -11,4 +11,4 @@ UNIT_TESTS += test-samp
 test-samp: venv
 	$(PYTHON) dv/unit/samp/samp_model.py dv/tests/cases/samp_cases.txt $(SAMP_OUT)/cases
 	$(SIM) $(SAMP_OUT) tb_samp 1 $(SAMP_SRC) dv/unit/samp/tb_samp.sv +cases=$(SAMP_OUT)/cases
-	$(SIM) $(SAMP_OUT) tb_samp 2 $(SAMP_SRC) dv/unit/samp/tb_samp.sv +cases=$(SAMP_OUT)/cases
+	$(SIM) $(SAMP_OUT) tb_samp 2 $(SAMP_SRC) dv/unit/samp/tb_samp.sv +cases=$(SAMP_OUT)/cases +rand_gap=3
