@@ -21,6 +21,28 @@
   int unsigned kg_sweep_stall = 0;
   bit kg_sweep_now;
 
+  // write beats with the cycle in which each was first offered
+  typedef struct {
+    longint unsigned offered;
+    longint unsigned taken;
+    logic [7:0] strb;
+    logic [63:0] data;
+  } kg_wbeat_t;
+
+  kg_wbeat_t kg_wbeats[$];
+  longint unsigned kg_w_offered = 0;
+  bit kg_w_waiting = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !m_axi_wvalid) begin
+      kg_w_waiting = 1'b0;
+    end else begin
+      if (!kg_w_waiting) kg_w_offered = cycle;
+      kg_w_waiting = !m_axi_wready;
+      if (m_axi_wready) kg_wbeats.push_back('{kg_w_offered, cycle, m_axi_wstrb, m_axi_wdata});
+    end
+  end
+
   // release edges counted after rst_n rises
   int unsigned kg_release_edges = 0;
 

@@ -216,71 +216,98 @@
     kg_expect_idle(300, "after the second ABORT");
   endtask
 
-  // alarm in the sweep, record once the input is low, admission only after ALARM_CLEAR
-  task automatic test_kg_alarm();
-    kg_job_t job;
-    kg_record_t rec;
-    longint unsigned raised;
-    longint unsigned seen;
-    int unsigned record_count;
-    int unsigned beat_mark;
-    int unsigned zeroize_cs;
-    kg_load_all();
-    cycle_budget = 2 * 200000 + 100000;
-    kg_jobs_expected = 2;
-    kg_open(1);
-    kg_post(1, "kg_param_hqc1", job);
-    kg_wait_sweep(1000, 200000);
-
-    // asynchronous rise between clock edges
+  // raise the alarm between clock edges and wait until irq_o shows it
+  task automatic kg_raise_alarm(output longint unsigned raised, output longint unsigned seen);
     #3;
     alarm = 1'b1;
     raised = cycle;
     while (irq !== 1'b1 && cycle - raised < 20) @(posedge clk);
     seen = cycle;
     if (seen - raised > 6) fail($sformatf("irq_o high %0d cycles after the alarm", seen - raised));
-    repeat (2) @(posedge clk);
-    beat_mark = u_mem.store.wbeats.size();
-    record_count = kg_records.size();
+  endtask
 
-    // zeroization while the input stays high, and no record yet
-    zeroize_cs = 0;
-    repeat (4000) begin
-      @(posedge clk);
-      if (dut.ram_any_cs === 1'b1) zeroize_cs++;
+  // beats offered after the alarm was seen and before the record carry no data
+  function automatic int unsigned kg_drained(input longint unsigned raised,
+                                             input longint unsigned seen,
+                                             input longint unsigned record);
+    int unsigned zero_beats;
+    zero_beats = 0;
+    foreach (kg_wbeats[i]) begin
+      if (kg_wbeats[i].taken > raised && kg_wbeats[i].taken < record) begin
+        if (kg_wbeats[i].strb == 0 && kg_wbeats[i].data == 0) zero_beats++;
+        else if (kg_wbeats[i].offered > seen + 2)
+          fail($sformatf("write beat with data offered in cycle %0d after the alarm was seen",
+                         kg_wbeats[i].offered));
+      end
     end
-    if (zeroize_cs == 0) fail("no RAM chip select during the alarm, RAMs not zeroized");
-    reg_expect(RegStatus, 32'h3, 32'h3, "STATUS with the alarm input high");
-    reg_expect(RegIrqStatus, 32'h1_0000, 32'h1_0000, "IRQ_STATUS with the alarm input high");
-    if (kg_records.size() != record_count) fail("record written while the alarm input is high");
-    reg_expect(ctx_reg(1, CtxCplTail), 0, 32'hFFFF, "CPL_TAIL with the alarm input high");
+    return zero_beats;
+  endfunction
 
-    #3;
-    alarm = 1'b0;
-    kg_collect(job, StAlarm, 50000, rec);
-    for (int unsigned i = beat_mark; i < u_mem.store.wbeats.size(); i++) begin
-      dpk_tb_wbeat_t w;
-      w = u_mem.store.wbeats[i];
-      if ((w.addr < job.cpl_addr || w.addr >= job.cpl_addr + 16) && (w.strb != 0 || w.data != 0))
-        fail($sformatf("write beat at 0x%08h with data after the alarm", w.addr));
-    end
-    reg_expect(RegStatus, 32'h1, 32'h3, "STATUS after the alarm input fell");
-    if (irq !== 1'b1) fail("irq_o fell before ALARM_CLEAR");
-    kg_expect_ctx(1, 1'b1, 1'b0, StAlarm, 1, "after ALARM");
-    kg_expect_idle(300, "after ALARM");
-
-    // admission waits for ALARM_CLEAR
+  // alarm in the sweep and in the output writes, record once the input is low, admission only
+  // after ALARM_CLEAR
+  task automatic test_kg_alarm();
+    kg_job_t job;
+    kg_record_t rec;
+    longint unsigned raised;
+    longint unsigned seen;
+    int unsigned record_count;
+    int unsigned zeroize_cs;
+    int unsigned drained;
+    kg_load_all();
+    cycle_budget = 4 * 200000 + 100000;
+    kg_jobs_expected = 4;
+    kg_open(1);
     kg_open(6);
-    kg_post(6, "kg_param_hqc1w", job);
-    expect_quiet(6, 3000, "admission with the alarm latched");
-    reg_expect(ctx_reg(6, CtxDescHead), 0, 32'hFFFF, "DESC_HEAD with the alarm latched");
-    reg_expect(RegStatus, 32'h0, 32'h4, "BUSY with the alarm latched");
-    reg_write(RegAlarmClear, 32'h1);
-    kg_collect(job, StOk, 200000, rec);
-    reg_expect(RegStatus, 32'h0, 32'h3, "STATUS after ALARM_CLEAR");
-    reg_expect(RegIrqStatus, 32'h0, 32'h1_0000, "IRQ_STATUS after ALARM_CLEAR");
-    if (irq !== 1'b0) fail("irq_o high after ALARM_CLEAR");
-    $display("alarm seen by irq_o %0d cycles after it rose", seen - raised);
+
+    for (int round = 0; round < 2; round++) begin
+      kg_post(1, "kg_param_hqc1", job);
+      if (round == 0) kg_wait_sweep(1000, 200000);
+      else begin
+        // slow write acceptance keeps the first output burst in flight
+        u_mem.cfg.w_ready_pct = 30;
+        while (!(m_axi_awvalid && m_axi_awready && m_axi_awaddr >= job.ek
+                 && m_axi_awaddr < job.dk1 + DkBytes && m_axi_awlen >= 7))
+          @(posedge clk);
+      end
+      kg_raise_alarm(raised, seen);
+      record_count = kg_records.size();
+
+      // zeroization while the input stays high, and no record yet
+      zeroize_cs = 0;
+      repeat (4000) begin
+        @(posedge clk);
+        if (dut.ram_any_cs === 1'b1) zeroize_cs++;
+      end
+      if (zeroize_cs == 0) fail("no RAM chip select during the alarm, RAMs not zeroized");
+      reg_expect(RegStatus, 32'h3, 32'h3, "STATUS with the alarm input high");
+      reg_expect(RegIrqStatus, 32'h1_0000, 32'h1_0000, "IRQ_STATUS with the alarm input high");
+      if (kg_records.size() != record_count) fail("record written while the alarm input is high");
+      reg_expect(ctx_reg(1, CtxCplTail), round, 32'hFFFF, "CPL_TAIL with the alarm input high");
+
+      #3;
+      alarm = 1'b0;
+      u_mem.cfg.w_ready_pct = 100;
+      kg_collect(job, StAlarm, 50000, rec);
+      drained = kg_drained(raised, seen, rec.cycle);
+      $display("alarm round %0d: irq_o %0d cycles after the rise, %0d drained beats", round,
+               seen - raised, drained);
+      if (round == 1 && drained == 0) fail("the alarm met no write burst in flight");
+      reg_expect(RegStatus, 32'h1, 32'h3, "STATUS after the alarm input fell");
+      if (irq !== 1'b1) fail("irq_o fell before ALARM_CLEAR");
+      kg_expect_ctx(1, 1'b1, 1'b0, StAlarm, round + 1, "after ALARM");
+      kg_expect_idle(300, "after ALARM");
+
+      // admission waits for ALARM_CLEAR
+      kg_post(6, "kg_param_hqc1w", job);
+      expect_quiet(6, 3000, "admission with the alarm latched");
+      reg_expect(ctx_reg(6, CtxDescHead), round, 32'hFFFF, "DESC_HEAD with the alarm latched");
+      reg_expect(RegStatus, 32'h0, 32'h4, "BUSY with the alarm latched");
+      reg_write(RegAlarmClear, 32'h1);
+      kg_collect(job, StOk, 200000, rec);
+      reg_expect(RegStatus, 32'h0, 32'h3, "STATUS after ALARM_CLEAR");
+      reg_expect(RegIrqStatus, 32'h0, 32'h1_0000, "IRQ_STATUS after ALARM_CLEAR");
+      if (irq !== 1'b0) fail("irq_o high after ALARM_CLEAR");
+    end
   endtask
 
   // reset in the middle of a job, an access in the first cycle after it, then a clean job
