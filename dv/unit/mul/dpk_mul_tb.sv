@@ -199,14 +199,17 @@ module dpk_mul_tb;
   // long stall in the middle of the second sweep
   int unsigned lane0_reads;
   int unsigned stall_count;
+  logic long_done;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane0_reads <= 0;
       stall_long  <= 1'b0;
       stall_count <= 0;
+      long_done   <= 1'b0;
     end else begin
       if (seq_mul_start) begin
         lane0_reads <= 0;
+        long_done   <= 1'b0;
       end else if (mul_dense_req[0].cs && !tb_owns) begin
         lane0_reads <= lane0_reads + 1;
       end
@@ -214,10 +217,10 @@ module dpk_mul_tb;
         // a reseed taken at the chunk boundary
         stall_long  <= 1'b1;
         stall_count <= 1 + $urandom() % 30;
-      end else if (stall_mode != 0 && lane0_reads == m + m / 2 && stall_count == 0
-                   && !stall_long) begin
+      end else if (stall_mode != 0 && lane0_reads == m + m / 2 && !long_done) begin
         stall_long  <= 1'b1;
         stall_count <= StallLong;
+        long_done   <= 1'b1;
       end else if (stall_count > 1) begin
         stall_count <= stall_count - 1;
       end else if (stall_count == 1) begin
