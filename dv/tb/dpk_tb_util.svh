@@ -34,7 +34,7 @@
     if (u_key.errors != 0) fail("key port errors");
     if (reset_port_errors != 0) fail("ports active while in reset");
     if (tb_errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, tb_errors);
-    $display("PASS %s (%0d cycles)", test_name, cycle);
+    $display("PASS %s (%0d cycles, %0d records checked)", test_name, cycle, jobs_checked);
     $finish;
   endtask
 
@@ -166,6 +166,7 @@
       fail($sformatf("%s: reserved completion bits set (0x%016h 0x%016h)", what, cpl.w0, cpl.w1));
     if (cpl.cycles == 0 || cpl.cycles > cycle_budget)
       fail($sformatf("%s: cycle count %0d", what, cpl.cycles));
+    jobs_checked++;
   endtask
 
   // no completion and no ring movement for a while

@@ -12,6 +12,7 @@ module tb_dpk_top;
   string test_name = "";
   string case_dir = "dv/tests/cases";
   int unsigned tb_errors = 0;
+  int unsigned jobs_checked = 0;
 
   always #5 clk = ~clk;
 
@@ -261,6 +262,7 @@ module tb_dpk_top;
       "top_reset": test_reset();
       "top_idle": test_idle();
       "top_keygen": test_keygen();
+      "top_entropy": test_entropy();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

@@ -16,6 +16,7 @@ TOP_TESTS += test-top-reset
 TOP_TESTS += test-top-idle
 TOP_TESTS += test-top-abort-run
 TOP_TESTS += test-top-alarm-run
+TOP_TESTS += test-top-entropy
 
 # tests of features that are not built yet
 TOP_TESTS_KNOWN_FAIL += test-top-keygen

@@ -24,9 +24,14 @@
       fail($sformatf("%s: context STATUS last code %0d, expected %0d", name, data[15:8], status));
     if (data[0] || data[3]) fail($sformatf("%s: context STATUS 0x%08h after the job", name, data));
     reg_expect(ctx_reg(ctx, CtxIrq), 32'h1, 32'h1, {name, ": IRQ completion bit"});
+    reg_read(ctx_reg(ctx, CtxCtrl), data);
+    reg_expect(RegIrqStatus, 32'(data[2]) << ctx, 32'(1) << ctx, {name, ": IRQ_STATUS bit"});
+    if (irq !== data[2]) fail($sformatf("%s: irq_o %b with IRQ_EN %b", name, irq, data[2]));
     reg_write(ctx_reg(ctx, CtxIrq), 32'h1);
     reg_expect(ctx_reg(ctx, CtxIrq), 32'h0, 32'h1, {name, ": IRQ after clear"});
     reg_expect(ctx_reg(ctx, CtxCtrl), 32'h1, 32'h3, {name, ": context still enabled"});
+    wait_cycles(2);
+    if (irq !== 1'b0) fail($sformatf("%s: irq_o high after the clear", name));
   endtask
 
   task automatic test_desc_err();
@@ -40,7 +45,7 @@
     ctx = 5;
     load_cases();
     put_param(ctx, 0, param_hqc1);
-    ctx_open(ctx, 32, 64);
+    ctx_open(ctx, 32, 64, 1'b1, 1'b1);
 
     base = job_desc(ctx, OpKeygen, 32'hD000_0000);
     block = desc_block(base);

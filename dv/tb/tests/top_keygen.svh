@@ -195,3 +195,40 @@
     end
   endtask
 `endif
+
+  // health test on repeated entropy words, ENTROPY_CUTOFF 0 acting as 2
+  task automatic test_entropy();
+    int unsigned ctx;
+    int unsigned slot;
+    int unsigned entropy_mark;
+    dpk_tb_cpl_t cpl;
+    cycle_budget = 300000;
+    ctx = 3;
+    load_cases();
+    put_param(ctx, 0, param_hqc1);
+    ctx_open(ctx, 8, 8);
+
+    // sixteen equal words at the default cutoff
+    entropy_mark = u_entropy.cfg.taken.size();
+    u_entropy.cfg.repeat_after = u_entropy.cfg.index + 4;
+    post(ctx, desc_block(job_desc(ctx, OpKeygen, 32'hE7_0001)), slot);
+    wait_cpl(ctx, cpl, 100000);
+    expect_cpl(cpl, ctx, 32'hE7_0001, StEntropy, OpKeygen, slot, "run of 16 at cutoff 16");
+    if (u_entropy.cfg.taken.size() < entropy_mark + 20)
+      fail($sformatf("ENTROPY after %0d words", u_entropy.cfg.taken.size() - entropy_mark));
+    reg_expect(ctx_reg(ctx, CtxCtrl), 32'h1, 32'h1, "context enabled after ENTROPY");
+
+    // two equal words are enough at cutoff 0
+    reg_write(RegEntropyCutoff, 32'd0);
+    u_entropy.cfg.repeat_after = u_entropy.cfg.index + 6;
+    post(ctx, desc_block(job_desc(ctx, OpKeygen, 32'hE7_0002)), slot);
+    wait_cpl(ctx, cpl, 100000);
+    expect_cpl(cpl, ctx, 32'hE7_0002, StEntropy, OpKeygen, slot, "run of 2 at cutoff 0");
+
+    // distinct words pass at cutoff 0
+    u_entropy.cfg.repeat_after = 0;
+    post(ctx, desc_block(job_desc(ctx, OpKeygen, 32'hE7_0003)), slot);
+    wait_cpl(ctx, cpl, 200000);
+    expect_cpl(cpl, ctx, 32'hE7_0003, StOk, OpKeygen, slot, "distinct words at cutoff 0");
+    reg_write(RegEntropyCutoff, 32'd16);
+  endtask
