@@ -197,6 +197,7 @@ module tb_dpk_kg;
   );
 
   int unsigned reset_port_errors = 0;
+  int unsigned jobs_checked = 0;
 
   `include "dpk_tb_model.svh"
   `include "dpk_tb_util.svh"
