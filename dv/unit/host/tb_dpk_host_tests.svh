@@ -1045,7 +1045,7 @@ task automatic test_admission_steps();
   u_dma.ready_pct = 100;
   u_dma.data_pct  = 100;
   for (int kind = 0; kind < 2; kind++) begin
-    for (int offset = 0; offset < 36; offset += 2) begin
+    for (int offset = 0; offset < 36; offset++) begin
       fetched = commands();
       d = make_desc(c, OpKeygen, 8'h00, 32'hAD01_0000 + 32'(offset + 64 * kind));
       submit(c, d);
