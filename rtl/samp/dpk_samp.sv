@@ -43,6 +43,7 @@ module dpk_samp
   logic in_pipe, in_match;
 
   assign samp_clear = seq_samp_en_i && seq_samp_clear_i;
+
   // the sample pipeline and the compares draw randomness only in their own states, and their
   // control waits with them
   assign in_pipe = (state_q == StFill) || (state_q == StDrain);
@@ -310,7 +311,7 @@ module dpk_samp
         if (seq_samp_cmd_i.mode == SampVect) state_d = StVect;
         else if (seq_samp_cmd_i.mode == SampFixedWeightRej) state_d = StFill;
       end
-      StVect:   if (keccak_samp_strm0_i.valid && vect_last) state_d = StDone;
+      StVect:   if (vect_take && vect_last) state_d = StDone;
       StFill:   if (!block_open && (byte_count_q < BufferCountW'(SampleBytes))) state_d = StDrain;
       StDrain:  if (inflight_q == '0) state_d = StPlan;
       StPlan: begin
@@ -378,7 +379,7 @@ module dpk_samp
             block_words_q <= '0;
             vect_count_q <= '0;
           end
-          StVect:   if (keccak_samp_strm0_i.valid) vect_count_q <= vect_count_q + WordCountW'(1);
+          StVect:   if (vect_take) vect_count_q <= vect_count_q + WordCountW'(1);
           StFill:   if (take_word) block_words_q <= block_words_q + BlockCountW'(1);
           StDrain:  if (store) sp_q <= sp_q + PtrW'(1);
           StPlan: begin
