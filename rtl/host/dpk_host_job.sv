@@ -551,7 +551,8 @@ module dpk_host_job
           status: status_q
       };
   assign job_regs_busy_o = active;
-  assign job_regs_run_o = state_q == JobRun;
+  // the sequencer clears its RAMs inside the job after an alarm, which the status shows as zeroizing
+  assign job_regs_run_o = (state_q == JobRun) && !alarm_any;
   assign job_regs_ctx_o = ctx_q;
 
 endmodule

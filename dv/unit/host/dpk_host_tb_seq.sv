@@ -65,7 +65,7 @@ module dpk_host_tb_seq
       if (alarm_i && (!stop || status != StAlarm)) begin
         status = StAlarm;
         stop   = 1'b1;
-        left   = 6;
+        left   = 40;
       end
       left--;
     end

@@ -788,6 +788,7 @@ task automatic test_alarm();
   wait_cycles(10);
   alarm <= 1'b1;
   wait_cycles(5);
+  check_reg(RegStatus, {20'b0, 4'(c), 8'h0F});
   check_alarm_status(1'b1, 1'b1);
   expect_eq("irq on alarm", 64'(irq), 64'd1);
   wait_cycles(100);
