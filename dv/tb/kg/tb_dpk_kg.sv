@@ -197,10 +197,9 @@ module tb_dpk_kg;
   );
 
   int unsigned reset_port_errors = 0;
-  int unsigned jobs_checked = 0;
 
   `include "dpk_tb_model.svh"
-  `include "dpk_tb_util.svh"
+  `include "kg_util.svh"
   `include "kg_monitor.svh"
   `include "kg_scoreboard.svh"
   `include "kg_tests.svh"
