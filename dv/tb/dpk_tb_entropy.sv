@@ -28,6 +28,13 @@ module dpk_tb_entropy
         cfg.taken.push_back(data_o);
         cfg.index++;
       end
+
+      // A word on offer cannot be withdrawn, so after a restart it is taken as word 0. Only the
+      // reseed uses word 0, which feeds masks alone.
+      if (cfg.restart) begin
+        cfg.restart = 1'b0;
+        cfg.index = 0;
+      end
       if (valid_o && !ready_i) begin
         valid_o <= 1'b1;
       end else if ($urandom_range(99) < cfg.valid_pct) begin

@@ -193,6 +193,10 @@ package dpk_tb_pkg;
       for (int i = 0; i < 16; i++) write64(addr + 8 * i, w[i]);
     endfunction
 
+    function void forget(longint unsigned addr, int unsigned length);
+      for (longint unsigned a = addr; a < addr + length; a++) bytes.delete(a);
+    endfunction
+
     function bit written(longint unsigned addr);
       return bytes.exists(addr);
     endfunction
@@ -245,6 +249,7 @@ package dpk_tb_pkg;
     longint unsigned seed = 64'h5EED;
     int unsigned valid_pct = 100;
     int unsigned repeat_after = 0;
+    bit restart = 0;
     longint unsigned index = 0;
     logic [63:0] taken[$];
 

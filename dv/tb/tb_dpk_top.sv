@@ -263,6 +263,8 @@ module tb_dpk_top;
       "top_idle": test_idle();
       "top_keygen": test_keygen();
       "top_entropy": test_entropy();
+      "top_keygen_equiv": test_keygen_equiv();
+      "top_bus_job": test_bus_job();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

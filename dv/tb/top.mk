@@ -1,5 +1,5 @@
 TB_OUT := $(BUILD)/tb
-TB_SOURCES := -f dv/tb/tb.f -f $(RTL_LIST)
+TB_SOURCES := -f $(RTL_LIST) -f dv/tb/tb.f
 
 TOP_TESTS += test-top-regs
 TOP_TESTS += test-top-desc-err
@@ -17,6 +17,8 @@ TOP_TESTS += test-top-idle
 TOP_TESTS += test-top-abort-run
 TOP_TESTS += test-top-alarm-run
 TOP_TESTS += test-top-entropy
+TOP_TESTS += test-top-keygen-equiv
+TOP_TESTS += test-top-bus-job
 
 # tests of features that are not built yet
 TOP_TESTS_KNOWN_FAIL += test-top-keygen

@@ -64,6 +64,15 @@
     // the engine takes the next job of another context
     ctx_open(7, 8, 8);
     run_error_case(7, quick_desc(7, 32'hAB00_0007), StDesc, "job after the abort");
+
+    // clearing ENABLE alone lets the running job finish
+    start_keygen(8, 32'hAB00_0008, slot);
+    reg_write(ctx_reg(8, CtxCtrl), 32'h0);
+    post(8, quick_desc(8, 32'hAB01_0008), slot);
+    wait_cpl(8, cpl, 200000);
+    expect_cpl(cpl, 8, 32'hAB00_0008, StOk, OpKeygen, 0, "keygen after ENABLE cleared");
+    expect_quiet(8, 500, "disabled context with a pending descriptor");
+    reg_expect(ctx_reg(8, CtxStatus), 32'h2, 32'h3, "descriptor pending on the disabled context");
   endtask
 
   // alarm with an idle engine: admission waits for the clear

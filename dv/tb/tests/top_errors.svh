@@ -412,6 +412,7 @@
       reg_expect(ctx_reg(ctx, CtxIrq), 32'h2, 32'h3, "IRQ fault bit without done");
       reg_expect(ctx_reg(ctx, CtxCplTail), 32'h0, '1, "CPL_TAIL after the record fault");
       reg_expect(ctx_reg(ctx, CtxStatus), 32'h0, 32'hFF00, "last status after the record fault");
+      reg_write(ctx_reg(ctx, CtxIrq), 32'h2);
       u_mem.cfg.err_hi = 0;
     end
 

@@ -232,3 +232,103 @@
     expect_cpl(cpl, ctx, 32'hE7_0003, StOk, OpKeygen, slot, "distinct words at cutoff 0");
     reg_write(RegEntropyCutoff, 32'd16);
   endtask
+
+  // one keygen from a restarted entropy sequence; result holds ek, then dk share 0 xor share 1
+  task automatic keygen_job(input int unsigned ctx, input int unsigned flags, input int unsigned tag,
+                            input int unsigned status, output logic [63:0] result[$],
+                            output int unsigned entropy_used);
+    dpk_tb_desc_t d;
+    dpk_tb_cpl_t cpl;
+    int unsigned slot;
+    int unsigned entropy_mark;
+    int unsigned ek_len;
+    ek_len = ek_bytes(param_hqc1.n);
+    d = job_desc(ctx, OpKeygen, tag);
+    d.flags = flags;
+    u_mem.store.forget(d.addr[1], ek_len);
+    u_mem.store.forget(d.addr[2], DkBytes);
+    u_mem.store.forget(d.addr[3], DkBytes);
+    u_entropy.cfg.seed = 64'h0F1E_2D3C_4B5A_6978;
+    u_entropy.cfg.restart = 1'b1;
+    wait_cycles(3);
+    entropy_mark = u_entropy.cfg.taken.size();
+    post(ctx, desc_block(d), slot);
+    wait_cpl(ctx, cpl, 300000);
+    expect_cpl(cpl, ctx, tag, status, OpKeygen, slot, $sformatf("keygen with flags 0x%02h", flags));
+    entropy_used = u_entropy.cfg.taken.size() - entropy_mark;
+    result.delete();
+    if (status != StOk) return;
+    if (!range_written(d.addr[1], ek_len)) fail("ek buffer not written in full");
+    if (!range_written(d.addr[2], DkBytes) || !range_written(d.addr[3], DkBytes))
+      fail("dk buffers not written in full");
+    for (int unsigned i = 0; i < ek_len / 8; i++) result.push_back(u_mem.store.read64(d.addr[1] + 8 * i));
+    for (int unsigned i = 0; i < 12; i++)
+      result.push_back(u_mem.store.read64(d.addr[2] + 8 * i) ^ u_mem.store.read64(d.addr[3] + 8 * i));
+  endtask
+
+  // lanes, hiding and reseeds change the cycle count and nothing else
+  task automatic test_keygen_equiv();
+    int unsigned ctx;
+    logic [63:0] reference[$];
+    logic [63:0] result[$];
+    int unsigned reference_entropy;
+    int unsigned entropy_used;
+    int unsigned flags[4];
+    cycle_budget = 1500000;
+    ctx = 4;
+    load_cases();
+    put_param(ctx, 0, param_hqc1);
+    ctx_open(ctx, 8, 8);
+    u_mem.cfg.backpressure(70);
+    u_entropy.cfg.valid_pct = 90;
+
+    keygen_job(ctx, desc_flags(0, 1'b0, 1'b0, 1'b0), 32'hEC00_0000, StOk, reference,
+               reference_entropy);
+    flags = '{desc_flags(1, 1'b0, 1'b0, 1'b0), desc_flags(2, 1'b0, 1'b0, 1'b0),
+              desc_flags(2, 1'b1, 1'b0, 1'b0), desc_flags(0, 1'b0, 1'b0, 1'b0)};
+    foreach (flags[i]) begin
+      int unsigned differ;
+      if (i == 3) reg_write(RegReseedLimit, 32'd2);
+      keygen_job(ctx, flags[i], 32'hEC00_0001 + i, StOk, result, entropy_used);
+      differ = 0;
+      foreach (reference[j]) if (j >= result.size() || result[j] !== reference[j]) differ++;
+      if (differ != 0)
+        fail($sformatf("keygen with flags 0x%02h%s differs in %0d of %0d words", flags[i],
+                       i == 3 ? " and reseed limit 2" : "", differ, reference.size()));
+    end
+    if (entropy_used <= reference_entropy)
+      fail($sformatf("reseed limit 2 took %0d entropy words, limit 4096 took %0d", entropy_used,
+                     reference_entropy));
+    reg_write(RegReseedLimit, 32'd4096);
+  endtask
+
+  // error responses on the output buffers of a running job
+  task automatic test_bus_job();
+    int unsigned ctx;
+    int unsigned entropy_used;
+    logic [63:0] result[$];
+    dpk_tb_desc_t d;
+    cycle_budget = 600000;
+    ctx = 5;
+    load_cases();
+    put_param(ctx, 0, param_hqc1);
+    ctx_open(ctx, 8, 8);
+    u_mem.cfg.backpressure(80);
+    d = job_desc(ctx, OpKeygen, 0);
+
+    u_mem.cfg.err_resp = RespSlvErr;
+    u_mem.cfg.err_lo = d.addr[1] + 64;
+    u_mem.cfg.err_hi = d.addr[1] + 72;
+    keygen_job(ctx, 0, 32'hBE00_0001, StBus, result, entropy_used);
+    if (u_mem.outstanding() != 0) fail("bursts left open after the bus error on ek");
+
+    u_mem.cfg.err_resp = RespDecErr;
+    u_mem.cfg.err_lo = d.addr[3];
+    u_mem.cfg.err_hi = d.addr[3] + 8;
+    keygen_job(ctx, 0, 32'hBE00_0002, StBus, result, entropy_used);
+    if (u_mem.outstanding() != 0) fail("bursts left open after the bus error on dk share 1");
+
+    // the next job is unaffected
+    u_mem.cfg.err_hi = 0;
+    keygen_job(ctx, 0, 32'hBE00_0003, StOk, result, entropy_used);
+  endtask
