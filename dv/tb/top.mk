@@ -19,15 +19,13 @@ TOP_TESTS += test-top-alarm-run
 TOP_TESTS += test-top-entropy
 TOP_TESTS += test-top-keygen-equiv
 TOP_TESTS += test-top-bus-job
+TOP_TESTS += test-top-keygen
 
-# tests of features that are not built yet
-TOP_TESTS_KNOWN_FAIL += test-top-keygen
-
-.PHONY: test-known-fail top-cases tb-verilator $(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL)
+.PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS))
 
 test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
 
-$(filter-out test-top-keygen,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL)): test-top-%:
+$(filter-out test-top-keygen,$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
 	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_$(subst -,_,$*)
 
 # the keygen outputs are also recomputed from the dumped entropy with hashlib

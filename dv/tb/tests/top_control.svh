@@ -45,6 +45,7 @@
     ctx_open(ctx, 8, 8);
     post(ctx, desc_block(job_desc(ctx, OpKeygen, tag)), slot);
     reg_poll(ctx_reg(ctx, CtxStatus), 32'h1, 32'h1, 5000, "keygen job running");
+    reg_expect(RegStatus, {20'd0, 4'(ctx), 8'h04}, 32'h0000_0F04, "busy with the active context");
   endtask
 
   task automatic test_abort_run();
@@ -116,6 +117,22 @@
     if (!data[0]) fail("alarm cleared ENABLE");
     wait_cycles(4);
     if (irq !== 1'b0) fail("irq_o high after the clear with IRQ_EN low");
+
+    // alarm during the zeroization that follows reset
+    reset_at = cycle + 10;
+    wait (rst_n == 1'b0);
+    wait (rst_n == 1'b1);
+    alarm = 1'b1;
+    wait_cycles(10);
+    reg_expect(RegStatus, 32'h3, 32'h3, "alarm latched during the zeroization");
+    reg_poll(RegStatus, 32'h8, 32'h0, 20000, "zeroization with the alarm high");
+    ctx_open(1, 8, 8);
+    post(1, quick_desc(1, 32'hA1A0_0011), slot);
+    alarm = 1'b0;
+    expect_quiet(1, 500, "admission before the clear after reset");
+    reg_write(RegAlarmClear, 32'h1);
+    wait_cpl(1, cpl);
+    expect_cpl(cpl, 1, 32'hA1A0_0011, StDesc, 0, slot, "job after the alarm at reset");
   endtask
 
   // alarm in the middle of a keygen
