@@ -114,9 +114,16 @@ module dpk_host_chk
   // only the ring fields of the admitted context are checked
   /* verilator lint_off UNUSEDSIGNAL */
   dpk_host_ctx_t admit_state;
+  dpk_host_ctx_t [NumCtx-1:0] ring_state_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign admit_state = ctx_state_i[admit_ctx_i];
+  // ring registers are checked as they stood in the cycle before admission
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ring_state_q <= '0;
+    else ring_state_q <= ctx_state_i;
+  end
+
+  assign admit_state = ring_state_q[admit_ctx_i];
 
   admit_cpl_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_i |-> cpl_free(
@@ -125,7 +132,8 @@ module dpk_host_chk
 
   admit_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      admit_i |-> admit_state.enable && admit_state.desc_size >= 2 &&
+      admit_i |-> ctx_state_i[admit_ctx_i].enable && !ctx_state_i[admit_ctx_i].abort_req &&
+      admit_state.desc_size >= 2 &&
       admit_state.desc_head != admit_state.desc_tail);
 
   admit_no_alarm_a :
@@ -232,7 +240,7 @@ bind dpk_host dpk_host_chk u_host_chk (
     .s_axil_rdata_o  (s_axil_rdata_o),
     .s_axil_rresp_o  (s_axil_rresp_o),
     .admit_i         (job_regs_event.admit),
-    .admit_ctx_i     (job_regs_event.ctx),
+    .admit_ctx_i     (u_job.grant),
     .fetch_i         (job_regs_event.desc_fetch),
     .written_i       (job_regs_event.cpl_written),
     .fault_i         (job_regs_event.ring_fault),

@@ -221,8 +221,18 @@ module dpk_host_ctx
           irq: irq_q
       };
   assign ctx_regs_irq_o = (irq_q != '0) && irq_en_q;
-  assign ctx_job_eligible_o = enable_q && !abort_q && pending &&
-      (desc_size_q >= 16'd2) && (cpl_size_q >= 16'd2) && !cpl_full;
+  // ring state reaches admission a cycle late to keep the ring compares off the arbiter path;
+  // enable and abort act at once, so an abort never meets a stale grant
+  logic rings_ready_q, rings_ready_d;
+
+  assign rings_ready_d = pending && (desc_size_q >= 16'd2) && (cpl_size_q >= 16'd2) && !cpl_full;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rings_ready_q <= 1'b0;
+    else if (rings_ready_q != rings_ready_d) rings_ready_q <= rings_ready_d;
+  end
+
+  assign ctx_job_eligible_o = enable_q && !abort_q && rings_ready_q;
 
   always_comb begin
     unique case (regs_ctx_roffset_i)

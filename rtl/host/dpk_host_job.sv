@@ -49,27 +49,36 @@ module dpk_host_job
   assign active = state_q != JobIdle;
 
   // round robin from the context after the last one admitted
-  logic [NumCtx-1:0] eligible;
-  logic [  CtxW-1:0] grant;
+  logic [NumCtx-1:0] eligible, upper_mask, upper;
+  logic [CtxW-1:0] grant;
   logic grant_valid, admit;
 
-  assign eligible = regs_job_eligible_i;
+  function automatic logic [CtxW-1:0] first_set(input logic [NumCtx-1:0] bits);
+    logic [CtxW-1:0] index;
+    index = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) if (bits[c]) index = CtxW'(c);
+    return index;
+  endfunction
 
   always_comb begin
-    grant = '0;
-    grant_valid = 1'b0;
-    for (int step = 1; step <= NumCtx; step++) begin
-      logic [CtxW-1:0] candidate;
-      candidate = last_q + CtxW'(step);
-      if (!grant_valid && eligible[candidate]) begin
-        grant = candidate;
-        grant_valid = 1'b1;
-      end
-    end
+    for (int c = 0; c < NumCtx; c++) upper_mask[c] = CtxW'(c) > last_q;
   end
 
-  assign admit = (state_q == JobIdle) && grant_valid && seq_host_ready_i &&
-      !regs_job_alarm_i && !sync_job_alarm_i;
+  assign eligible = regs_job_eligible_i;
+  assign upper = eligible & upper_mask;
+  assign grant = (upper != '0) ? first_set(upper) : first_set(eligible);
+  assign grant_valid = eligible != '0;
+
+  // admission looks at the sequencer's ready a cycle late, the start checks it again
+  logic seq_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) seq_ready_q <= 1'b0;
+    else if (seq_ready_q != seq_host_ready_i) seq_ready_q <= seq_host_ready_i;
+  end
+
+  assign admit = (state_q == JobIdle) && grant_valid && seq_ready_q && !regs_job_alarm_i &&
+      !sync_job_alarm_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,26 +108,36 @@ module dpk_host_job
     else if (admit || alarm_now) alarm_seen_q <= !admit;
   end
 
-  // snapshot of the context at admission
+  // snapshot of the context at admission, slot addresses a cycle later
+  logic [AxiAddrW-1:0] desc_base_q, cpl_base_q, win_base_q, win_end_q;
+  logic [RingIdxW-1:0] desc_index_q, cpl_index_q;
   logic [SlotAddrW-1:0] desc_slot_q, cpl_slot_q;
-  logic [AxiAddrW-1:0] win_base_q, win_end_q;
-  logic [RingIdxW-1:0] desc_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_base_q <= '0;
+      cpl_base_q <= '0;
+      win_base_q <= '0;
+      win_end_q <= '0;
+      desc_index_q <= '0;
+      cpl_index_q <= '0;
+    end else if (state_q == JobSnap) begin
+      desc_base_q <= regs_job_view_i.desc_base;
+      cpl_base_q <= regs_job_view_i.cpl_base;
+      win_base_q <= regs_job_view_i.win_base;
+      win_end_q <= regs_job_view_i.win_end;
+      desc_index_q <= regs_job_view_i.desc_head;
+      cpl_index_q <= regs_job_view_i.cpl_tail;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_slot_q <= '0;
-      cpl_slot_q <= '0;
-      win_base_q <= '0;
-      win_end_q <= '0;
-      desc_index_q <= '0;
-    end else if (state_q == JobSnap) begin
-      desc_slot_q <= SlotAddrW'(regs_job_view_i.desc_base) +
-          (SlotAddrW'(regs_job_view_i.desc_head) << DescShift);
-      cpl_slot_q <= SlotAddrW'(regs_job_view_i.cpl_base) +
-          (SlotAddrW'(regs_job_view_i.cpl_tail) << CplShift);
-      win_base_q <= regs_job_view_i.win_base;
-      win_end_q <= regs_job_view_i.win_end;
-      desc_index_q <= regs_job_view_i.desc_head;
+      cpl_slot_q  <= '0;
+    end else if (state_q == JobSlot) begin
+      desc_slot_q <= SlotAddrW'(desc_base_q) + (SlotAddrW'(desc_index_q) << DescShift);
+      cpl_slot_q  <= SlotAddrW'(cpl_base_q) + (SlotAddrW'(cpl_index_q) << CplShift);
     end
   end
 
@@ -163,27 +182,47 @@ module dpk_host_job
 
   assign unused_strm = ^{dma_host_strm_i.last, dma_host_strm_i.strb};
 
-  assign read_end = done_q && ((err_q != '0) || (words_q == WordCountBits'(DescWords)));
+  // read words pass a register before they fan out to the descriptor and parameter fields
+  logic word_valid_q, word_desc_q;
+  logic [3:0] word_index;
+  logic [WordW-1:0] word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= 1'b0;
+      word_desc_q  <= 1'b0;
+      word_index   <= '0;
+    end else if (word_take || word_valid_q) begin
+      word_valid_q <= word_take;
+      word_desc_q  <= state_q == JobDescRead;
+      word_index   <= words_q[3:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) word_q <= '0;
+    else if (word_take) word_q <= dma_host_strm_i.data;
+  end
+
+  assign read_end = done_q && !word_valid_q &&
+      ((err_q != '0) || (words_q == WordCountBits'(DescWords)));
 
   // descriptor words
   logic [WordW-1:0] desc_head_q;
   logic [AddrWords-1:0][AxiAddrW-1:0] desc_addr_q;
   logic desc_upper_q, desc_tail_q, desc_word_take;
-  logic [3:0] word_index;
 
-  assign word_index = words_q[3:0];
-  assign desc_word_take = word_take && (state_q == JobDescRead);
+  assign desc_word_take = word_valid_q && word_desc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) desc_head_q <= '0;
-    else if (desc_word_take && word_index == 4'd0) desc_head_q <= dma_host_strm_i.data;
+    else if (desc_word_take && word_index == 4'd0) desc_head_q <= word_q;
   end
 
   for (genvar w = 1; w <= AddrWords; w++) begin : gen_desc_addr
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) desc_addr_q[w-1] <= '0;
-      else if (desc_word_take && word_index == 4'(w))
-        desc_addr_q[w-1] <= dma_host_strm_i.data[AxiAddrW-1:0];
+      else if (desc_word_take && word_index == 4'(w)) desc_addr_q[w-1] <= word_q[AxiAddrW-1:0];
     end
   end
 
@@ -193,9 +232,9 @@ module dpk_host_job
       desc_tail_q  <= 1'b0;
     end else if (desc_word_take) begin
       desc_upper_q <= (word_index == 4'd0) ? 1'b0 :
-          desc_upper_q || (word_index <= 4'(AddrWords) && dma_host_strm_i.data[WordW-1:32] != '0);
+          desc_upper_q || (word_index <= 4'(AddrWords) && word_q[WordW-1:32] != '0);
       desc_tail_q <= (word_index == 4'd0) ? 1'b0 :
-          desc_tail_q || (word_index > 4'(AddrWords) && dma_host_strm_i.data != '0);
+          desc_tail_q || (word_index > 4'(AddrWords) && word_q != '0);
     end
   end
 
@@ -241,12 +280,12 @@ module dpk_host_job
   logic [ParamWords-5:0][WordW-1:0] param_words_q;
   logic param_tail_q, param_word_take, param_start, param_done, param_error;
 
-  assign param_word_take = word_take && (state_q == JobParamRead);
+  assign param_word_take = word_valid_q && !word_desc_q;
 
   for (genvar w = 0; w < ParamWords - 4; w++) begin : gen_param_word
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) param_words_q[w] <= '0;
-      else if (param_word_take && word_index == 4'(w)) param_words_q[w] <= dma_host_strm_i.data;
+      else if (param_word_take && word_index == 4'(w)) param_words_q[w] <= word_q;
     end
   end
 
@@ -254,7 +293,7 @@ module dpk_host_job
     if (!rst_ni) param_tail_q <= 1'b0;
     else if (param_word_take)
       param_tail_q <= (word_index == 4'd0) ? 1'b0 :
-          param_tail_q || (word_index >= 4'(ParamWords - 4) && dma_host_strm_i.data != '0);
+          param_tail_q || (word_index >= 4'(ParamWords - 4) && word_q != '0);
   end
 
   assign param_start = (state_q == JobParamRead) && read_end;
@@ -326,7 +365,8 @@ module dpk_host_job
     fault_event = 1'b0;
     unique case (state_q)
       JobIdle: if (admit) state_d = JobSnap;
-      JobSnap: state_d = (abort_any || alarm_any) ? JobSettle : JobRing;
+      JobSnap: state_d = (abort_any || alarm_any) ? JobSettle : JobSlot;
+      JobSlot: state_d = (abort_any || alarm_any) ? JobSettle : JobRing;
       JobRing: begin
         if (abort_any || alarm_any) begin
           state_d = JobSettle;
@@ -461,11 +501,32 @@ module dpk_host_job
     else if (admit || count_stop || state_q == JobSettle) counting_q <= admit;
   end
 
+  // the count runs in two halves and stops one step ahead of the top, so no carry crosses 32 bits
+  localparam int unsigned HalfW = CycleW / 2;
+
+  logic [HalfW-1:0] cycles_low_q, cycles_high_q;
+  logic count_step, count_top_q, low_full;
+
+  assign count_step = counting_q && !count_top_q;
+  assign low_full   = cycles_low_q == '1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cycles_q <= '0;
-    else if (admit) cycles_q <= '0;
-    else if (counting_q && cycles_q != '1) cycles_q <= cycles_q + 1'b1;
+    if (!rst_ni) cycles_low_q <= '0;
+    else if (admit || count_step) cycles_low_q <= admit ? '0 : cycles_low_q + 1'b1;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cycles_high_q <= '0;
+    else if (admit || (count_step && low_full)) cycles_high_q <= admit ? '0 : cycles_high_q + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) count_top_q <= 1'b0;
+    else if (admit || count_step)
+      count_top_q <= !admit && (cycles_high_q == '1) && (cycles_low_q == {{(HalfW - 1) {1'b1}}, 1'b0});
+  end
+
+  assign cycles_q = {cycles_high_q, cycles_low_q};
 
   // completion record, tag and opcode are zero when the descriptor fetch failed
   logic cpl_word_q, desc_valid_q;
@@ -547,7 +608,7 @@ module dpk_host_job
           desc_fetch: fetch_event,
           cpl_written: written_event,
           ring_fault: fault_event,
-          ctx: admit ? grant : ctx_q,
+          ctx: ctx_q,
           status: status_q
       };
   assign job_regs_busy_o = active;

@@ -67,6 +67,7 @@ package dpk_host_pkg;
   typedef enum logic [4:0] {
     JobIdle,
     JobSnap,
+    JobSlot,
     JobRing,
     JobDescCmd,
     JobDescRead,
