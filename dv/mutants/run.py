@@ -12,10 +12,9 @@ WORK = ROOT / "build/mutants"
 COPY = ["rtl", "dv", "tools", "Makefile"]
 
 
-def build_ok(tree, unit):
-    lst = tree / f"rtl/{unit}/{unit}.f"
+def build_ok(tree):
     cmd = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-f", "rtl/lib/lib.f", "-f", str(lst.relative_to(tree))]
+           "--top-module", "dpk_top", "-f", "rtl/dpk.f"]
     return subprocess.run(cmd, cwd=tree, capture_output=True).returncode == 0
 
 
@@ -69,7 +68,7 @@ def main():
             n = matches[0]
         lines[n] = lines[n].replace(old, new, 1)
         target.write_text("".join(lines))
-        if not build_ok(tree, unit):
+        if not build_ok(tree):
             sys.exit(f"{mid}: the mutant does not build; remove its row with a note")
         result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True)
         killed = result.returncode != 0
