@@ -220,9 +220,13 @@ module tb_dpk_top;
 
   // ports that must be quiet while in reset
   int unsigned reset_port_errors = 0;
+  int unsigned since_release = 0;
 
+  // the block leaves reset two rising edges after rst_ni rises
   always @(posedge clk) begin
-    if (!rst_n && cycle > 2
+    if (!rst_n) since_release <= 0;
+    else if (since_release < 3) since_release <= since_release + 1;
+    if ((!rst_n || since_release < 2) && cycle > 2
         && (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid
             || m_axi_rready || m_axi_bready || irq)) begin
       reset_port_errors++;
@@ -265,6 +269,7 @@ module tb_dpk_top;
       "top_entropy": test_entropy();
       "top_keygen_equiv": test_keygen_equiv();
       "top_bus_job": test_bus_job();
+      "top_snapshot": test_snapshot();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

@@ -20,6 +20,7 @@ TOP_TESTS += test-top-entropy
 TOP_TESTS += test-top-keygen-equiv
 TOP_TESTS += test-top-bus-job
 TOP_TESTS += test-top-keygen
+TOP_TESTS += test-top-snapshot
 
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS))
 

@@ -332,3 +332,66 @@
     u_mem.cfg.err_hi = 0;
     keygen_job(ctx, 0, 32'hBE00_0003, StOk, result, entropy_used);
   endtask
+
+  // register and memory writes during a job leave that job alone
+  task automatic test_snapshot();
+    int unsigned ctx;
+    int unsigned slot;
+    int unsigned entropy_used;
+    logic [63:0] reference[$];
+    logic [63:0] result[$];
+    longint unsigned old_cpl;
+    dpk_tb_desc_t d;
+    dpk_tb_cpl_t cpl;
+    dpk_tb_block_t garbage;
+    cycle_budget = 400000;
+    ctx = 6;
+    load_cases();
+    put_param(ctx, 0, param_hqc1);
+    ctx_open(ctx, 8, 8);
+    keygen_job(ctx, 0, 32'h5A00_0001, StOk, reference, entropy_used);
+
+    // the same job again, with its window, record ring, descriptor and parameter block changed
+    d = job_desc(ctx, OpKeygen, 32'h5A00_0002);
+    u_mem.store.forget(d.addr[1], ek_bytes(param_hqc1.n));
+    u_entropy.cfg.seed = 64'h0F1E_2D3C_4B5A_6978;
+    u_entropy.cfg.restart = 1'b1;
+    wait_cycles(3);
+    old_cpl = fw_cpl_base[ctx] + 16 * fw_cpl_head[ctx];
+    post(ctx, desc_block(d), slot);
+    entropy_used = u_entropy.cfg.taken.size();
+    reg_poll(ctx_reg(ctx, CtxStatus), 32'h1, 32'h1, 5000, "second keygen running");
+
+    // the reseed starts once the descriptor and the parameter block have been read
+    while (u_entropy.cfg.taken.size() <= entropy_used) wait_cycles(1);
+    reg_write(ctx_reg(ctx, CtxWinEnd), 32'(region(ctx)));
+    reg_write(ctx_reg(ctx, CtxCplBase), 32'(region(ctx) + OffCpl + 64'h800));
+    reg_write(RegEntropyCutoff, 32'd0);
+    foreach (garbage[i]) garbage[i] = 64'hFFFF_FFFF_FFFF_FFFF;
+    u_mem.store.write_block(fw_desc_base[ctx] + 128 * slot, garbage);
+    u_mem.store.write_block(d.addr[0], garbage);
+
+    reg_poll(ctx_reg(ctx, CtxCplTail), 32'hFFFF, 32'(fw_cpl_head[ctx] + 1), 200000,
+             "record of the second keygen");
+    cpl = cpl_decode(u_mem.store.read64(old_cpl), u_mem.store.read64(old_cpl + 8));
+    expect_cpl(cpl, ctx, 32'h5A00_0002, StOk, OpKeygen, slot, "keygen with registers changed");
+    result.delete();
+    for (int unsigned i = 0; i < ek_bytes(param_hqc1.n) / 8; i++)
+      result.push_back(u_mem.store.read64(d.addr[1] + 8 * i));
+    foreach (result[i]) begin
+      if (result[i] !== reference[i]) begin
+        fail($sformatf("ek word %0d differs from the undisturbed job", i));
+        break;
+      end
+    end
+    if (bursts_touching(0, region(ctx) + OffCpl + 64'h800, region(ctx) + OffCpl + 64'h900) != 0)
+      fail("record written to the new completion base");
+
+    // the next admission sees the empty window
+    fw_cpl_head[ctx]++;
+    reg_write(ctx_reg(ctx, CtxCplHead), fw_cpl_head[ctx]);
+    put_param(ctx, 0, param_hqc1);
+    post(ctx, desc_block(job_desc(ctx, OpKeygen, 32'h5A00_0003)), slot);
+    reg_poll(ctx_reg(ctx, CtxStatus), 32'h8, 32'h8, 4000, "ring fault after the window change");
+    reg_write(RegEntropyCutoff, 32'd16);
+  endtask
