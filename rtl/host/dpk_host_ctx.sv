@@ -221,8 +221,9 @@ module dpk_host_ctx
           irq: irq_q
       };
   assign ctx_regs_irq_o = (irq_q != '0) && irq_en_q;
-  // ring state reaches admission a cycle late to keep the ring compares off the arbiter path;
-  // enable and abort act at once, so an abort never meets a stale grant
+
+  // ring readiness is registered to keep the ring compares off the arbiter path. enable is used
+  // directly and an abort clears it on the same edge, so an abort never meets a stale grant.
   logic rings_ready_q, rings_ready_d;
 
   assign rings_ready_d = pending && (desc_size_q >= 16'd2) && (cpl_size_q >= 16'd2) && !cpl_full;
@@ -232,7 +233,7 @@ module dpk_host_ctx
     else if (rings_ready_q != rings_ready_d) rings_ready_q <= rings_ready_d;
   end
 
-  assign ctx_job_eligible_o = enable_q && !abort_q && rings_ready_q;
+  assign ctx_job_eligible_o = enable_q && rings_ready_q;
 
   always_comb begin
     unique case (regs_ctx_roffset_i)
