@@ -365,3 +365,51 @@
     kg_post(0, "kg_param_hqc1w", job);
     kg_collect(job, StOk, 200000, rec);
   endtask
+
+  // the same secrets under other mask words give the same outputs and fresh seed_dk shares
+  task automatic test_kg_masks();
+    kg_job_t jobs[2];
+    kg_record_t rec;
+    logic [63:0] secrets[16];
+    logic [63:0] ek_word;
+    int unsigned share_changes;
+    kg_load_all();
+    cycle_budget = 2 * 100000 + 50000;
+    kg_jobs_expected = 2;
+    foreach (secrets[j]) secrets[j] = mix64({$urandom, $urandom});
+    kg_open(8);
+    reg_write(RegReseedLimit, 32'd0);
+
+    for (int round = 0; round < 2; round++) begin
+      kg_script.delete();
+      for (int i = 0; i < 24; i++) kg_script.push_back(mix64({$urandom, $urandom}));
+      foreach (secrets[j]) kg_script.push_back(secrets[j]);
+      kg_script_on = 1'b1;
+      kg_post(8, "kg_param_hqc1", jobs[round]);
+      kg_collect(jobs[round], StOk, 100000, rec);
+      kg_script_on = 1'b0;
+      if (rec.entropy_end - rec.entropy_start != 40)
+        fail($sformatf("job took %0d entropy words, expected 40", rec.entropy_end - rec.entropy_start));
+    end
+
+    for (int unsigned i = 0; i < ek_bytes(jobs[0].n) / 8; i++) begin
+      ek_word = u_mem.store.read64(jobs[0].ek + 8 * i);
+      if (u_mem.store.read64(jobs[1].ek + 8 * i) != ek_word)
+        fail($sformatf("ek word %0d changed with the mask words", i));
+    end
+    share_changes = 0;
+    for (int i = 0; i < DkBytes / 8; i++) begin
+      logic [63:0] share[2];
+      logic [63:0] value[2];
+      for (int r = 0; r < 2; r++) begin
+        share[r] = u_mem.store.read64(jobs[r].dk0 + 8 * i);
+        value[r] = share[r] ^ u_mem.store.read64(jobs[r].dk1 + 8 * i);
+      end
+      if (value[0] != value[1]) fail($sformatf("dk word %0d changed with the mask words", i));
+      if (i < 4 && share[0] != share[1]) share_changes++;
+      if (i >= 4 && share[0] != share[1])
+        fail($sformatf("dk word %0d share differs, it must be the entropy word itself", i));
+    end
+    if (share_changes != 4)
+      fail($sformatf("%0d of 4 seed_dk share words changed with the mask words", share_changes));
+  endtask

@@ -43,6 +43,8 @@ module tb_dpk_kg;
 
   logic entropy_valid, entropy_ready;
   logic [63:0] entropy_data;
+  logic model_entropy_valid, script_entropy_valid;
+  logic [63:0] model_entropy_data, script_entropy_data;
   logic key_valid, key_ready, key_share;
   logic [255:0] key_data;
   logic [3:0] key_ctx;
@@ -181,10 +183,28 @@ module tb_dpk_kg;
   dpk_tb_entropy u_entropy (
     .clk_i  (clk),
     .rst_ni (rst_n),
-    .valid_o(entropy_valid),
-    .ready_i(entropy_ready),
-    .data_o (entropy_data)
+    .valid_o(model_entropy_valid),
+    .ready_i(entropy_ready && !kg_script_on),
+    .data_o (model_entropy_data)
   );
+
+  // scripted entropy words, for jobs that need the same secrets under other masks
+  logic [63:0] kg_script[$];
+  bit kg_script_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      script_entropy_valid <= 1'b0;
+      script_entropy_data <= '0;
+    end else begin
+      if (script_entropy_valid && entropy_ready) void'(kg_script.pop_front());
+      script_entropy_valid <= kg_script_on && kg_script.size() != 0;
+      script_entropy_data <= (kg_script_on && kg_script.size() != 0) ? kg_script[0] : '0;
+    end
+  end
+
+  assign entropy_valid = kg_script_on ? script_entropy_valid : model_entropy_valid;
+  assign entropy_data = kg_script_on ? script_entropy_data : model_entropy_data;
 
   dpk_tb_key_sink u_key (
     .clk_i  (clk),
@@ -222,6 +242,7 @@ module tb_dpk_kg;
       "kg_abort": test_kg_abort();
       "kg_alarm": test_kg_alarm();
       "kg_reset": test_kg_reset();
+      "kg_masks": test_kg_masks();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 
