@@ -121,6 +121,9 @@ module dpk_samp_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // a sample leaves the conversion pipeline only on a cycle in which the pipeline advances
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store |-> samp_conv_adv_o);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
