@@ -273,7 +273,59 @@ module dpk_mul_tb;
     end
   end
 
-  assign conv_mul_submodn = conv_pipe[SubModNLatency-1];
+  // the conversion unit itself, compared with the stand-in on every result
+  logic use_conv_rtl;
+  dpk_submodn_rsp_t conv_rtl_rsp;
+  dpk_param_t conv_param;
+  dpk_conv_pkg::dpk_conv_b2a_out_t conv_b2a0, conv_b2a1;
+  dpk_conv_pkg::dpk_conv_red_out_t conv_red0, conv_red1;
+  int conv_mismatches;
+
+  always_comb begin
+    conv_param   = '0;
+    conv_param.n = NW'(n);
+  end
+
+  dpk_conv u_conv (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .seq_conv_en_i          (seq_mul_en),
+      .seq_conv_clear_i       (seq_mul_clear),
+      .seq_all_param_i        (conv_param),
+      .mul_conv_submodn_i     (mul_conv_submodn),
+      .mul_conv_submodn_rand_i(mul_conv_submodn_rand),
+      .mul_conv_stall_i       (mul_conv_stall),
+      .conv_mul_submodn_o     (conv_rtl_rsp),
+      .samp_conv_adv_i        (1'b0),
+      .samp_conv_rand_i       ('0),
+      .samp_conv_b2a0_i       ('0),
+      .samp_conv_b2a1_i       ('0),
+      .conv_samp_b2a0_o       (conv_b2a0),
+      .conv_samp_b2a1_o       (conv_b2a1),
+      .samp_conv_red0_i       ('0),
+      .samp_conv_red1_i       ('0),
+      .conv_samp_red0_o       (conv_red0),
+      .conv_samp_red1_o       (conv_red1)
+  );
+
+  logic unused_conv;
+  assign unused_conv = ^{conv_b2a0, conv_b2a1, conv_red0, conv_red1};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conv_mismatches <= 0;
+    end else if (use_conv_rtl && seq_mul_en && !mul_conv_stall) begin
+      if (conv_rtl_rsp.valid != conv_pipe[SubModNLatency-1].valid
+          || (conv_rtl_rsp.valid && conv_rtl_rsp.sa0 != conv_pipe[SubModNLatency-1].sa0)) begin
+        $error("conversion unit gave %0d/%0d, stand-in %0d/%0d", conv_rtl_rsp.valid,
+               conv_rtl_rsp.sa0, conv_pipe[SubModNLatency-1].valid,
+               conv_pipe[SubModNLatency-1].sa0);
+        conv_mismatches <= conv_mismatches + 1;
+      end
+    end
+  end
+
+  assign conv_mul_submodn = use_conv_rtl ? conv_rtl_rsp : conv_pipe[SubModNLatency-1];
 
   // chunk boundaries of the running job
   int unsigned boundaries;
@@ -412,6 +464,7 @@ module dpk_mul_tb;
     if (!$value$plusargs("stall=%d", stall_mode)) stall_mode = 0;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 1;
     if (!$value$plusargs("clear_mid=%d", clear_mid)) clear_mid = 0;
+    use_conv_rtl = $test$plusargs("conv_rtl");
     aux_forced = $value$plusargs("aux=%d", aux_value);
 
     file = $fopen({case_dir, "/params.txt"}, "r");
@@ -470,10 +523,10 @@ module dpk_mul_tb;
     $display("LATENCY n %0d omega %0d lanes %0d average %0d target %0d", n, omega, 1 << lanes_log2,
              total_cycles / 64'(jobs), target);
 
-    errors += conv_errors;
+    errors += conv_errors + conv_mismatches;
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
-    $display("PASS dpk_mul n %0d omega %0d lanes %0d insert %0d stall %0d jobs %0d", n, omega,
-             1 << lanes_log2, insert, stall_mode, jobs);
+    $display("PASS dpk_mul n %0d omega %0d lanes %0d insert %0d stall %0d jobs %0d conversion %s",
+             n, omega, 1 << lanes_log2, insert, stall_mode, jobs, use_conv_rtl ? "unit" : "model");
     $finish;
   end
 

@@ -1,6 +1,5 @@
-"""Average multiplier latency over the logs in the listed run folders, against the target."""
+"""Average multiplier latency over the listed simulation logs, against the target."""
 
-import pathlib
 import re
 import sys
 
@@ -10,17 +9,10 @@ PATTERN = re.compile(r"^LATENCY n (\d+) omega (\d+) lanes (\d+) average (\d+) ta
 
 def main():
     if len(sys.argv) < 2:
-        print("no run folders given")
+        print("no simulation logs given")
         return 1
     groups = {}
-    paths = []
-    for folder in sys.argv[1:]:
-        logs = sorted(pathlib.Path(folder).glob("dpk_mul_tb.*.log"))
-        if not logs:
-            print(f"no simulation log in {folder}")
-            return 1
-        paths.extend(logs)
-    for path in paths:
+    for path in sys.argv[1:]:
         found = False
         for line in open(path):
             match = PATTERN.match(line)

@@ -1,6 +1,7 @@
 MUL_OUT := $(BUILD)/mul
 MUL_DIR := dv/unit/mul
-MUL_LATENCY_RUNS := hqc1_s1 hqc1_s2 hqc1_s3 hqc1w hqc3 hqc5
+MUL_LATENCY_SEEDS := 1 2 3 4 5 7
+MUL_FORMAL_TASKS := reach tail1 tail44 whole
 
 .PHONY: test-mul formal-mul
 UNIT_TESTS += test-mul
@@ -14,14 +15,23 @@ test-mul: venv $(MUL_OUT)/cases/.done
 	@fail=0; \
 	while read -r run case seed args; do \
 	  case "$$run" in ''|'#'*) continue ;; esac; \
-	  rm -f $(MUL_OUT)/$$run/dpk_mul_tb.$$seed.log; \
-	  $(SIM) $(MUL_OUT)/$$run dpk_mul_tb $$seed -f $(MUL_DIR)/tb.f \
+	  rm -f $(MUL_OUT)/sim/dpk_mul_tb.$$seed.log; \
+	  $(SIM) $(MUL_OUT)/sim dpk_mul_tb $$seed -f $(MUL_DIR)/tb.f \
 	    +case=$(MUL_OUT)/cases/$$case $$args || fail=1; \
 	done < $(MUL_DIR)/runs.txt; \
-	$(PYTHON) $(MUL_DIR)/latency.py $(addprefix $(MUL_OUT)/,$(MUL_LATENCY_RUNS)) || fail=1; \
+	$(PYTHON) $(MUL_DIR)/latency.py \
+	  $(foreach seed,$(MUL_LATENCY_SEEDS),$(MUL_OUT)/sim/dpk_mul_tb.$(seed).log) || fail=1; \
 	exit $$fail
 
 formal-mul:
 	rm -rf $(MUL_OUT)/formal
 	mkdir -p $(MUL_OUT)/formal
-	sby -d $(MUL_OUT)/formal/bmc dv/formal/mul/sweep.sby bmc
+	@pids=""; \
+	for task in $(MUL_FORMAL_TASKS); do \
+	  sby -f -d $(MUL_OUT)/formal/$$task dv/formal/mul/sweep.sby $$task \
+	    > $(MUL_OUT)/formal/$$task.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	fail=0; \
+	for pid in $$pids; do wait $$pid || fail=1; done; \
+	grep -h "DONE" $(MUL_OUT)/formal/*.log; \
+	exit $$fail
