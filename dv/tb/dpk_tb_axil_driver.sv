@@ -36,39 +36,63 @@ module dpk_tb_axil_driver (
   logic [11:0] request_addr;
   logic [31:0] request_data;
   logic [3:0] request_strb;
+  bit request_check;
+  bit request_compare;
+  logic [31:0] request_mask;
+  string request_what;
   logic [31:0] reply_data;
   logic [1:0] reply_resp;
+  int unsigned errors = 0;
 
+  // the checks live here too, so each call site stays small
   initial begin
     forever begin
       wait (request_count != done_count);
       if (request_write) do_write(request_addr, request_data, reply_resp, request_strb, request_now);
       else do_read(request_addr, reply_data, reply_resp, request_now);
+      if (request_check && !aborted && reply_resp !== 2'b00) begin
+        errors++;
+        $error("%s to 0x%03h answered %b", request_write ? "write" : "read", request_addr,
+               reply_resp);
+      end
+      if (request_compare && !aborted && (reply_data & request_mask) !== (request_data & request_mask))
+      begin
+        errors++;
+        $error("register 0x%03h %s reads 0x%08h, expected 0x%08h (mask 0x%08h)", request_addr,
+               request_what, reply_data, request_data, request_mask);
+      end
       done_count++;
     end
   end
 
-  task automatic write32(input logic [11:0] addr, input logic [31:0] data, output logic [1:0] resp,
-                         input logic [3:0] strb = 4'hF, input bit now = 1'b0);
-    request_write = 1'b1;
-    request_now = now;
+  task automatic access(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                        input logic [3:0] strb, input bit now, input bit check, input bit compare,
+                        input logic [31:0] mask, input string what, output logic [31:0] rdata,
+                        output logic [1:0] resp);
+    request_write = write;
     request_addr = addr;
     request_data = data;
     request_strb = strb;
+    request_now = now;
+    request_check = check;
+    request_compare = compare;
+    request_mask = mask;
+    request_what = what;
     request_count++;
     wait (done_count == request_count);
+    rdata = reply_data;
     resp = reply_resp;
+  endtask
+
+  task automatic write32(input logic [11:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                         input logic [3:0] strb = 4'hF, input bit now = 1'b0);
+    logic [31:0] unused;
+    access(1'b1, addr, data, strb, now, 1'b0, 1'b0, '0, "", unused, resp);
   endtask
 
   task automatic read32(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp,
                         input bit now = 1'b0);
-    request_write = 1'b0;
-    request_now = now;
-    request_addr = addr;
-    request_count++;
-    wait (done_count == request_count);
-    data = reply_data;
-    resp = reply_resp;
+    access(1'b0, addr, '0, '0, now, 1'b0, 1'b0, '0, "", data, resp);
   endtask
 
   initial begin

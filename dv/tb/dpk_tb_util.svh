@@ -32,6 +32,7 @@
     if (u_mem.errors != 0) fail($sformatf("memory model saw %0d protocol errors", u_mem.errors));
     if (u_entropy.errors != 0) fail("entropy model errors");
     if (u_key.errors != 0) fail("key port errors");
+    if (u_axil.errors != 0) fail($sformatf("%0d register access errors", u_axil.errors));
     if (reset_port_errors != 0) fail("ports active while in reset");
     if (tb_errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, tb_errors);
     $display("PASS %s (%0d cycles, %0d records checked)", test_name, cycle, jobs_checked);
@@ -41,26 +42,21 @@
   // register access
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
     logic [1:0] resp;
-    u_axil.write32(addr, data, resp, strb);
-    if (!u_axil.aborted && resp !== RespOkay)
-      fail($sformatf("write 0x%08h to 0x%03h answered %b", data, addr, resp));
+    u_axil.access(1'b1, addr, data, strb, 1'b0, 1'b1, 1'b0, '0, "", unused, resp);
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
     logic [1:0] resp;
-    u_axil.read32(addr, data, resp);
-    if (!u_axil.aborted && resp !== RespOkay)
-      fail($sformatf("read of 0x%03h answered %b", addr, resp));
+    u_axil.access(1'b0, addr, '0, '0, 1'b0, 1'b1, 1'b0, '0, "", data, resp);
   endtask
 
   task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected,
                             input logic [31:0] mask = '1, input string what = "");
     logic [31:0] data;
-    reg_read(addr, data);
-    if ((data & mask) !== (expected & mask))
-      fail($sformatf("register 0x%03h %s reads 0x%08h, expected 0x%08h (mask 0x%08h)", addr, what,
-                     data, expected, mask));
+    logic [1:0] resp;
+    u_axil.access(1'b0, addr, expected, '0, 1'b0, 1'b1, 1'b1, mask, what, data, resp);
   endtask
 
   // poll until (register & mask) == value

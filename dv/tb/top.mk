@@ -40,5 +40,5 @@ top-cases: venv
 
 # the coverage build; loops are kept rolled to hold the generated code small
 tb-verilator:
-	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+	verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
 	  --top-module tb_dpk_top -Mdir $(TB_OUT)/verilator $(TB_SOURCES)
