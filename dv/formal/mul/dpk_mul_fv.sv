@@ -139,7 +139,18 @@ module dpk_mul_fv
         u_dut.g_lane[2].u_branch.entry_q.dummy,
         u_dut.g_lane[1].u_branch.entry_q.dummy,
         u_dut.g_lane[0].u_branch.entry_q.dummy
-      })
+      }),
+      // the sweep state by its encoding, because the proof front end cannot name enum members
+      // through the hierarchy
+      .sweeping(u_dut.u_ctrl.state_q == 3'd4),
+      .lane_next_addr({
+        u_dut.g_lane[3].u_branch.read_addr_q,
+        u_dut.g_lane[2].u_branch.read_addr_q,
+        u_dut.g_lane[1].u_branch.read_addr_q,
+        u_dut.g_lane[0].u_branch.read_addr_q
+      }),
+      .acc_next_addr(u_dut.u_wr0.addr_q),
+      .acc_write_addr(u_dut.u_wr0.write_addr_q)
   );
 
   // the read port of share 1 follows share 0

@@ -2,24 +2,28 @@ module dpk_mul_sweep_fv
   import dpk_pkg::*;
   import dpk_mul_pkg::*;
 (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            seq_mul_en_i,
-    input logic                            seq_mul_clear_i,
-    input dpk_dense_req_t                  mul_dense_req_o[MaxLanes],
-    input logic                            acc_rd_cs,
-    input logic           [  AccAddrW-1:0] acc_rd_addr,
-    input logic                            acc0_wr_cs,
-    input logic           [  AccAddrW-1:0] acc0_wr_addr,
-    input logic                            acc1_wr_cs,
-    input logic           [  AccAddrW-1:0] acc1_wr_addr,
-    input logic           [  MaxLanes-1:0] ctrl_lane,
-    input logic           [WordCountW-1:0] ctrl_m,
-    input logic           [     StepW-1:0] ctrl_step,
-    input logic                            ctrl_advance,
-    input logic                            ctrl_setup,
-    input logic                            ctrl_first,
-    input logic           [  MaxLanes-1:0] lane_dummy
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input logic                                            seq_mul_en_i,
+    input logic                                            seq_mul_clear_i,
+    input dpk_dense_req_t                                  mul_dense_req_o[MaxLanes],
+    input logic                                            acc_rd_cs,
+    input logic           [  AccAddrW-1:0]                 acc_rd_addr,
+    input logic                                            acc0_wr_cs,
+    input logic           [  AccAddrW-1:0]                 acc0_wr_addr,
+    input logic                                            acc1_wr_cs,
+    input logic           [  AccAddrW-1:0]                 acc1_wr_addr,
+    input logic           [  MaxLanes-1:0]                 ctrl_lane,
+    input logic           [WordCountW-1:0]                 ctrl_m,
+    input logic           [     StepW-1:0]                 ctrl_step,
+    input logic                                            ctrl_advance,
+    input logic                                            ctrl_setup,
+    input logic                                            ctrl_first,
+    input logic           [  MaxLanes-1:0]                 lane_dummy,
+    input logic                                            sweeping,
+    input logic           [  MaxLanes-1:0][DenseAddrW-1:0] lane_next_addr,
+    input logic           [  AccAddrW-1:0]                 acc_next_addr,
+    input logic           [  AccAddrW-1:0]                 acc_write_addr
 );
 
   // a sweep visits each word exactly once when its k-th access goes to (first + k) mod m
@@ -89,6 +93,40 @@ module dpk_mul_sweep_fv
       // share 1 writes with share 0, and a write follows the read of its own word
       assert ((acc1_wr_cs == acc0_wr_cs) && (!acc0_wr_cs || (acc1_wr_addr == acc0_wr_addr)));
       assert (!acc_rd_cs || !ctrl_first);
+
+      // step-by-step form of the same rule, which makes it inductive
+      if (sweeping) begin
+        for (int r = 0; r < MaxLanes; r++) begin
+          if (expected_count_end[r]) begin
+            assert (count_q[r] == ((ctrl_step < StepW'(ctrl_m)) ? ctrl_step : StepW'(ctrl_m)));
+            assert (StepW'(lane_next_addr[r]) < StepW'(ctrl_m));
+            if (count_q[r] != '0 && count_q[r] < StepW'(ctrl_m)) begin
+              assert (StepW'(lane_next_addr[r]) == expected[r]);
+            end
+          end else begin
+            assert (count_q[r] == '0);
+          end
+        end
+        assert (ctrl_step <= StepW'(ctrl_m) + StepW'(SweepTail - 1));
+        assert (StepW'(acc_next_addr) < StepW'(ctrl_m));
+        assert (StepW'(acc_write_addr) < StepW'(ctrl_m));
+        if (expected_count_end[MaxLanes]) begin
+          assert (count_q[MaxLanes] == ((ctrl_step <= StepW'(WriteOutStep)) ? '0
+                  : (ctrl_step - StepW'(WriteOutStep) < StepW'(ctrl_m))
+                  ? ctrl_step - StepW'(WriteOutStep) : StepW'(ctrl_m)));
+          if (count_q[MaxLanes] != '0 && count_q[MaxLanes] < StepW'(ctrl_m)) begin
+            assert (StepW'(acc_next_addr) == expected[MaxLanes]);
+          end
+        end else begin
+          assert (count_q[MaxLanes] == '0);
+        end
+        assert (count_q[MaxLanes+1] == ((ctrl_step <= StepW'(WriteOutStep + 1)) ? '0
+                : (ctrl_step - StepW'(WriteOutStep + 1) < StepW'(ctrl_m))
+                ? ctrl_step - StepW'(WriteOutStep + 1) : StepW'(ctrl_m)));
+        if (count_q[MaxLanes+1] != '0 && count_q[MaxLanes+1] < StepW'(ctrl_m)) begin
+          assert (StepW'(acc_write_addr) == expected[MaxLanes+1]);
+        end
+      end
 
       cover (sweep_end && ctrl_first);
       cover (sweep_end && !ctrl_first);
