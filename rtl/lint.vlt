@@ -22,3 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/dpk_route.sv" -match "*seq_all_en_i*"
 // the scratch writer stores whole words and takes valid and last from share 0, because the two
 // streams move in lockstep
 lint_off -rule UNUSEDSIGNAL -file "*/dpk_route.sv" -match "*scratch_wr_strm*"
+
+// share-1 read data has no consumer until decapsulation loads the dk shares
+lint_off -rule UNUSEDSIGNAL -file "*/dpk_route.sv" -match "*dma_rd_strm1_i*"

@@ -14,7 +14,7 @@ module dpk_seq_chk
 
   // clear and sweep states of the sequencer
   logic zeroizing;
-  assign zeroizing = (state_q == 4'd7) || (state_q == 4'd8);
+  assign zeroizing = (state_q == 4'd7) || (state_q == 4'd8) || (state_q == 4'd11);
 
   // one consumer of the sampling field at a time
   logic [3:0] samp_field_users;

@@ -12,6 +12,7 @@ module dpk_dma
     input  dpk_dma_cmd_t                cmd_i,
     output logic                        cmd_ready_o,
     output logic                        done_o,
+    output logic                        busy_o,
     output logic         [         1:0] err_o,
     input  dpk_window_t                 window_i,
     // read buffers
@@ -100,6 +101,9 @@ module dpk_dma
   assign wipe = drain_start || drain_q;
   assign idle = rd_req_idle && wr_idle;
   assign flush = drain_q && idle;
+
+  // a drain keeps the unit enabled until the bus is quiet
+  assign busy_o = drain_q;
   assign drain_en = en && (drain_start || drain_q || (alarm_i != alarm_seen_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -180,7 +180,8 @@ package dpk_pkg;
   localparam logic [ScratchAddrW-1:0] SlotSalt = 5'd20;
   localparam logic [ScratchAddrW-1:0] SlotHashEk = 5'd22;
   localparam logic [ScratchAddrW-1:0] SlotKey = 5'd26;
-  localparam logic [ScratchAddrW-1:0] SlotTheta = 5'd30;
+  // theta takes the seed_dk slot, which is dead once y is sampled
+  localparam logic [ScratchAddrW-1:0] SlotTheta = 5'd8;
 
   // register map
   localparam logic [RegAddrW-1:0] RegId = 12'h000;

@@ -2,49 +2,50 @@ module dpk_seq
   import dpk_pkg::*;
   import dpk_seq_pkg::*;
 (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             alarm_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic alarm_i,
 
-  // host
-  input  logic             host_seq_start_i,
-  input  dpk_desc_t        host_seq_desc_i,
-  input  dpk_param_t       host_seq_param_i,
-  input  logic [CtxW-1:0]  host_seq_ctx_i,
-  input  logic             host_seq_abort_i,
-  output logic             seq_host_done_o,
-  output dpk_status_e      seq_host_status_o,
-  output logic             seq_host_ready_o,
+    // host
+    input  logic                   host_seq_start_i,
+    input  dpk_desc_t              host_seq_desc_i,
+    input  dpk_param_t             host_seq_param_i,
+    input  logic        [CtxW-1:0] host_seq_ctx_i,
+    input  logic                   host_seq_abort_i,
+    output logic                   seq_host_done_o,
+    output dpk_status_e            seq_host_status_o,
+    output logic                   seq_host_ready_o,
 
-  // units
-  output dpk_param_t       seq_all_param_o,
-  output dpk_unit_vec_t    seq_all_en_o,
-  output dpk_unit_vec_t    seq_all_start_o,
-  output dpk_unit_vec_t    seq_all_clear_o,
-  input  dpk_unit_vec_t    all_seq_done_i,
-  output dpk_keccak_cmd_t  seq_keccak_cmd_o,
-  output dpk_samp_cmd_t    seq_samp_cmd_o,
-  output dpk_mul_cmd_t     seq_mul_cmd_o,
-  output dpk_draw_cmd_t    seq_prng_draw_cmd_o,
+    // units
+    output dpk_param_t      seq_all_param_o,
+    output dpk_unit_vec_t   seq_all_en_o,
+    output dpk_unit_vec_t   seq_all_start_o,
+    output dpk_unit_vec_t   seq_all_clear_o,
+    input  dpk_unit_vec_t   all_seq_done_i,
+    output dpk_keccak_cmd_t seq_keccak_cmd_o,
+    output dpk_samp_cmd_t   seq_samp_cmd_o,
+    output dpk_mul_cmd_t    seq_mul_cmd_o,
+    output dpk_draw_cmd_t   seq_prng_draw_cmd_o,
 
-  // prng
-  output logic             seq_prng_reseed_o,
-  input  logic             prng_seq_ready_i,
-  output logic             seq_prng_boundary_o,
-  input  logic             prng_seq_err_i,
+    // prng
+    output logic seq_prng_reseed_o,
+    input  logic prng_seq_ready_i,
+    output logic seq_prng_boundary_o,
+    input  logic prng_seq_err_i,
 
-  // dma
-  output logic             seq_dma_cmd_valid_o,
-  output dpk_dma_cmd_t     seq_dma_cmd_o,
-  input  logic             dma_seq_cmd_ready_i,
-  input  logic             dma_seq_done_i,
-  input  logic [1:0]       dma_seq_err_i,
+    // dma
+    output logic               seq_dma_cmd_valid_o,
+    output dpk_dma_cmd_t       seq_dma_cmd_o,
+    input  logic               dma_seq_cmd_ready_i,
+    input  logic               dma_seq_done_i,
+    input  logic         [1:0] dma_seq_err_i,
 
-  // routes and zeroization
-  output dpk_route_cfg_t   seq_route_cfg_o,
-  output logic             seq_route_zero_o,
-  output logic             seq_route_zero_all_o,
-  output logic [CtAddrW-1:0] seq_route_zero_addr_o
+    // routes and zeroization
+    output dpk_route_cfg_t               seq_route_cfg_o,
+    output logic                         seq_route_zero_o,
+    output logic                         seq_route_flush_o,
+    output logic                         seq_route_zero_all_o,
+    output logic           [CtAddrW-1:0] seq_route_zero_addr_o
 );
 
   typedef enum logic [3:0] {
@@ -58,7 +59,8 @@ module dpk_seq
     StClear,
     StSweep,
     StReport,
-    StSeed
+    StSeed,
+    StFlush
   } dpk_seq_state_e;
 
   localparam dpk_unit_vec_t BuiltUnits = (dpk_unit_vec_t'(1) << UnitDma)
@@ -87,10 +89,10 @@ module dpk_seq
   logic step_valid;
 
   dpk_seq_rom u_rom (
-    .opcode_i(desc_q.opcode),
-    .pc_i    (pc_q),
-    .valid_o (step_valid),
-    .step_o  (step)
+      .opcode_i(desc_q.opcode),
+      .pc_i    (pc_q),
+      .valid_o (step_valid),
+      .step_o  (step)
   );
 
   // stop requests
@@ -108,6 +110,9 @@ module dpk_seq
     else if (stop_dma) stop_status = dma_seq_err_i[1] ? StWindow : StBus;
     else if (stop_entropy) stop_status = StEntropy;
   end
+
+  logic zeroizing;
+  assign zeroizing = (state_q == StClear) || (state_q == StSweep) || (state_q == StFlush);
 
   logic in_step;
   assign in_step = (state_q == StIssue) || (state_q == StWait) || (state_q == StReseed)
@@ -127,17 +132,17 @@ module dpk_seq
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      StReset: state_d = StClear;
+      StReset:  state_d = StClear;
       StIdle: begin
         if (alarm_i && !alarm_seen_q) state_d = StClear;
         else if (host_seq_start_i) state_d = StSeed;
       end
-      StSeed: state_d = stop_now ? StDrain : StReseed;
+      StSeed:   state_d = stop_now ? StDrain : StReseed;
       StReseed: begin
         if (stop_now) state_d = StDrain;
         else if (prng_seq_ready_i) state_d = step_valid ? StIssue : StDrain;
       end
-      StIssue: state_d = stop_now ? StDrain : StWait;
+      StIssue:  state_d = stop_now ? StDrain : StWait;
       StWait: begin
         if (stop_now) state_d = StDrain;
         else if (all_done && !dma_busy_q) state_d = StNext;
@@ -146,11 +151,12 @@ module dpk_seq
         if (stop_now) state_d = StDrain;
         else state_d = step.last ? StClear : StIssue;
       end
-      StDrain: state_d = StClear;
-      StClear: if (clear_count_q == 3'(ClearCycles - 1)) state_d = StSweep;
-      StSweep: if (sweep_end) state_d = job_q ? StReport : StIdle;
+      StDrain:  state_d = StClear;
+      StClear:  if (clear_count_q == 3'(ClearCycles - 1)) state_d = StSweep;
+      StSweep:  if (sweep_end) state_d = StFlush;
+      StFlush:  state_d = job_q ? StReport : StIdle;
       StReport: state_d = StIdle;
-      default: state_d = StReset;
+      default:  state_d = StReset;
     endcase
   end
 
@@ -165,23 +171,23 @@ module dpk_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_q <= '0;
+      desc_q  <= '0;
       param_q <= '0;
     end else if (job_load) begin
-      desc_q <= host_seq_desc_i;
+      desc_q  <= host_seq_desc_i;
       param_q <= host_seq_param_i;
     end
   end
 
   logic job_d, job_en;
   always_comb begin
-    job_d = job_q;
+    job_d  = job_q;
     job_en = 1'b0;
     if (job_load) begin
-      job_d = 1'b1;
+      job_d  = 1'b1;
       job_en = 1'b1;
     end else if (state_q == StReport) begin
-      job_d = 1'b0;
+      job_d  = 1'b0;
       job_en = 1'b1;
     end
   end
@@ -196,19 +202,23 @@ module dpk_seq
   dpk_status_e status_d;
   always_comb begin
     status_en = 1'b0;
-    status_d = status_q;
+    status_d  = status_q;
     if (job_load) begin
       status_en = 1'b1;
-      status_d = StOk;
+      status_d  = StOk;
     end else if (stop_now) begin
       status_en = 1'b1;
-      status_d = stop_status;
+      status_d  = stop_status;
     end else if ((state_q == StReseed) && prng_seq_ready_i && !step_valid) begin
       status_en = 1'b1;
-      status_d = StDesc;
-    end else if (job_q && alarm_i && ((state_q == StClear) || (state_q == StSweep))) begin
+      status_d  = StDesc;
+    end else if (job_q && alarm_i && zeroizing) begin
       status_en = status_q != StAlarm;
-      status_d = StAlarm;
+      status_d  = StAlarm;
+    end else if (job_q && host_seq_abort_i && zeroizing && (status_q == StOk)) begin
+      // the status is fixed only at the report, so an abort during the last sweep still counts
+      status_en = 1'b1;
+      status_d  = StAbort;
     end
   end
 
@@ -219,7 +229,7 @@ module dpk_seq
 
   logic stop_en, stop_d;
   assign stop_en = job_load || stop_now || (state_q == StReport);
-  assign stop_d = stop_now;
+  assign stop_d  = stop_now;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stop_q <= 1'b0;
     else if (stop_en) stop_q <= stop_d;
@@ -238,13 +248,13 @@ module dpk_seq
   logic [PcW-1:0] pc_d;
   always_comb begin
     pc_en = 1'b0;
-    pc_d = pc_q;
+    pc_d  = pc_q;
     if (job_load) begin
       pc_en = 1'b1;
-      pc_d = '0;
+      pc_d  = '0;
     end else if (state_q == StNext) begin
       pc_en = 1'b1;
-      pc_d = pc_q + 1'b1;
+      pc_d  = pc_q + 1'b1;
     end
   end
 
@@ -258,16 +268,16 @@ module dpk_seq
   dpk_unit_vec_t pending_d;
   always_comb begin
     pending_en = 1'b0;
-    pending_d = pending_q;
+    pending_d  = pending_q;
     if (state_q == StIssue) begin
       pending_en = 1'b1;
-      pending_d = step.wait_done;
+      pending_d  = step.wait_done;
     end else if ((state_q == StWait) && ((pending_q & all_seq_done_i) != '0)) begin
       pending_en = 1'b1;
-      pending_d = pending_q & ~all_seq_done_i;
+      pending_d  = pending_q & ~all_seq_done_i;
     end else if ((state_q == StNext) || (state_q == StDrain)) begin
       pending_en = pending_q != '0;
-      pending_d = '0;
+      pending_d  = '0;
     end
   end
 
@@ -283,20 +293,19 @@ module dpk_seq
   logic [AxiAddrW-1:0] dma_base;
   always_comb begin
     unique case (step.dma_buf)
-      BufEk: dma_base = desc_q.ek_addr;
-      BufDk0: dma_base = desc_q.dk0_addr;
-      BufDk1: dma_base = desc_q.dk1_addr;
-      BufCt: dma_base = desc_q.ct_addr;
+      BufEk:   dma_base = desc_q.ek_addr;
+      BufDk0:  dma_base = desc_q.dk0_addr;
+      BufDk1:  dma_base = desc_q.dk1_addr;
+      BufCt:   dma_base = desc_q.ct_addr;
       BufKey0: dma_base = desc_q.key0_addr;
       BufKey1: dma_base = desc_q.key1_addr;
       default: dma_base = '0;
     endcase
   end
 
-  function automatic logic [ByteLenW-1:0] len_bytes(input dpk_len_e len,
-                                                    input logic [WordCountW-1:0] m,
-                                                    input logic [WordCountW-1:0] l_words,
-                                                    input logic [7:0] k);
+  function automatic logic [ByteLenW-1:0] len_bytes(
+      input dpk_len_e len, input logic [WordCountW-1:0] m, input logic [WordCountW-1:0] l_words,
+      input logic [7:0] k);
     unique case (len)
       LenSeed: return ByteLenW'(SeedBytes);
       LenSeed2: return ByteLenW'(2 * SeedBytes);
@@ -312,13 +321,13 @@ module dpk_seq
   logic dma_sent_en, dma_sent_d;
   always_comb begin
     dma_sent_en = 1'b0;
-    dma_sent_d = dma_cmd_sent_q;
+    dma_sent_d  = dma_cmd_sent_q;
     if (state_q == StIssue) begin
       dma_sent_en = 1'b1;
-      dma_sent_d = 1'b0;
+      dma_sent_d  = 1'b0;
     end else if (seq_dma_cmd_valid_o && dma_seq_cmd_ready_i) begin
       dma_sent_en = 1'b1;
-      dma_sent_d = 1'b1;
+      dma_sent_d  = 1'b1;
     end
   end
 
@@ -340,13 +349,13 @@ module dpk_seq
   logic dma_busy_en, dma_busy_d;
   always_comb begin
     dma_busy_en = 1'b0;
-    dma_busy_d = dma_busy_q;
+    dma_busy_d  = dma_busy_q;
     if (seq_dma_cmd_valid_o && dma_seq_cmd_ready_i) begin
       dma_busy_en = 1'b1;
-      dma_busy_d = 1'b1;
+      dma_busy_d  = 1'b1;
     end else if (dma_seq_done_i || (state_q == StClear)) begin
       dma_busy_en = 1'b1;
-      dma_busy_d = 1'b0;
+      dma_busy_d  = 1'b0;
     end
   end
 
@@ -373,13 +382,13 @@ module dpk_seq
   logic sweep_all_en, sweep_all_d;
   always_comb begin
     sweep_all_en = 1'b0;
-    sweep_all_d = sweep_all_q;
-    if (state_q == StReset) begin
+    sweep_all_d  = sweep_all_q;
+    if ((state_q == StReset) || (alarm_i && !alarm_seen_q && (state_q != StSweep))) begin
       sweep_all_en = 1'b1;
-      sweep_all_d = 1'b1;
-    end else if ((state_q == StSweep) && sweep_end) begin
+      sweep_all_d  = 1'b1;
+    end else if (state_q == StFlush) begin
       sweep_all_en = 1'b1;
-      sweep_all_d = 1'b0;
+      sweep_all_d  = 1'b0;
     end
   end
 
@@ -410,7 +419,7 @@ module dpk_seq
         seq_all_clear_o = BuiltUnits;
       end
       // the dma finishes a drain of a stopped job during the sweep
-      StSweep: begin
+      StSweep, StFlush: begin
         seq_all_en_o = dpk_unit_vec_t'(1) << UnitRoute;
         if (job_q) seq_all_en_o[UnitDma] = 1'b1;
       end
@@ -418,13 +427,12 @@ module dpk_seq
     endcase
   end
 
-  assign seq_prng_reseed_o = (state_q == StSeed);
+  assign seq_prng_reseed_o   = (state_q == StSeed);
   assign seq_prng_boundary_o = (state_q == StNext);
 
   // unit commands
-  function automatic logic [CoefAddrW-1:0] coef_base(input dpk_coef_base_e base,
-                                                     input logic [7:0] omega,
-                                                     input logic [7:0] omega_r);
+  function automatic logic [CoefAddrW-1:0] coef_base(
+      input dpk_coef_base_e base, input logic [7:0] omega, input logic [7:0] omega_r);
     unique case (base)
       CoefOmega: return CoefAddrW'(omega);
       CoefOmegaR: return CoefAddrW'(omega_r);
@@ -445,9 +453,11 @@ module dpk_seq
   end
 
   always_comb begin
-    seq_keccak_cmd_o.absorb_bytes = len_bytes(step.keccak_absorb_len, param_q.m, param_q.l_words, param_q.k);
+    seq_keccak_cmd_o.absorb_bytes =
+        len_bytes(step.keccak_absorb_len, param_q.m, param_q.l_words, param_q.k);
     seq_keccak_cmd_o.dom = dom;
-    seq_keccak_cmd_o.squeeze_bytes = len_bytes(step.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
+    seq_keccak_cmd_o.squeeze_bytes =
+        len_bytes(step.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
     seq_keccak_cmd_o.public_out = step.keccak_public;
 
     seq_samp_cmd_o.mode = step.samp_mode;
@@ -492,6 +502,7 @@ module dpk_seq
   end
 
   assign seq_route_zero_o = (state_q == StSweep);
+  assign seq_route_flush_o = (state_q == StFlush);
   assign seq_route_zero_all_o = sweep_all_q;
   assign seq_route_zero_addr_o = sweep_q[CtAddrW-1:0];
 

@@ -21,22 +21,22 @@ package dpk_seq_pkg;
 
   // which share domains a ram reader passes on
   typedef enum logic [1:0] {
-    PassBoth    = 2'd0,
-    PassShare0  = 2'd1,
-    PassShare1  = 2'd2,
-    PassRecomb  = 2'd3
+    PassBoth   = 2'd0,
+    PassShare0 = 2'd1,
+    PassShare1 = 2'd2,
+    PassRecomb = 2'd3
   } dpk_pass_e;
 
   // byte lengths taken from the job
   typedef enum logic [2:0] {
-    LenNone   = 3'd0,
-    LenSeed   = 3'd1,
-    LenSeed2  = 3'd2,
-    LenDense  = 3'd3,
-    LenEk     = 3'd4,
-    LenTrunc  = 3'd5,
-    LenSalt   = 3'd6,
-    LenMsg    = 3'd7
+    LenNone  = 3'd0,
+    LenSeed  = 3'd1,
+    LenSeed2 = 3'd2,
+    LenDense = 3'd3,
+    LenEk    = 3'd4,
+    LenTrunc = 3'd5,
+    LenSalt  = 3'd6,
+    LenMsg   = 3'd7
   } dpk_len_e;
 
   typedef enum logic [2:0] {
@@ -65,44 +65,44 @@ package dpk_seq_pkg;
   } dpk_coef_base_e;
 
   typedef struct packed {
-    dpk_unit_vec_t     en;
-    dpk_unit_vec_t     start;
-    dpk_unit_vec_t     wait_done;
-    logic              last;
+    dpk_unit_vec_t           en;
+    dpk_unit_vec_t           start;
+    dpk_unit_vec_t           wait_done;
+    logic                    last;
     // keccak
-    dpk_len_e          keccak_absorb_len;
-    dpk_dom_e          keccak_dom;
-    dpk_len_e          keccak_squeeze_len;
-    logic              keccak_public;
+    dpk_len_e                keccak_absorb_len;
+    dpk_dom_e                keccak_dom;
+    dpk_len_e                keccak_squeeze_len;
+    logic                    keccak_public;
     // samplers
-    dpk_samp_mode_e    samp_mode;
-    logic [1:0]        samp_vectors;
-    logic              samp_weight_r;
-    dpk_coef_base_e    samp_base;
+    dpk_samp_mode_e          samp_mode;
+    logic [1:0]              samp_vectors;
+    logic                    samp_weight_r;
+    dpk_coef_base_e          samp_base;
     // multiplier
-    dpk_coef_base_e    mul_sparse1;
-    dpk_coef_base_e    mul_sparse2;
-    logic              mul_weight_r;
-    logic              mul_insert;
+    dpk_coef_base_e          mul_sparse1;
+    dpk_coef_base_e          mul_sparse2;
+    logic                    mul_weight_r;
+    logic                    mul_insert;
     // entropy draw
-    logic [2:0]        draw_words;
-    logic              draw_secret;
+    logic [2:0]              draw_words;
+    logic                    draw_secret;
     // dma
-    logic              dma_write;
-    logic              dma_share;
-    dpk_buf_e          dma_buf;
-    logic [7:0]        dma_offset_words;
-    dpk_len_e          dma_len;
+    logic                    dma_write;
+    logic                    dma_share;
+    dpk_buf_e                dma_buf;
+    logic [7:0]              dma_offset_words;
+    dpk_len_e                dma_len;
     // routes
-    dpk_src_e          absorb_src;
-    dpk_src_e          scratch_src;
-    dpk_src_e          dma_wr_src;
-    logic              dense_from_samp;
+    dpk_src_e                absorb_src;
+    dpk_src_e                scratch_src;
+    dpk_src_e                dma_wr_src;
+    logic                    dense_from_samp;
     logic [ScratchAddrW-1:0] scratch_rd_base;
-    logic [3:0]        scratch_rd_words;
-    dpk_pass_e         scratch_rd_pass;
+    logic [3:0]              scratch_rd_words;
+    dpk_pass_e               scratch_rd_pass;
     logic [ScratchAddrW-1:0] scratch_wr_base;
-    dpk_pass_e         acc_rd_pass;
+    dpk_pass_e               acc_rd_pass;
   } dpk_step_t;
 
   // stream agent configuration handed to dpk_route

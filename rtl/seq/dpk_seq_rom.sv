@@ -2,10 +2,10 @@ module dpk_seq_rom
   import dpk_pkg::*;
   import dpk_seq_pkg::*;
 (
-  input  dpk_opcode_e    opcode_i,
-  input  logic [PcW-1:0] pc_i,
-  output logic           valid_o,
-  output dpk_step_t      step_o
+    input  dpk_opcode_e           opcode_i,
+    input  logic        [PcW-1:0] pc_i,
+    output logic                  valid_o,
+    output dpk_step_t             step_o
 );
 
   localparam dpk_unit_vec_t EnPrng = dpk_unit_vec_t'(1) << UnitPrng;
@@ -159,11 +159,11 @@ module dpk_seq_rom
   // programs
   always_comb begin
     valid_o = 1'b0;
-    step_o = step_idle();
+    step_o  = step_idle();
     unique case (opcode_i)
       OpKeygen: begin
         valid_o = 1'b1;
-        step_o = keygen_step(pc_i);
+        step_o  = keygen_step(pc_i);
       end
       default: ;
     endcase

@@ -2,93 +2,94 @@ module dpk_route
   import dpk_pkg::*;
   import dpk_seq_pkg::*;
 (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  dpk_unit_vec_t      seq_all_en_i,
-  input  logic               seq_route_start_i,
-  input  logic               seq_route_clear_i,
-  output logic               route_seq_done_o,
-  input  dpk_route_cfg_t     seq_route_cfg_i,
-  input  logic               seq_route_zero_i,
-  input  logic               seq_route_zero_all_i,
-  input  logic [CtAddrW-1:0] seq_route_zero_addr_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  dpk_unit_vec_t                seq_all_en_i,
+    input  logic                         seq_route_start_i,
+    input  logic                         seq_route_clear_i,
+    output logic                         route_seq_done_o,
+    input  dpk_route_cfg_t               seq_route_cfg_i,
+    input  logic                         seq_route_zero_i,
+    input  logic                         seq_route_zero_all_i,
+    input  logic                         seq_route_flush_i,
+    input  logic           [CtAddrW-1:0] seq_route_zero_addr_i,
 
-  // dma command owner
-  input  logic               host_dma_cmd_valid_i,
-  input  dpk_dma_cmd_t       host_dma_cmd_i,
-  output logic               dma_host_cmd_ready_o,
-  output logic               dma_host_done_o,
-  output logic [1:0]         dma_host_err_o,
-  input  logic               seq_dma_cmd_valid_i,
-  input  dpk_dma_cmd_t       seq_dma_cmd_i,
-  output logic               dma_seq_cmd_ready_o,
-  output logic               dma_seq_done_o,
-  output logic [1:0]         dma_seq_err_o,
-  output logic               route_dma_cmd_valid_o,
-  output dpk_dma_cmd_t       route_dma_cmd_o,
-  input  logic               dma_route_cmd_ready_i,
-  input  logic               dma_route_done_i,
-  input  logic [1:0]         dma_route_err_i,
+    // dma command owner
+    input  logic               host_dma_cmd_valid_i,
+    input  dpk_dma_cmd_t       host_dma_cmd_i,
+    output logic               dma_host_cmd_ready_o,
+    output logic               dma_host_done_o,
+    output logic         [1:0] dma_host_err_o,
+    input  logic               seq_dma_cmd_valid_i,
+    input  dpk_dma_cmd_t       seq_dma_cmd_i,
+    output logic               dma_seq_cmd_ready_o,
+    output logic               dma_seq_done_o,
+    output logic         [1:0] dma_seq_err_o,
+    output logic               route_dma_cmd_valid_o,
+    output dpk_dma_cmd_t       route_dma_cmd_o,
+    input  logic               dma_route_cmd_ready_i,
+    input  logic               dma_route_done_i,
+    input  logic         [1:0] dma_route_err_i,
 
-  // dma data
-  input  dpk_strm_t          dma_rd_strm0_i,
-  input  dpk_strm_t          dma_rd_strm1_i,
-  output logic               route_dma_rd_ready0_o,
-  output logic               route_dma_rd_ready1_o,
-  output dpk_strm_t          route_dma_wr_strm0_o,
-  output dpk_strm_t          route_dma_wr_strm1_o,
-  input  logic               dma_wr_ready0_i,
-  input  logic               dma_wr_ready1_i,
-  output dpk_strm_t          dma_host_strm_o,
-  input  logic               host_dma_ready_i,
-  input  dpk_strm_t          host_dma_strm_i,
-  output logic               dma_host_ready_o,
+    // dma data
+    input  dpk_strm_t dma_rd_strm0_i,
+    input  dpk_strm_t dma_rd_strm1_i,
+    output logic      route_dma_rd_ready0_o,
+    output logic      route_dma_rd_ready1_o,
+    output dpk_strm_t route_dma_wr_strm0_o,
+    output dpk_strm_t route_dma_wr_strm1_o,
+    input  logic      dma_wr_ready0_i,
+    input  logic      dma_wr_ready1_i,
+    output dpk_strm_t dma_host_strm_o,
+    input  logic      host_dma_ready_i,
+    input  dpk_strm_t host_dma_strm_i,
+    output logic      dma_host_ready_o,
 
-  // entropy draw
-  input  dpk_strm_t          prng_draw_strm0_i,
-  input  dpk_strm_t          prng_draw_strm1_i,
-  output logic               draw_prng_ready_o,
+    // entropy draw
+    input  dpk_strm_t prng_draw_strm0_i,
+    input  dpk_strm_t prng_draw_strm1_i,
+    output logic      draw_prng_ready_o,
 
-  // keccak
-  output dpk_strm_t          route_keccak_abs_strm0_o,
-  output dpk_strm_t          route_keccak_abs_strm1_o,
-  input  logic               keccak_abs_ready_i,
-  input  dpk_strm_t          keccak_sqz_strm0_i,
-  input  dpk_strm_t          keccak_sqz_strm1_i,
-  output logic               sqz_ready_o,
+    // keccak
+    output dpk_strm_t route_keccak_abs_strm0_o,
+    output dpk_strm_t route_keccak_abs_strm1_o,
+    input  logic      keccak_abs_ready_i,
+    input  dpk_strm_t keccak_sqz_strm0_i,
+    input  dpk_strm_t keccak_sqz_strm1_i,
+    output logic      sqz_ready_o,
 
-  // samplers
-  output dpk_strm_t          keccak_samp_strm0_o,
-  output dpk_strm_t          keccak_samp_strm1_o,
-  input  logic               samp_keccak_ready_i,
-  input  dpk_coef_req_t      samp_coef0_req_i,
-  input  dpk_coef_req_t      samp_coef1_req_i,
-  input  dpk_dense_req_t     samp_dense_req_i,
+    // samplers
+    output dpk_strm_t      keccak_samp_strm0_o,
+    output dpk_strm_t      keccak_samp_strm1_o,
+    input  logic           samp_keccak_ready_i,
+    input  dpk_coef_req_t  samp_coef0_req_i,
+    input  dpk_coef_req_t  samp_coef1_req_i,
+    input  dpk_dense_req_t samp_dense_req_i,
 
-  // multiplier
-  input  dpk_coef_req_t      mul_coef0_req_i,
-  input  dpk_coef_req_t      mul_coef1_req_i,
-  input  dpk_dense_req_t     mul_dense_req_i [MaxLanes],
-  input  dpk_acc_rd_req_t    mul_acc0_rd_i,
-  input  dpk_acc_wr_req_t    mul_acc0_wr_i,
-  input  dpk_acc_rd_req_t    mul_acc1_rd_i,
-  input  dpk_acc_wr_req_t    mul_acc1_wr_i,
+    // multiplier
+    input dpk_coef_req_t   mul_coef0_req_i,
+    input dpk_coef_req_t   mul_coef1_req_i,
+    input dpk_dense_req_t  mul_dense_req_i[MaxLanes],
+    input dpk_acc_rd_req_t mul_acc0_rd_i,
+    input dpk_acc_wr_req_t mul_acc0_wr_i,
+    input dpk_acc_rd_req_t mul_acc1_rd_i,
+    input dpk_acc_wr_req_t mul_acc1_wr_i,
 
-  // rams
-  output dpk_coef_req_t      coef0_req_o,
-  output dpk_coef_req_t      coef1_req_o,
-  output dpk_dense_req_t     dense_req_o [MaxLanes],
-  output dpk_acc_rd_req_t    acc0_rd_o,
-  output dpk_acc_wr_req_t    acc0_wr_o,
-  output dpk_acc_rd_req_t    acc1_rd_o,
-  output dpk_acc_wr_req_t    acc1_wr_o,
-  input  logic [WordW-1:0]   acc0_rdata_i,
-  input  logic [WordW-1:0]   acc1_rdata_i,
-  output dpk_scratch_req_t   scratch0_req_o,
-  output dpk_scratch_req_t   scratch1_req_o,
-  input  logic [WordW-1:0]   scratch0_rdata_i,
-  input  logic [WordW-1:0]   scratch1_rdata_i,
-  output dpk_ct_req_t        ct_req_o
+    // rams
+    output dpk_coef_req_t                coef0_req_o,
+    output dpk_coef_req_t                coef1_req_o,
+    output dpk_dense_req_t               dense_req_o     [MaxLanes],
+    output dpk_acc_rd_req_t              acc0_rd_o,
+    output dpk_acc_wr_req_t              acc0_wr_o,
+    output dpk_acc_rd_req_t              acc1_rd_o,
+    output dpk_acc_wr_req_t              acc1_wr_o,
+    input  logic             [WordW-1:0] acc0_rdata_i,
+    input  logic             [WordW-1:0] acc1_rdata_i,
+    output dpk_scratch_req_t             scratch0_req_o,
+    output dpk_scratch_req_t             scratch1_req_o,
+    input  logic             [WordW-1:0] scratch0_rdata_i,
+    input  logic             [WordW-1:0] scratch1_rdata_i,
+    output dpk_ct_req_t                  ct_req_o
 );
 
   logic en;
@@ -126,51 +127,51 @@ module dpk_route
   assign acc_reader_used = (seq_route_cfg_i.dma_wr_src == SrcAcc);
 
   dpk_route_reader #(
-    .AddrW (ScratchAddrW),
-    .CountW(4)
+      .AddrW (ScratchAddrW),
+      .CountW(4)
   ) u_scratch_reader (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .en_i       (en),
-    .clear_i    (seq_route_clear_i),
-    .start_i    (seq_route_start_i),
-    .base_i     (seq_route_cfg_i.scratch_rd_base),
-    .words_i    (seq_route_cfg_i.scratch_rd_words),
-    .pass_i     (seq_route_cfg_i.scratch_rd_pass),
-    .grant_i    (!scratch_wr_valid && !seq_route_zero_i),
-    .done_o     (scratch_rd_done),
-    .rd_cs0_o   (scratch_rd_cs0),
-    .rd_cs1_o   (scratch_rd_cs1),
-    .rd_addr_o  (scratch_rd_addr),
-    .rd_data0_i (scratch0_rdata_i),
-    .rd_data1_i (scratch1_rdata_i),
-    .out_strm0_o(scratch_rd_strm0),
-    .out_strm1_o(scratch_rd_strm1),
-    .out_ready_i(scratch_rd_ready)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (en),
+      .clear_i    (seq_route_clear_i),
+      .start_i    (seq_route_start_i),
+      .base_i     (seq_route_cfg_i.scratch_rd_base),
+      .words_i    (seq_route_cfg_i.scratch_rd_words),
+      .pass_i     (seq_route_cfg_i.scratch_rd_pass),
+      .grant_i    (!scratch_wr_valid && !seq_route_zero_i),
+      .done_o     (scratch_rd_done),
+      .rd_cs0_o   (scratch_rd_cs0),
+      .rd_cs1_o   (scratch_rd_cs1),
+      .rd_addr_o  (scratch_rd_addr),
+      .rd_data0_i (scratch0_rdata_i),
+      .rd_data1_i (scratch1_rdata_i),
+      .out_strm0_o(scratch_rd_strm0),
+      .out_strm1_o(scratch_rd_strm1),
+      .out_ready_i(scratch_rd_ready)
   );
 
   dpk_route_reader #(
-    .AddrW (AccAddrW),
-    .CountW(WordCountW)
+      .AddrW (AccAddrW),
+      .CountW(WordCountW)
   ) u_acc_reader (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .en_i       (en),
-    .clear_i    (seq_route_clear_i),
-    .start_i    (seq_route_start_i && acc_reader_used),
-    .base_i     ('0),
-    .words_i    (seq_route_cfg_i.acc_rd_words),
-    .pass_i     (seq_route_cfg_i.acc_rd_pass),
-    .grant_i    (!seq_route_zero_i),
-    .done_o     (acc_rd_done),
-    .rd_cs0_o   (acc_rd_cs0),
-    .rd_cs1_o   (acc_rd_cs1),
-    .rd_addr_o  (acc_rd_addr),
-    .rd_data0_i (acc0_rdata_i),
-    .rd_data1_i (acc1_rdata_i),
-    .out_strm0_o(acc_rd_strm0),
-    .out_strm1_o(acc_rd_strm1),
-    .out_ready_i(acc_rd_ready)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (en),
+      .clear_i    (seq_route_clear_i),
+      .start_i    (seq_route_start_i && acc_reader_used),
+      .base_i     ('0),
+      .words_i    (seq_route_cfg_i.acc_rd_words),
+      .pass_i     (seq_route_cfg_i.acc_rd_pass),
+      .grant_i    (!seq_route_zero_i),
+      .done_o     (acc_rd_done),
+      .rd_cs0_o   (acc_rd_cs0),
+      .rd_cs1_o   (acc_rd_cs1),
+      .rd_addr_o  (acc_rd_addr),
+      .rd_data0_i (acc0_rdata_i),
+      .rd_data1_i (acc1_rdata_i),
+      .out_strm0_o(acc_rd_strm0),
+      .out_strm1_o(acc_rd_strm1),
+      .out_ready_i(acc_rd_ready)
   );
 
   // keccak absorb
@@ -188,12 +189,6 @@ module dpk_route
         route_keccak_abs_strm0_o = scratch_rd_strm0;
         route_keccak_abs_strm1_o = scratch_rd_strm1;
         scratch_rd_ready_abs = keccak_abs_ready_i;
-      end
-      SrcDma: begin
-        route_keccak_abs_strm0_o = dma_rd_strm0_i;
-        route_keccak_abs_strm1_o = dma_rd_strm1_i;
-        route_dma_rd_ready0_o = keccak_abs_ready_i && dma_rd_strm1_i.valid;
-        route_dma_rd_ready1_o = keccak_abs_ready_i && dma_rd_strm0_i.valid;
       end
       default: ;
     endcase
@@ -232,10 +227,6 @@ module dpk_route
             acc_rd_ready = dma_wr_ready0_i;
           end
         end
-        SrcKeccak: begin
-          route_dma_wr_strm0_o = keccak_sqz_strm0_i;
-          route_dma_wr_strm1_o = keccak_sqz_strm1_i;
-        end
         default: ;
       endcase
     end
@@ -256,19 +247,14 @@ module dpk_route
         sqz_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
       end
       SrcDraw: begin
-        scratch_wr_strm0 = prng_draw_strm0_i;
-        scratch_wr_strm1 = prng_draw_strm1_i;
+        scratch_wr_strm0  = prng_draw_strm0_i;
+        scratch_wr_strm1  = prng_draw_strm1_i;
         draw_prng_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
       end
       default: begin
-        if (seq_route_cfg_i.dma_wr_src == SrcKeccak) begin
-          sqz_ready_o = seq_route_cfg_i.scratch_rd_pass == PassShare1 ? dma_wr_ready1_i
-                                                                      : dma_wr_ready0_i;
-        end else begin
-          keccak_samp_strm0_o = keccak_sqz_strm0_i;
-          keccak_samp_strm1_o = keccak_sqz_strm1_i;
-          sqz_ready_o = samp_keccak_ready_i;
-        end
+        keccak_samp_strm0_o = keccak_sqz_strm0_i;
+        keccak_samp_strm1_o = keccak_sqz_strm1_i;
+        sqz_ready_o = samp_keccak_ready_i;
       end
     endcase
   end
@@ -317,8 +303,11 @@ module dpk_route
         agents_q <= '0;
         agents_armed_q <= 1'b0;
       end else if (seq_route_start_i) begin
-        agents_q <= {acc_reader_used, seq_route_cfg_i.scratch_src != SrcNone,
-                     seq_route_cfg_i.scratch_rd_words != '0};
+        agents_q <= {
+          acc_reader_used,
+          seq_route_cfg_i.scratch_src != SrcNone,
+          seq_route_cfg_i.scratch_rd_words != '0
+        };
         agents_armed_q <= 1'b1;
       end else begin
         agents_q <= agents_left;
@@ -341,15 +330,30 @@ module dpk_route
   always_comb begin
     scratch0_req_o = '0;
     scratch1_req_o = '0;
-    if (zero_scratch) begin
-      scratch0_req_o = '{cs: 1'b1, we: 1'b1, addr: seq_route_zero_addr_i[ScratchAddrW-1:0],
-                         wdata: '0};
+    if (seq_route_flush_i) begin
+      scratch0_req_o = '{cs: 1'b1, we: 1'b0, addr: '0, wdata: '0};
+      scratch1_req_o = scratch0_req_o;
+    end else if (zero_scratch) begin
+      scratch0_req_o = '{
+          cs: 1'b1,
+          we: 1'b1,
+          addr: seq_route_zero_addr_i[ScratchAddrW-1:0],
+          wdata: '0
+      };
       scratch1_req_o = scratch0_req_o;
     end else if (scratch_wr_valid) begin
-      scratch0_req_o = '{cs: 1'b1, we: 1'b1, addr: scratch_wr_addr_q,
-                         wdata: scratch_wr_strm0.data};
-      scratch1_req_o = '{cs: 1'b1, we: 1'b1, addr: scratch_wr_addr_q,
-                         wdata: scratch_wr_strm1.data};
+      scratch0_req_o = '{
+          cs: 1'b1,
+          we: 1'b1,
+          addr: scratch_wr_addr_q,
+          wdata: scratch_wr_strm0.data
+      };
+      scratch1_req_o = '{
+          cs: 1'b1,
+          we: 1'b1,
+          addr: scratch_wr_addr_q,
+          wdata: scratch_wr_strm1.data
+      };
     end else begin
       scratch0_req_o = '{cs: scratch_rd_cs0, we: 1'b0, addr: scratch_rd_addr, wdata: '0};
       scratch1_req_o = '{cs: scratch_rd_cs1, we: 1'b0, addr: scratch_rd_addr, wdata: '0};
@@ -360,7 +364,10 @@ module dpk_route
   always_comb begin
     coef0_req_o = '0;
     coef1_req_o = '0;
-    if (zero_coef) begin
+    if (seq_route_flush_i) begin
+      coef0_req_o = '{cs: 1'b1, we: 1'b0, addr: '0, wdata: '0};
+      coef1_req_o = coef0_req_o;
+    end else if (zero_coef) begin
       coef0_req_o = '{cs: 1'b1, we: 1'b1, addr: seq_route_zero_addr_i[CoefAddrW-1:0], wdata: '0};
       coef1_req_o = coef0_req_o;
     end else if (seq_all_en_i[UnitSamp]) begin
@@ -376,9 +383,15 @@ module dpk_route
   always_comb begin
     for (int lane = 0; lane < MaxLanes; lane++) begin
       dense_req_o[lane] = '0;
-      if (zero_dense) begin
-        dense_req_o[lane] = '{cs: 1'b1, we: 1'b1, addr: seq_route_zero_addr_i[DenseAddrW-1:0],
-                              wdata: '0};
+      if (seq_route_flush_i) begin
+        dense_req_o[lane] = '{cs: 1'b1, we: 1'b0, addr: '0, wdata: '0};
+      end else if (zero_dense) begin
+        dense_req_o[lane] = '{
+            cs: 1'b1,
+            we: 1'b1,
+            addr: seq_route_zero_addr_i[DenseAddrW-1:0],
+            wdata: '0
+        };
       end else if (seq_route_cfg_i.dense_from_samp && seq_all_en_i[UnitSamp]) begin
         if (seq_route_cfg_i.lanes[lane]) dense_req_o[lane] = samp_dense_req_i;
       end else if (seq_route_cfg_i.dense_to_mul && seq_all_en_i[UnitMul]) begin
@@ -393,7 +406,10 @@ module dpk_route
     acc1_rd_o = '0;
     acc0_wr_o = '0;
     acc1_wr_o = '0;
-    if (zero_acc) begin
+    if (seq_route_flush_i) begin
+      acc0_rd_o = '{cs: 1'b1, addr: '0};
+      acc1_rd_o = acc0_rd_o;
+    end else if (zero_acc) begin
       acc0_wr_o = '{cs: 1'b1, addr: seq_route_zero_addr_i[AccAddrW-1:0], wdata: '0};
       acc1_wr_o = acc0_wr_o;
     end else if (seq_route_cfg_i.acc_to_mul && seq_all_en_i[UnitMul]) begin
@@ -407,10 +423,11 @@ module dpk_route
     end
   end
 
-  // ciphertext ram, zeroized after reset until decapsulation uses it
+  // ciphertext ram, zeroized after reset and alarm until decapsulation uses it
   always_comb begin
     ct_req_o = '0;
-    if (zero_ct) ct_req_o = '{cs: 1'b1, we: 1'b1, addr: seq_route_zero_addr_i, wdata: '0};
+    if (seq_route_flush_i) ct_req_o = '{cs: 1'b1, we: 1'b0, addr: '0, wdata: '0};
+    else if (zero_ct) ct_req_o = '{cs: 1'b1, we: 1'b1, addr: seq_route_zero_addr_i, wdata: '0};
   end
 
 endmodule
