@@ -21,12 +21,13 @@ TOP_TESTS += test-top-keygen-equiv
 TOP_TESTS += test-top-bus-job
 TOP_TESTS += test-top-keygen
 TOP_TESTS += test-top-snapshot
+TOP_TESTS += test-top-keygen-model
 
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS))
 
 test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
 
-$(filter-out test-top-keygen,$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
+$(filter-out test-top-keygen test-top-keygen-model,$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
 	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_$(subst -,_,$*)
 
 # the keygen outputs are also recomputed from the dumped entropy with hashlib
@@ -34,6 +35,11 @@ test-top-keygen: venv
 	$(SIM) $(TB_OUT)/keygen tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_keygen \
 	  +dump=$(TB_OUT)/keygen/keygen.dump
 	$(PYTHON) dv/tb/check_keygen.py $(TB_OUT)/keygen/keygen.dump
+
+# the same job against the reference model over DPI
+test-top-keygen-model:
+	$(SIM) $(TB_OUT)/keygen-model tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	  +test=top_keygen
 
 top-cases: venv
 	$(PYTHON) dv/tb/gen_cases.py dv/tests/cases

@@ -179,6 +179,18 @@
                                write_addr, write_data, write_count, cpl_words, key_words,
                                key_count);
     if (status != 0) fail($sformatf("reference model returned %0d", status));
+    if (write_count == 0) fail("reference model predicted no memory writes");
+    if (key_count != u_key.cfg.beats.size())
+      fail($sformatf("%0d key beats, model %0d", u_key.cfg.beats.size(), key_count));
+    for (int unsigned b = 0; b < key_count && b < u_key.cfg.beats.size(); b++) begin
+      if (u_key.cfg.beats[b].share != (b % 2) || u_key.cfg.beats[b].ctx != ctx)
+        fail($sformatf("key beat %0d has share %0d context %0d", b, u_key.cfg.beats[b].share,
+                       u_key.cfg.beats[b].ctx));
+    end
+    if (key_count == 2 && (u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data)
+        != {key_words[7] ^ key_words[3], key_words[6] ^ key_words[2], key_words[5] ^ key_words[1],
+            key_words[4] ^ key_words[0]})
+      fail("key port shares do not recombine to the model's key");
     if (cpl_words[0] != cpl.w0 || cpl_words[1][63:32] != cpl.w1[63:32])
       fail("completion record differs from the model");
     for (int unsigned i = 0; i < write_count; i++) begin
@@ -193,6 +205,7 @@
       if (got != write_data[i])
         fail($sformatf("word at 0x%08h is 0x%016h, model 0x%016h", addr, got, write_data[i]));
     end
+    $display("model: %0d words compared", write_count);
   endtask
 `endif
 
