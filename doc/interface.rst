@@ -946,7 +946,8 @@ supply words for as long as the job asks.
 
 The health test counts runs of identical consecutive words over all words a job receives. The run
 count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2) words, the job stops with
-ENTROPY.
+ENTROPY. The first share-1 word of a secret draw (word W of the draw) is not compared with the word
+before it and starts a new run, so the test never holds words of both share domains at once.
 
 Key port
 --------

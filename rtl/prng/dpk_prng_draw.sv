@@ -152,8 +152,10 @@ module dpk_prng_draw
   end
 
   assign draw_ctrl_fill_o = (mode_q == DrawFill);
-  assign draw_ctrl_pair_o = (mode_q == DrawFill) && secret_q && (words_q == DrawIndexW'(1)) &&
-      (fill_q == DrawFillW'(1));
+  // the first share-1 word of a secret starts a new domain, so the health test neither compares nor
+  // keeps it, and its register returns to zero between the two domains
+  assign draw_ctrl_pair_o = (mode_q == DrawFill) && secret_q &&
+      (32'(fill_q) == 32'(words_q));
   assign draw_ctrl_flop_en_o = ctrl_en || (share0_en != '0) || (share1_en != '0);
 
 endmodule

@@ -382,7 +382,8 @@ module dpk_prng_tb;
     end
   endtask
 
-  // a one-word secret's two shares are not compared, other neighbours are
+  // the last share-0 word and the first share-1 word of a secret are not compared, other
+  // neighbours are
   task automatic health_pair_case(input int unsigned words, input int unsigned first,
                                   input bit expect_fail);
     logic [WordW-1:0] w[8];
@@ -411,8 +412,8 @@ module dpk_prng_tb;
       if (ent_valid) reseed_random();
     end else begin
       collect_draw(words, 1'b1, w);
-      if (err) fail("the shares of a one-word secret were compared");
-      if (dut.u_health.last_q != '0) fail("health register kept the second share");
+      if (err) fail("the two share domains of a secret were compared");
+      if (words == 1 && dut.u_health.last_q != '0) fail("health register kept the second share");
     end
   endtask
 
@@ -426,9 +427,11 @@ module dpk_prng_tb;
     health_case(8'd1, 2, 1'b1);
     health_case(8'd2, 2, 1'b1);
     health_pair_case(1, 0, 1'b0);
-    health_pair_case(2, 1, 1'b1);
+    health_pair_case(2, 1, 1'b0);
     health_pair_case(2, 0, 1'b1);
-    health_pair_case(4, 3, 1'b1);
+    health_pair_case(4, 3, 1'b0);
+    health_pair_case(4, 1, 1'b1);
+    health_pair_case(4, 5, 1'b1);
     cutoff = 8'd16;
     pulse_clear();
   endtask
@@ -458,8 +461,8 @@ module dpk_prng_tb;
         end
       end
       if (dut.capture_full_q && dut.mode_q != PrngSeed) begin
-        if (secret && words == 1 && captured == 1 && dut.u_health.previous != '0) begin
-          fail("health comparator sees both shares of a one-word secret");
+        if (secret && captured == words && dut.u_health.previous != '0) begin
+          fail("health comparator sees both share domains of a secret");
         end
         captured++;
       end
