@@ -300,7 +300,10 @@ static void toggle_support(uint64_t *vector, const uint32_t *support, unsigned w
 
 /* entropy */
 
-static int health_fails(const struct dpk_model_input *input)
+/* The first share-1 word of a secret draw starts a new run and is not compared with the word
+   before it. */
+static int health_fails(const struct dpk_model_input *input, const size_t *restart,
+                        unsigned restarts)
 {
   unsigned cutoff = input->setup.entropy_cutoff & 0xFF;
   size_t run = 0;
@@ -308,7 +311,10 @@ static int health_fails(const struct dpk_model_input *input)
   if (cutoff < 2)
     cutoff = 2;
   for (size_t i = 0; i < input->entropy_count; i++) {
-    run = (i > 0 && input->entropy[i] == input->entropy[i - 1]) ? run + 1 : 1;
+    int fresh = (i == 0);
+    for (unsigned r = 0; r < restarts; r++)
+      fresh |= (i == restart[r]);
+    run = (!fresh && input->entropy[i] == input->entropy[i - 1]) ? run + 1 : 1;
     if (run >= cutoff)
       return 1;
   }
@@ -593,11 +599,19 @@ int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *
     status = check_buffers(&input->setup, job.desc, &job.params);
 
   if (status == ST_OK) {
-    if (opcode == OP_KEYGEN)
+    size_t restart[2] = {0, 0};
+    unsigned restarts = 0;
+    if (opcode == OP_KEYGEN) {
       needed += 16;
-    else if (opcode == OP_ENCAPS)
+      restart[0] = 24 + 4;
+      restart[1] = 32 + 4;
+      restarts = 2;
+    } else if (opcode == OP_ENCAPS) {
       needed += 2 * ((job.params.code.k + 7) / 8) + 2;
-    if (health_fails(input))
+      restart[0] = 24 + (job.params.code.k + 7) / 8;
+      restarts = 1;
+    }
+    if (health_fails(input, restart, restarts))
       status = ST_ENTROPY;
     else if (input->entropy_count < needed)
       return DPK_MODEL_ERR_ENTROPY;

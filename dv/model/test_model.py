@@ -597,10 +597,18 @@ def check_admission(model, checks, sets):
 
     # entropy health test
     stream = list(entropy)
-    stream[30:46] = [stream[30]] * 16
+    stream[6:22] = [stream[6]] * 16
     checks.equal("admission", run(keygen, good, stream=stream)[0], ST_ENTROPY, "run of 16")
-    stream[45] ^= 1
+    stream[21] ^= 1
     checks.equal("admission", run(keygen, good, stream=stream)[0], ST_OK, "run of 15")
+    stream = list(entropy)
+    stream[36] = stream[35]
+    checks.equal("admission", run(keygen, good, stream=stream, cutoff=2)[0], ST_OK,
+                 "no run across the share domains of sigma")
+    stream = list(entropy)
+    stream[37] = stream[36]
+    checks.equal("admission", run(keygen, good, stream=stream, cutoff=2)[0], ST_ENTROPY,
+                 "run inside share 1 of sigma")
     stream = list(entropy)
     stream[50] = stream[49]
     checks.equal("admission", run(keygen, good, stream=stream, cutoff=1)[0], ST_ENTROPY,
