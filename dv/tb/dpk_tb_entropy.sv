@@ -29,8 +29,8 @@ module dpk_tb_entropy
         cfg.index++;
       end
 
-      // A word on offer cannot be withdrawn, so after a restart it is taken as word 0. Only the
-      // reseed uses word 0, which feeds masks alone.
+      // a word on offer cannot be withdrawn, so after a restart it is taken as word 0, which
+      // only feeds the reseed and so only the masks
       if (cfg.restart) begin
         cfg.restart = 1'b0;
         cfg.index = 0;

@@ -249,12 +249,14 @@ package dpk_tb_pkg;
     longint unsigned seed = 64'h5EED;
     int unsigned valid_pct = 100;
     int unsigned repeat_after = 0;
+    longint unsigned copy_index = 0;
     bit restart = 0;
     longint unsigned index = 0;
     logic [63:0] taken[$];
 
     function logic [63:0] word(longint unsigned i);
       if (repeat_after != 0 && i >= repeat_after) return mix64(seed ^ 64'(repeat_after));
+      if (copy_index != 0 && i == copy_index) return mix64(seed ^ (i - 1));
       return mix64(seed ^ i);
     endfunction
   endclass

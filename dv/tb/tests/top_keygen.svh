@@ -243,6 +243,20 @@
     post(ctx, desc_block(job_desc(ctx, OpKeygen, 32'hE7_0003)), slot);
     wait_cpl(ctx, cpl, 200000);
     expect_cpl(cpl, ctx, 32'hE7_0003, StOk, OpKeygen, slot, "distinct words at cutoff 0");
+
+    // at cutoff 2 a pair trips the test unless its second word opens share 1 of a draw
+    begin
+      logic [63:0] result[$];
+      int unsigned entropy_used;
+      int unsigned copies[4] = '{26, 28, 33, 36};
+      int unsigned expected[4] = '{StEntropy, StOk, StEntropy, StOk};
+      reg_write(RegEntropyCutoff, 32'd2);
+      foreach (copies[i]) begin
+        u_entropy.cfg.copy_index = copies[i];
+        keygen_job(ctx, 0, 32'hE7_0010 + copies[i], expected[i], result, entropy_used);
+      end
+      u_entropy.cfg.copy_index = 0;
+    end
     reg_write(RegEntropyCutoff, 32'd16);
   endtask
 
