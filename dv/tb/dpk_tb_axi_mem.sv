@@ -189,7 +189,8 @@ module dpk_tb_axi_mem
         store.bursts.push_back('{cycle, 1'b0, arid_i, araddr_i, arlen_i + 1, b.resp});
       end
 
-      // read data
+      // read data, never refused while the memory itself does not stall
+      if (rvalid_o && !rready_i && cfg.rready_high) fail("read data refused by the manager");
       if (rvalid_o && rready_i) begin
         if (r_index < 0 || r_index >= read_q.size()) fail("read beat without a burst");
         else begin

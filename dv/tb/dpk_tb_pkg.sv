@@ -218,6 +218,7 @@ package dpk_tb_pkg;
     int unsigned latency = 2;
     bit interleave = 0;
     bit ar_hold = 0;
+    bit rready_high = 1;
     bit aw_hold = 0;
     longint unsigned err_lo = 0;
     longint unsigned err_hi = 0;
@@ -231,6 +232,7 @@ package dpk_tb_pkg;
       b_valid_pct = 100;
       latency = 1;
       interleave = 0;
+      rready_high = 1;
     endfunction
 
     function void backpressure(int unsigned pct);
@@ -241,6 +243,7 @@ package dpk_tb_pkg;
       b_valid_pct = pct;
       latency = 3;
       interleave = 1;
+      rready_high = 0;
     endfunction
   endclass
 
