@@ -43,6 +43,14 @@
     end
   end
 
+  // first error response on the write channel since the test cleared it
+  longint unsigned kg_write_error = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_bvalid && m_axi_bready && m_axi_bresp[1] && kg_write_error == 0)
+      kg_write_error = cycle;
+  end
+
   // release edges counted after rst_n rises
   int unsigned kg_release_edges = 0;
 

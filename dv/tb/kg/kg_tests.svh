@@ -149,9 +149,10 @@
   endtask
 
   // error responses on a write of the job, then a job on another context
-  task automatic test_kg_bus_err();
+  task automatic test_kg_bus_err(input bit drain);
     kg_job_t job;
     kg_record_t rec;
+    int unsigned drained;
     kg_load_all();
     cycle_budget = 4 * 200000;
     kg_jobs_expected = 4;
@@ -164,8 +165,17 @@
       u_mem.cfg.err_resp = round == 0 ? RespSlvErr : RespDecErr;
       u_mem.cfg.err_lo = round == 0 ? job.ek + 32 + 8 * 100 : job.dk1 + 8;
       u_mem.cfg.err_hi = u_mem.cfg.err_lo + 8;
+      kg_write_error = 0;
       doorbell(2);
       kg_collect(job, StBus, 200000, rec);
+      if (kg_write_error == 0) fail("no error response seen on the write channel");
+
+      // the job stops early, so beats offered after the error response go out as a drain
+      if (drain && kg_write_error != 0) begin
+        drained = kg_drained(kg_write_error, kg_write_error + 6, rec.cycle);
+        $display("bus error round %0d: error response in cycle %0d, %0d drained beats", round,
+                 kg_write_error, drained);
+      end
       u_mem.cfg.err_lo = 0;
       u_mem.cfg.err_hi = 0;
       kg_expect_ctx(2, 1'b1, 1'b0, StBus, round + 1, "after BUS");
@@ -236,8 +246,8 @@
       if (kg_wbeats[i].taken > raised && kg_wbeats[i].taken < record) begin
         if (kg_wbeats[i].strb == 0 && kg_wbeats[i].data == 0) zero_beats++;
         else if (kg_wbeats[i].offered > seen + 2)
-          fail($sformatf("write beat with data offered in cycle %0d after the alarm was seen",
-                         kg_wbeats[i].offered));
+          fail($sformatf("write beat with data offered in cycle %0d, the stop came in cycle %0d",
+                         kg_wbeats[i].offered, raised));
       end
     end
     return zero_beats;
