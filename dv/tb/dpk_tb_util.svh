@@ -29,6 +29,16 @@
 
   task automatic finish_test();
     wait_cycles(20);
+    if ($test$plusargs("bus_log")) begin
+      foreach (u_mem.store.bursts[i])
+        $display("bus: cycle %0d %s id %0d 0x%08h %0d beats resp %b", u_mem.store.bursts[i].cycle,
+                 u_mem.store.bursts[i].write ? "write" : "read", u_mem.store.bursts[i].id,
+                 u_mem.store.bursts[i].addr, u_mem.store.bursts[i].beats,
+                 u_mem.store.bursts[i].resp);
+      foreach (u_mem.store.wbeats[i])
+        $display("bus: cycle %0d beat 0x%08h data 0x%016h strb 0x%02h", u_mem.store.wbeats[i].cycle,
+                 u_mem.store.wbeats[i].addr, u_mem.store.wbeats[i].data, u_mem.store.wbeats[i].strb);
+    end
     if (u_mem.errors != 0) fail($sformatf("memory model saw %0d protocol errors", u_mem.errors));
     if (u_entropy.errors != 0) fail("entropy model errors");
     if (u_key.errors != 0) fail("key port errors");

@@ -270,6 +270,8 @@ module tb_dpk_top;
       "top_keygen_equiv": test_keygen_equiv();
       "top_bus_job": test_bus_job();
       "top_snapshot": test_snapshot();
+      "top_alarm_record": test_alarm_record(1'b0);
+      "top_alarm_response": test_alarm_record(1'b1);
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

@@ -23,7 +23,11 @@ TOP_TESTS += test-top-keygen
 TOP_TESTS += test-top-snapshot
 TOP_TESTS += test-top-keygen-model
 
-.PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS))
+# an alarm before the record's write response, record never rewritten and the engine stays busy
+TOP_TESTS_KNOWN_FAIL += test-top-alarm-record
+TOP_TESTS_KNOWN_FAIL += test-top-alarm-response
+
+.PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
 
 test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
 

@@ -238,3 +238,38 @@
     $display("idle: %0d enabled cycles, %0d chip select cycles in 10000", enabled_cycles,
              cs_cycles);
   endtask
+
+  // an alarm before the record's write response turns the record into ALARM
+  task automatic test_alarm_record(input bit hold_response);
+    int unsigned slot;
+    dpk_tb_cpl_t cpl;
+    cycle_budget = 100000;
+    ctx_open(2, 8, 8);
+
+    // hold the record write at its address or at its response
+    if (hold_response) u_mem.cfg.b_valid_pct = 0;
+    else u_mem.cfg.aw_hold = 1'b1;
+    post(2, quick_desc(2, 32'hA1A0_0022), slot);
+    if (hold_response) while (u_mem.store.wbeats.size() < 2) @(posedge clk);
+    else while (!m_axi_awvalid) @(posedge clk);
+    wait_cycles(5);
+
+    alarm = 1'b1;
+    wait_cycles(50);
+    u_mem.cfg.aw_hold = 1'b0;
+    u_mem.cfg.b_valid_pct = 100;
+    wait_cycles(300);
+    if (u_mem.outstanding() != 0) fail("record write not drained");
+    reg_expect(ctx_reg(2, CtxCplTail), 32'h0, '1, "CPL_TAIL while the alarm input is high");
+
+    alarm = 1'b0;
+    wait_cpl(2, cpl);
+    expect_cpl(cpl, 2, 32'hA1A0_0022, StAlarm, 0, slot, "record caught by the alarm");
+    reg_expect(ctx_reg(2, CtxCplTail), 32'h1, '1, "CPL_TAIL advanced once");
+    reg_expect(ctx_reg(2, CtxStatus), 32'h0700, 32'hFF00, "last status ALARM");
+    reg_write(RegAlarmClear, 32'h1);
+    reg_expect(RegStatus, 32'h0, 32'h1, "alarm cleared");
+
+    // the context goes on after the clear
+    run_error_case(2, quick_desc(2, 32'hA1A0_0023), StDesc, "job after the record alarm");
+  endtask
