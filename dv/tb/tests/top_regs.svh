@@ -110,6 +110,12 @@
     reg_expect(RegReseedLimit, 32'h0000_0700, '1, "RESEED_LIMIT after byte 1 write");
     reg_write(RegReseedLimit, 32'd4096);
 
+    // address bits 1:0 are ignored
+    reg_expect(RegId | 12'h3, BlockId, '1, "ID at byte offset 3");
+    reg_write(RegReseedLimit | 12'h2, 32'h0000_0123);
+    reg_expect(RegReseedLimit, 32'h0000_0123, '1, "RESEED_LIMIT written at byte offset 2");
+    reg_write(RegReseedLimit, 32'd4096);
+
     // unmapped addresses answer SLVERR and read as zero
     unmapped = '{12'h01C, 12'h020, 12'h0FC, 12'h134, 12'h138, 12'h13C, 12'h4F4, 12'h500,
                  12'h800, 12'hFFC};
