@@ -4,7 +4,8 @@ module dpk_mul_fv
 #(
     parameter int unsigned ConvLatency = 2,
     parameter int unsigned N = 300,
-    parameter int unsigned WeightMax = 3
+    parameter int unsigned WeightMax = 3,
+    parameter int unsigned LanesLog2Max = 2
 ) (
     input logic                        clk_i,
     input logic                        en_in,
@@ -42,7 +43,7 @@ module dpk_mul_fv
   end
 
   always @(*) begin
-    assume (lanes_q <= LaneW'(2));
+    assume (lanes_q <= LaneW'(LanesLog2Max));
     assume (cmd_in.weight >= 8'd1 && cmd_in.weight <= 8'(WeightMax));
     assume (conv_value_in < NW'(N));
   end
@@ -156,6 +157,31 @@ module dpk_mul_fv
   // the read port of share 1 follows share 0
   always @(posedge clk_i) begin
     if (rst_ni) assert (acc1_rd == acc0_rd);
+  end
+
+  // job constants and every held share stay in range, which the sweep rule builds on
+  localparam int unsigned M = (N + WordW - 1) / WordW;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (u_dut.u_ctrl.m_q == WordCountW'(M) || u_dut.u_ctrl.m_q == '0);
+      assert (u_dut.u_ctrl.n_q == NW'(N) || u_dut.u_ctrl.n_q == '0);
+      if (u_dut.u_ctrl.state_q != '0) begin
+        assert (u_dut.u_ctrl.m_q == WordCountW'(M));
+        assert (u_dut.u_ctrl.n_q == NW'(N));
+      end
+      assert (u_dut.u_prep.rot_q < NW'(N));
+      assert (u_dut.u_wr0.rot_q < NW'(N));
+      assert (u_dut.u_wr1.rot_q < NW'(N));
+      assert (u_dut.u_prep.entry_q[0].rot < NW'(N));
+      assert (u_dut.u_prep.entry_q[1].rot < NW'(N));
+      assert (u_dut.u_prep.entry_q[2].rot < NW'(N));
+      assert (u_dut.u_prep.entry_q[3].rot < NW'(N));
+      assert (u_dut.g_lane[0].u_branch.entry_q.rot < NW'(N));
+      assert (u_dut.g_lane[1].u_branch.entry_q.rot < NW'(N));
+      assert (u_dut.g_lane[2].u_branch.entry_q.rot < NW'(N));
+      assert (u_dut.g_lane[3].u_branch.entry_q.rot < NW'(N));
+    end
   end
 
   // outputs the sweep proof does not look at

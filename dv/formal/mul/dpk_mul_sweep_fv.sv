@@ -95,6 +95,9 @@ module dpk_mul_sweep_fv
       assert (!acc_rd_cs || !ctrl_first);
 
       // step-by-step form of the same rule, which makes it inductive
+      for (int p = 0; p < Ports; p++) begin
+        if (count_q[p] != '0) assert (StepW'(first_q[p]) < StepW'(ctrl_m));
+      end
       if (sweeping) begin
         for (int r = 0; r < MaxLanes; r++) begin
           if (expected_count_end[r]) begin
@@ -109,6 +112,10 @@ module dpk_mul_sweep_fv
         end
         assert (ctrl_step <= StepW'(ctrl_m) + StepW'(SweepTail - 1));
         assert (StepW'(acc_next_addr) < StepW'(ctrl_m));
+        if (ctrl_step > StepW'(WriteOutStep)) begin
+          assert (StepW'(acc_next_addr) == ((StepW'(acc_write_addr) + StepW'(1) == StepW'(ctrl_m))
+                  ? '0 : StepW'(acc_write_addr) + StepW'(1)));
+        end
         assert (StepW'(acc_write_addr) < StepW'(ctrl_m));
         if (expected_count_end[MaxLanes]) begin
           assert (count_q[MaxLanes] == ((ctrl_step <= StepW'(WriteOutStep)) ? '0

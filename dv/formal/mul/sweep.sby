@@ -5,7 +5,10 @@ whole bmc
 prove44 prove
 prove1 prove
 prove0 prove
+prove_m4 prove
+prove_m6 prove
 reach cover
+prove44c1 prove
 
 [options]
 bmc: mode bmc
@@ -26,6 +29,9 @@ whole: read_slang -G N=320 --top dpk_mul_fv -f mul_fv.f
 prove44: read_slang -G N=300 --top dpk_mul_fv -f mul_fv.f
 prove1: read_slang -G N=257 --top dpk_mul_fv -f mul_fv.f
 prove0: read_slang -G N=320 --top dpk_mul_fv -f mul_fv.f
+prove44c1: read_slang -G N=300 -G LanesLog2Max=0 -G WeightMax=2 --top dpk_mul_fv -f mul_fv.f
+prove_m4: read_slang -G N=250 --top dpk_mul_fv -f mul_fv.f
+prove_m6: read_slang -G N=383 --top dpk_mul_fv -f mul_fv.f
 reach: read_slang -G N=300 --top dpk_mul_fv -f mul_fv.f
 prep -top dpk_mul_fv
 async2sync

@@ -1,7 +1,7 @@
 MUL_OUT := $(BUILD)/mul
 MUL_DIR := dv/unit/mul
 MUL_LATENCY_SEEDS := 1 2 3 4 5 7
-MUL_FORMAL_TASKS := reach tail1 tail44 whole
+MUL_FORMAL_TASKS := reach prove1 prove44 prove0 prove_m4 prove_m6
 
 .PHONY: test-mul formal-mul
 UNIT_TESTS += test-mul
@@ -24,7 +24,6 @@ test-mul: venv $(MUL_OUT)/cases/.done
 	exit $$fail
 
 formal-mul:
-	rm -rf $(MUL_OUT)/formal
 	mkdir -p $(MUL_OUT)/formal
 	@pids=""; \
 	for task in $(MUL_FORMAL_TASKS); do \
@@ -33,5 +32,5 @@ formal-mul:
 	done; \
 	fail=0; \
 	for pid in $$pids; do wait $$pid || fail=1; done; \
-	grep -h "DONE" $(MUL_OUT)/formal/*.log; \
+	for task in $(MUL_FORMAL_TASKS); do grep -h "DONE" $(MUL_OUT)/formal/$$task.log; done; \
 	exit $$fail
