@@ -835,7 +835,8 @@ Status codes
    * - 4
      - BUS
      - SLVERR or DECERR on the descriptor fetch, the parameter-block read or any beat of a job
-     - The job stops at the next step boundary after the DMA has drained, then zeroize and record
+     - The DMA command that met the error runs to its end, then the job stops before its next step,
+       zeroize and record
    * - 5
      - ENTROPY
      - Entropy health test failed
@@ -850,9 +851,12 @@ Status codes
      - See Alarm
 
 Only ABORT and ring faults clear ENABLE. After any other status the context goes on with its next
-descriptor. When a job stops early, the DMA finishes its outstanding bursts as in the alarm drain
-(read data discarded, remaining write beats sent with WDATA and WSTRB zero), and output buffers may
-be partly written. If several stop causes are seen in the same cycle, the larger status code is
+descriptor. A bus error does not cut the transfer that met it: the remaining bursts of that DMA
+command are issued and written with their data, the error response is collected, and no later step
+runs, so the output buffers of later steps stay unwritten. When a job stops early for any other
+cause (ABORT, ENTROPY, ALARM), the DMA finishes its outstanding bursts as in the alarm drain (read
+data discarded, remaining write beats sent with WDATA and WSTRB zero), and output buffers may be
+partly written. If several stop causes are seen in the same cycle, the larger status code is
 reported. A cause seen after the status is fixed does not change it, except an alarm, which
 replaces the status of any record whose write response has not yet returned.
 

@@ -5,8 +5,8 @@ KG_MODEL := dv/model/dpk_model_code.c dv/model/dpk_model_dpi.c dv/model/dpk_mode
 KG_SOURCES := -f $(RTL_LIST) -f dv/tb/kg/kg.f $(KG_MODEL) +define+DPK_MODEL
 KG_CHECKED := basic basic-hqc5
 KG_PLAIN := back-to-back backpressure reseed bus-err bus-drain abort alarm reset masks
-KG_PASSING := $(KG_CHECKED) $(filter-out bus-drain,$(KG_PLAIN))
-KG_FAILING := bus-drain
+KG_PASSING := $(KG_CHECKED) $(KG_PLAIN)
+KG_FAILING :=
 
 TOP_TESTS += $(addprefix test-kg-,$(KG_PASSING))
 TOP_TESTS_KNOWN_FAIL += $(addprefix test-kg-,$(KG_FAILING))

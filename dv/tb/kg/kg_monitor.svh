@@ -46,6 +46,17 @@
   // first error response on the write channel since the test cleared it
   longint unsigned kg_write_error = 0;
 
+  // write bursts with the cycle of their address handshake
+  longint unsigned kg_aw_addr[$];
+  longint unsigned kg_aw_cycle[$];
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready) begin
+      kg_aw_addr.push_back(m_axi_awaddr);
+      kg_aw_cycle.push_back(cycle);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && m_axi_bvalid && m_axi_bready && m_axi_bresp[1] && kg_write_error == 0)
       kg_write_error = cycle;

@@ -170,11 +170,24 @@
       kg_collect(job, StBus, 200000, rec);
       if (kg_write_error == 0) fail("no error response seen on the write channel");
 
-      // the job stops early, so beats offered after the error response go out as a drain
+      // the command that met the error runs to its end and no later step writes: after an
+      // error on s no dk burst may follow, after an error on dk share 1 no burst leaves that buffer
       if (drain && kg_write_error != 0) begin
-        drained = kg_drained(kg_write_error, kg_write_error + 6, rec.cycle);
-        $display("bus error round %0d: error response in cycle %0d, %0d drained beats", round,
-                 kg_write_error, drained);
+        drained = 0;
+        foreach (kg_aw_addr[i]) begin
+          if (kg_aw_cycle[i] > kg_write_error && !kg_is_cpl_slot(kg_aw_addr[i])) begin
+            drained++;
+            if (round == 0 && kg_aw_addr[i] >= job.dk0 && kg_aw_addr[i] < job.dk0 + 96)
+              fail($sformatf("dk share 0 burst at 0x%0h after the bus error", kg_aw_addr[i]));
+            if (round == 0 && kg_aw_addr[i] >= job.dk1 && kg_aw_addr[i] < job.dk1 + 96)
+              fail($sformatf("dk share 1 burst at 0x%0h after the bus error", kg_aw_addr[i]));
+            if (round == 1 && !(kg_aw_addr[i] >= job.dk1 && kg_aw_addr[i] < job.dk1 + 96))
+              fail($sformatf("burst at 0x%0h outside the failing buffer after the bus error",
+                             kg_aw_addr[i]));
+          end
+        end
+        $display("bus error round %0d: error response in cycle %0d, %0d bursts of the same command after it",
+                 round, kg_write_error, drained);
       end
       u_mem.cfg.err_lo = 0;
       u_mem.cfg.err_hi = 0;
