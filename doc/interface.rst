@@ -1212,6 +1212,28 @@ the idle test, ``seq_all_unit_en`` (one enable bit per unit under the sequencer)
 (the OR of all RAM chip selects). Both are zero whenever no job runs and no zeroization is in
 progress. The idle test checks them over 10,000 cycles.
 
+The zeroization can be checked through the simulation models of the RAMs. A testbench may read the
+storage of the secret RAMs in ``dpk_top`` by these hierarchical names once a job's completion record
+has been written, whatever its status:
+
+.. list-table:: RAM storage for verification
+   :header-rows: 1
+   :widths: 30 70
+
+   * - RAM
+     - Storage of word a
+   * - ``u_coef0``, ``u_coef1``
+     - ``g_sliced.g_slice[0].u_macro.mem[a]`` (bits 7:0) and ``g_sliced.g_slice[1].u_macro.mem[a]``
+       (bits 15:8), a < 512
+   * - ``u_acc0``, ``u_acc1``
+     - ``g_banked.g_bank[a / 128].u_macro.mem[a % 128]``, a < 1024
+   * - ``u_scratch0``, ``u_scratch1``
+     - ``g_flops.mem_q[a]``, a < 32
+
+Every such word is zero at that point, and so is the read data output of each of these RAMs
+(``rdata_o`` of the coefficient and scratch RAMs, ``rd_data_o`` of the accumulator RAMs). The dense
+and ciphertext RAMs hold public data and are cleared only after reset and after an alarm.
+
 Known issues
 ------------
 
