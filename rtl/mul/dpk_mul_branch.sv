@@ -98,7 +98,12 @@ module dpk_mul_branch
     end
   end
 
-  assign mul_dense_req_o = '{cs: read_issue, we: 1'b0, addr: read_addr_q, wdata: '0};
+  assign mul_dense_req_o = '{
+          cs: read_issue,
+          we: 1'b0,
+          addr: read_issue ? read_addr_q : '0,
+          wdata: '0
+      };
 
   // three-word window, then the first word again and a zero word after the last read
   always_comb begin

@@ -47,6 +47,7 @@ module dpk_mul_wr
   logic [WordW-1:0] out_q;
   logic out_step;
   logic write_step;
+  logic read_step;
   logic out_en;
 
   // rotation of this chunk
@@ -155,11 +156,13 @@ module dpk_mul_wr
   end
 
   // read-modify-write, the first chunk writes over the stale contents
-  assign mul_acc_rd_o = '{cs: out_step && !ctrl_wr_first_i, addr: addr_q};
+  // ports idle at zero between accesses
+  assign read_step = out_step && !ctrl_wr_first_i;
+  assign mul_acc_rd_o = '{cs: read_step, addr: read_step ? addr_q : '0};
   assign mul_acc_wr_o = '{
           cs: write_step,
-          addr: write_addr_q,
-          wdata: ctrl_wr_first_i ? out_q : (out_q ^ acc_mul_rdata_i)
+          addr: write_step ? write_addr_q : '0,
+          wdata: !write_step ? '0 : ctrl_wr_first_i ? out_q : (out_q ^ acc_mul_rdata_i)
       };
 
 endmodule
