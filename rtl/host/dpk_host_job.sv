@@ -352,7 +352,7 @@ module dpk_host_job
   end
 
   // job status and next state
-  logic cpl_alarm_q, cpl_writing;
+  logic cpl_phase;
   dpk_status_e status_q, status_d;
   logic status_en, fetch_event, written_event, fault_event;
 
@@ -385,7 +385,7 @@ module dpk_host_job
           fetch_event = 1'b1;
         end
       end
-      JobDescRead: if (read_end) state_d = JobDescCheck;
+      JobDescRead: if (read_end || alarm_any) state_d = JobDescCheck;
       JobDescCheck: begin
         status_en = 1'b1;
         state_d   = JobCplWait;
@@ -399,8 +399,24 @@ module dpk_host_job
           state_d   = JobParamCmd;
         end
       end
-      JobParamCmd: if (cmd_take) state_d = JobParamRead;
-      JobParamRead: if (read_end) state_d = JobParamCheck;
+      JobParamCmd: begin
+        if (alarm_any || abort_any) begin
+          status_en = 1'b1;
+          status_d  = alarm_any ? StAlarm : StAbort;
+          state_d   = JobCplWait;
+        end else if (cmd_take) begin
+          state_d = JobParamRead;
+        end
+      end
+      JobParamRead: begin
+        if (alarm_any) begin
+          status_en = 1'b1;
+          status_d  = StAlarm;
+          state_d   = JobCplWait;
+        end else if (read_end) begin
+          state_d = JobParamCheck;
+        end
+      end
       JobParamCheck: begin
         if (param_done) begin
           status_en = 1'b1;
@@ -450,19 +466,33 @@ module dpk_host_job
           status_d  = StAlarm;
         end
       end
-      JobCplCmd: if (cmd_take) state_d = JobCplData;
-      JobCplData: if (dma_host_ready_i && host_dma_strm_o.last) state_d = JobCplDone;
+      JobCplCmd: begin
+        if (sync_job_alarm_i) begin
+          status_en = 1'b1;
+          status_d  = StAlarm;
+          state_d   = JobCplWait;
+        end else if (cmd_take) begin
+          state_d = JobCplData;
+        end
+      end
+      JobCplData: begin
+        if (sync_job_alarm_i) begin
+          status_en = 1'b1;
+          status_d  = StAlarm;
+          state_d   = JobCplWait;
+        end else if (dma_host_ready_i && host_dma_strm_o.last) begin
+          state_d = JobCplDone;
+        end
+      end
       JobCplDone: begin
         if (done_q) begin
-          if (cpl_alarm_q || sync_job_alarm_i) begin
-            status_en = 1'b1;
-            status_d  = StAlarm;
-            state_d   = JobCplWait;
-          end else begin
-            state_d = JobSettle;
-            fault_event = err_q != '0;
-            written_event = err_q == '0;
-          end
+          state_d = JobSettle;
+          fault_event = err_q != '0;
+          written_event = err_q == '0;
+        end else if (sync_job_alarm_i) begin
+          status_en = 1'b1;
+          status_d  = StAlarm;
+          state_d   = JobCplWait;
         end
       end
       JobSettle: state_d = JobIdle;
@@ -480,21 +510,13 @@ module dpk_host_job
     else if (status_en) status_q <= status_d;
   end
 
-  // alarm seen while the completion write is outstanding
-
-  assign cpl_writing = (state_q == JobCplCmd) || (state_q == JobCplData) || (state_q == JobCplDone);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cpl_alarm_q <= 1'b0;
-    else if ((state_q == JobCplWait) || (cpl_writing && sync_job_alarm_i))
-      cpl_alarm_q <= state_q != JobCplWait;
-  end
-
   // cycles from admission to the job's end, saturating
   logic [CycleW-1:0] cycles_q;
   logic counting_q, count_stop;
 
-  assign count_stop = status_en && (state_q != JobCplWait) && (state_q != JobCplDone);
+  assign cpl_phase = (state_q == JobCplWait) || (state_q == JobCplCmd) || (state_q == JobCplData) ||
+      (state_q == JobCplDone);
+  assign count_stop = status_en && !cpl_phase;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) counting_q <= 1'b0;
@@ -528,13 +550,14 @@ module dpk_host_job
 
   assign cycles_q = {cycles_high_q, cycles_low_q};
 
-  // completion record, tag and opcode are zero when the descriptor fetch failed
+  // completion record, tag and opcode are zero unless the descriptor's first word arrived intact
   logic cpl_word_q, desc_valid_q;
   logic [WordW-1:0] record_head, record_tail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) desc_valid_q <= 1'b0;
-    else if (admit || (state_q == JobDescRead && read_end)) desc_valid_q <= !admit && (err_q == '0);
+    else if (admit || (desc_word_take && word_index == 4'd0) || (state_q == JobDescRead && read_end))
+      desc_valid_q <= !admit && (err_q == '0) && (desc_valid_q || desc_word_take);
   end
 
   assign record_head = {
@@ -554,7 +577,7 @@ module dpk_host_job
 
   always_comb begin
     host_dma_strm_o = '0;
-    if (state_q == JobCplData) begin
+    if (state_q == JobCplData && !sync_job_alarm_i) begin
       host_dma_strm_o.valid = 1'b1;
       host_dma_strm_o.last  = cpl_word_q;
       host_dma_strm_o.strb  = '1;
@@ -567,19 +590,19 @@ module dpk_host_job
     host_dma_cmd_valid_o = 1'b0;
     host_dma_cmd_o = '0;
     unique case (state_q)
-      // an abort or alarm withdraws a fetch not yet accepted, so the descriptor stays in its ring
+      // an abort or alarm withdraws a request not yet accepted, and the dma drops any it holds
       JobDescCmd: begin
         host_dma_cmd_valid_o = !abort_any && !alarm_any;
         host_dma_cmd_o.addr  = desc_slot_q[AxiAddrW-1:0];
         host_dma_cmd_o.bytes = ByteLenW'(DescBytes);
       end
       JobParamCmd: begin
-        host_dma_cmd_valid_o = 1'b1;
+        host_dma_cmd_valid_o = !abort_any && !alarm_any;
         host_dma_cmd_o.addr  = desc_addr_q[DescWordParam-1];
         host_dma_cmd_o.bytes = ByteLenW'(ParamBytes);
       end
       JobCplCmd: begin
-        host_dma_cmd_valid_o = 1'b1;
+        host_dma_cmd_valid_o = !sync_job_alarm_i;
         host_dma_cmd_o.write = 1'b1;
         host_dma_cmd_o.addr  = cpl_slot_q[AxiAddrW-1:0];
         host_dma_cmd_o.bytes = ByteLenW'(CplBytes);

@@ -29,6 +29,7 @@ module dpk_host_tb_dma
     logic [31:0] base;
     logic [31:0] limit;
     logic [1:0]  err;
+    logic        drained;
   } command_t;
 
   // memory and knobs
@@ -126,18 +127,15 @@ module dpk_host_tb_dma
     respond({1'b0, err_bus});
   endtask
 
-  // a write that meets the alarm is drained, so nothing lands in memory
   task automatic serve_write(input command_t command);
-    logic err_bus, drained;
+    logic err_bus;
     logic [63:0] data[$];
     int words;
     err_bus = 1'b0;
-    drained = alarm_i;
     words   = (command.bytes + 7) / 8;
     while (data.size() < words) begin
       wr_ready_o <= $urandom_range(99) < data_pct;
       @(posedge clk_i);
-      drained |= alarm_i;
       if (wr_strm_i.valid && wr_ready_o) begin
         if (wr_strm_i.strb != 8'hFF) $error("write strobes %h", wr_strm_i.strb);
         if (wr_strm_i.last != (data.size() == words - 1)) $error("write last misplaced");
@@ -145,21 +143,27 @@ module dpk_host_tb_dma
       end
     end
     wr_ready_o <= 1'b0;
-    repeat (2 + extra_latency) begin
-      @(posedge clk_i);
-      drained |= alarm_i;
-    end
+    repeat (2 + extra_latency) @(posedge clk_i);
     for (int w = 0; w < words; w++) err_bus |= bus_error(command.addr + 32'(8 * w));
-    if (!drained && !err_bus)
-      for (int w = 0; w < words; w++) write_word(command.addr + 32'(8 * w), data[w]);
+    if (!err_bus) for (int w = 0; w < words; w++) write_word(command.addr + 32'(8 * w), data[w]);
     log_q[$].err = {1'b0, err_bus};
     respond({1'b0, err_bus});
   endtask
 
+  // like the engine, an alarm drops every command in flight without a done and refuses new ones
+  // until a few cycles after it falls
+  int unsigned quiet;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) quiet <= 0;
+    else if (alarm_i) quiet <= 4;
+    else if (quiet != 0) quiet <= quiet - 1;
+  end
+
   task automatic run();
     command_t command;
     forever begin
-      cmd_ready_o <= $urandom_range(99) < ready_pct;
+      cmd_ready_o <= !alarm_i && quiet == 0 && $urandom_range(99) < ready_pct;
       @(posedge clk_i);
       if (cmd_valid_i && cmd_ready_o) begin
         cmd_ready_o <= 1'b0;
@@ -174,11 +178,22 @@ module dpk_host_tb_dma
             check: window_i.check,
             base: window_i.base,
             limit: window_i.limit,
-            err: 2'b00
+            err: 2'b00,
+            drained: 1'b0
         };
         log_q.push_back(command);
-        if (command.write) serve_write(command);
-        else serve_read(command);
+        fork
+          if (command.write) serve_write(command);
+          else serve_read(command);
+          @(posedge clk_i iff alarm_i) log_q[$].drained = 1'b1;
+        join_any
+        disable fork;
+        if (log_q[$].drained) begin
+          done_o <= 1'b0;
+          err_o <= 2'b00;
+          rd_strm_o <= '0;
+          wr_ready_o <= 1'b0;
+        end
       end
     end
   endtask

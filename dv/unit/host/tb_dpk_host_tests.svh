@@ -830,7 +830,7 @@ task automatic test_alarm();
   u_dma.extra_latency = 0;
   write_reg(RegAlarmClear, 32'h1);
 
-  // alarm while the host fetches the descriptor
+  // alarm while the host fetches the descriptor, before its first word, so tag and opcode are zero
   u_dma.extra_latency = 40;
   fetched = commands();
   first = starts();
@@ -840,7 +840,8 @@ task automatic test_alarm();
   alarm <= 1'b1;
   wait_cycles(10);
   alarm <= 1'b0;
-  expect_job(c, d[3], StAlarm, 3);
+  wait_record(c);
+  check_record(c, StAlarm, 32'h0, 8'h00, 3);
   expect_no_start("no start after an alarm in admission", first);
   u_dma.extra_latency = 0;
   write_reg(RegAlarmClear, 32'h1);
