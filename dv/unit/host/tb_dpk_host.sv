@@ -476,6 +476,7 @@ module tb_dpk_host;
     test_alarm();
     test_round_robin();
     test_reset_in_traffic();
+    test_random_traffic();
     if (errors != 0) $fatal(1, "%0d of %0d checks failed", errors, checks);
     $display("PASS tb_dpk_host: %0d checks", checks);
     $finish;

@@ -1070,3 +1070,103 @@ task automatic test_admission_steps();
   u_dma.ready_pct = 70;
   u_dma.data_pct  = 80;
 endtask
+
+// random traffic on four contexts, every record checked once and in order
+typedef struct {
+  logic [31:0] tag;
+  logic [7:0]  opcode;
+  dpk_status_e status;
+  int          index;
+} expect_t;
+
+task automatic drain_records(input int c, inout expect_t pending[$], input bit consume);
+  logic [31:0] tail;
+  expect_t e;
+  read_reg(ctx_reg(c, CtxCplTail), tail);
+  while (int'(tail) != cpl_read_tb[c]) begin
+    if (pending.size() == 0) begin
+      errors++;
+      $error("context %0d: record without a descriptor", c);
+      return;
+    end
+    e = pending.pop_front();
+    check_record(c, e.status, e.tag, e.opcode, e.index, consume);
+    if (!consume) return;
+  end
+endtask
+
+task automatic test_random_traffic();
+  localparam int Contexts = 4;
+  expect_t pending[Contexts][$];
+  int outstanding[Contexts];
+  desc_t d;
+  param_t bad;
+  expect_t e;
+  int c, kind, guard;
+  logic [7:0] opcodes[3] = '{OpKeygen, OpEncaps, OpDecaps};
+  logic [7:0] flags  [3] = '{8'h01, 8'h0A, 8'h14};
+
+  reset_dut(3);
+  wait_idle();
+  bad = small_param();
+  bad.omega = 0;
+  for (c = 0; c < Contexts; c++) begin
+    setup_ctx(c, 2 + int'($urandom_range(6)), 2 + int'($urandom_range(6)));
+    put_param(region(c) + ParamOffset, small_param());
+    put_param(region(c) + ParamOffset + ParamBytes, bad);
+    outstanding[c] = 0;
+  end
+  u_seq.run_cycles = 25;
+
+  for (int step = 0; step < 160; step++) begin
+    c = int'($urandom_range(Contexts - 1));
+    if (outstanding[c] < desc_size_tb[c] - 1) begin
+      kind = int'($urandom_range(5));
+      d = make_desc(c, opcodes[kind%3], flags[kind%3], 32'h7A00_0000 + 32'(step));
+      e.status = StOk;
+      if (kind == 3) begin
+        d.opcode = 8'h09;
+        e.status = StDesc;
+      end else if (kind == 4) begin
+        d.addr[1] = region(c) + ParamOffset + ParamBytes;
+        e.status  = StParam;
+      end else if (kind == 5) begin
+        d.addr[2] = region(c) + RegionBytes - 8;
+        e.status  = StWindow;
+      end
+      e.tag = d.tag;
+      e.opcode = d.opcode;
+      e.index = tail_tb[c];
+      pending[c].push_back(e);
+      outstanding[c]++;
+      submit(c, d);
+    end
+
+    // records are taken at random moments, so full rings and skips happen
+    c = int'($urandom_range(Contexts - 1));
+    if ($urandom_range(2) != 0) begin
+      int held;
+      held = pending[c].size();
+      drain_records(c, pending[c], 1'b1);
+      outstanding[c] -= held - pending[c].size();
+    end
+  end
+
+  guard = 0;
+  while ((pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size()) != 0) begin
+    for (c = 0; c < Contexts; c++) begin
+      int held;
+      held = pending[c].size();
+      drain_records(c, pending[c], 1'b1);
+      outstanding[c] -= held - pending[c].size();
+    end
+    guard++;
+    if (guard > 2000) $fatal(1, "random traffic: records missing");
+  end
+  wait_idle();
+  for (c = 0; c < Contexts; c++) begin
+    check_reg(ctx_reg(c, CtxDescHead), 32'(tail_tb[c]));
+    check_reg(ctx_reg(c, CtxCplTail), 32'(cpl_read_tb[c]));
+  end
+  u_seq.run_cycles = 40;
+endtask
