@@ -242,6 +242,7 @@ module tb_dpk_top;
   `include "tests/top_rings.svh"
   `include "tests/top_reset.svh"
   `include "tests/top_keygen.svh"
+  `include "tests/top_encaps.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -270,6 +271,7 @@ module tb_dpk_top;
       "top_keygen_equiv": test_keygen_equiv();
       "top_bus_job": test_bus_job();
       "top_snapshot": test_snapshot();
+      "top_encaps": test_encaps();
       "top_alarm_record": test_alarm_record(1'b0);
       "top_alarm_response": test_alarm_record(1'b1);
       default: $fatal(1, "unknown test '%s'", test_name);

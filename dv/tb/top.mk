@@ -27,11 +27,14 @@ TOP_TESTS += test-top-keygen-model
 TOP_TESTS_KNOWN_FAIL += test-top-alarm-record
 TOP_TESTS_KNOWN_FAIL += test-top-alarm-response
 
+# encapsulation is not built yet, a valid descriptor ends with DESC
+TOP_TESTS_KNOWN_FAIL += test-top-encaps
+
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
 
 test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
 
-$(filter-out test-top-keygen test-top-keygen-model,$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
+$(filter-out test-top-keygen test-top-keygen-model test-top-encaps,$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
 	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_$(subst -,_,$*)
 
 # the keygen outputs are also recomputed from the dumped entropy with hashlib
@@ -44,6 +47,10 @@ test-top-keygen: venv
 test-top-keygen-model:
 	$(SIM) $(TB_OUT)/keygen-model tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
 	  +test=top_keygen
+
+test-top-encaps:
+	$(SIM) $(TB_OUT)/encaps tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	  +test=top_encaps
 
 top-cases: venv
 	$(PYTHON) dv/tb/gen_cases.py dv/tests/cases

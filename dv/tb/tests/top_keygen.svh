@@ -154,7 +154,8 @@
   // expected writes of a two-share buffer are compared as share 0 xor share 1
   task automatic check_against_model(input int unsigned ctx, input dpk_tb_block_t desc,
                                      input dpk_tb_block_t param, input int unsigned entropy_mark,
-                                     input dpk_tb_cpl_t cpl);
+                                     input dpk_tb_cpl_t cpl, input longint unsigned image_base = 0,
+                                     input int unsigned image_words = 0);
     longint unsigned desc_words[16];
     longint unsigned param_words[16];
     longint unsigned image_addr[];
@@ -169,8 +170,12 @@
     int status;
     foreach (desc_words[i]) desc_words[i] = desc[i];
     foreach (param_words[i]) param_words[i] = param[i];
-    image_addr = new[0];
-    image_data = new[0];
+    image_addr = new[image_words];
+    image_data = new[image_words];
+    foreach (image_addr[i]) begin
+      image_addr[i] = image_base + 8 * i;
+      image_data[i] = u_mem.store.read64(image_addr[i]);
+    end
     entropy = new[u_entropy.cfg.taken.size() - entropy_mark];
     foreach (entropy[i]) entropy[i] = u_entropy.cfg.taken[entropy_mark + i];
     write_addr = new[4096];
