@@ -150,6 +150,7 @@
     addr = fw_cpl_base[ctx] + 16 * fw_cpl_head[ctx];
     if (!u_mem.store.written(addr)) fail($sformatf("completion slot 0x%08h never written", addr));
     cpl = cpl_decode(u_mem.store.read64(addr), u_mem.store.read64(addr + 8));
+    check_zeroized($sformatf("record of context %0d slot %0d", ctx, fw_cpl_head[ctx]));
     if (advance) begin
       fw_cpl_head[ctx] = (fw_cpl_head[ctx] + 1) % fw_cpl_size[ctx];
       reg_write(ctx_reg(ctx, CtxCplHead), fw_cpl_head[ctx]);
@@ -296,4 +297,43 @@
 
   task automatic put_param(input int unsigned ctx, input int unsigned slot, input dpk_tb_param_t p);
     u_mem.store.write_block(region(ctx) + OffParam + 128 * slot, param_block(p));
+  endtask
+
+  // secret RAMs read zero once a record is written, whatever its status
+  task automatic check_zeroized(input string what);
+    int unsigned words;
+    words = 0;
+    for (int a = 0; a < CoefDepth; a++) begin
+      if (dut.u_coef0.g_sliced.g_slice[0].u_macro.mem[a] != '0) words++;
+      if (dut.u_coef0.g_sliced.g_slice[1].u_macro.mem[a] != '0) words++;
+      if (dut.u_coef1.g_sliced.g_slice[0].u_macro.mem[a] != '0) words++;
+      if (dut.u_coef1.g_sliced.g_slice[1].u_macro.mem[a] != '0) words++;
+    end
+    for (int a = 0; a < AccDepth / 8; a++) begin
+      if (dut.u_acc0.g_banked.g_bank[0].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[1].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[2].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[3].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[4].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[5].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[6].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[7].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[0].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[1].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[2].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[3].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[4].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[5].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[6].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[7].u_macro.mem[a] != '0) words++;
+    end
+    for (int a = 0; a < ScratchDepth; a++) begin
+      if (dut.u_scratch0.g_flops.mem_q[a] != '0) words++;
+      if (dut.u_scratch1.g_flops.mem_q[a] != '0) words++;
+    end
+    if (words != 0) fail($sformatf("%s: %0d secret RAM words not zeroized", what, words));
+    if (dut.u_coef0.rdata_o != '0 || dut.u_coef1.rdata_o != '0 || dut.u_acc0.rd_data_o != '0
+        || dut.u_acc1.rd_data_o != '0 || dut.u_scratch0.rdata_o != '0
+        || dut.u_scratch1.rdata_o != '0)
+      fail($sformatf("%s: secret RAM read data not zero", what));
   endtask
