@@ -152,6 +152,7 @@
       return;
     end
     rec = kg_records[index];
+    kg_expect_zero_checked(job.cpl_addr);
     $display("%s: context %0d slot %0d status %s, %0d cycles, %0d entropy words", job.set,
              job.ctx, job.slot, status_name(cpl.status), cpl.cycles,
              rec.entropy_end - rec.entropy_start);

@@ -28,11 +28,13 @@
     else sets = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w"};
     cycle_budget = 100000 + sets.size() * KgJobBudget;
     kg_jobs_expected = sets.size();
+    kg_sweep_sampling = 1'b1;
     foreach (sets[i]) begin
       ctx = largest ? 14 + i : 3 * i;
       kg_open(ctx);
       kg_post(ctx, sets[i], job);
       kg_collect(job, StOk, KgJobBudget, rec);
+      kg_expect_secret_in_sweep(rec, sets[i]);
       kg_expect_ctx(ctx, 1'b1, 1'b0, StOk, 1, sets[i]);
     end
     kg_expect_idle(500, "after the last job");
@@ -340,6 +342,7 @@
     logic [31:0] data;
     logic [1:0] resp;
     int unsigned records;
+    string counts;
     kg_load_all();
     cycle_budget = 3 * 200000;
     kg_jobs_expected = 1;
@@ -354,6 +357,8 @@
         repeat (5) @(posedge clk);
       end
       records = kg_records.size();
+      if (round == 0 && kg_secret_words(counts) == 0)
+        fail("no secret RAM word nonzero in the sweep before the reset");
 
       @(negedge clk);
       #2;
@@ -374,6 +379,7 @@
       // registers at their reset values, nothing of the lost job left
       u_mem.cfg.zero_wait();
       reg_poll(RegStatus, 32'h8, 32'h0, 50000, "zeroization after reset");
+      kg_expect_zero($sformatf("after the zeroization of reset round %0d", round));
       reg_expect(RegStatus, 32'h0, 32'hF0F, "STATUS after reset");
       reg_expect(ctx_reg(0, CtxCtrl), 32'h0, '1, "CTRL after reset");
       reg_expect(ctx_reg(0, CtxDescHead), 32'h0, '1, "DESC_HEAD after reset");

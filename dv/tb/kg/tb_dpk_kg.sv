@@ -221,6 +221,7 @@ module tb_dpk_kg;
   `include "dpk_tb_model.svh"
   `include "kg_util.svh"
   `include "kg_monitor.svh"
+  `include "kg_zero.svh"
   `include "kg_scoreboard.svh"
   `include "kg_tests.svh"
 
