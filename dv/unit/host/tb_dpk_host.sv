@@ -473,6 +473,7 @@ module tb_dpk_host;
     test_abort();
     test_abort_race();
     test_admission_steps();
+    test_withdrawals();
     test_alarm();
     test_round_robin();
     test_reset_in_traffic();

@@ -1170,3 +1170,74 @@ task automatic test_random_traffic();
   end
   u_seq.run_cycles = 40;
 endtask
+
+// abort and alarm while a host request waits for the engine or for its data
+task automatic test_withdrawals();
+  int c, fetched, first, index;
+  desc_t d;
+  c = 14;
+  setup_ctx(c, 8, 8);
+  put_param(region(c) + ParamOffset, small_param());
+  index = tail_tb[c];
+
+  // parameter read not yet accepted, abort then alarm
+  for (int kind = 0; kind < 2; kind++) begin
+    u_dma.ready_pct = 100;
+    fetched = commands();
+    first = starts();
+    d = make_desc(c, OpKeygen, 8'h00, 32'hB0B0_0000 + 32'(kind));
+    submit(c, d);
+    wait_command(1'b0, region(c) + DescOffset + 32'(DescBytes * index), fetched);
+    u_dma.ready_pct = 0;
+    wait_cycles(60);
+    if (kind == 0) begin
+      write_reg(ctx_reg(c, CtxCtrl), 32'h2);
+    end else begin
+      alarm <= 1'b1;
+      wait_cycles(6);
+      alarm <= 1'b0;
+    end
+    wait_cycles(10);
+    u_dma.ready_pct = 70;
+    wait_record(c);
+    check_record(c, kind == 0 ? StAbort : StAlarm, d.tag, d.opcode, index);
+    index = ring_step(index, 8);
+    expect_no_start("no start after a withdrawn parameter read", first);
+    for (int i = fetched; i < u_dma.log_q.size(); i++) begin
+      if (u_dma.log_q[i].addr == region(c) + ParamOffset) begin
+        errors++;
+        $error("withdrawn parameter read was issued");
+      end
+    end
+    write_reg(RegAlarmClear, 32'h1);
+    write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+  end
+
+  // record write not yet accepted, then accepted but its data held, alarm each time
+  for (int kind = 0; kind < 2; kind++) begin
+    u_dma.ready_pct = 100;
+    fetched = commands();
+    d = make_desc(c, 8'h00, 8'h00, 32'hB0B0_0010 + 32'(kind));
+    submit(c, d);
+    wait_command(1'b0, region(c) + DescOffset + 32'(DescBytes * index), fetched);
+    if (kind == 0) begin
+      u_dma.ready_pct = 0;
+    end else begin
+      wait_command(1'b1, region(c) + CplOffset + 32'(CplBytes * cpl_read_tb[c]), fetched);
+      u_dma.data_pct = 0;
+    end
+    wait_cycles(60);
+    alarm <= 1'b1;
+    wait_cycles(6);
+    alarm <= 1'b0;
+    wait_cycles(10);
+    u_dma.ready_pct = 70;
+    u_dma.data_pct  = 80;
+    wait_record(c);
+    check_record(c, StAlarm, d.tag, d.opcode, index);
+    index = ring_step(index, 8);
+    write_reg(RegAlarmClear, 32'h1);
+  end
+  check_reg(ctx_reg(c, CtxCplTail), 32'(cpl_read_tb[c]));
+  check_reg(ctx_reg(c, CtxCtrl), 32'h1);
+endtask
