@@ -40,7 +40,13 @@ module dpk_host_chk
     input logic                  cpl_valid_i,
     input logic                  cpl_last_i,
     input logic       [    15:0] cpl_index_i,
-    input logic                  dma_host_ready_i
+    input logic                  dma_host_ready_i,
+    input logic                  cmd_valid_i,
+    input logic                  owner_i,
+    input dpk_strm_t             wr_strm_i,
+    input logic                  job_busy_i,
+    input logic                  irq_i,
+    input logic       [NumCtx:0] irq_status_i
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -171,6 +177,24 @@ module dpk_host_chk
   start_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) host_seq_start_o |=> !host_seq_start_o);
 
+  // the engine is used only by a job, and the write data returns to zero between words
+  engine_owner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cmd_valid_i || wr_strm_i.valid) |-> owner_i);
+
+  engine_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !job_busy_i |-> !owner_i);
+
+  write_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_strm_i.valid |-> wr_strm_i == '0);
+
+  abort_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_seq_abort_o |=> !host_seq_abort_o);
+
+  // the interrupt output follows the interrupt status by one cycle
+  irq_follow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 irq_i == ($past(irq_status_i) != '0));
+
   // completion records per context in fetch order
   logic [NumCtx-1:0] open_q;
   logic [NumCtx-1:0][RingIdxW-1:0] index_q;
@@ -259,5 +283,11 @@ bind dpk_host dpk_host_chk u_host_chk (
     .cpl_valid_i     (host_dma_strm_o.valid),
     .cpl_last_i      (host_dma_strm_o.last),
     .cpl_index_i     (host_dma_strm_o.data[47:32]),
-    .dma_host_ready_i(dma_host_ready_i)
+    .dma_host_ready_i(dma_host_ready_i),
+    .cmd_valid_i     (host_dma_cmd_valid_o),
+    .owner_i         (host_dma_owner_o),
+    .wr_strm_i       (host_dma_strm_o),
+    .job_busy_i      (job_regs_busy),
+    .irq_i           (irq_o),
+    .irq_status_i    (u_regs.irq_status)
 );
