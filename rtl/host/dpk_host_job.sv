@@ -43,7 +43,7 @@ module dpk_host_job
   localparam int unsigned CplShift = $clog2(CplBytes);
 
   dpk_host_job_e state_q, state_d;
-  logic [CtxW-1:0] ctx_q, last_q;
+  logic [CtxW-1:0] ctx_q;
   logic active;
 
   assign active = state_q != JobIdle;
@@ -61,7 +61,7 @@ module dpk_host_job
   endfunction
 
   always_comb begin
-    for (int c = 0; c < NumCtx; c++) upper_mask[c] = CtxW'(c) > last_q;
+    for (int c = 0; c < NumCtx; c++) upper_mask[c] = CtxW'(c) > ctx_q;
   end
 
   assign eligible = regs_job_eligible_i;
@@ -80,14 +80,10 @@ module dpk_host_job
   assign admit = (state_q == JobIdle) && grant_valid && seq_ready_q && !regs_job_alarm_i &&
       !sync_job_alarm_i;
 
+  // the job's context is also where the next search starts
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_q  <= '0;
-      last_q <= CtxW'(NumCtx - 1);
-    end else if (admit) begin
-      ctx_q  <= grant;
-      last_q <= grant;
-    end
+    if (!rst_ni) ctx_q <= CtxW'(NumCtx - 1);
+    else if (admit) ctx_q <= grant;
   end
 
   // abort and alarm seen during the job
