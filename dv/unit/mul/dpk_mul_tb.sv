@@ -339,7 +339,7 @@ module dpk_mul_tb;
     end
   end
 
-  // the conversion unit ignores its random bits in this model
+  // the stand-in needs no random bits
   logic unused_rand;
   assign unused_rand = ^mul_conv_submodn_rand;
 
