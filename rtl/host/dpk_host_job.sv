@@ -506,7 +506,7 @@ module dpk_host_job
     else if (status_en) status_q <= status_d;
   end
 
-  // cycles from admission to the job's end, saturating
+  // cycles from admission until the status is fixed, saturating
   logic [CycleW-1:0] cycles_q;
   logic counting_q, count_stop;
 
@@ -567,7 +567,7 @@ module dpk_host_job
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cpl_word_q <= 1'b0;
-    else if (cmd_take || (state_q == JobCplData && dma_host_ready_i))
+    else if (cmd_take || (host_dma_strm_o.valid && dma_host_ready_i))
       cpl_word_q <= !cmd_take && !cpl_word_q;
   end
 
