@@ -132,7 +132,7 @@ module dpk_host_param_check
       (omega_r == '0) || (11'(omega_r) * 11'd3 + 11'(SpareCoefs) > 11'(CoefBudget));
   assign bad_lengths = (l == '0) || (l > n) || (23'(l) != code_length);
   assign bad_code = (n1 > 8'(N1Max)) || (delta == '0) || (delta > 8'(DeltaMax)) ||
-      (10'(n1) != rs_length) || (k == '0) || (k > 8'(SeedBytes)) || (rm_dup == '0);
+      (10'(n1) != rs_length) || (k == '0) || (k > 8'(MessageMaxBytes)) || (rm_dup == '0);
   assign bad_poly = !field_poly[0] || (gen_poly[7:0] == '0) || (gen_spare_nonzero != '0);
   assign bad_reserved = (word0[63:48] != '0) || (word1[31:24] != '0) || (word1[63:56] != '0) ||
       (word2[63:40] != '0) || (word3[63:40] != '0) || job_param_tail_nonzero_i;

@@ -27,6 +27,7 @@ package dpk_host_pkg;
   localparam int unsigned ThresholdLimit = 1 << 24;
   localparam int unsigned CoefBudget = 512;
   localparam int unsigned HidingMinWords = 16;
+  localparam int unsigned MessageMaxBytes = 32;
 
   typedef struct packed {
     logic [15:0] reseed_limit;
