@@ -132,7 +132,6 @@ module dpk_host
       .seq_regs_ready_i   (seq_host_ready_i),
       .job_regs_event_i   (job_regs_event),
       .job_regs_busy_i    (job_regs_busy),
-      .job_regs_active_i  (job_regs_busy),
       .job_regs_run_i     (job_regs_run),
       .job_regs_ctx_i     (job_regs_ctx),
       .regs_job_eligible_o(regs_job_eligible),

@@ -17,7 +17,6 @@ module dpk_host_regs
 
     input dpk_host_event_t            job_regs_event_i,
     input logic                       job_regs_busy_i,
-    input logic                       job_regs_active_i,
     input logic                       job_regs_run_i,
     input logic            [CtxW-1:0] job_regs_ctx_i,
 
@@ -62,7 +61,7 @@ module dpk_host_regs
         .job_ctx_written_i (job_regs_event_i.cpl_written && job_here),
         .job_ctx_fault_i   (job_regs_event_i.ring_fault && job_here),
         .job_ctx_status_i  (job_regs_event_i.status),
-        .job_ctx_running_i (job_regs_active_i && job_regs_ctx_i == CtxW'(c)),
+        .job_ctx_running_i (job_regs_busy_i && job_regs_ctx_i == CtxW'(c)),
         .ctx_regs_state_o  (ctx_state[c]),
         .ctx_job_eligible_o(regs_job_eligible_o[c]),
         .ctx_regs_irq_o    (ctx_irq[c]),
