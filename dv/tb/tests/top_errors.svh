@@ -367,6 +367,48 @@
                        $sformatf("opcode %0d word %0d below the window", opcode, words[j]));
       end
     end
+    window_wrap_cases();
+  endtask
+
+  // a window at the top of the address space, where addr + bytes would wrap in 32 bits
+  task automatic window_wrap_cases();
+    int unsigned ctx;
+    int unsigned slot;
+    longint unsigned top;
+    dpk_tb_desc_t d;
+    dpk_tb_cpl_t cpl;
+    ctx = 12;
+    top = 64'hFFFF_0000;
+    fw_desc_base[ctx] = top;
+    fw_cpl_base[ctx] = top + OffCpl;
+    fw_desc_size[ctx] = 8;
+    fw_cpl_size[ctx] = 8;
+    fw_desc_tail[ctx] = 0;
+    fw_cpl_head[ctx] = 0;
+    reg_write(ctx_reg(ctx, CtxDescBase), 32'(top));
+    reg_write(ctx_reg(ctx, CtxDescSize), 8);
+    reg_write(ctx_reg(ctx, CtxCplBase), 32'(top + OffCpl));
+    reg_write(ctx_reg(ctx, CtxCplSize), 8);
+    reg_write(ctx_reg(ctx, CtxWinBase), 32'(top));
+    reg_write(ctx_reg(ctx, CtxWinEnd), 32'hFFFF_FFF8);
+    reg_write(ctx_reg(ctx, CtxCtrl), 32'h1);
+    u_mem.store.write_block(top + OffParam, param_block(param_hqc1));
+
+    d = job_desc(ctx, OpKeygen, 32'hB200_0001);
+    d.addr[0] = top + OffParam;
+    d.addr[1] = top + OffEk;
+    d.addr[2] = 64'hFFFF_FFF0;
+    d.addr[3] = top + OffDk1;
+    post(ctx, desc_block(d), slot);
+    wait_cpl(ctx, cpl);
+    expect_cpl(cpl, ctx, d.tag, StWindow, OpKeygen, slot, "dk share 0 wrapping past 2^32");
+
+    d.tag++;
+    d.addr[0] = 64'hFFFF_FFC0;
+    d.addr[2] = top + OffDk0;
+    post(ctx, desc_block(d), slot);
+    wait_cpl(ctx, cpl);
+    expect_cpl(cpl, ctx, d.tag, StWindow, OpKeygen, slot, "parameter block wrapping past 2^32");
   endtask
 
   // ring slots outside the window disable the context without a fetch
@@ -414,6 +456,17 @@
       reg_expect(ctx_reg(ctx, CtxStatus), 32'h0, 32'hFF00, "last status after the record fault");
       reg_write(ctx_reg(ctx, CtxIrq), 32'h2);
       u_mem.cfg.err_hi = 0;
+    end
+
+    // an empty window holds no ring slot
+    begin
+      int unsigned ctx;
+      ctx = 13;
+      ctx_open(ctx, 8, 8);
+      reg_write(ctx_reg(ctx, CtxWinEnd), 32'(region(ctx)));
+      post(ctx, quick_desc(ctx, 32'hF000_0000 + ctx), slot);
+      reg_poll(ctx_reg(ctx, CtxStatus), 32'h8, 32'h8, 4000, "ring fault with an empty window");
+      reg_write(ctx_reg(ctx, CtxIrq), 32'h2);
     end
 
     // another context still runs
