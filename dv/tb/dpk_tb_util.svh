@@ -14,6 +14,11 @@
   localparam longint unsigned OffKey0 = 64'hA000;
   localparam longint unsigned OffKey1 = 64'hA100;
 
+  // one process runs the RAM scan so that the scan code exists once
+  int unsigned zeroize_request = 0;
+  int unsigned zeroize_done = 0;
+  string zeroize_what;
+
   function automatic longint unsigned region(int unsigned ctx);
     return MemBase + RegionBytes * ctx;
   endfunction
@@ -150,7 +155,9 @@
     addr = fw_cpl_base[ctx] + 16 * fw_cpl_head[ctx];
     if (!u_mem.store.written(addr)) fail($sformatf("completion slot 0x%08h never written", addr));
     cpl = cpl_decode(u_mem.store.read64(addr), u_mem.store.read64(addr + 8));
-    check_zeroized($sformatf("record of context %0d slot %0d", ctx, fw_cpl_head[ctx]));
+    zeroize_what = $sformatf("record of context %0d slot %0d", ctx, fw_cpl_head[ctx]);
+    zeroize_request++;
+    wait (zeroize_done == zeroize_request);
     if (advance) begin
       fw_cpl_head[ctx] = (fw_cpl_head[ctx] + 1) % fw_cpl_size[ctx];
       reg_write(ctx_reg(ctx, CtxCplHead), fw_cpl_head[ctx]);
@@ -337,3 +344,11 @@
         || dut.u_scratch1.rdata_o != '0)
       fail($sformatf("%s: secret RAM read data not zero", what));
   endtask
+
+  initial begin
+    forever begin
+      wait (zeroize_request != zeroize_done);
+      check_zeroized(zeroize_what);
+      zeroize_done++;
+    end
+  end
