@@ -194,7 +194,8 @@ module dpk_mul_tb;
     end
   end
 
-  assign seq_mul_en = run_en && !en_drop;
+  // start and clear pulses are given with the enable high
+  assign seq_mul_en = run_en && (!en_drop || seq_mul_start || seq_mul_clear);
 
   // long stall in the middle of the second sweep
   int unsigned lane0_reads;
@@ -402,7 +403,6 @@ module dpk_mul_tb;
   task automatic run_job(int unsigned job, output int unsigned cycles);
     cycles = 0;
     run_en = 1'b1;
-    while (en_drop) tick();
     seq_mul_start <= 1'b1;
     tick();
     seq_mul_start <= 1'b0;
@@ -426,7 +426,6 @@ module dpk_mul_tb;
   task automatic clear_in_flight();
     int unsigned wait_cycles;
     run_en = 1'b1;
-    while (en_drop) tick();
     seq_mul_start <= 1'b1;
     tick();
     seq_mul_start <= 1'b0;
@@ -435,7 +434,6 @@ module dpk_mul_tb;
       tick();
       wait_cycles++;
     end
-    while (en_drop) tick();
     seq_mul_clear <= 1'b1;
     tick();
     seq_mul_clear <= 1'b0;
