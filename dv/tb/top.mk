@@ -22,10 +22,8 @@ TOP_TESTS += test-top-bus-job
 TOP_TESTS += test-top-keygen
 TOP_TESTS += test-top-snapshot
 TOP_TESTS += test-top-keygen-model
-
-# an alarm before the record's write response, record never rewritten and the engine stays busy
-TOP_TESTS_KNOWN_FAIL += test-top-alarm-record
-TOP_TESTS_KNOWN_FAIL += test-top-alarm-response
+TOP_TESTS += test-top-alarm-record
+TOP_TESTS += test-top-alarm-response
 
 # encapsulation is not built yet, a valid descriptor ends with DESC
 TOP_TESTS_KNOWN_FAIL += test-top-encaps
