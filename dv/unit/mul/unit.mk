@@ -1,6 +1,6 @@
 MUL_OUT := $(BUILD)/mul
 MUL_DIR := dv/unit/mul
-MUL_LATENCY_SEEDS := 1 2 3 4 5 7
+MUL_LATENCY_SEEDS := 1 2 3 4 5 7 32 33 34
 MUL_FORMAL_TASKS := reach prove1 prove44 prove0 prove_m4 prove_m6
 
 .PHONY: test-mul formal-mul
