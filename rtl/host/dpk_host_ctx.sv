@@ -235,6 +235,7 @@ module dpk_host_ctx
 
   assign ctx_job_eligible_o = enable_q && rings_ready_q;
 
+  // read data
   always_comb begin
     unique case (regs_ctx_roffset_i)
       CtxDescBase[5:2]: ctx_regs_rdata_o = desc_base_q;
