@@ -56,6 +56,16 @@ module dpk_tb_axi_mem
   longint unsigned cycle = 0;
   int unsigned max_reads_seen = 0;
 
+  typedef struct {
+    logic [63:0] data;
+    logic [7:0] strb;
+    logic last;
+    bit zero_before;
+  } wbeat_t;
+
+  localparam int unsigned MaxEarlyBeats = 64;
+
+  wbeat_t wbeat_q[$];
   burst_t read_q[$];
   burst_t write_q[$];
   burst_t resp_q[$];
@@ -128,6 +138,7 @@ module dpk_tb_axi_mem
       in_reset = 1'b1;
       read_q.delete();
       write_q.delete();
+      wbeat_q.delete();
       resp_q.delete();
       r_index = -1;
       b_index = -1;
@@ -246,30 +257,35 @@ module dpk_tb_axi_mem
         fail($sformatf("write strobe 0x%02h", wstrb_i));
       if (!wvalid_i && wdata_i == '0 && wstrb_i == '0) wdata_zero_seen = 1'b1;
       if (wvalid_i && wready_o) begin
-        if (write_q.size() == 0) fail("write data accepted without an address");
-        else begin
-          burst_t b;
-          longint unsigned addr;
-          b = write_q[0];
-          addr = b.addr + 8 * b.beat;
-          if (last_wdom >= 0 && last_wdom != int'(b.id) && !wdata_zero_seen)
-            fail("write data of both domains without a zero cycle between them");
-          last_wdom = b.id;
-          wdata_zero_seen = 1'b0;
-          if (wlast_i != (b.beat == b.len)) fail($sformatf("wlast wrong on beat %0d", b.beat));
-          if (b.resp == RespOkay) store.write64(addr, wdata_i, wstrb_i);
-          store.wbeats.push_back('{cycle, addr, wdata_i, wstrb_i, b.id});
-          if (b.beat == b.len) begin
-            b.ready_at = cycle + cfg.latency;
-            resp_q.push_back(b);
-            void'(write_q.pop_front());
-          end else begin
-            write_q[0].beat++;
-          end
+        wbeat_q.push_back('{wdata_i, wstrb_i, wlast_i, wdata_zero_seen});
+        wdata_zero_seen = 1'b0;
+      end
+
+      // beats meet their address in order, also when they came first
+      while (wbeat_q.size() > 0 && write_q.size() > 0) begin
+        burst_t b;
+        wbeat_t w;
+        longint unsigned addr;
+        b = write_q[0];
+        w = wbeat_q.pop_front();
+        addr = b.addr + 8 * b.beat;
+        if (last_wdom >= 0 && last_wdom != int'(b.id) && !w.zero_before)
+          fail("write data of both domains without a zero cycle between them");
+        last_wdom = b.id;
+        if (w.last != (b.beat == b.len)) fail($sformatf("wlast wrong on beat %0d", b.beat));
+        if (b.resp == RespOkay) store.write64(addr, w.data, w.strb);
+        store.wbeats.push_back('{cycle, addr, w.data, w.strb, b.id});
+        if (b.beat == b.len) begin
+          b.ready_at = cycle + cfg.latency;
+          resp_q.push_back(b);
+          void'(write_q.pop_front());
+        end else begin
+          write_q[0].beat++;
         end
       end
       awready_o <= !cfg.aw_hold && coin(cfg.aw_ready_pct);
-      wready_o <= (write_q.size() > 0) && coin(cfg.w_ready_pct);
+      wready_o <= (write_q.size() > 0 || cfg.early_w) && wbeat_q.size() < MaxEarlyBeats
+          && coin(cfg.w_ready_pct);
 
       // write response
       if (bvalid_o && bready_i) begin
@@ -294,7 +310,7 @@ module dpk_tb_axi_mem
   end
 
   function automatic int unsigned outstanding();
-    return read_q.size() + write_q.size() + resp_q.size();
+    return read_q.size() + write_q.size() + resp_q.size() + wbeat_q.size();
   endfunction
 
 endmodule

@@ -219,6 +219,7 @@ package dpk_tb_pkg;
     bit interleave = 0;
     bit ar_hold = 0;
     bit rready_high = 1;
+    bit early_w = 0;
     bit aw_hold = 0;
     longint unsigned err_lo = 0;
     longint unsigned err_hi = 0;
@@ -233,6 +234,7 @@ package dpk_tb_pkg;
       latency = 1;
       interleave = 0;
       rready_high = 1;
+      early_w = 0;
     endfunction
 
     function void backpressure(int unsigned pct);
@@ -244,6 +246,7 @@ package dpk_tb_pkg;
       latency = 3;
       interleave = 1;
       rready_high = 0;
+      early_w = 1;
     endfunction
   endclass
 
