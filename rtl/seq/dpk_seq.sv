@@ -135,7 +135,7 @@ module dpk_seq
       StReset:  state_d = StClear;
       StIdle: begin
         if (alarm_i && !alarm_seen_q) state_d = StClear;
-        else if (host_seq_start_i) state_d = StSeed;
+        else if (host_seq_start_i) state_d = job_unbuilt ? StReport : StSeed;
       end
       StSeed:   state_d = stop_now ? StDrain : StReseed;
       StReseed: begin
@@ -164,6 +164,11 @@ module dpk_seq
     if (!rst_ni) state_q <= StReset;
     else if (state_d != state_q) state_q <= state_d;
   end
+
+  // encapsulation, decapsulation and the hiding mode have no program yet, so such a job ends with
+  // DESC at once, before any datapath activity
+  logic job_unbuilt;
+  assign job_unbuilt = (host_seq_desc_i.opcode != OpKeygen) || host_seq_desc_i.hiding;
 
   // job registers, loaded at admission only
   logic job_load;
