@@ -1237,6 +1237,9 @@ and ciphertext RAMs hold public data and are cleared only after reset and after 
 Known issues
 ------------
 
+* Encapsulation, decapsulation and the hiding mode are not built. A descriptor with opcode 2 or 3, or
+  with HIDING set, that passes the admission checks completes with DESC, without datapath activity and
+  without taking entropy. The key port stays idle.
 * Byte layouts are fixed as described under Byte layouts. Programmable layouts are not yet provided.
 * For k <= 8 the message is drawn as W = 1 word, and its two shares come from adjacent entropy words.
   The HQC parameter sets use k of 16 or more.
