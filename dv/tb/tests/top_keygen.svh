@@ -249,7 +249,8 @@
     wait_cpl(ctx, cpl, 200000);
     expect_cpl(cpl, ctx, 32'hE7_0003, StOk, OpKeygen, slot, "distinct words at cutoff 0");
 
-    // at cutoff 2 a pair trips the test unless its second word opens share 1 of a draw
+    // at cutoff 2, and 1 acting as 2, a pair trips the test unless its second word opens share 1
+    // of a draw
     begin
       logic [63:0] result[$];
       int unsigned entropy_used;
@@ -260,6 +261,9 @@
         u_entropy.cfg.copy_index = copies[i];
         keygen_job(ctx, 0, 32'hE7_0010 + copies[i], expected[i], result, entropy_used);
       end
+      reg_write(RegEntropyCutoff, 32'd1);
+      u_entropy.cfg.copy_index = 30;
+      keygen_job(ctx, 0, 32'hE7_0020, StEntropy, result, entropy_used);
       u_entropy.cfg.copy_index = 0;
     end
     reg_write(RegEntropyCutoff, 32'd16);
