@@ -6,6 +6,8 @@ module dpk_p4_chk
     input logic                               rst_ni,
     input logic                               seq_mul_en_i,
     input logic                               seq_mul_clear_i,
+    input logic                               seq_mul_start_i,
+    input logic                               mul_prng_draw_o,
     input logic                               ctrl_advance,
     input logic [    MaxLanes-1:0]            ctrl_lane,
     input logic [RandMulMaskW-1:0]            prng_mask_word,
@@ -19,6 +21,7 @@ module dpk_p4_chk
 
   logic clear;
   logic [MaskWords-1:0][WordW-1:0] drawn_q;
+  logic [MaskWords-1:0] fresh_q;
   logic [1:0][WordW-1:0] combined_q;
   logic [WordW-1:0] combined;
   logic [MaskWords-1:0] active_words;
@@ -33,25 +36,41 @@ module dpk_p4_chk
     for (int k = 0; k < MaskWords; k++) active_words[k] = ctrl_lane[(k+1)/2];
   end
 
-  // words of the advances so far, newest first
+  // words drawn so far, newest first, and whether they were drawn in the running job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drawn_q <= '0;
-      combined_q <= '0;
+      fresh_q <= '0;
     end else if (clear) begin
       drawn_q <= '0;
+      fresh_q <= '0;
+    end else begin
+      if (mul_prng_draw_o) drawn_q <= {drawn_q[MaskWords-2:0], prng_mask_word};
+      if (seq_mul_en_i && seq_mul_start_i) fresh_q <= '0;
+      else if (mul_prng_draw_o) fresh_q <= {fresh_q[MaskWords-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      combined_q <= '0;
+    end else if (clear) begin
       combined_q <= '0;
     end else if (ctrl_advance) begin
-      drawn_q <= {drawn_q[MaskWords-2:0], prng_mask_word};
       combined_q <= {combined_q[0], combined};
     end
   end
 
-  // branch r takes the word of the advance 2r steps before its own
+  // branch r takes the word drawn 2r draws before its own. Inside a sweep every draw is an
+  // advance, so that is the word of the advance 2r steps earlier. No tap reads a word of an
+  // earlier job or a cleared word.
   for (genvar r = 0; r < MaxLanes; r++) begin : g_tap
     a_tap :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_advance && ctrl_lane[r] |-> mask_branch_word[r] == drawn_q[2*r]);
+    a_tap_fresh :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_advance && ctrl_lane[r] |-> fresh_q[2*r]);
     a_tap_dark :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !ctrl_lane[r] |-> mask_branch_word[r] == '0);
@@ -62,12 +81,14 @@ module dpk_p4_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctrl_advance |-> mask_wr_word == combined_q[1]);
 
-  // the shift register moves on every advance and only then
-  a_shift_every_advance :
+  // the shift register moves on every draw and only then, and every advance is a draw
+  a_shift_every_draw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ctrl_advance && !clear |-> shift_en == active_words);
-  a_shift_only_advance :
+    mul_prng_draw_o && !clear |-> shift_en == active_words);
+  a_shift_only_draw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !ctrl_advance && !clear |-> shift_en == '0);
+    !mul_prng_draw_o && !clear |-> shift_en == '0);
+  a_advance_draws :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_advance |-> mul_prng_draw_o);
 
 endmodule

@@ -133,6 +133,7 @@ module dpk_mul
       .seq_mul_en_i       (seq_mul_en_i),
       .seq_mul_clear_i    (seq_mul_clear_i),
       .ctrl_mask_lane_i   (ctrl_lane),
+      .ctrl_mask_shift_i  (mul_prng_draw_o),
       .ctrl_mask_advance_i(ctrl_advance),
       .prng_mask_word_i   (prng_mask_word),
       .mask_branch_word_o (mask_branch_word),
@@ -162,11 +163,12 @@ module dpk_mul
     );
   end
 
-  // share 0 takes the branch words, share 1 their combined masks
+  // share 0 takes the words of the active branches, share 1 their combined masks. An idle
+  // branch keeps its last word from a job with more lanes, so it is left out here.
   always_comb begin
     branch_wr_sum = '0;
     for (int r = 0; r < MaxLanes; r++) begin
-      branch_wr_sum = branch_wr_sum ^ branch_wr_word[r];
+      if (ctrl_lane[r]) branch_wr_sum = branch_wr_sum ^ branch_wr_word[r];
     end
   end
 

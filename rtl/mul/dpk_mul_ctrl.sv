@@ -56,6 +56,10 @@ module dpk_mul_ctrl
   logic [8:0] chunk_q;
   logic first_q;
   logic kick_q;
+  logic [2:0] prime_q;
+  logic primed;
+  logic prime_en;
+  logic draw;
   logic [StepW-1:0] step_q;
   logic job_en;
   logic chunk_en;
@@ -127,7 +131,7 @@ module dpk_mul_ctrl
     state_d = state_q;
     unique case (state_q)
       CtrlIdle:  if (start) state_d = CtrlWait;
-      CtrlWait:  if (prep_ctrl_ready_i) state_d = CtrlLoad;
+      CtrlWait:  if (prep_ctrl_ready_i && primed) state_d = CtrlLoad;
       CtrlLoad:  state_d = CtrlSetup;
       CtrlSetup: state_d = CtrlSweep;
       CtrlSweep: if (sweep_end) state_d = last_chunk ? CtrlDone : CtrlBound;
@@ -175,6 +179,18 @@ module dpk_mul_ctrl
     end
   end
 
+  // the mask shift register is filled with words of this job before the first sweep
+  assign primed   = (prime_q == 3'(MaskWords));
+  assign prime_en = seq_mul_en_i && (seq_mul_clear_i || start || (draw && !primed));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prime_q <= '0;
+    end else if (prime_en) begin
+      prime_q <= (seq_mul_clear_i || start) ? '0 : prime_q + 3'd1;
+    end
+  end
+
   // sweep step
   assign step_en = seq_mul_en_i && (seq_mul_clear_i || (state_q == CtrlSetup) || advance);
 
@@ -209,7 +225,9 @@ module dpk_mul_ctrl
   assign ctrl_prep_start_o = seq_mul_en_i && kick_q;
 
   assign mul_seq_done_o = seq_mul_en_i && (state_q == CtrlDone);
-  assign mul_prng_draw_o = go && ((state_q == CtrlSweep) || prep_ctrl_aux_busy_i);
+  assign draw = go && ((state_q == CtrlSweep) || prep_ctrl_aux_busy_i
+                      || ((state_q == CtrlWait) && !primed));
+  assign mul_prng_draw_o = draw;
   assign mul_prng_boundary_o = seq_mul_en_i && (state_q == CtrlBound);
   assign mul_conv_stall_o = !(seq_mul_en_i && prng_mul_valid_i);
 

@@ -7,6 +7,7 @@ module dpk_mul_mask
     input  logic                               seq_mul_en_i,
     input  logic                               seq_mul_clear_i,
     input  logic [    MaxLanes-1:0]            ctrl_mask_lane_i,
+    input  logic                               ctrl_mask_shift_i,
     input  logic                               ctrl_mask_advance_i,
     input  logic [RandMulMaskW-1:0]            prng_mask_word_i,
     output logic [    MaxLanes-1:0][WordW-1:0] mask_branch_word_o,
@@ -20,10 +21,11 @@ module dpk_mul_mask
   logic [WordW-1:0] sigma_out_q;
   logic sigma_en;
 
-  // shift register, only the words the active lanes tap are clocked
+  // shift register, moved by every draw so that no word outlives the job that drew it. Only
+  // the words the active lanes tap are clocked.
   for (genvar k = 0; k < MaskWords; k++) begin : g_shift
     assign shift_en[k] = seq_mul_en_i
-                       && (seq_mul_clear_i || (ctrl_mask_advance_i && ctrl_mask_lane_i[(k+1)/2]));
+                       && (seq_mul_clear_i || (ctrl_mask_shift_i && ctrl_mask_lane_i[(k+1)/2]));
 
     if (k == 0) begin : g_head
       always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -53,6 +53,8 @@ bind dpk_mul dpk_p4_chk u_p4_chk (
     .rst_ni          (rst_ni),
     .seq_mul_en_i    (seq_mul_en_i),
     .seq_mul_clear_i (seq_mul_clear_i),
+    .seq_mul_start_i (seq_mul_start_i),
+    .mul_prng_draw_o (mul_prng_draw_o),
     .ctrl_advance    (ctrl_advance),
     .ctrl_lane       (ctrl_lane),
     .prng_mask_word  (prng_mask_word),

@@ -154,6 +154,8 @@ module dpk_mul_tb;
   int unsigned stall_mode;
   int unsigned jobs;
   int unsigned clear_mid;
+  int unsigned then_lanes;
+  logic relane;
   logic aux_forced;
   logic [RandMulAuxW-1:0] aux_value;
   int unsigned n;
@@ -463,6 +465,7 @@ module dpk_mul_tb;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 1;
     if (!$value$plusargs("clear_mid=%d", clear_mid)) clear_mid = 0;
     use_conv_rtl = $test$plusargs("conv_rtl");
+    relane = $value$plusargs("then_lanes=%d", then_lanes);
     aux_forced = $value$plusargs("aux=%d", aux_value);
 
     file = $fopen({case_dir, "/params.txt"}, "r");
@@ -520,6 +523,16 @@ module dpk_mul_tb;
     target = ((omega + (1 << lanes_log2) - 1) >> lanes_log2) * (m + 11) + 4 * (1 << lanes_log2) + 40;
     $display("LATENCY n %0d omega %0d lanes %0d average %0d target %0d", n, omega, 1 << lanes_log2,
              total_cycles / 64'(jobs), target);
+
+    // one more job at another lane count, with no clear in between
+    if (relane) begin
+      lanes_log2 = then_lanes;
+      seq_all_param.lanes_log2 = LaneW'(lanes_log2);
+      load_rams();
+      run_job(jobs, cycles);
+      check_product(jobs);
+      $display("LATENCY job %0d cycles %0d at %0d lanes", jobs, cycles, 1 << lanes_log2);
+    end
 
     errors += conv_errors + conv_mismatches;
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
