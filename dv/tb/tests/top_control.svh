@@ -118,7 +118,24 @@
     wait_cycles(4);
     if (irq !== 1'b0) fail("irq_o high after the clear with IRQ_EN low");
 
+    // reset clears a latched alarm once the input is low
+    alarm = 1'b1;
+    wait_cycles(10);
+    reg_expect(RegStatus, 32'h1, 32'h1, "alarm latched before the reset");
+    reset_len = 4;
+    reset_at = cycle + 5;
+    wait (rst_n == 1'b0);
+    alarm = 1'b0;
+    wait (rst_n == 1'b1);
+    reg_expect(RegStatus, 32'h0, 32'h3, "alarm state after reset");
+    reg_expect(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after reset");
+    ctx_open(1, 8, 8);
+    post(1, quick_desc(1, 32'hA1A0_0010), slot);
+    wait_cpl(1, cpl);
+    expect_cpl(cpl, 1, 32'hA1A0_0010, StDesc, 0, slot, "job after reset without a clear");
+
     // alarm during the zeroization that follows reset
+    reset_len = 4;
     reset_at = cycle + 10;
     wait (rst_n == 1'b0);
     wait (rst_n == 1'b1);

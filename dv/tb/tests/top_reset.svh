@@ -67,5 +67,21 @@
       check_shell_traffic(mark, "after reset");
       if (key_valid) fail("key port valid after reset");
     end
-    if (reset_count != 5) fail($sformatf("%0d resets seen, expected 5", reset_count));
+
+    // a second reset during the zeroization that follows the first
+    reset_len = 4;
+    reset_at = cycle + 5;
+    wait (rst_n == 1'b0);
+    wait (rst_n == 1'b1);
+    wait_cycles(3);
+    reg_expect(RegStatus, 32'h8, 32'h8, "zeroizing after reset");
+    reset_len = 4;
+    reset_at = cycle + 2;
+    wait (rst_n == 1'b0);
+    wait (rst_n == 1'b1);
+    ctx_open(6, 8, 8);
+    post(6, quick_desc(6, 32'hE600_0000), slot);
+    wait_cpl(6, cpl, 40000);
+    expect_cpl(cpl, 6, 32'hE600_0000, StDesc, 0, 0, "job after a reset during zeroization");
+    if (reset_count != 7) fail($sformatf("%0d resets seen, expected 7", reset_count));
   endtask
