@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each mutant of the given units to a copy of the tree and run its catching test."""
 import shutil
+from concurrent.futures import ThreadPoolExecutor
 import subprocess
 import sys
 from pathlib import Path
@@ -10,6 +11,8 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVED = ROOT / "dv/mutants/waived.tsv"
 WORK = ROOT / "build/mutants"
 COPY = ["rtl", "dv", "tools", "Makefile"]
+WORKERS = 2
+TIMEOUT = 1200
 
 
 def build_ok(tree):
@@ -36,6 +39,38 @@ def make_tree(name):
     return tree
 
 
+def run_one(row, waived):
+    mid, unit, path, line, kind, op, old, new, test = row
+    tree = make_tree(mid)
+    target = tree / path
+    lines = target.read_text().splitlines(keepends=True)
+    n = int(line) - 1
+    if n >= len(lines) or lines[n].strip() != old:
+        # a line that moved is followed, a line that is gone or repeated stops the run
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            print(f"{mid}: {path} no longer holds '{old}' exactly once")
+            return mid, False
+        n = matches[0]
+    lines[n] = lines[n].replace(old, new, 1)
+    target.write_text("".join(lines))
+    if not build_ok(tree):
+        print(f"{mid}: the mutant does not build; remove its row with a note")
+        return mid, False
+    # a wall-clock time-out is no kill, only a failing test is
+    try:
+        result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True,
+                                timeout=TIMEOUT)
+        killed = result.returncode != 0
+        status = "killed" if killed else ("waived" if mid in waived else "SURVIVED")
+    except subprocess.TimeoutExpired:
+        killed = False
+        status = "TIMED OUT"
+    print(f"{mid} {unit} {path}:{line} {op}: {status}", flush=True)
+    shutil.rmtree(tree)
+    return mid, killed or (status == "waived")
+
+
 def main():
     units = sys.argv[1:]
     rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
@@ -47,36 +82,16 @@ def main():
         sys.exit(f"no mutants in the table for {' '.join(units)}")
     # every catching test must pass on an unchanged copy first
     for test in sorted({r[8] for r in rows}):
-        tree = make_tree("baseline")
+        tree = make_tree(f"baseline-{test}")
         result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True)
         if result.returncode != 0:
             print(result.stdout[-3000:], result.stderr[-3000:])
             sys.exit(f"baseline {test} fails on an unchanged copy")
         shutil.rmtree(tree)
 
-    survivors = []
-    for mid, unit, path, line, kind, op, old, new, test in rows:
-        tree = make_tree(mid)
-        target = tree / path
-        lines = target.read_text().splitlines(keepends=True)
-        n = int(line) - 1
-        if n >= len(lines) or lines[n].strip() != old:
-            # a line that moved is followed, a line that is gone or repeated stops the run
-            matches = [i for i, text in enumerate(lines) if text.strip() == old]
-            if len(matches) != 1:
-                sys.exit(f"{mid}: {path} no longer holds '{old}' exactly once")
-            n = matches[0]
-        lines[n] = lines[n].replace(old, new, 1)
-        target.write_text("".join(lines))
-        if not build_ok(tree):
-            sys.exit(f"{mid}: the mutant does not build; remove its row with a note")
-        result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True)
-        killed = result.returncode != 0
-        status = "killed" if killed else ("waived" if mid in waived else "SURVIVED")
-        print(f"{mid} {unit} {path}:{line} {op}: {status}")
-        if not killed and mid not in waived:
-            survivors.append(mid)
-        shutil.rmtree(tree)
+    with ThreadPoolExecutor(max_workers=WORKERS) as pool:
+        results = list(pool.map(lambda row: run_one(row, waived), rows))
+    survivors = [mid for mid, ok in results if not ok]
     if survivors:
         sys.exit(f"surviving mutants: {' '.join(survivors)}")
     print(f"PASS mutants {' '.join(units)}")
