@@ -41,10 +41,10 @@ module dpk_mul_rand_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !conv_window |-> mul_conv_submodn_rand_o == '0);
 
-  // every drawn mask word enters the shift register, and nothing else takes it
+  // a mask word enters the shift register only when drawn, and nothing else takes it
   a_mask_on_draw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !seq_mul_clear_i |-> mask_take == (mul_prng_draw_o && seq_mul_en_i));
+    mask_take && !seq_mul_clear_i |-> mul_prng_draw_o && seq_mul_en_i);
   a_advance_takes_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctrl_advance && !seq_mul_clear_i |-> mask_take);

@@ -22,6 +22,8 @@ module dpk_p4_chk
   logic clear;
   logic [MaskWords-1:0][WordW-1:0] drawn_q;
   logic [MaskWords-1:0] fresh_q;
+  int unsigned job_draws_q;
+  logic shift;
   logic [1:0][WordW-1:0] combined_q;
   logic [WordW-1:0] combined;
   logic [MaskWords-1:0] active_words;
@@ -36,7 +38,20 @@ module dpk_p4_chk
     for (int k = 0; k < MaskWords; k++) active_words[k] = ctrl_lane[(k+1)/2];
   end
 
-  // words drawn so far, newest first, and whether they were drawn in the running job
+  // the first words drawn in a job fill the register, after that only advances move it
+  assign shift = ctrl_advance || (mul_prng_draw_o && (job_draws_q < MaskWords));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_draws_q <= 0;
+    end else if (clear || (seq_mul_en_i && seq_mul_start_i)) begin
+      job_draws_q <= 0;
+    end else if (mul_prng_draw_o && job_draws_q < MaskWords) begin
+      job_draws_q <= job_draws_q + 1;
+    end
+  end
+
+  // words taken so far, newest first, and whether they were drawn in the running job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drawn_q <= '0;
@@ -45,9 +60,9 @@ module dpk_p4_chk
       drawn_q <= '0;
       fresh_q <= '0;
     end else begin
-      if (mul_prng_draw_o) drawn_q <= {drawn_q[MaskWords-2:0], prng_mask_word};
+      if (shift) drawn_q <= {drawn_q[MaskWords-2:0], prng_mask_word};
       if (seq_mul_en_i && seq_mul_start_i) fresh_q <= '0;
-      else if (mul_prng_draw_o) fresh_q <= {fresh_q[MaskWords-2:0], 1'b1};
+      else if (shift) fresh_q <= {fresh_q[MaskWords-2:0], 1'b1};
     end
   end
 
@@ -61,9 +76,8 @@ module dpk_p4_chk
     end
   end
 
-  // branch r takes the word drawn 2r draws before its own. Inside a sweep every draw is an
-  // advance, so that is the word of the advance 2r steps earlier. No tap reads a word of an
-  // earlier job or a cleared word.
+  // branch r takes the word of the advance 2r steps earlier, and no tap reads a word of an
+  // earlier job or a cleared word
   for (genvar r = 0; r < MaxLanes; r++) begin : g_tap
     a_tap :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -81,14 +95,13 @@ module dpk_p4_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctrl_advance |-> mask_wr_word == combined_q[1]);
 
-  // the shift register moves on every draw and only then, and every advance is a draw
-  a_shift_every_draw :
+  // the shift register moves on exactly those cycles, each one a draw
+  a_shift_when_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mul_prng_draw_o && !clear |-> shift_en == active_words);
-  a_shift_only_draw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !mul_prng_draw_o && !clear |-> shift_en == '0);
-  a_advance_draws :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_advance |-> mul_prng_draw_o);
+    shift && !clear |-> shift_en == active_words);
+  a_shift_only_when_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !shift && !clear |-> shift_en == '0);
+  a_shift_draws :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shift |-> mul_prng_draw_o);
 
 endmodule

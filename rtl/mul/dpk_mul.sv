@@ -41,6 +41,7 @@ module dpk_mul
   logic [NW-1:0] ctrl_cand_mask;
   logic ctrl_go;
   logic ctrl_advance;
+  logic ctrl_mask_shift;
   logic [StepW-1:0] ctrl_step;
   logic ctrl_load;
   logic ctrl_setup;
@@ -88,6 +89,7 @@ module dpk_mul
       .ctrl_cand_mask_o    (ctrl_cand_mask),
       .ctrl_go_o           (ctrl_go),
       .ctrl_advance_o      (ctrl_advance),
+      .ctrl_mask_shift_o   (ctrl_mask_shift),
       .ctrl_step_o         (ctrl_step),
       .ctrl_load_o         (ctrl_load),
       .ctrl_setup_o        (ctrl_setup),
@@ -133,7 +135,7 @@ module dpk_mul
       .seq_mul_en_i       (seq_mul_en_i),
       .seq_mul_clear_i    (seq_mul_clear_i),
       .ctrl_mask_lane_i   (ctrl_lane),
-      .ctrl_mask_shift_i  (mul_prng_draw_o),
+      .ctrl_mask_shift_i  (ctrl_mask_shift),
       .ctrl_mask_advance_i(ctrl_advance),
       .prng_mask_word_i   (prng_mask_word),
       .mask_branch_word_o (mask_branch_word),

@@ -22,6 +22,7 @@ module dpk_mul_ctrl
     output logic         [        NW-1:0] ctrl_cand_mask_o,
     output logic                          ctrl_go_o,
     output logic                          ctrl_advance_o,
+    output logic                          ctrl_mask_shift_o,
     output logic         [     StepW-1:0] ctrl_step_o,
     output logic                          ctrl_load_o,
     output logic                          ctrl_setup_o,
@@ -228,6 +229,10 @@ module dpk_mul_ctrl
   assign draw = go && ((state_q == CtrlSweep) || prep_ctrl_aux_busy_i
                       || ((state_q == CtrlWait) && !primed));
   assign mul_prng_draw_o = draw;
+
+  // the mask register moves on the first draws of a job and then on advances only, so two
+  // advances in a row always take neighbouring words, also across a chunk boundary
+  assign ctrl_mask_shift_o = advance || (draw && !primed);
   assign mul_prng_boundary_o = seq_mul_en_i && (state_q == CtrlBound);
   assign mul_conv_stall_o = !(seq_mul_en_i && prng_mul_valid_i);
 

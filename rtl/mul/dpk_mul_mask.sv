@@ -21,8 +21,7 @@ module dpk_mul_mask
   logic [WordW-1:0] sigma_out_q;
   logic sigma_en;
 
-  // shift register, moved by every draw so that no word outlives the job that drew it. Only
-  // the words the active lanes tap are clocked.
+  // shift register, only the words the active lanes tap are clocked
   for (genvar k = 0; k < MaskWords; k++) begin : g_shift
     assign shift_en[k] = seq_mul_en_i
                        && (seq_mul_clear_i || (ctrl_mask_shift_i && ctrl_mask_lane_i[(k+1)/2]));
