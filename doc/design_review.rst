@@ -4,8 +4,8 @@ Design review
 The plan for Dupion-KEM was reviewed before design work began, by reviewers who had taken no part in
 it and worked only from the requirements and the plan. Each finding is backed by a concrete case
 worked through the plan step by step. The plan was then fixed, and the table keeps each finding with
-its severity, the fix or the reason why there is none, and the test or run that covers it. Test names
-refer to the test plan, and "planned" marks a test of a part that is not built yet.
+its severity, the fix or the reason why there is none, and the make target that covers it.
+"Planned" marks a test of a part that is not built yet.
 
 First review
 ------------
@@ -26,7 +26,7 @@ First review
      - high
      - Right after h * r2 + r1, encapsulation writes u to memory and decapsulation folds the u'
        compare into the masked AND accumulator. Only then is the accumulator reused.
-     - ``top_encaps``, ``top_decaps`` at the HQC-3 and HQC-5 sizes, valid and tampered (planned)
+     - Planned with encapsulation and decapsulation at the HQC-3 and HQC-5 sizes, valid and tampered
    * - R2
      - With both share bursts of seed_dk in flight, memory returns share 0 word 0 and then share 1
        word 0 back to back, and one capture flop sees the transition between the shares. Seed shares
@@ -37,8 +37,9 @@ First review
        word j of a W-word secret comes W entropy words after share 0 word j (four for the seeds),
        and the capture register clears between words. The
        interface specification states what remains for the integrator on the read data bus.
-     - DMA and PRNG bound checkers, ``unit_dma_domains``, ``unit_prng_draw``, ``top_keygen``, and
-       secret loads in ``top_decaps`` (planned)
+     - DMA and PRNG bound checkers in ``make test-dma``, ``make test-prng`` and ``make test-kg``,
+       the memory model's domain checks in ``make test-top-keygen``. Secret loads in decapsulation
+       are planned.
    * - R3
      - The reseed limit is reached in the middle of a sweep. Holding the mask shift register for the
        24-word reseed breaks property P4 as written, and shifting without fresh words would reuse
@@ -46,7 +47,8 @@ First review
      - medium
      - A due reseed waits for the next step or chunk boundary. P4 is stated over the multiplier's
        advance enable.
-     - ``unit_prng_reseed``, ``top_reseed_stall`` with the P4 checker on
+     - ``make test-prng`` (due reseed held to a boundary), ``make test-kg-reseed`` and
+       ``make test-kg-backpressure`` (reseeds and entropy stalls in the sweep, P4 checker on)
    * - R4
      - ``rst_ni`` pulses after 7 of 16 W beats of a burst, with reads outstanding, while the
        interconnect keeps running. Stale R beats and the missing W beats of the old burst corrupt the
@@ -54,35 +56,37 @@ First review
      - high
      - ``rst_ni`` is ARESETn of both AXI interfaces and the interconnect is reset with the block. The
        interface specification states what is lost.
-     - ``top_reset`` in mid-traffic with the bus models reset together, then an access in the first
+     - ``make test-top-reset`` and ``make test-kg-reset`` in mid-traffic with the bus models reset
+       together, then an access in the first
        cycle after reset
    * - R5
      - Hiding at m = 13 with t1 = 5 and j = 7 gives t2 = 5 + 6 + 7 mod 13 = t1, and one segment is
        empty or each word is swept twice. Such a case exists for each m up to 14.
      - medium
      - A job that asks for hiding with m below 16 fails with PARAM.
-     - ``top_param_err`` for the PARAM case, ``unit_mul_hiding_sweep`` and the sweep proof at m = 16
-       with t1 = m - 1 and j = 7 (planned)
+     - ``make test-host`` and ``make test-top-param-err`` for the PARAM case. The hiding sweep and
+       its proof at m = 16 with t1 = m - 1 and j = 7 are planned.
    * - R6
      - With one compare per coefficient RAM read, the duplicate checks of r2, e and r1 alone need
        8,325 compares against a budget row of 3,500 cycles.
      - medium
      - The checks keep a bank of four candidates in flops and compare the whole bank against each
        RAM word read. The budget rows were recomputed.
-     - ``unit_samp_rate``, ``top_decaps_cycles`` at the smallest pair against 75,000 cycles (planned)
+     - ``make test-samp`` (y alone at the smallest pair in 1,461 cycles). The decapsulation cycle
+       count against 75,000 is planned.
    * - R7
      - The reset and alarm synchronizers sat outside dpk_host and are clocked while the block is
        idle, so the idle target fails by construction.
      - medium
      - Both synchronizers are placed in dpk_host.
-     - ``top_idle``
+     - ``make test-top-idle``
    * - R8
      - A masked argmax kept as a running maximum has about 21 registered stages inside its loop. At
        128 candidates per codeword that is about 124,000 cycles for 46 codewords.
      - medium
      - A pairwise tournament with one masked comparator per tree level, overlapped with the
        conversion of the next codeword.
-     - ``unit_rm_decode``, ``top_decaps_cycles`` (planned)
+     - Planned with the Reed-Muller decoder and decapsulation.
    * - R9
      - Hiding needs a select bit every cycle and t1 and j every chunk, but the multiplier's field had
        no bits for t1 and j, and an 82nd bit would break the 81-bit figure of the requirements.
@@ -90,7 +94,8 @@ First review
      - The 17 auxiliary bits are shared in time between SubModN, the s_A^(1) sampler, the t1 and j
        sampler and a buffer of hiding select bits. The multiplier draws at most 81 bits per cycle
        with and without hiding.
-     - ``unit_mul_rand_bits`` at 1 and 2 lanes, at 4 lanes and with hiding (planned)
+     - ``make test-mul`` (randomness checker at 1, 2 and 4 lanes) and ``make test-top-keygen``
+       (peak bits per cycle printed). Hiding is planned.
    * - R10
      - Read literally, "every random bit is used once" fails on the stride-two taps (mask word rho_c
        feeds four branches over seven cycles and the combined word sigma) and on the blinding bits
@@ -98,7 +103,7 @@ First review
      - medium
      - The rule is that every mask word, as the masked HQC paper defines it, is used once. The two
        reuses above are listed and no other is allowed.
-     - P4 checker and randomness-use checker, ``unit_mul_mask_use``
+     - P4 checker and randomness-use checker in ``make test-mul`` and ``make test-kg``
    * - R11
      - Key generation's first step (entropy into the scratch), the load of c in decapsulation and
        Encode(m) have no route, and a squeeze into SampleFixedWeightVect$ needs three units in one
@@ -106,7 +111,7 @@ First review
      - medium
      - The entropy draw, the ciphertext RAM and the Reed-Solomon encoder are stream endpoints, and a
        step can enable any set of units.
-     - ``top_keygen``, ``top_encaps`` and ``top_decaps`` (planned)
+     - ``make test-top-keygen`` and ``make test-kg``. Encapsulation and decapsulation are planned.
 
 Second review
 -------------
@@ -129,14 +134,14 @@ A second review of the plan worked five more cases through it. All five held.
      - high
      - K_bar = J(H(ek) || sigma || c), with c = u || v || salt as held in the ciphertext RAM and the
        scratch.
-     - ``top_decaps_reject`` (planned)
+     - Planned with decapsulation. The rule is in the specification and the reference model.
    * - S2
      - ek was read twice, once for H(ek) and once to load s. A bus master that rewrites s between the
        two reads makes the job use an s that H(ek) never covered.
      - high
      - ek is read once. Its words go to an internal public RAM while H(ek) absorbs them, seed_ek is
        kept in the scratch, and s is loaded from the internal copy.
-     - ``top_encaps_ek_rewrite``, ``top_decaps_ek_rewrite`` (planned)
+     - Planned with encapsulation and decapsulation. The rule is in the specification.
    * - S3
      - The four-candidate duplicate check compared each candidate with the original values of the
        other bank members. When support[i] is replaced by i and support[i - 1] equals i, the
@@ -144,7 +149,7 @@ A second review of the plan worked five more cases through it. All five held.
      - high
      - Each candidate is resolved against the final values of the bank members above it (for
        SampleFixedWeightVect$, before it), including members just replaced or accepted.
-     - ``unit_samp_bank_collision``
+     - ``make test-samp`` (two equal samples in one bank)
    * - S4
      - The plan gave no outcome for a completion record due when the completion ring is full. Writing
        it would overwrite a record that firmware has not read, and holding it would stall all
@@ -152,9 +157,9 @@ A second review of the plan worked five more cases through it. All five held.
      - medium
      - Firmware advances a consumer index, CPL_HEAD. Admission skips a context with no free
        record, which stays pending without loss or error.
-     - ``top_cpl_full``
+     - ``make test-host`` and ``make test-top-cpl-full``
    * - S5
      - The requirements make byte layouts programmable, but the plan fixes one layout.
      - medium
      - Open. The fixed layout is specified and listed as a known issue.
-     - ``top_layouts`` (planned, once layouts are programmable)
+     - Planned, once layouts are programmable. Listed as a known issue.
