@@ -9,7 +9,8 @@ module dpk_seq_chk
   input logic          seq_host_done_o,
   input logic          seq_host_ready_o,
   input logic          host_seq_start_i,
-  input logic [3:0]    state_q
+  input logic [3:0]    state_q,
+  input logic          sweep_all_q
 );
 
   // clear and sweep states of the sequencer
@@ -38,10 +39,16 @@ module dpk_seq_chk
   a_done_not_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_host_done_o |-> !seq_host_ready_o);
 
-  // zeroization ends within the budget of the architecture
+  // zeroization at job end stays within the 1,100 cycles of the architecture's budget, and the
+  // sweep of every ram after reset or alarm covers the 2,048 words of the ciphertext ram
   a_zeroize_budget: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $rose(zeroizing) |-> ##[1:2100] !zeroizing);
+    $rose(zeroizing) && !sweep_all_q |-> ##[1:1100] !zeroizing);
+  a_zeroize_all_budget: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(zeroizing) && sweep_all_q |-> ##[1:2100] !zeroizing);
 
 endmodule
 
-bind dpk_seq dpk_seq_chk u_dpk_seq_chk (.*);
+bind dpk_seq dpk_seq_chk u_dpk_seq_chk (
+  .*,
+  .state_q(4'(state_q))
+);
