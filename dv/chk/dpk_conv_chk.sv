@@ -32,8 +32,10 @@ module dpk_conv_chk
 
   assign submodn_adv = seq_conv_en_i && !mul_conv_stall_i;
 
+  // a clear empties the pipeline, so it empties the record of requests too
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) request_age_q <= '0;
+    else if (seq_conv_en_i && seq_conv_clear_i) request_age_q <= '0;
     else if (submodn_adv)
       request_age_q <= {request_age_q[SubModNLatency-1:1], mul_conv_submodn_i.valid};
   end

@@ -77,9 +77,10 @@ module dpk_prng_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entropy_ready_o |-> (mode_q == PrngSeed || draw_fill) && !prng_seq_err_o && seq_prng_en_i);
 
+  // a word held while the unit is disabled is cleared on the next enabled cycle
   capture_clears_between_words_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      capture_full_q |=> !capture_full_q && (capture_q == '0));
+      capture_full_q && seq_prng_en_i |=> !capture_full_q && (capture_q == '0));
 
   capture_zero_when_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !capture_full_q |-> capture_q == '0);

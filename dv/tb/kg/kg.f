@@ -1,5 +1,6 @@
 +incdir+dv/tb
 +incdir+dv/tb/kg
+-f dv/chk/chk.f
 dv/tb/dpk_tb_pkg.sv
 dv/tb/dpk_tb_axil_driver.sv
 dv/tb/dpk_tb_axi_mem.sv

@@ -410,13 +410,11 @@
     reg_write(RegReseedLimit, 32'd0);
 
     for (int round = 0; round < 2; round++) begin
-      kg_script.delete();
+      if (kg_script.size() != 0) fail("scripted entropy left over from the last job");
       for (int i = 0; i < 24; i++) kg_script.push_back(mix64({$urandom, $urandom}));
       foreach (secrets[j]) kg_script.push_back(secrets[j]);
-      kg_script_on = 1'b1;
       kg_post(8, "kg_param_hqc1", jobs[round]);
       kg_collect(jobs[round], StOk, 100000, rec);
-      kg_script_on = 1'b0;
       if (rec.entropy_end - rec.entropy_start != 40)
         fail($sformatf("job took %0d entropy words, expected 40", rec.entropy_end - rec.entropy_start));
     end
