@@ -21,14 +21,17 @@ MUTANT_UNITS := host dma keccak prng conv samp mul
 -include dv/tb/kg/kg.mk
 
 
-.PHONY: ci all lint lint-verilator lint-slang test elab mutants venv clean
+.PHONY: ci all lint lint-verilator lint-slang test elab formal mutants venv clean
 
 all: lint test elab
 
 ci: venv
 	$(MAKE) lint elab
 	$(MAKE) -j2 test
+	$(MAKE) formal
 	$(MAKE) mutants
+
+formal: formal-mul
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/requirements.txt
