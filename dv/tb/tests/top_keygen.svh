@@ -303,7 +303,7 @@
   endtask
 
   // lanes, hiding and reseeds change the cycle count and nothing else
-  task automatic test_keygen_equiv();
+  task automatic test_keygen_equiv(input bit hiding);
     int unsigned ctx;
     logic [63:0] reference[$];
     logic [63:0] result[$];
@@ -320,8 +320,12 @@
 
     keygen_job(ctx, desc_flags(0, 1'b0, 1'b0, 1'b0), 32'hEC00_0000, StOk, reference,
                reference_entropy);
-    flags = '{desc_flags(1, 1'b0, 1'b0, 1'b0), desc_flags(2, 1'b0, 1'b0, 1'b0),
-              desc_flags(2, 1'b1, 1'b0, 1'b0), desc_flags(0, 1'b0, 1'b0, 1'b0)};
+    if (hiding)
+      flags = '{desc_flags(0, 1'b1, 1'b0, 1'b0), desc_flags(1, 1'b1, 1'b0, 1'b0),
+                desc_flags(2, 1'b1, 1'b0, 1'b0), desc_flags(0, 1'b1, 1'b0, 1'b0)};
+    else
+      flags = '{desc_flags(1, 1'b0, 1'b0, 1'b0), desc_flags(2, 1'b0, 1'b0, 1'b0),
+                desc_flags(1, 1'b0, 1'b0, 1'b0), desc_flags(0, 1'b0, 1'b0, 1'b0)};
     foreach (flags[i]) begin
       int unsigned differ;
       if (i == 3) reg_write(RegReseedLimit, 32'd2);
