@@ -294,6 +294,9 @@
     entropy_used = u_entropy.cfg.taken.size() - entropy_mark;
     result.delete();
     if (status != StOk) return;
+    if (entropy_used < PrngSeedWords + 16)
+      fail($sformatf("keygen with flags 0x%02h ended OK after %0d entropy words in %0d cycles",
+                     flags, entropy_used, cpl.cycles));
     if (!range_written(d.addr[1], ek_len)) fail("ek buffer not written in full");
     if (!range_written(d.addr[2], DkBytes) || !range_written(d.addr[3], DkBytes))
       fail("dk buffers not written in full");
