@@ -95,6 +95,11 @@ module dpk_seq
       .step_o  (step)
   );
 
+  // encapsulation, decapsulation and the hiding mode have no program yet, so such a job ends with
+  // DESC at once, before any datapath activity
+  logic job_unbuilt;
+  assign job_unbuilt = (host_seq_desc_i.opcode != OpKeygen) || host_seq_desc_i.hiding;
+
   // stop requests
   logic stop_alarm, stop_abort, stop_entropy, stop_dma;
   dpk_status_e stop_status;
@@ -164,11 +169,6 @@ module dpk_seq
     if (!rst_ni) state_q <= StReset;
     else if (state_d != state_q) state_q <= state_d;
   end
-
-  // encapsulation, decapsulation and the hiding mode have no program yet, so such a job ends with
-  // DESC at once, before any datapath activity
-  logic job_unbuilt;
-  assign job_unbuilt = (host_seq_desc_i.opcode != OpKeygen) || host_seq_desc_i.hiding;
 
   // job registers, loaded at admission only
   logic job_load;
