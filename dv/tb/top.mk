@@ -25,10 +25,10 @@ TOP_TESTS += test-top-keygen-model
 TOP_TESTS += test-top-alarm-record
 TOP_TESTS += test-top-alarm-response
 
-# a keygen with HIDING ends OK at once and writes neither ek nor dk
+# a keygen with HIDING ends OK at once with no entropy drawn and neither ek nor dk written
 TOP_TESTS_KNOWN_FAIL += test-top-keygen-hiding
 
-# encapsulation is not built yet, a valid descriptor ends with DESC
+# encapsulation is not built yet, the job ends OK with no entropy drawn and no outputs
 TOP_TESTS_KNOWN_FAIL += test-top-encaps
 
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
