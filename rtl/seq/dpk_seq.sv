@@ -210,7 +210,7 @@ module dpk_seq
     status_d  = status_q;
     if (job_load) begin
       status_en = 1'b1;
-      status_d  = StOk;
+      status_d  = job_unbuilt ? StDesc : StOk;
     end else if (stop_now) begin
       status_en = 1'b1;
       status_d  = stop_status;
