@@ -1,23 +1,5 @@
 +incdir+dv/tb
-dv/chk/dpk_axi_chk.sv
-dv/chk/dpk_axil_chk.sv
-dv/chk/dpk_conv_chk.sv
-dv/chk/dpk_dma_chk.sv
-dv/chk/dpk_fifo_chk.sv
-dv/chk/dpk_handshake_chk.sv
-dv/chk/dpk_host_chk.sv
-dv/chk/dpk_hpc3_chk.sv
-dv/chk/dpk_keccak_chk.sv
-dv/chk/dpk_mul_chk.sv
-dv/chk/dpk_mul_rand_chk.sv
-dv/chk/dpk_p2_chk.sv
-dv/chk/dpk_p4_chk.sv
-dv/chk/dpk_p5_chk.sv
-dv/chk/dpk_prng_chk.sv
-dv/chk/dpk_samp_chk.sv
-dv/chk/dpk_seq_chk.sv
-dv/unit/mul/dpk_mul_bind.sv
-dv/unit/prng/dpk_prng_bind.sv
+-f dv/chk/chk.f
 dv/tb/dpk_tb_pkg.sv
 dv/tb/dpk_tb_axil_driver.sv
 dv/tb/dpk_tb_axi_mem.sv
