@@ -1174,8 +1174,9 @@ The table gives the outcome wherever two requests can meet on one register, addr
    * - Register write while a job runs
      - Takes effect for later jobs. The job keeps its admission snapshot of the window, the ring
        slot addresses and the global PRNG settings.
-   * - Descriptor or parameter block rewritten in memory while the job runs
-     - No effect, both are read once at admission
+   * - Descriptor or parameter block rewritten in memory after admission
+     - Both are read once, right after admission. A rewrite before its read is seen, a rewrite after
+       it has no effect on the job.
    * - Input buffer rewritten in memory while the job runs
      - Each input is read once. A rewrite after its read has no effect, a rewrite before it is seen.
    * - Output buffers of one job overlapping each other
