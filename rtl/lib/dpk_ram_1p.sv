@@ -4,6 +4,7 @@ module dpk_ram_1p #(
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             cs_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
@@ -37,8 +38,9 @@ module dpk_ram_1p #(
     end
 
     // output select follows the last read only
-    always_ff @(posedge clk_i) begin
-      if (cs_i && !we_i) bank_sel_q <= bank_sel;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) bank_sel_q <= '0;
+      else if (cs_i && !we_i) bank_sel_q <= bank_sel;
     end
 
     assign rdata_o = bank_rdata[bank_sel_q];
@@ -63,8 +65,9 @@ module dpk_ram_1p #(
       if (cs_i && we_i) mem_q[addr_i] <= wdata_i;
     end
 
-    always_ff @(posedge clk_i) begin
-      if (cs_i && !we_i) rdata_q <= mem_q[addr_i];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rdata_q <= '0;
+      else if (cs_i && !we_i) rdata_q <= mem_q[addr_i];
     end
 
     assign rdata_o = rdata_q;

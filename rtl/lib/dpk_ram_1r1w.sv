@@ -4,6 +4,7 @@ module dpk_ram_1r1w #(
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             rd_cs_i,
     input  logic [AddrW-1:0] rd_addr_i,
     output logic [Width-1:0] rd_data_o,
@@ -42,8 +43,9 @@ module dpk_ram_1r1w #(
       );
     end
 
-    always_ff @(posedge clk_i) begin
-      if (rd_cs_i) rd_bank_sel_q <= rd_bank_sel;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rd_bank_sel_q <= '0;
+      else if (rd_cs_i) rd_bank_sel_q <= rd_bank_sel;
     end
 
     assign rd_data_o = bank_rdata[rd_bank_sel_q];

@@ -578,6 +578,7 @@ module dpk_top
       .Width(CoefW)
   ) u_coef0 (
       .clk_i  (clk_i),
+      .rst_ni (rst_n),
       .cs_i   (coef0_req.cs),
       .we_i   (coef0_req.we),
       .addr_i (coef0_req.addr),
@@ -590,6 +591,7 @@ module dpk_top
       .Width(CoefW)
   ) u_coef1 (
       .clk_i  (clk_i),
+      .rst_ni (rst_n),
       .cs_i   (coef1_req.cs),
       .we_i   (coef1_req.we),
       .addr_i (coef1_req.addr),
@@ -603,6 +605,7 @@ module dpk_top
         .Width(WordW)
     ) u_dense (
         .clk_i  (clk_i),
+        .rst_ni (rst_n),
         .cs_i   (dense_req[lane].cs),
         .we_i   (dense_req[lane].we),
         .addr_i (dense_req[lane].addr),
@@ -616,6 +619,7 @@ module dpk_top
       .Width(WordW)
   ) u_acc0 (
       .clk_i    (clk_i),
+      .rst_ni   (rst_n),
       .rd_cs_i  (acc0_rd.cs),
       .rd_addr_i(acc0_rd.addr),
       .rd_data_o(acc0_rdata),
@@ -629,6 +633,7 @@ module dpk_top
       .Width(WordW)
   ) u_acc1 (
       .clk_i    (clk_i),
+      .rst_ni   (rst_n),
       .rd_cs_i  (acc1_rd.cs),
       .rd_addr_i(acc1_rd.addr),
       .rd_data_o(acc1_rdata),
@@ -642,6 +647,7 @@ module dpk_top
       .Width(WordW)
   ) u_scratch0 (
       .clk_i  (clk_i),
+      .rst_ni (rst_n),
       .cs_i   (scratch0_req.cs),
       .we_i   (scratch0_req.we),
       .addr_i (scratch0_req.addr),
@@ -654,6 +660,7 @@ module dpk_top
       .Width(WordW)
   ) u_scratch1 (
       .clk_i  (clk_i),
+      .rst_ni (rst_n),
       .cs_i   (scratch1_req.cs),
       .we_i   (scratch1_req.we),
       .addr_i (scratch1_req.addr),
@@ -666,6 +673,7 @@ module dpk_top
       .Width(WordW)
   ) u_ct (
       .clk_i  (clk_i),
+      .rst_ni (rst_n),
       .cs_i   (ct_req.cs),
       .we_i   (ct_req.we),
       .addr_i (ct_req.addr),

@@ -6,6 +6,7 @@ module dpk_lib_ram_1p_bench #(
     parameter int unsigned Cycles = 4000
 ) (
     input  logic        clk_i,
+    input  logic        rst_ni,
     output int unsigned errors_o,
     output logic        done_o
 );
@@ -26,6 +27,7 @@ module dpk_lib_ram_1p_bench #(
       .Width(Width)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .cs_i   (cs),
       .we_i   (we),
       .addr_i (addr),

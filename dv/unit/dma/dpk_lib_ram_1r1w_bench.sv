@@ -5,6 +5,7 @@ module dpk_lib_ram_1r1w_bench #(
     parameter int unsigned Cycles = 4000
 ) (
     input  logic        clk_i,
+    input  logic        rst_ni,
     output int unsigned errors_o,
     output logic        done_o
 );
@@ -24,6 +25,7 @@ module dpk_lib_ram_1r1w_bench #(
       .Width(Width)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_cs_i  (rd_cs),
       .rd_addr_i(rd_addr),
       .rd_data_o(rd_data),

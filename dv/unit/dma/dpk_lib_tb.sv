@@ -21,6 +21,7 @@ module dpk_lib_tb;
       .Banks(4)
   ) u_dense (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .errors_o(errors[0]),
       .done_o  (done[0])
   );
@@ -31,6 +32,7 @@ module dpk_lib_tb;
       .Banks(8)
   ) u_ct (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .errors_o(errors[1]),
       .done_o  (done[1])
   );
@@ -41,6 +43,7 @@ module dpk_lib_tb;
       .Slices(2)
   ) u_coef (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .errors_o(errors[2]),
       .done_o  (done[2])
   );
@@ -50,6 +53,7 @@ module dpk_lib_tb;
       .Width(64)
   ) u_scratch (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .errors_o(errors[3]),
       .done_o  (done[3])
   );
@@ -59,6 +63,7 @@ module dpk_lib_tb;
       .Width(20)
   ) u_odd (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .errors_o(errors[4]),
       .done_o  (done[4])
   );
@@ -69,6 +74,7 @@ module dpk_lib_tb;
       .Banks(8)
   ) u_acc (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .errors_o(errors[5]),
       .done_o  (done[5])
   );
@@ -78,6 +84,7 @@ module dpk_lib_tb;
       .Width(48)
   ) u_small (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .errors_o(errors[6]),
       .done_o  (done[6])
   );

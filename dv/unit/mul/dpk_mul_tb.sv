@@ -88,6 +88,7 @@ module dpk_mul_tb;
       .Width(CoefW)
   ) u_coef0 (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .cs_i   (coef0_req.cs),
       .we_i   (coef0_req.we),
       .addr_i (coef0_req.addr),
@@ -100,6 +101,7 @@ module dpk_mul_tb;
       .Width(CoefW)
   ) u_coef1 (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .cs_i   (coef1_req.cs),
       .we_i   (coef1_req.we),
       .addr_i (coef1_req.addr),
@@ -115,6 +117,7 @@ module dpk_mul_tb;
         .Width(WordW)
     ) u_dense (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .cs_i   (dense_req[lane].cs),
         .we_i   (dense_req[lane].we),
         .addr_i (dense_req[lane].addr),
@@ -128,6 +131,7 @@ module dpk_mul_tb;
       .Width(WordW)
   ) u_acc0 (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_cs_i  (acc0_rd.cs),
       .rd_addr_i(acc0_rd.addr),
       .rd_data_o(acc0_rdata),
@@ -141,6 +145,7 @@ module dpk_mul_tb;
       .Width(WordW)
   ) u_acc1 (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .rd_cs_i  (acc1_rd.cs),
       .rd_addr_i(acc1_rd.addr),
       .rd_data_o(acc1_rdata),

@@ -87,8 +87,6 @@ Weaknesses found by review and by the tests:
 - The DMA issues a read burst only when its share domain's 32-word buffer has room for all of it, so
   eight reads are in flight only for bursts of up to four beats. Sixteen-beat bursts have two in
   flight.
-- The RAM wrappers do not reset the flop that selects the macro bank of the read data, so the read
-  data output is unknown after reset until the first read.
 - A one-word secret (k <= 8) takes its two shares from adjacent entropy words. The HQC parameter sets
   use k >= 16.
 - The entropy health test does not compare the first share-1 word of a secret draw with the word
