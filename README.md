@@ -26,7 +26,7 @@ alarm ->| regs, rings |   | program |   |   dpk_samp   dpk_mul x4   dpk_rm dpk_r
 ## Features
 
 Key generation runs end to end through the real ports at every HQC parameter set with one
-multiplier lane: the host admits the job, the sequencer draws seed_KEM and sigma as share pairs,
+multiplier lane, and at HQC-1 with two and four lanes: the host admits the job, the sequencer draws seed_KEM and sigma as share pairs,
 expands the seeds in the masked SHAKE256 engine, samples y and x with the masked
 SampleFixedWeightVect$, samples h with SampleVect, computes s = x + h*y in the masked sparse-dense
 multiplier, writes ek and the two dk share buffers, zeroizes and writes the completion record.
@@ -77,8 +77,8 @@ Features not built yet:
 - Byte layouts are fixed. The requirements make them programmable.
 - The internal public RAM that keeps the one read of ek (needed by encapsulation and decapsulation)
   is not in the RAM plan yet. At HQC-5 the ciphertext RAM cannot also hold that copy.
-- Two and four multiplier lanes are tested in the multiplier's own testbench only. The top-level
-  tests run one lane.
+- Two and four multiplier lanes are checked at the top level by one test (`make test-top-keygen-equiv`,
+  HQC-1, same result as one lane). The other top-level tests run one lane.
 - CI runs lint, elaboration, the tests, the multiplier sweep proof and the mutants. Coverage,
   synthesis of the full design, place and route and equivalence checking are not run.
 
