@@ -55,13 +55,13 @@ Each figure names the make target that measured it. Targets are the requirements
 | figure | measured | target | make target |
 |---|---|---|---|
 | multiplier latency, n = 17,669, omega = 66, C = 1, average of fixed seeds | 19,082 cycles (+0.16%) | 19,052 within 2% | `make test-mul` |
-| multiplier latency, n = 17,669, omega = 66, C = 4 (multiplier testbench) | 4,982 cycles (+0.57%) | 4,954 within 2% | `make test-mul` |
+| multiplier latency at C = 4 (multiplier testbench), the three HQC pairs | 4,982 / 14,388 / 30,182 cycles | 4,954 / 14,358 / 30,154 within 2% | `make test-mul` |
 | random bits drawn by the multiplier in one cycle | at most 81 | 81 (82 in the targets) | `make test-top-keygen`, `make test-mul` |
 | SHAKE256 block of 136 bytes, absorb and squeeze | 138 cycles | 170 | `make test-keccak` |
 | enabled cycles outside the host with empty rings, over 10,000 cycles | 0 | 0 | `make test-top-idle` |
 | zeroization at job end | within 1,100 cycles, asserted on every job | 1,100 | `make test-top-keygen`, `make test-kg` |
 | DMA throughput at zero wait | one beat per cycle each way | one beat per cycle | `make test-dma` |
-| key generation, admission to completion, one lane, HQC-1 / HQC-3 / HQC-5 | 26,329 / 69,775 / 138,478 cycles | none set | `make test-kg-basic`, `make test-kg-basic-hqc5` |
+| key generation, admission to completion, one lane, HQC-1 / HQC-3 / HQC-5 | 26,329 / 69,777 / 138,478 cycles | none set | `make test-kg-basic`, `make test-kg-basic-hqc5` |
 | decapsulation at the smallest pair | not measured, not built | 75,000 | none |
 
 ## Known issues
