@@ -72,7 +72,8 @@ Features not built yet:
   datapath activity. `make test-known-fail` runs `test-top-encaps`, which fails for this reason.
 - dpk_rm, dpk_rs and dpk_cmp are not built and not instantiated. The key port is driven idle and its
   ready input is unused.
-- The hiding mode of the multiplier is not built. Descriptors with HIDING end with DESC.
+- The hiding mode of the multiplier is not built. Descriptors with HIDING end with DESC, so
+  `test-top-keygen-hiding` in `make test-known-fail` fails.
 - SampleFixedWeightVect (for r2, e and r1) is not built.
 - Byte layouts are fixed. The requirements make them programmable.
 - The internal public RAM that keeps the one read of ek (needed by encapsulation and decapsulation)
