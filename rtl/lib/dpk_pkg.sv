@@ -307,6 +307,76 @@ package dpk_pkg;
     logic       secret;
   } dpk_draw_cmd_t;
 
+  // reed-muller and reed-solomon symbols, one bus per share domain, moving in lockstep
+  typedef struct packed {
+    logic       valid;
+    logic       last;
+    logic [7:0] data;
+  } dpk_sym_t;
+
+  typedef enum logic {
+    RmDecode = 1'b0,
+    RmEncode = 1'b1
+  } dpk_rm_mode_e;
+
+  typedef struct packed {dpk_rm_mode_e mode;} dpk_rm_cmd_t;
+
+  typedef enum logic {
+    RsDecode = 1'b0,
+    RsEncode = 1'b1
+  } dpk_rs_mode_e;
+
+  typedef struct packed {dpk_rs_mode_e mode;} dpk_rs_cmd_t;
+
+  // byte layouts, parameter block words w12 to w15
+  localparam int unsigned LayoutOffW = 16;
+  localparam int unsigned HashFieldsMax = 5;
+  localparam int unsigned HashFieldW = 3;
+  localparam int unsigned FieldsH = 2;
+  localparam int unsigned FieldsG = 3;
+  localparam int unsigned FieldsJ = 5;
+  localparam int unsigned SeedBytesMax = 32;
+  localparam int unsigned SaltBytesMax = 16;
+  localparam int unsigned CtBytesMax = 16384;
+
+  // field codes of each hash input
+  localparam logic [HashFieldW-1:0] HFieldSeedEk = 3'd0;
+  localparam logic [HashFieldW-1:0] HFieldS = 3'd1;
+  localparam logic [HashFieldW-1:0] GFieldHashEk = 3'd0;
+  localparam logic [HashFieldW-1:0] GFieldMsg = 3'd1;
+  localparam logic [HashFieldW-1:0] GFieldSalt = 3'd2;
+  localparam logic [HashFieldW-1:0] JFieldHashEk = 3'd0;
+  localparam logic [HashFieldW-1:0] JFieldSigma = 3'd1;
+  localparam logic [HashFieldW-1:0] JFieldU = 3'd2;
+  localparam logic [HashFieldW-1:0] JFieldV = 3'd3;
+  localparam logic [HashFieldW-1:0] JFieldSalt = 3'd4;
+
+  typedef struct packed {
+    logic                                      dom_first;
+    logic [HashFieldsMax-1:0][HashFieldW-1:0] order;
+  } dpk_hash_order_t;
+
+  typedef struct packed {
+    dpk_hash_order_t       hash_h;
+    dpk_hash_order_t       hash_g;
+    dpk_hash_order_t       hash_j;
+    logic                  dom_first_i;
+    logic                  dom_first_xof;
+    logic [LayoutOffW-1:0] off_seed_ek;
+    logic [LayoutOffW-1:0] off_s;
+    logic [LayoutOffW-1:0] ek_bytes;
+    logic [5:0]            seed_bytes;
+    logic [4:0]            salt_bytes;
+    logic [LayoutOffW-1:0] off_seed_dk;
+    logic [LayoutOffW-1:0] off_sigma;
+    logic [LayoutOffW-1:0] off_seed_kem;
+    logic [LayoutOffW-1:0] dk_bytes;
+    logic [LayoutOffW-1:0] off_u;
+    logic [LayoutOffW-1:0] off_v;
+    logic [LayoutOffW-1:0] off_salt;
+    logic [LayoutOffW-1:0] ct_bytes;
+  } dpk_layout_t;
+
   // submodn request and result
   typedef struct packed {
     logic          valid;
