@@ -18,8 +18,9 @@ module dpk_keccak_chk
     input logic                                 keccak_prng_draw_o,
     input dpk_keccak_sponge_e                   sponge_q,
     input logic                                 public_q,
-    input logic               [SpongeWordW-1:0] abs_words_q,
-    input logic               [   ByteIdxW-1:0] abs_tail_q,
+    input logic               [   ByteLenW-1:0] abs_left_q,
+    input logic               [KeccakLaneW-1:0] acc0_q,
+    input logic               [KeccakLaneW-1:0] acc1_q,
     input logic               [   LaneIdxW-1:0] lane_q,
     input logic               [     PhaseW-1:0] phase_q,
     input logic               [     RoundW-1:0] round_q,
@@ -33,11 +34,10 @@ module dpk_keccak_chk
   localparam int unsigned ControlW = $bits(dpk_keccak_sponge_e) + LaneIdxW + PhaseW + RoundW;
 
   logic enable, clear, restart, abs_fire, sqz_fire, chi_issue;
-  logic [StrbW-1:0] abs_strb;
   logic rand_stall, abs_waiting, sqz_waiting;
   logic [2*StateW+PhaseW+RoundW-1:0] frozen;
   logic [2*StrmW-1:0] results, absorbed, outputs;
-  logic [2*StateW+ControlW+2*StrmW-1:0] everything;
+  logic [2*StateW+2*KeccakLaneW+ControlW+2*StrmW-1:0] everything;
 
   assign enable = seq_keccak_en_i;
   assign clear = enable && seq_keccak_clear_i;
@@ -45,14 +45,15 @@ module dpk_keccak_chk
   assign abs_fire = abs_strm0_i.valid && keccak_abs_ready_o;
   assign sqz_fire = keccak_sqz_strm0_o.valid && sqz_ready_i;
   assign chi_issue = sponge_q == SpongePerm && phase_q != PhaseLinear;
-  assign abs_strb = abs_words_q == SpongeWordW'(1) && abs_tail_q != '0 ? tail_strb(abs_tail_q) : '1;
 
   // grouped for the stability checks
   assign results = {sqz0_q, sqz1_q};
   assign absorbed = {abs_strm0_i, abs_strm1_i};
   assign outputs = {keccak_sqz_strm0_o, keccak_sqz_strm1_o};
   assign frozen = {state0, state1, phase_q, round_q};
-  assign everything = {state0, state1, sponge_q, lane_q, phase_q, round_q, sqz0_q, sqz1_q};
+  assign everything = {
+    state0, state1, acc0_q, acc1_q, sponge_q, lane_q, phase_q, round_q, sqz0_q, sqz1_q
+  };
 
   assign rand_stall = chi_issue && !prng_keccak_valid_i && !restart;
   assign abs_waiting = abs_strm0_i.valid && !keccak_abs_ready_o && !restart;
@@ -83,8 +84,14 @@ module dpk_keccak_chk
 
   clear_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clear |=> state0 == '0 && state1 == '0 && sqz0_q == '0 && sqz1_q == '0
-           && sponge_q == SpongeIdle);
+    clear |=> state0 == '0 && state1 == '0 && acc0_q == '0 && acc1_q == '0
+           && sqz0_q == '0 && sqz1_q == '0 && sponge_q == SpongeIdle);
+
+  // held bytes never outlive the absorb
+  held_bytes_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sponge_q == SpongeSqueeze || sponge_q == SpongeDrain || sponge_q == SpongeIdle
+    |-> acc0_q == '0 && acc1_q == '0);
 
   done_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) keccak_seq_done_o |=> !keccak_seq_done_o);
@@ -101,10 +108,17 @@ module dpk_keccak_chk
   abs_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abs_waiting |=> $stable(absorbed));
 
+  // full words, a low-contiguous strobe on the last, and never past the command's count
   abs_framing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    abs_fire |-> abs_strm0_i.strb == abs_strb
-              && abs_strm0_i.last == (abs_words_q == SpongeWordW'(1)));
+    abs_fire |-> abs_strm0_i.strb[0]
+              && ((abs_strm0_i.strb & (abs_strm0_i.strb + 1'b1)) == '0)
+              && (abs_strm0_i.last || abs_strm0_i.strb == '1));
+
+  abs_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abs_fire |-> ByteLenW'(strb_count(
+      abs_strm0_i.strb
+  )) <= abs_left_q);
 
   // squeeze stream
   sqz_held_a :

@@ -27,21 +27,25 @@ module dpk_keccak
   logic endless_q, endless_d;
   logic padded_q, padded_d;
   logic [7:0] dom_q, dom_d;
-  logic [SpongeWordW-1:0] abs_words_q, abs_words_d;
+  logic dom_last_q, dom_last_d;
+  logic [ByteLenW-1:0] abs_left_q, abs_left_d;
   logic [SpongeWordW-1:0] sqz_words_q, sqz_words_d;
-  logic [ByteIdxW-1:0] abs_tail_q, abs_tail_d;
   logic [ByteIdxW-1:0] sqz_tail_q, sqz_tail_d;
-  logic [ByteIdxW-1:0] pad_byte_q, pad_byte_d;
-  logic dom_in_q, dom_in_d;
-  logic [PadPosW-1:0] pad_pos, suffix_pos;
-  logic pad_fits;
+  logic [ByteIdxW-1:0] fill_q, fill_d;
+  logic [KeccakLaneW-1:0] acc0_q, acc0_d, acc1_q, acc1_d;
   logic [LaneIdxW-1:0] lane_q, lane_d, lane_next;
   logic [PhaseW-1:0] phase_q, phase_d;
   logic [RoundW-1:0] round_q, round_d, iota_round;
   logic done_q, done_d;
   dpk_strm_t sqz0_q, sqz0_d, sqz1_q, sqz1_d;
 
-  logic abs_fire, abs_final, abs_partial, block_full;
+  logic abs_fire, abs_done, block_full;
+  logic [StrbW-1:0] abs_strb;
+  logic [ByteIdxW:0] abs_count, abs_total, pad_total;
+  logic [KeccakLaneW-1:0] abs_mask;
+  logic [AlignW-1:0] align0, align1;
+  logic [KeccakLaneW-1:0] pad_lane0;
+  logic lane_emit, pad_emit;
   logic chi_issue, linear_step, perm_final, perm_advance;
   logic sqz_room, sqz_load, sqz_fire, sqz_final;
   logic writeback_valid;
@@ -59,16 +63,33 @@ module dpk_keccak
   assign start = enable && seq_keccak_start_i && !seq_keccak_clear_i;
   assign restart = seq_keccak_clear_i || seq_keccak_start_i;
 
-  // the word counts come from the command, so last and the share 1 valid only feed the checker
-  assign unused_stream = ^{abs_strm0_i.last, abs_strm1_i.valid, abs_strm1_i.last};
+  // the byte count comes from the command, so last and the share 1 framing only feed the checker
+  assign unused_stream = ^{abs_strm0_i.last, abs_strm1_i.valid, abs_strm1_i.last, abs_strm1_i.strb};
 
   // absorb handshake
   assign keccak_abs_ready_o = enable && sponge_q == SpongeAbsorb;
   assign abs_fire = keccak_abs_ready_o && abs_strm0_i.valid;
-  assign abs_final = abs_words_q == SpongeWordW'(1);
-  assign abs_partial = abs_final && abs_tail_q != '0;
   assign lane_next = lane_q + LaneIdxW'(1);
   assign block_full = lane_next == LaneIdxW'(RateLanes);
+
+  // bytes taken from a beat, never past the command's count
+  assign abs_strb = abs_strm0_i.strb & ((abs_left_q < ByteLenW'(StrbW)) ? tail_strb(
+      abs_left_q[ByteIdxW-1:0]
+  ) : '1);
+  assign abs_count = strb_count(abs_strb);
+  assign abs_mask = strb_mask(abs_strb);
+  assign abs_total = {1'b0, fill_q} + abs_count;
+  assign abs_done = abs_left_q == ByteLenW'(abs_count);
+  assign lane_emit = abs_total[ByteIdxW];
+
+  // beats land behind the bytes already held, one share at a time
+  assign align0 = AlignW'(abs_strm0_i.data & abs_mask) << {fill_q, 3'b000} | AlignW'(acc0_q);
+  assign align1 = AlignW'(abs_strm1_i.data & abs_mask) << {fill_q, 3'b000} | AlignW'(acc1_q);
+
+  // a pending domain byte goes behind the held bytes, and a full lane goes out before the suffix
+  assign pad_total = {1'b0, fill_q} + (ByteIdxW + 1)'(dom_last_q);
+  assign pad_emit = pad_total[ByteIdxW];
+  assign pad_lane0 = acc0_q | (dom_last_q ? KeccakLaneW'(dom_q) << {fill_q, 3'b000} : '0);
 
   // permutation schedule
   assign linear_step = phase_q == PhaseLinear && round_q != RoundW'(Rounds);
@@ -107,12 +128,13 @@ module dpk_keccak
     endless_d = endless_q;
     padded_d = padded_q;
     dom_d = dom_q;
-    abs_words_d = abs_words_q;
+    dom_last_d = dom_last_q;
+    abs_left_d = abs_left_q;
     sqz_words_d = sqz_words_q;
-    abs_tail_d = abs_tail_q;
     sqz_tail_d = sqz_tail_q;
-    pad_byte_d = pad_byte_q;
-    dom_in_d = dom_in_q;
+    fill_d = fill_q;
+    acc0_d = acc0_q;
+    acc1_d = acc1_q;
     lane_d = lane_q;
     phase_d = phase_q;
     round_d = round_q;
@@ -124,12 +146,13 @@ module dpk_keccak
       endless_d = 1'b0;
       padded_d = 1'b0;
       dom_d = '0;
-      abs_words_d = '0;
+      dom_last_d = 1'b0;
+      abs_left_d = '0;
       sqz_words_d = '0;
-      abs_tail_d = '0;
       sqz_tail_d = '0;
-      pad_byte_d = '0;
-      dom_in_d = 1'b0;
+      fill_d = '0;
+      acc0_d = '0;
+      acc1_d = '0;
       lane_d = '0;
       phase_d = '0;
       round_d = '0;
@@ -139,12 +162,14 @@ module dpk_keccak
       endless_d = seq_keccak_cmd_i.squeeze_bytes == '0;
       padded_d = 1'b0;
       dom_d = seq_keccak_cmd_i.dom;
-      abs_words_d = words_of_bytes(seq_keccak_cmd_i.absorb_bytes);
+      dom_last_d = !seq_keccak_cmd_i.dom_first;
+      abs_left_d = seq_keccak_cmd_i.absorb_bytes;
       sqz_words_d = words_of_bytes(seq_keccak_cmd_i.squeeze_bytes);
-      abs_tail_d = seq_keccak_cmd_i.absorb_bytes[ByteIdxW-1:0];
       sqz_tail_d = seq_keccak_cmd_i.squeeze_bytes[ByteIdxW-1:0];
-      pad_byte_d = '0;
-      dom_in_d = 1'b0;
+      // a leading domain byte is the first held byte of share 0
+      fill_d = ByteIdxW'(seq_keccak_cmd_i.dom_first);
+      acc0_d = seq_keccak_cmd_i.dom_first ? KeccakLaneW'(seq_keccak_cmd_i.dom) : '0;
+      acc1_d = '0;
       lane_d = '0;
       phase_d = '0;
       round_d = '0;
@@ -152,28 +177,38 @@ module dpk_keccak
       unique case (sponge_q)
         SpongeAbsorb: begin
           if (abs_fire) begin
-            abs_words_d = abs_words_q - SpongeWordW'(1);
-            if (abs_partial) begin
-              pad_byte_d = abs_tail_q;
-              sponge_d   = SpongePad;
-            end else if (block_full) begin
-              lane_d   = '0;
-              sponge_d = SpongePerm;
-            end else begin
-              lane_d = lane_next;
-              if (abs_final) begin
-                sponge_d = SpongePad;
+            abs_left_d = abs_left_q - ByteLenW'(abs_count);
+            fill_d = abs_total[ByteIdxW-1:0];
+            if (lane_emit) begin
+              acc0_d = KeccakLaneW'(align0[AlignW-1:KeccakLaneW]);
+              acc1_d = KeccakLaneW'(align1[AlignW-1:KeccakLaneW]);
+              if (block_full) begin
+                lane_d   = '0;
+                sponge_d = SpongePerm;
+              end else begin
+                lane_d = lane_next;
+                if (abs_done) sponge_d = SpongePad;
               end
+            end else begin
+              acc0_d = align0[KeccakLaneW-1:0];
+              acc1_d = align1[KeccakLaneW-1:0];
+              if (abs_done) sponge_d = SpongePad;
             end
           end
         end
 
         SpongePad: begin
-          padded_d = pad_fits;
-          dom_in_d = !pad_fits;
-          lane_d = '0;
-          pad_byte_d = '0;
-          sponge_d = SpongePerm;
+          fill_d = '0;
+          acc0_d = '0;
+          acc1_d = '0;
+          dom_last_d = 1'b0;
+          if (pad_emit && !block_full) begin
+            lane_d = lane_next;
+          end else begin
+            lane_d   = '0;
+            padded_d = !pad_emit;
+            sponge_d = SpongePerm;
+          end
         end
 
         SpongePerm: begin
@@ -183,7 +218,7 @@ module dpk_keccak
               round_d = '0;
               if (padded_q) begin
                 sponge_d = SpongeSqueeze;
-              end else if (abs_words_q != '0) begin
+              end else if (abs_left_q != '0) begin
                 sponge_d = SpongeAbsorb;
               end else begin
                 sponge_d = SpongePad;
@@ -232,12 +267,13 @@ module dpk_keccak
       endless_q <= 1'b0;
       padded_q <= 1'b0;
       dom_q <= '0;
-      abs_words_q <= '0;
+      dom_last_q <= 1'b0;
+      abs_left_q <= '0;
       sqz_words_q <= '0;
-      abs_tail_q <= '0;
       sqz_tail_q <= '0;
-      pad_byte_q <= '0;
-      dom_in_q <= 1'b0;
+      fill_q <= '0;
+      acc0_q <= '0;
+      acc1_q <= '0;
       lane_q <= '0;
       phase_q <= '0;
       round_q <= '0;
@@ -248,12 +284,13 @@ module dpk_keccak
       endless_q <= endless_d;
       padded_q <= padded_d;
       dom_q <= dom_d;
-      abs_words_q <= abs_words_d;
+      dom_last_q <= dom_last_d;
+      abs_left_q <= abs_left_d;
       sqz_words_q <= sqz_words_d;
-      abs_tail_q <= abs_tail_d;
       sqz_tail_q <= sqz_tail_d;
-      pad_byte_q <= pad_byte_d;
-      dom_in_q <= dom_in_d;
+      fill_q <= fill_d;
+      acc0_q <= acc0_d;
+      acc1_q <= acc1_d;
       lane_q <= lane_d;
       phase_q <= phase_d;
       round_q <= round_d;
@@ -263,31 +300,25 @@ module dpk_keccak
 
   assign keccak_seq_done_o = enable && done_q;
 
-  // byte position of the domain byte and of the suffix within the rate block
-  assign pad_pos = PadPosW'({lane_q, pad_byte_q});
-  assign pad_fits = dom_in_q || (pad_pos != PadPosW'(RateBytes - 1));
-  assign suffix_pos = dom_in_q ? pad_pos : pad_pos + PadPosW'(1);
-
-  // rate words, sharewise; the pad goes to share 0 only
+  // rate words, sharewise; the domain byte and the pad go to share 0 only
   always_comb begin
     rate_xor0 = '0;
     rate_xor1 = '0;
     for (int lane = 0; lane < RateLanes; lane++) begin
-      if (abs_fire && lane_q == LaneIdxW'(lane)) begin
-        rate_xor0[lane*KeccakLaneW+:KeccakLaneW] = abs_strm0_i.data & strb_mask(abs_strm0_i.strb);
-        rate_xor1[lane*KeccakLaneW+:KeccakLaneW] = abs_strm1_i.data & strb_mask(abs_strm1_i.strb);
+      if (lane_q == LaneIdxW'(lane)) begin
+        if (sponge_q == SpongeAbsorb && abs_fire && lane_emit) begin
+          rate_xor0[lane*KeccakLaneW+:KeccakLaneW] = align0[KeccakLaneW-1:0];
+          rate_xor1[lane*KeccakLaneW+:KeccakLaneW] = align1[KeccakLaneW-1:0];
+        end else if (sponge_q == SpongePad) begin
+          rate_xor0[lane*KeccakLaneW+:KeccakLaneW] = pad_emit ? pad_lane0 :
+              pad_lane0 | (KeccakLaneW'(8'h1f) << {pad_total[ByteIdxW-1:0], 3'b000});
+          rate_xor1[lane*KeccakLaneW+:KeccakLaneW] = acc1_q;
+        end
       end
     end
 
-    // the domain byte ends the message and the usual shake suffix 0x1f and the final 0x80 follow;
-    // a domain byte in the last rate byte pushes the suffix into a block of its own
-    if (sponge_q == SpongePad) begin
-      for (int b = 0; b < RateBytes; b++) begin
-        if (!dom_in_q && pad_pos == PadPosW'(b)) rate_xor0[8*b+:8] ^= dom_q;
-        if (pad_fits && suffix_pos == PadPosW'(b)) rate_xor0[8*b+:8] ^= 8'h1f;
-      end
-      if (pad_fits) rate_xor0[RateW-1-:8] ^= 8'h80;
-    end
+    // the final pad bit closes the block that takes the suffix
+    if (sponge_q == SpongePad && !pad_emit) rate_xor0[RateW-1-:8] ^= 8'h80;
   end
 
   always_comb begin
@@ -296,7 +327,7 @@ module dpk_keccak
       share_op = ShareClear;
     end else begin
       unique case (sponge_q)
-        SpongeAbsorb: share_op = abs_fire ? ShareXor : ShareHold;
+        SpongeAbsorb: share_op = abs_fire && lane_emit ? ShareXor : ShareHold;
         SpongePad: share_op = ShareXor;
         SpongePerm: begin
           if (perm_advance) begin

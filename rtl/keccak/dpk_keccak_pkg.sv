@@ -11,7 +11,7 @@ package dpk_keccak_pkg;
   localparam int unsigned LaneIdxW = 5;
   localparam int unsigned ByteIdxW = 3;
   localparam int unsigned RateBytes = ShakeRateBytes;
-  localparam int unsigned PadPosW = LaneIdxW + ByteIdxW;
+  localparam int unsigned AlignW = 2 * KeccakLaneW - 8;
 
   // round schedule, one linear cycle and four chi cycles per round
   localparam int unsigned Rounds = 24;
@@ -138,6 +138,15 @@ package dpk_keccak_pkg;
   // strobe of a final word holding 1 to 7 bytes
   function automatic logic [StrbW-1:0] tail_strb(input logic [ByteIdxW-1:0] bytes);
     return StrbW'((9'd1 << bytes) - 9'd1);
+  endfunction
+
+  function automatic logic [ByteIdxW:0] strb_count(input logic [StrbW-1:0] strb);
+    logic [ByteIdxW:0] count;
+    count = '0;
+    for (int i = 0; i < StrbW; i++) begin
+      count = count + (ByteIdxW + 1)'(strb[i]);
+    end
+    return count;
   endfunction
 
   function automatic logic [KeccakLaneW-1:0] strb_mask(input logic [StrbW-1:0] strb);

@@ -278,6 +278,7 @@ package dpk_pkg;
   typedef struct packed {
     logic [ByteLenW-1:0] absorb_bytes;
     logic [7:0]          dom;
+    logic                dom_first;
     logic [ByteLenW-1:0] squeeze_bytes;
     logic                public_out;
   } dpk_keccak_cmd_t;

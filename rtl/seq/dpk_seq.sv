@@ -461,6 +461,7 @@ module dpk_seq
     seq_keccak_cmd_o.absorb_bytes =
         len_bytes(step.keccak_absorb_len, param_q.m, param_q.l_words, param_q.k);
     seq_keccak_cmd_o.dom = dom;
+    seq_keccak_cmd_o.dom_first = 1'b0;
     seq_keccak_cmd_o.squeeze_bytes =
         len_bytes(step.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
     seq_keccak_cmd_o.public_out = step.keccak_public;

@@ -10,6 +10,9 @@ module dpk_keccak_tb;
   localparam int unsigned FlagShare1Zero = 8;
   localparam int unsigned FlagAbort = 16;
   localparam int unsigned FlagReset = 32;
+  localparam int unsigned FlagDomFirst = 64;
+  localparam int unsigned MaxFields = 5;
+  localparam int unsigned HeaderWords = 6 + MaxFields;
   localparam int unsigned DrawsPerPermutation = 96;
   localparam longint unsigned BlockCycleLimit = 170;
   localparam longint unsigned CaseCycleLimit = 100_000;
@@ -213,34 +216,45 @@ module dpk_keccak_tb;
     clear = 1'b0;
   endtask
 
-  // absorb driver, random sharing and garbage past the strobe
-  task automatic absorb(input int unsigned base, input int unsigned words, input int unsigned bytes,
-                        input bit share1_zero, input int unsigned stop_after);
+  // absorb driver, one stream per field, random sharing and garbage past the strobe
+  task automatic absorb(input int unsigned base, input int unsigned fields[MaxFields],
+                        input int unsigned field_count, input bit share1_zero,
+                        input int unsigned stop_after);
     logic [63:0] mask, garbage, strb_bits;
     logic [7:0] strb;
     logic last;
-    for (int unsigned i = 0; i < words && i < stop_after; i++) begin
-      if (!no_stall && $urandom_range(2) == 0) begin
-        wait_cycles($urandom_range(1, 4));
+    int unsigned pointer, sent, words, bytes;
+    pointer = base;
+    sent = 0;
+    for (int unsigned field = 0; field < field_count; field++) begin
+      bytes = fields[field];
+      words = (bytes + 7) / 8;
+      for (int unsigned i = 0; i < words && sent < stop_after; i++) begin
+        if (!no_stall && $urandom_range(2) == 0) begin
+          wait_cycles($urandom_range(1, 4));
+        end
+        last = i == words - 1;
+        strb = last && bytes % 8 != 0 ? 8'((1 << (bytes % 8)) - 1) : 8'hFF;
+        strb_bits = byte_mask(last && bytes % 8 != 0 ? bytes % 8 : 8);
+        mask = share1_zero ? '0 : random_word();
+        garbage = random_word() & ~strb_bits;
+        abs0 = '{valid: 1'b1, last: last, strb: strb, data: image[pointer+i] ^ mask ^ garbage};
+        abs1 = '{valid: 1'b1, last: last, strb: strb, data: mask};
+        do @(posedge clk); while (!abs_ready);
+        abs_cycle[abs_count] = cycle;
+        abs_count++;
+        sent++;
+        @(negedge clk);
+        abs0 = '0;
+        abs1 = '0;
       end
-      last = i == words - 1;
-      strb = last && bytes % 8 != 0 ? 8'((1 << (bytes % 8)) - 1) : 8'hFF;
-      strb_bits = byte_mask(last && bytes % 8 != 0 ? bytes % 8 : 8);
-      mask = share1_zero ? '0 : random_word();
-      garbage = random_word() & ~strb_bits;
-      abs0 = '{valid: 1'b1, last: last, strb: strb, data: image[base+i] ^ mask ^ garbage};
-      abs1 = '{valid: 1'b1, last: last, strb: strb, data: mask};
-      do @(posedge clk); while (!abs_ready);
-      abs_cycle[abs_count] = cycle;
-      abs_count++;
-      @(negedge clk);
-      abs0 = '0;
-      abs1 = '0;
+      pointer += words;
     end
   endtask
 
   task automatic run_case(inout int unsigned pointer, output bit restarted);
-    int unsigned flags, bytes, squeeze, out_words, words, permutations;
+    int unsigned flags, bytes, squeeze, out_words, words, permutations, field_count;
+    int unsigned fields[MaxFields];
     logic [7:0] dom;
     longint unsigned started;
     dpk_keccak_cmd_t command;
@@ -250,12 +264,17 @@ module dpk_keccak_tb;
     dom = image[pointer+2][7:0];
     squeeze = int'(image[pointer+3]);
     out_words = int'(image[pointer+4]);
-    words = (bytes + 7) / 8;
+    field_count = int'(image[pointer+5]);
+    words = 0;
+    for (int unsigned field = 0; field < MaxFields; field++) begin
+      fields[field] = int'(image[pointer+6+field]);
+      if (field < field_count) words += (fields[field] + 7) / 8;
+    end
 
     no_stall = (flags & FlagNoStall) != 0;
     case_public = (flags & FlagPublic) != 0;
     case_endless = (flags & FlagEndless) != 0;
-    case_expect = pointer + 5 + words;
+    case_expect = pointer + HeaderWords + words;
     case_out_words = out_words;
     case_tail = squeeze % 8;
     abs_count = 0;
@@ -263,13 +282,14 @@ module dpk_keccak_tb;
 
     command.absorb_bytes = ByteLenW'(bytes);
     command.dom = dom;
+    command.dom_first = (flags & FlagDomFirst) != 0;
     command.squeeze_bytes = ByteLenW'(squeeze);
     command.public_out = case_public;
     started = cycle;
     pulse_start(command);
 
     if ((flags & (FlagAbort | FlagReset)) != 0) begin
-      absorb(pointer + 5, words, bytes, 1'b0, words / 2);
+      absorb(pointer + HeaderWords, fields, field_count, 1'b0, words / 2);
       wait_cycles($urandom_range(150));
       if ((flags & FlagAbort) != 0) begin
         pulse_clear();
@@ -289,7 +309,7 @@ module dpk_keccak_tb;
         main_errors++;
       end
     end else begin
-      absorb(pointer + 5, words, bytes, (flags & FlagShare1Zero) != 0, words);
+      absorb(pointer + HeaderWords, fields, field_count, (flags & FlagShare1Zero) != 0, words);
       if (case_endless) begin
         while (out_count < out_words && cycle - started < CaseCycleLimit) begin
           @(negedge clk);

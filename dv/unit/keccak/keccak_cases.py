@@ -22,6 +22,8 @@ FLAG_ENDLESS = 4
 FLAG_SHARE1_ZERO = 8
 FLAG_ABORT = 16
 FLAG_RESET = 32
+FLAG_DOM_FIRST = 64
+MAX_FIELDS = 5
 
 
 def round_constants():
@@ -62,8 +64,9 @@ def keccak_f(lanes):
     return a
 
 
-def sponge(message, dom, length):
-    padded = bytearray(message) + bytes([dom, 0x1F])
+def sponge(message, dom, length, dom_first=False):
+    padded = bytearray([dom]) + bytearray(message) if dom_first else bytearray(message) + bytes([dom])
+    padded += bytes([0x1F])
     padded.extend(bytes(-len(padded) % RATE))
     padded[-1] ^= 0x80
     lanes = [0] * 25
@@ -79,9 +82,10 @@ def sponge(message, dom, length):
     return bytes(out[:length])
 
 
-def expected(message, dom, length):
-    modelled = sponge(message, dom, length)
-    reference = hashlib.shake_256(message + bytes([dom])).digest(length)
+def expected(message, dom, length, dom_first=False):
+    modelled = sponge(message, dom, length, dom_first)
+    hashed = bytes([dom]) + message if dom_first else message + bytes([dom])
+    reference = hashlib.shake_256(hashed).digest(length)
     assert modelled == reference, "model disagrees with shake_256"
     return reference
 
@@ -130,17 +134,48 @@ def main():
 
     # throughput, no stalls
     cases.append((FLAG_PUBLIC | FLAG_NO_STALL, rng.randbytes(3 * RATE), 0x1F, 3 * RATE, 0))
+    cases = [case + ([len(case[1])],) for case in cases]
+
+    # the leading domain byte moves every field by one byte; lengths put the suffix on each edge
+    for length in (0, 6, 7, 8, 133, 134, 135, 136):
+        cases.append((FLAG_DOM_FIRST | FLAG_PUBLIC * (length % 2), rng.randbytes(length),
+                      rng.randrange(256), 64, 0, [length] if length else []))
+
+    # fields of random length, so each starts anywhere in the rate, with the domain byte first or last
+    for index in range(40):
+        fields = [rng.randrange(1, 301) for _ in range(rng.randrange(1, MAX_FIELDS + 1))]
+        flags = rng.choice([0, FLAG_DOM_FIRST]) | rng.choice([0, FLAG_PUBLIC])
+        if index % 3 == 0:
+            flags |= FLAG_SHARE1_ZERO
+        cases.append((flags, rng.randbytes(sum(fields)), rng.randrange(256),
+                      rng.choice(squeezes), 0, fields))
+
+    # every byte offset within a lane is a field start, with the domain byte on either side
+    starts = set()
+    for flags, _, _, _, _, fields in cases:
+        position = 1 if flags & FLAG_DOM_FIRST else 0
+        for length in fields:
+            starts.add(position % RATE)
+            position += length
+    assert len({start % 8 for start in starts}) == 8, "a lane offset is never a field start"
+    assert any(case[0] & FLAG_DOM_FIRST and len(case[5]) > 1 for case in cases)
 
     image = [len(cases)]
-    for flags, message, dom, squeeze, endless_words in cases:
+    for flags, message, dom, squeeze, endless_words, fields in cases:
+        assert sum(fields) == len(message) and len(fields) <= MAX_FIELDS
         out_words = endless_words if flags & FLAG_ENDLESS else (squeeze + 7) // 8
-        digest = b"" if flags & (FLAG_ABORT | FLAG_RESET) else expected(message, dom, 8 * out_words)
-        image += [flags, len(message), dom, squeeze, out_words]
-        image += words(message)
+        digest = b"" if flags & (FLAG_ABORT | FLAG_RESET) else expected(
+            message, dom, 8 * out_words, bool(flags & FLAG_DOM_FIRST))
+        image += [flags, len(message), dom, squeeze, out_words, len(fields)]
+        image += fields + [0] * (MAX_FIELDS - len(fields))
+        offset = 0
+        for length in fields:
+            image += words(message[offset:offset + length])
+            offset += length
         image += words(digest) if digest else [0] * out_words
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("".join(f"{word:016x}\n" for word in image))
-    print(f"{len(cases)} cases, {len(image)} words")
+    print(f"{len(cases)} cases, {len(image)} words, fields start at {len(starts)} rate positions")
 
 
 if __name__ == "__main__":
