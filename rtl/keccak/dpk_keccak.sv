@@ -41,7 +41,8 @@ module dpk_keccak
 
   logic abs_fire, abs_done, block_full;
   logic [StrbW-1:0] abs_strb;
-  logic [ByteIdxW:0] abs_count, abs_total, pad_total;
+  logic [ByteIdxW:0] abs_count, pad_total;
+  logic [ByteIdxW-1:0] abs_fill;
   logic [KeccakLaneW-1:0] abs_mask;
   logic [AlignW-1:0] align0, align1;
   logic [KeccakLaneW-1:0] pad_lane0;
@@ -78,9 +79,10 @@ module dpk_keccak
   ) : '1);
   assign abs_count = strb_count(abs_strb);
   assign abs_mask = strb_mask(abs_strb);
-  assign abs_total = {1'b0, fill_q} + abs_count;
+  assign abs_fill = fill_q + abs_count[ByteIdxW-1:0];
   assign abs_done = abs_left_q == ByteLenW'(abs_count);
-  assign lane_emit = abs_total[ByteIdxW];
+  // strobes are low-contiguous, so one strobe bit tells whether the held lane fills up
+  assign lane_emit = abs_strb[ByteIdxW'(StrbW-1)-fill_q];
 
   // beats land behind the bytes already held, one share at a time
   assign align0 = AlignW'(abs_strm0_i.data & abs_mask) << {fill_q, 3'b000} | AlignW'(acc0_q);
@@ -178,7 +180,7 @@ module dpk_keccak
         SpongeAbsorb: begin
           if (abs_fire) begin
             abs_left_d = abs_left_q - ByteLenW'(abs_count);
-            fill_d = abs_total[ByteIdxW-1:0];
+            fill_d = abs_fill;
             if (lane_emit) begin
               acc0_d = KeccakLaneW'(align0[AlignW-1:KeccakLaneW]);
               acc1_d = KeccakLaneW'(align1[AlignW-1:KeccakLaneW]);
@@ -327,7 +329,7 @@ module dpk_keccak
       share_op = ShareClear;
     end else begin
       unique case (sponge_q)
-        SpongeAbsorb: share_op = abs_fire && lane_emit ? ShareXor : ShareHold;
+        SpongeAbsorb: share_op = abs_fire ? ShareXor : ShareHold;
         SpongePad: share_op = ShareXor;
         SpongePerm: begin
           if (perm_advance) begin
