@@ -901,7 +901,9 @@ of a job is checked against the context's window before it is issued.
      - WVALID low with WDATA and WSTRB zero for at least one cycle between a beat of ID 0 and a
        beat of ID 1
    * - Write strobes
-     - ``8'hFF`` on data beats, zero on drained beats
+     - On data beats, the strobes of the bytes that belong to the written field (``8'hFF`` on every
+       beat of a field that starts and ends on a word boundary). Bytes outside the field are never
+       written. Zero on drained beats.
    * - RREADY
      - A read is issued only when its buffer has room for the whole burst. RREADY therefore stays
        high under zero-wait memory.

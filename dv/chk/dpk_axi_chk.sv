@@ -55,6 +55,9 @@ module dpk_axi_chk
   logic aw_new, aw_waiting_q;
   aw_entry_t aw_queue[$];
   logic [7:0] w_beats_q;
+  logic [7:0] read_lens[$];
+  int unsigned long_reads;
+  int unsigned long_reads_most;
   logic w_domain_q, w_seen_q, w_gap_q;
 
   assign aw_hs = m_axi_awvalid_o && m_axi_awready_i;
@@ -155,6 +158,28 @@ module dpk_axi_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_hs && (m_axi_arid_o[0] != r_domain_q) |->
       !r_last_beat_q && !(r_hs && (m_axi_rid_i[0] != m_axi_arid_o[0])));
+
+  // sixteen-beat reads in flight, for the testbenches' throughput goals
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_lens.delete();
+      long_reads <= 0;
+    end else begin
+      int unsigned count;
+      count = long_reads;
+      if (r_hs && m_axi_rlast_i && (read_lens.size() != 0)) begin
+        if (read_lens.pop_front() == 8'(MaxLen)) count--;
+      end
+      if (ar_hs) begin
+        read_lens.push_back(m_axi_arlen_o);
+        if (m_axi_arlen_o == 8'(MaxLen)) count++;
+      end
+      long_reads <= count;
+      if (count > long_reads_most) long_reads_most <= count;
+    end
+  end
+
+  initial long_reads_most = 0;
 
   r_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

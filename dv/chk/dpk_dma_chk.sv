@@ -37,7 +37,7 @@ module dpk_dma_chk
     input logic         [BusWordAddrW-1:0] gen_word1_q,
     input logic         [   CmdWordsW-1:0] gen_left0_q,
     input logic         [   CmdWordsW-1:0] gen_left1_q,
-    input logic         [   BufCountW-1:0] reserved_q,
+    input logic         [    RdCountW-1:0] reserved_q,
     input logic                            rd_err_q,
     input logic         [             1:0] cap_valid_q,
     input logic         [   BufCountW-1:0] claimed0_q,
@@ -45,17 +45,20 @@ module dpk_dma_chk
     input logic         [             1:0] resp_err_q,
     input logic         [      BeatsW-1:0] w_beat_q,
     input logic                            w_gap_q,
-    input logic         [   BufCountW-1:0] rd_count0,
-    input logic         [   BufCountW-1:0] rd_count1,
+    input logic         [    RdCountW-1:0] rd_count0,
+    input logic         [    RdCountW-1:0] rd_count1,
+    input logic         [             1:0] rd_sweep,
+    input logic         [       WordW-1:0] rd_ram_data0,
+    input logic         [       WordW-1:0] rd_ram_data1,
     input logic         [   BufCountW-1:0] wr_count0,
     input logic         [   BufCountW-1:0] wr_count1
 );
 
-  logic [511:0] state;
+  logic [767:0] state;
   logic ar_waiting_q, aw_waiting_q, w_waiting_q, enable_q;
   logic ar_new, aw_new, w_new;
 
-  assign state = 512'({
+  assign state = 768'({
     drain_q,
     alarm_seen_q,
     chk_valid_q,
@@ -75,6 +78,9 @@ module dpk_dma_chk
     w_gap_q,
     rd_count0,
     rd_count1,
+    rd_sweep,
+    rd_ram_data0,
+    rd_ram_data1,
     wr_count0,
     wr_count1,
     m_axi_arvalid_o,
@@ -140,6 +146,15 @@ module dpk_dma_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stop |-> !dma_wr_ready0_o && !dma_wr_ready1_o && !cmd_ready_o &&
       !dma_rd_strm0_o.valid && !dma_rd_strm1_o.valid);
+
+  // the drain ends only after the read buffer rams and their read registers hold zero
+  drain_end_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_q && seq_dma_en_i && idle |-> (rd_sweep == '0) && (rd_ram_data0 == '0) &&
+      (rd_ram_data1 == '0));
+
+  sweep_in_drain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_sweep != '0 |-> drain_q);
 
   alarm_drains_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -215,6 +230,9 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .w_gap_q        (u_wr.w_gap_q),
     .rd_count0      (u_rd.buf_count[0]),
     .rd_count1      (u_rd.buf_count[1]),
+    .rd_sweep       (u_rd.buf_sweep),
+    .rd_ram_data0   (u_rd.g_capture[0].u_buf.data_rd_data),
+    .rd_ram_data1   (u_rd.g_capture[1].u_buf.data_rd_data),
     .wr_count0      (u_wr.buf_count[0]),
     .wr_count1      (u_wr.buf_count[1])
 );

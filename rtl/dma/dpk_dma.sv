@@ -78,8 +78,9 @@ module dpk_dma
   // unit links
   dpk_dma_burst_t req_rd_burst, req_wr_burst;
   logic req_rd_issue, req_wr_issue;
-  logic [1:0][BufCountW:0] rd_req_free, wr_req_avail;
-  logic rd_req_slot_ready, rd_req_idle, rd_req_share;
+  logic [1:0][ RdCountW:0] rd_req_free;
+  logic [1:0][BufCountW:0] wr_req_avail;
+  logic rd_req_slot_ready, rd_req_idle, rd_req_share, rd_sweep;
   logic [1:0] wr_req_slot_ready;
   logic wr_idle;
   logic rd_done_valid, rd_done_err, done_rd_pop;
@@ -96,10 +97,11 @@ module dpk_dma
   assign en = seq_dma_en_i && live_q;
 
   // an alarm or a clear stops new requests, finishes what the bus has started, then empties the unit
+  // and zeroes the read buffer rams
   assign drain_start = seq_dma_clear_i || (alarm_i && !alarm_seen_q);
   assign stop = alarm_i || seq_dma_clear_i || drain_q;
   assign wipe = drain_start || drain_q;
-  assign idle = rd_req_idle && wr_idle;
+  assign idle = rd_req_idle && wr_idle && !rd_sweep;
   assign flush = drain_q && idle;
 
   // a drain keeps the unit enabled until the bus is quiet
@@ -157,11 +159,13 @@ module dpk_dma
       .stop_i             (stop),
       .wipe_i             (wipe),
       .flush_i            (flush),
+      .sweep_start_i      (drain_start),
       .req_rd_issue_i     (req_rd_issue),
       .req_burst_i        (req_rd_burst),
       .rd_req_free_o      (rd_req_free),
       .rd_req_slot_ready_o(rd_req_slot_ready),
       .rd_req_idle_o      (rd_req_idle),
+      .rd_sweep_o         (rd_sweep),
       .rd_req_share_o     (rd_req_share),
       .m_axi_rvalid_i     (m_axi_rvalid_i),
       .m_axi_rready_o     (m_axi_rready_o),

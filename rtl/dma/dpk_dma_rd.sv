@@ -2,39 +2,40 @@ module dpk_dma_rd
   import dpk_pkg::*;
   import dpk_dma_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     en_i,
-    input  logic                                     stop_i,
-    input  logic                                     wipe_i,
-    input  logic                                     flush_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    en_i,
+    input  logic                                    stop_i,
+    input  logic                                    wipe_i,
+    input  logic                                    flush_i,
+    input  logic                                    sweep_start_i,
     // burst issue
-    input  logic                                     req_rd_issue_i,
-    input  dpk_dma_burst_t                           req_burst_i,
-    output logic           [       1:0][BufCountW:0] rd_req_free_o,
-    output logic                                     rd_req_slot_ready_o,
-    output logic                                     rd_req_idle_o,
-    output logic                                     rd_req_share_o,
+    input  logic                                    req_rd_issue_i,
+    input  dpk_dma_burst_t                          req_burst_i,
+    output logic           [       1:0][RdCountW:0] rd_req_free_o,
+    output logic                                    rd_req_slot_ready_o,
+    output logic                                    rd_req_idle_o,
+    output logic                                    rd_sweep_o,
+    output logic                                    rd_req_share_o,
     // read data channel
-    input  logic                                     m_axi_rvalid_i,
-    output logic                                     m_axi_rready_o,
-    input  logic           [AxiIdW-1:0]              m_axi_rid_i,
-    input  logic           [ WordW-1:0]              m_axi_rdata_i,
-    input  logic           [       1:0]              m_axi_rresp_i,
-    input  logic                                     m_axi_rlast_i,
+    input  logic                                    m_axi_rvalid_i,
+    output logic                                    m_axi_rready_o,
+    input  logic           [AxiIdW-1:0]             m_axi_rid_i,
+    input  logic           [ WordW-1:0]             m_axi_rdata_i,
+    input  logic           [       1:0]             m_axi_rresp_i,
+    input  logic                                    m_axi_rlast_i,
     // read buffers
-    output dpk_strm_t                                dma_rd_strm0_o,
-    output dpk_strm_t                                dma_rd_strm1_o,
-    input  logic                                     rd_ready0_i,
-    input  logic                                     rd_ready1_i,
+    output dpk_strm_t                               dma_rd_strm0_o,
+    output dpk_strm_t                               dma_rd_strm1_o,
+    input  logic                                    rd_ready0_i,
+    input  logic                                    rd_ready1_i,
     // command completion
-    output logic                                     rd_done_valid_o,
-    output logic                                     rd_done_err_o,
-    input  logic                                     done_rd_pop_i
+    output logic                                    rd_done_valid_o,
+    output logic                                    rd_done_err_o,
+    input  logic                                    done_rd_pop_i
 );
 
   localparam int unsigned BurstW = $bits(dpk_dma_burst_t);
-  localparam int unsigned BufWordW = $bits(dpk_dma_word_t);
   localparam int unsigned TrackCountW = $clog2(MaxReads + 1);
   localparam int unsigned DoneCountW = $clog2(CmdSlots + 1);
 
@@ -48,7 +49,7 @@ module dpk_dma_rd
 
   // reservation and error state
   logic rd_share_q;
-  logic [BufCountW-1:0] reserved_q;
+  logic [RdCountW-1:0] reserved_q;
   logic err_q;
   logic state_en;
 
@@ -59,9 +60,9 @@ module dpk_dma_rd
   logic end_en;
 
   // read buffers
-  logic [1:0] buf_push, buf_pop, buf_in_ready, buf_out_valid;
+  logic [1:0] buf_out_valid, buf_sweep;
   dpk_dma_word_t buf_out[2];
-  logic [BufCountW-1:0] buf_count[2];
+  logic [RdCountW-1:0] buf_count[2], buf_ram_count[2];
   logic [1:0] strm_ready;
 
   logic done_ready;
@@ -89,6 +90,7 @@ module dpk_dma_rd
 
   assign rd_req_slot_ready_o = track_ready;
   assign rd_req_idle_o = !track_valid;
+  assign rd_sweep_o = |buf_sweep;
   assign rd_req_share_o = rd_share_q;
 
   // beats are always accepted because every burst has its buffer space reserved
@@ -112,8 +114,8 @@ module dpk_dma_rd
         err_q <= 1'b0;
       end else begin
         if (track_push) rd_share_q <= req_burst_i.share;
-        reserved_q <= reserved_q + (track_push ? BufCountW'(req_burst_i.beats) : '0) -
-            BufCountW'(beat);
+        reserved_q <= reserved_q + (track_push ? RdCountW'(req_burst_i.beats) : '0) -
+            RdCountW'(beat);
         if (beat) err_q <= !beat_cmd_end && (err_q || beat_err);
       end
     end
@@ -143,28 +145,26 @@ module dpk_dma_rd
       end
     end
 
-    assign buf_push[d] = en_i && cap_valid_q[d];
-    assign buf_pop[d]  = en_i && strm_ready[d] && buf_out_valid[d];
-
-    dpk_fifo #(
-        .Depth(RdBufDepth),
-        .Width(BufWordW)
-    ) u_buf (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (en_i && (wipe_i || flush_i)),
-        .in_valid_i (buf_push[d]),
-        .in_ready_o (buf_in_ready[d]),
-        .in_data_i  (cap_word_q[d]),
-        .out_valid_o(buf_out_valid[d]),
-        .out_ready_i(buf_pop[d]),
-        .out_data_o (buf_out[d]),
-        .count_o    (buf_count[d])
+    dpk_dma_rdbuf u_buf (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .en_i         (en_i),
+        .wipe_i       (wipe_i || flush_i),
+        .sweep_start_i(sweep_start_i),
+        .in_valid_i   (cap_valid_q[d]),
+        .in_word_i    (cap_word_q[d]),
+        .out_valid_o  (buf_out_valid[d]),
+        .out_ready_i  (strm_ready[d] && !stop_i),
+        .out_word_o   (buf_out[d]),
+        .ram_count_o  (buf_ram_count[d]),
+        .count_o      (buf_count[d]),
+        .sweep_o      (buf_sweep[d])
     );
 
-    // space left after the words already in flight to this buffer
-    assign rd_req_free_o[d] = (BufCountW + 1)'(RdBufDepth) - (BufCountW + 1)'(buf_count[d]) -
-        (BufCountW + 1)'(cap_valid_q[d]) - ((rd_share_q == 1'(d)) ? (BufCountW + 1)'(reserved_q) : '0);
+    // ram space left after the words already on their way to it
+    assign rd_req_free_o[d] = (RdCountW + 1)'(RdBufDepth) - (RdCountW + 1)'(buf_ram_count[d]) -
+        (RdCountW + 1)'(cap_valid_q[d]) -
+        ((rd_share_q == 1'(d)) ? (RdCountW + 1)'(reserved_q) : '0);
   end
 
   assign strm_ready = {rd_ready1_i, rd_ready0_i};
@@ -212,7 +212,11 @@ module dpk_dma_rd
   );
 
   // the tracker bounds outstanding commands, so these counts are not needed
-  assign unused_done_count = ^{done_ready, done_count, track_count, buf_in_ready};
+  assign unused_done_count = ^{done_ready, done_count, track_count};
+
+  // buffer occupancy, read only by the checker
+  logic unused_buf_count;
+  assign unused_buf_count = ^{buf_count[0], buf_count[1]};
 
   // only the domain bit of the ID and the error bit of the response matter here
   logic unused_beat_bits;

@@ -16,7 +16,7 @@ module dpk_dma_req
     output dpk_dma_track_t                             req_track_entry_o,
     input  logic                                       track_req_ready_i,
     // read side state
-    input  logic           [         1:0][BufCountW:0] rd_req_free_i,
+    input  logic           [         1:0][ RdCountW:0] rd_req_free_i,
     input  logic                                       rd_req_slot_ready_i,
     input  logic                                       rd_req_idle_i,
     input  logic                                       rd_req_share_i,
@@ -107,7 +107,7 @@ module dpk_dma_req
   // a read waits for its whole burst to fit, and a domain change waits for the other domain to drain
   assign gen_ok[0] = ar_free && rd_req_slot_ready_i &&
       (rd_req_idle_i || (rd_req_share_i == gen_share_q[0])) &&
-      ((BufCountW + 1)'(gen_beats[0]) <= rd_req_free_i[gen_share_q[0]]);
+      ((RdCountW + 1)'(gen_beats[0]) <= rd_req_free_i[gen_share_q[0]]);
 
   // a write waits until its words sit in the buffer
   assign gen_ok[1] = aw_free && wr_req_slot_ready_i[gen_share_q[1]] &&

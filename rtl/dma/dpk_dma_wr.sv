@@ -42,7 +42,7 @@ module dpk_dma_wr
 
   // write buffers
   logic [1:0] buf_push, buf_pop, buf_in_ready, buf_out_valid;
-  logic [WordW-1:0] buf_out[2];
+  logic [WordW+StrbW-1:0] buf_out[2];
   logic [BufCountW-1:0] buf_count[2];
   logic [BufCountW-1:0] claimed_q[2];
   dpk_strm_t strm_in[2];
@@ -66,7 +66,7 @@ module dpk_dma_wr
   logic [BeatsW-1:0] w_beat_q;
   logic w_load, w_next, w_burst_last, w_domain_ok;
   logic w_en;
-  logic [StrbW-1:0] w_next_strb;
+  logic [StrbW-1:0] w_next_strb, w_head_strb;
   logic [1:0] w_select;
 
   logic b_beat, b_err;
@@ -84,14 +84,14 @@ module dpk_dma_wr
 
     dpk_fifo #(
         .Depth(WrBufDepth),
-        .Width(WordW)
+        .Width(WordW + StrbW)
     ) u_buf (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .clear_i    (en_i && (wipe_i || flush_i)),
         .in_valid_i (buf_push[d]),
         .in_ready_o (buf_in_ready[d]),
-        .in_data_i  (strm_in[d].data),
+        .in_data_i  ({strm_in[d].strb, strm_in[d].data}),
         .out_valid_o(buf_out_valid[d]),
         .out_ready_i(buf_pop[d]),
         .out_data_o (buf_out[d]),
@@ -148,8 +148,10 @@ module dpk_dma_wr
   assign w_burst_last = (w_beat_q == queue_head.beats - 1'b1);
   assign w_select = w_next ? {queue_head.share, !queue_head.share} : 2'b00;
 
-  // during a drain the started bursts finish with empty strobes
-  assign w_next_strb = stop_i ? '0 :
+  // byte strobes come with each word, cut to the command's length; during a drain the started
+  // bursts finish with empty strobes
+  assign w_head_strb = buf_out[queue_head.share][WordW+:StrbW];
+  assign w_next_strb = stop_i ? '0 : w_head_strb &
       ((w_burst_last && queue_head.cmd_end) ? queue_head.last_strb : {StrbW{1'b1}});
 
   assign w_en = en_i && (w_next || (w_valid_q && m_axi_wready_i) || flush_i);
@@ -186,7 +188,7 @@ module dpk_dma_wr
       if (!rst_ni) begin
         w_data_q[d] <= '0;
       end else if (w_en) begin
-        w_data_q[d] <= (w_next && !flush_i && !stop_i && w_select[d]) ? buf_out[d] : '0;
+        w_data_q[d] <= (w_next && !flush_i && !stop_i && w_select[d]) ? buf_out[d][WordW-1:0] : '0;
       end
     end
   end
@@ -255,9 +257,9 @@ module dpk_dma_wr
 
   assign wr_idle_o = !queue_valid && !w_valid_q && !resp_valid[0] && !resp_valid[1];
 
-  // the command tracker bounds these, and the stream side flags are not used
+  // the command tracker bounds these, and the stream's last flag is not used
   assign unused_counts = ^{queue_count, resp_count[0], resp_count[1], done_count[0], done_count[1],
-                           done_ready, strm_in[0].last, strm_in[0].strb, strm_in[1].last,
-                           strm_in[1].strb, m_axi_bid_i[AxiIdW-1:1], m_axi_bresp_i[0]};
+                           done_ready, strm_in[0].last, strm_in[1].last, m_axi_bid_i[AxiIdW-1:1],
+                           m_axi_bresp_i[0]};
 
 endmodule

@@ -50,6 +50,22 @@ module dpk_ram_1r1w #(
 
     assign rd_data_o = bank_rdata[rd_bank_sel_q];
 
+  end else if ((Width == 64) && (Depth == BankDepth)) begin : g_macro
+    fakeregfile_128x64 u_macro (
+        .rclk     (clk_i),
+        .ren_in   (rd_cs_i),
+        .raddr_in (rd_addr_i),
+        .rdata_out(rd_data_o),
+        .wclk     (clk_i),
+        .wen_in   (wr_cs_i),
+        .waddr_in (wr_addr_i),
+        .wdata_in (wr_data_i),
+        .wmask_in ({Width{1'b1}})
+    );
+
+    logic unused_reset;
+    assign unused_reset = rst_ni;
+
   end else if (Depth * Width <= FlopBits) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rd_data_q;
@@ -64,6 +80,9 @@ module dpk_ram_1r1w #(
     end
 
     assign rd_data_o = rd_data_q;
+
+    logic unused_reset;
+    assign unused_reset = rst_ni;
 
   end else begin : g_unsupported
     $error("dpk_ram_1r1w: no macro mapping for %0d x %0d", Depth, Width);

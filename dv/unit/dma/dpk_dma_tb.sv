@@ -7,6 +7,9 @@ module dpk_dma_tb;
   localparam logic [31:0] WriteRegion = 32'h0001_0000;
   localparam int unsigned RegionBytes = 32'h1_0000;
   localparam int unsigned TimeoutCycles = 200000;
+  localparam int unsigned ReadLatency = 32;
+  localparam int unsigned SlowLatency = 48;
+  localparam int unsigned LongReadsGoal = 8;
 
   typedef struct {
     logic        write;
@@ -26,7 +29,7 @@ module dpk_dma_tb;
 
   logic clk, rst_n;
   logic en, clear, alarm;
-  logic cmd_valid, cmd_ready, done;
+  logic cmd_valid, cmd_ready, done, busy;
   dpk_dma_cmd_t cmd;
   logic [1:0] err;
   dpk_window_t window;
@@ -58,6 +61,8 @@ module dpk_dma_tb;
   logic [7:0] shadow[MemWords*8];
   int unsigned rd_ready_pct;
   int unsigned wr_valid_pct;
+  int unsigned partial_pct;
+  int unsigned partial_beats;
   int unsigned errors;
   bit producer_flush;
   bit live;
@@ -88,6 +93,7 @@ module dpk_dma_tb;
       .cmd_i          (cmd),
       .cmd_ready_o    (cmd_ready),
       .done_o         (done),
+      .busy_o         (busy),
       .err_o          (err),
       .window_i       (window),
       .dma_rd_strm0_o (rd_strm[0]),
@@ -220,9 +226,14 @@ module dpk_dma_tb;
       for (int unsigned i = 0; i < words; i++) begin
         logic [63:0] data;
         logic [ 7:0] strb;
+        logic [ 7:0] stream_strb;
         data = {$urandom, $urandom};
-        strb = strb_of(bytes, i, words);
-        write_source[share].push_back('{data: data, strb: strb, last: (i == words - 1)});
+
+        // a stream strobe may be any pattern, and the unit cuts it to the command's length
+        stream_strb = (($urandom % 100) < partial_pct) ? 8'($urandom) : strb_of(bytes, i, words);
+        if ((($urandom % 100) < partial_pct) && (i == words - 1)) stream_strb = 8'hff;
+        strb = stream_strb & strb_of(bytes, i, words);
+        write_source[share].push_back('{data: data, strb: stream_strb, last: (i == words - 1)});
         if (u_mem.fault[first+i] != 2'b00) begin
           faulted = 1'b1;
         end else begin
@@ -383,6 +394,7 @@ module dpk_dma_tb;
     end
     if (wvalid && wready) begin
       if (wstrb == '0) empty_beats++;
+      if ((wstrb != '0) && ((wstrb & (wstrb + 1'b1)) != '0)) partial_beats++;
       if (w_first < 0) w_first = cycle;
       w_last = cycle;
       w_beats++;
@@ -472,8 +484,9 @@ module dpk_dma_tb;
     $display("zero wait: %0d commands done", commands_done);
   endtask
 
-  task automatic phase_throughput();
+  task automatic phase_throughput(input int unsigned latency);
     longint span;
+    u_mem.r_latency = latency;
     u_mem.stall_pct = 0;
     rd_ready_pct = 100;
     wr_valid_pct = 100;
@@ -483,7 +496,8 @@ module dpk_dma_tb;
     queue_cmd(1'b0, 1'b0, ReadRegion + 32'h1000, 4096);
     wait_idle();
     span = r_last - r_first + 1;
-    $display("read throughput: %0d beats in %0d cycles", r_beats, span);
+    $display("read throughput at a latency of %0d: %0d beats in %0d cycles", latency, r_beats,
+             span);
     if ((r_beats != 512) || (span != 512)) begin
       $error("read throughput below one beat per cycle");
       errors++;
@@ -518,6 +532,7 @@ module dpk_dma_tb;
       errors++;
     end
     check_memory("throughput");
+    u_mem.r_latency = ReadLatency;
   endtask
 
   task automatic phase_backpressure();
@@ -555,7 +570,7 @@ module dpk_dma_tb;
   task automatic phase_in_flight();
     u_mem.stall_pct = 0;
     u_mem.b_delay_max = 0;
-    u_mem.r_latency = 30;
+    u_mem.r_latency = ReadLatency;
     rd_ready_pct = 100;
     most_reads = 0;
     for (int unsigned i = 0; i < 24; i++) queue_cmd(1'b0, 1'b0, ReadRegion + 32'h7000 + 8 * i, 8);
@@ -566,12 +581,65 @@ module dpk_dma_tb;
     // each of these crosses a page, so eight commands would make sixteen bursts
     for (int unsigned i = 1; i < 13; i++) queue_cmd(1'b0, 1'b0, ReadRegion + 4096 * i - 8, 16);
     wait_idle();
-    u_mem.r_latency = 0;
     $display("reads in flight: at most %0d", most_reads);
     if (most_reads != 8) begin
       $error("expected eight reads in flight, saw %0d", most_reads);
       errors++;
     end
+  endtask
+
+  // a slow memory with full bursts: eight sixteen-beat reads in flight keep one beat per cycle
+  task automatic phase_long_reads();
+    longint span;
+    u_mem.stall_pct = 0;
+    u_mem.b_delay_max = 0;
+    u_mem.r_latency = SlowLatency;
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+    for (int unsigned share = 0; share < 2; share++) begin
+      r_first = -1;
+      r_beats = 0;
+      queue_cmd(1'b0, 1'(share), ReadRegion + 32'h3000 + 32'h2000 * share, 8192);
+      wait_idle();
+      span = r_last - r_first + 1;
+      $display(
+          "read latency %0d cycles, share %0d: %0d beats in %0d cycles, %0d long reads in flight",
+          SlowLatency, share, r_beats, span, u_dma.u_axi_chk.long_reads_most);
+      if ((r_beats != 1024) || (span != 1024)) begin
+        $error("reads below one beat per cycle at a read latency of %0d", SlowLatency);
+        errors++;
+      end
+    end
+    if (u_dma.u_axi_chk.long_reads_most < LongReadsGoal) begin
+      $error("at most %0d sixteen-beat reads in flight, expected %0d",
+             u_dma.u_axi_chk.long_reads_most, LongReadsGoal);
+      errors++;
+    end
+    u_mem.r_latency = ReadLatency;
+  endtask
+
+  // slow memory, consumers that stall at random, partial write strobes
+  task automatic phase_slow_memory();
+    u_mem.stall_pct = 0;
+    u_mem.b_delay_max = 8;
+    u_mem.r_latency = SlowLatency;
+    wr_valid_pct = 90;
+    partial_pct = 40;
+    for (int unsigned round = 0; round < 4; round++) begin
+      rd_ready_pct = 20 + 20 * round;
+      for (int unsigned i = 0; i < 6; i++) begin
+        queue_cmd(1'b0, 1'($urandom % 2), near_page_end(ReadRegion, 320), 512 + ($urandom % 1024));
+      end
+      random_commands(30);
+      wait_idle();
+    end
+    u_mem.stall_pct = 25;
+    rd_ready_pct = 50;
+    random_commands(60);
+    wait_idle();
+    check_memory("slow memory");
+    u_mem.r_latency = ReadLatency;
+    $display("slow memory: %0d commands done", commands_done);
   endtask
 
   task automatic phase_window();
@@ -727,7 +795,7 @@ module dpk_dma_tb;
     end
     if ((u_dma.u_rd.buf_count[0] != 0) || (u_dma.u_rd.buf_count[1] != 0) ||
         (u_dma.u_wr.buf_count[0] != 0) || (u_dma.u_wr.buf_count[1] != 0) ||
-        !u_dma.u_rd.rd_req_idle_o || !u_dma.u_wr.wr_idle_o) begin
+        !u_dma.u_rd.rd_req_idle_o || !u_dma.u_wr.wr_idle_o || busy) begin
       $error("buffers not cleared after the drain");
       errors++;
     end
@@ -795,6 +863,15 @@ module dpk_dma_tb;
     queue_cmd(1'b0, 1'b1, ReadRegion + 32'h2100, 64);
     repeat (40) @(posedge clk);
 
+    // the enable may drop only once every command is done, as the sequencer keeps it
+    for (
+        int unsigned i = 0;
+        (i < 400) && ((cmd_queue.size() != 0) || cmd_valid || (done_expected.size() != 0));
+        i++
+    ) begin
+      @(posedge clk);
+    end
+
     // read words wait in the buffers while the unit is disabled
     en <= 1'b0;
     repeat (50) @(posedge clk);
@@ -829,6 +906,8 @@ module dpk_dma_tb;
   initial begin
     rd_ready_pct = 100;
     wr_valid_pct = 100;
+    partial_pct = 25;
+    partial_beats = 0;
     errors = 0;
     producer_flush = 1'b0;
     live = 1'b0;
@@ -857,18 +936,22 @@ module dpk_dma_tb;
     alarm = 1'b0;
     window_setting = '0;
     fill_memory();
+    u_mem.r_latency = ReadLatency;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     en <= 1'b1;
     set_window(1'b1, 32'h0000_0000, 32'h0002_0000);
 
     phase_zero_wait();
-    phase_throughput();
+    phase_throughput(0);
+    phase_throughput(ReadLatency);
     phase_backpressure();
     phase_window();
     phase_bus_errors();
     phase_slow_consumer();
     phase_in_flight();
+    phase_long_reads();
+    phase_slow_memory();
     for (int i = 0; i < 24; i++) phase_drain(i[0], i[1], i % 3);
     phase_reset();
     phase_enable();
@@ -876,11 +959,13 @@ module dpk_dma_tb;
     check_cover();
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     if (empty_beats == 0) $fatal(1, "FAIL: no drain finished a started write burst");
+    if (partial_beats == 0) $fatal(1, "FAIL: no write beat carried a partial strobe");
     if (overtaken < 4)
       $fatal(1, "FAIL: only %0d write responses overtook one of the other ID", overtaken);
     $display(
-        "PASS dpk_dma: %0d commands, reads %0d beats, writes %0d beats, %0d emptied in drains, %0d responses out of order",
-        commands_done, u_mem.r_count, u_mem.w_count, empty_beats, overtaken);
+        "PASS dpk_dma: %0d commands, reads %0d beats, writes %0d beats (%0d with partial strobes), %0d emptied in drains, %0d responses out of order, at most %0d sixteen-beat reads in flight",
+        commands_done, u_mem.r_count, u_mem.w_count, partial_beats, empty_beats, overtaken,
+        u_dma.u_axi_chk.long_reads_most);
     $finish;
   end
 

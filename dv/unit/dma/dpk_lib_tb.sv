@@ -1,6 +1,6 @@
 module dpk_lib_tb;
 
-  localparam int unsigned Benches = 10;
+  localparam int unsigned Benches = 11;
 
   logic clk, rst_n;
   int unsigned errors[Benches];
@@ -77,6 +77,16 @@ module dpk_lib_tb;
       .rst_ni  (rst_n),
       .errors_o(errors[5]),
       .done_o  (done[5])
+  );
+
+  dpk_lib_ram_1r1w_bench #(
+      .Depth(128),
+      .Width(64)
+  ) u_read_buffer (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .errors_o(errors[10]),
+      .done_o  (done[10])
   );
 
   dpk_lib_ram_1r1w_bench #(

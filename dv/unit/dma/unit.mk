@@ -13,6 +13,6 @@ lint-dma:
 	verilator --lint-only -Wall --timing --top-module dpk_dma_tb rtl/lint.vlt dv/unit/dma/lint.vlt \
 		-f dv/unit/dma/files.f
 	slang --quiet --top dpk_dma_tb -f dv/unit/dma/files.f
-	verilator --lint-only -Wall --timing --top-module dpk_lib_tb dv/unit/dma/lint.vlt \
+	verilator --lint-only -Wall --timing --top-module dpk_lib_tb rtl/lint.vlt dv/unit/dma/lint.vlt \
 		-f dv/unit/dma/lib_files.f
 	slang --quiet --top dpk_lib_tb -f dv/unit/dma/lib_files.f
