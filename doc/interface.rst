@@ -161,7 +161,8 @@ All ports are synchronous to ``clk_i`` except ``rst_ni`` and ``alarm_i``.
    * - ``m_axi_wstrb_o``
      - out
      - 8
-     - ``8'hFF`` on data beats, ``8'h00`` on drained beats and while ``m_axi_wvalid_o`` is low
+     - Byte strobes of the written field on data beats (see Memory interface), ``8'h00`` on drained
+       beats and while ``m_axi_wvalid_o`` is low
    * - ``m_axi_wlast_o``
      - out
      - 1

@@ -50,7 +50,7 @@ package dpk_dma_pkg;
   typedef struct packed {
     logic       last;
     logic [2:0] tail;
-  } dpk_dma_tag_t;
+  } dpk_dma_frame_t;
 
   function automatic logic [StrbW-1:0] last_strb_of(input logic [2:0] tail_bytes);
     return (tail_bytes == 3'd0) ? {StrbW{1'b1}} : StrbW'((9'd1 << tail_bytes) - 9'd1);

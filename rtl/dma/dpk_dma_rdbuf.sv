@@ -21,7 +21,7 @@ module dpk_dma_rdbuf
 );
 
   localparam int unsigned OutCountW = $clog2(RdOutDepth + 1);
-  localparam int unsigned FrameW = $bits(dpk_dma_tag_t);
+  localparam int unsigned FrameW = $bits(dpk_dma_frame_t);
 
   // ram pointers and count
   logic [RdBufAddrW-1:0] wr_ptr_q, rd_ptr_q;
@@ -37,14 +37,14 @@ module dpk_dma_rdbuf
   logic data_wr_cs, data_rd_cs;
   logic [RdBufAddrW-1:0] data_wr_addr, data_rd_addr;
   logic [WordW-1:0] data_wr_data, data_rd_data;
-  dpk_dma_tag_t tag_in, tag_out;
+  dpk_dma_frame_t frame_in, frame_out;
 
   // output stage
   logic pending_q, pending_en;
   logic out_push, out_in_ready;
   logic [OutCountW-1:0] out_count;
   logic [WordW+FrameW-1:0] out_entry;
-  dpk_dma_tag_t out_tag;
+  dpk_dma_frame_t out_frame;
 
   assign ram_push = en_i && in_valid_i && !wipe_i;
 
@@ -72,7 +72,7 @@ module dpk_dma_rdbuf
     end
   end
 
-  // a wipe writes zero over every data word, then reads one back so the macro's read register is
+  // a sweep writes zero over every data word, then reads one back so the macro's read register is
   // cleared as well
   assign sweep_last = (sweep_ptr_q == RdBufAddrW'(RdBufDepth - 1));
   assign sweep_en   = en_i && (sweep_start_i || sweep_q);
@@ -113,20 +113,20 @@ module dpk_dma_rdbuf
   );
 
   // framing of each word, public, kept beside the data
-  assign tag_in = '{last: in_word_i.last, tail: tail_of(in_word_i.strb)};
+  assign frame_in = '{last: in_word_i.last, tail: tail_of(in_word_i.strb)};
 
   dpk_ram_1r1w #(
       .Depth(RdBufDepth),
       .Width(FrameW)
-  ) u_tag (
+  ) u_frame (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_cs_i  (ram_pop),
       .rd_addr_i(rd_ptr_q),
-      .rd_data_o(tag_out),
+      .rd_data_o(frame_out),
       .wr_cs_i  (ram_push),
       .wr_addr_i(wr_ptr_q),
-      .wr_data_i(tag_in)
+      .wr_data_i(frame_in)
   );
 
   // read data arrives one cycle after its read
@@ -148,17 +148,17 @@ module dpk_dma_rdbuf
       .clear_i    (en_i && wipe_i),
       .in_valid_i (out_push),
       .in_ready_o (out_in_ready),
-      .in_data_i  ({tag_out, data_rd_data}),
+      .in_data_i  ({frame_out, data_rd_data}),
       .out_valid_o(out_valid_o),
       .out_ready_i(en_i && out_ready_i),
       .out_data_o (out_entry),
       .count_o    (out_count)
   );
 
-  assign out_tag = out_entry[WordW+:FrameW];
+  assign out_frame = out_entry[WordW+:FrameW];
   assign out_word_o = '{
-          last: out_tag.last,
-          strb: out_tag.last ? last_strb_of(out_tag.tail) : {StrbW{1'b1}},
+          last: out_frame.last,
+          strb: out_frame.last ? last_strb_of(out_frame.tail) : {StrbW{1'b1}},
           data: out_entry[WordW-1:0]
       };
 

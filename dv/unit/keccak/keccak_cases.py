@@ -142,7 +142,7 @@ def main():
                       rng.randrange(256), 64, 0, [length] if length else []))
 
     # fields of random length, so each starts anywhere in the rate, with the domain byte first or last
-    for index in range(40):
+    for index in range(80):
         fields = [rng.randrange(1, 301) for _ in range(rng.randrange(1, MAX_FIELDS + 1))]
         flags = rng.choice([0, FLAG_DOM_FIRST]) | rng.choice([0, FLAG_PUBLIC])
         if index % 3 == 0:
