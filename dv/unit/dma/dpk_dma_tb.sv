@@ -736,8 +736,9 @@ module dpk_dma_tb;
 
   // mix 0 puts reads and writes in flight, mix 1 reads only, mix 2 writes only
   task automatic phase_drain(input bit use_alarm, input bit fast, input int mix);
-    int unsigned ar_at, aw_at;
+    int unsigned ar_at, aw_at, ram_left;
     logic [31:0] write_addr;
+    ram_left = 0;
     u_mem.stall_pct = fast ? 0 : 40;
     u_mem.b_delay_max = fast ? 0 : 10;
     rd_ready_pct = fast ? 100 : 70;
@@ -797,6 +798,16 @@ module dpk_dma_tb;
         (u_dma.u_wr.buf_count[0] != 0) || (u_dma.u_wr.buf_count[1] != 0) ||
         !u_dma.u_rd.rd_req_idle_o || !u_dma.u_wr.wr_idle_o || busy) begin
       $error("buffers not cleared after the drain");
+      errors++;
+    end
+    for (int unsigned i = 0; i < 128; i++) begin
+      if ((u_dma.u_rd.g_capture[0].u_buf.u_data.g_macro.u_macro.mem[i] !== '0) ||
+          (u_dma.u_rd.g_capture[1].u_buf.u_data.g_macro.u_macro.mem[i] !== '0)) begin
+        ram_left++;
+      end
+    end
+    if (ram_left != 0) begin
+      $error("%0d read buffer ram words not zeroed by the drain", ram_left);
       errors++;
     end
     producer_flush = 1'b1;
