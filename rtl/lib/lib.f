@@ -7,3 +7,5 @@ rtl/lib/dpk_rst_sync.sv
 rtl/lib/dpk_hpc1_and.sv
 rtl/lib/dpk_hpc2_and.sv
 rtl/lib/dpk_hpc3_and.sv
+rtl/lib/dpk_gf_pkg.sv
+rtl/lib/dpk_gf_mul.sv
