@@ -1,0 +1,1028 @@
+module dpk_rs
+  import dpk_pkg::*;
+  import dpk_gf_pkg::*;
+  import dpk_rs_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        seq_rs_en_i,
+    input  logic                        seq_rs_clear_i,
+    input  logic                        seq_rs_start_i,
+    input  dpk_rs_cmd_t                 seq_rs_cmd_i,
+    input  dpk_param_t                  seq_all_param_i,
+    output logic                        rs_seq_done_o,
+    input  dpk_sym_t                    rm_rs_sym0_i,
+    input  dpk_sym_t                    rm_rs_sym1_i,
+    output logic                        rs_rm_ready_o,
+    output dpk_sym_t                    rs_rm_sym0_o,
+    output dpk_sym_t                    rs_rm_sym1_o,
+    input  logic                        rm_rs_ready_i,
+    input  dpk_strm_t                   scratch_rs_strm0_i,
+    input  dpk_strm_t                   scratch_rs_strm1_i,
+    output logic                        rs_scratch_ready_o,
+    output dpk_strm_t                   rs_scratch_strm0_o,
+    output dpk_strm_t                   rs_scratch_strm1_o,
+    input  logic                        scratch_rs_ready_i,
+    input  logic        [RandSampW-1:0] prng_rs_rand_i,
+    input  logic                        prng_rs_valid_i,
+    output logic                        rs_prng_draw_o
+);
+
+  localparam int unsigned LfsrChunkW = 3;
+
+  // job sizes
+  logic [7:0] n1, k;
+  logic [CoefIdxW:0] t, t2;
+  logic [3:0] out_words_m1;
+  logic [CoefIdxW-1:0] dsc_chunks_m1, upd_steps_m1;
+  logic [LfsrChunkW-1:0] lfsr_chunks_m1;
+  logic [4:0] groups_m1;
+  logic [2:0] syn_passes_m1;
+
+  assign n1 = seq_all_param_i.n1;
+  assign k = seq_all_param_i.k;
+  assign t = {1'b0, seq_all_param_i.delta};
+  assign t2 = {seq_all_param_i.delta, 1'b0};
+  assign out_words_m1 = 4'((k + 8'd7) >> 3) - 4'd1;
+  assign dsc_chunks_m1 = CoefIdxW'(t >> 2);
+  assign upd_steps_m1 = CoefIdxW'(t >> 1);
+  assign groups_m1 = 5'((n1 - 8'd1) >> 2);
+  assign syn_passes_m1 = (t2 > 7'd60) ? 3'd5 : (t2 > 7'd48) ? 3'd4 : (t2 > 7'd36) ? 3'd3 :
+      (t2 > 7'd24) ? 3'd2 : (t2 > 7'd12) ? 3'd1 : 3'd0;
+  assign lfsr_chunks_m1 = syn_passes_m1;
+
+  // control
+  dpk_rs_state_e state_q, state_d;
+  logic [SymIdxW-1:0] idx_q, idx_d;
+  logic [CoefIdxW:0] grp_q, grp_d;
+  logic [StepW-1:0] step_q, step_d;
+  logic run, clear, start, masked, adv, draw;
+  logic sym_take, word_take, sym_give, word_give;
+
+  assign run = seq_rs_en_i && !seq_rs_clear_i;
+  assign clear = seq_rs_en_i && seq_rs_clear_i;
+  assign start = run && seq_rs_start_i;
+  assign masked = (state_q == StBmDsc) || (state_q == StBmZero) || (state_q == StBmUpd)
+      || (state_q == StOmega) || (state_q == StForney);
+  assign draw = run && !start && masked && prng_rs_valid_i;
+  assign adv = run && !start && (!masked || prng_rs_valid_i);
+  assign rs_prng_draw_o = draw;
+
+  assign rs_rm_ready_o = run && (state_q == StRecv);
+  assign sym_take = rs_rm_ready_o && rm_rs_sym0_i.valid && !start;
+  assign rs_scratch_ready_o = run && (state_q == StEncIn);
+  assign word_take = rs_scratch_ready_o && scratch_rs_strm0_i.valid && !start;
+  assign sym_give = run && !start && (state_q == StEncOut) && rm_rs_ready_i;
+  assign word_give = run && !start && (state_q == StOut) && scratch_rs_ready_i;
+  assign rs_seq_done_o = seq_rs_en_i && (state_q == StDone);
+
+  // step positions
+  logic dsc_issue, upd_issue, upd_last, omega_last;
+  logic [CoefIdxW:0] upd_hi;
+
+  assign dsc_issue = (state_q == StBmDsc) && (step_q <= StepW'(dsc_chunks_m1));
+  assign upd_issue = (state_q == StBmUpd) && (step_q <= StepW'(upd_steps_m1));
+  assign upd_last = (state_q == StBmUpd) && (step_q == StepW'(upd_steps_m1));
+  assign upd_hi = t - {1'b0, step_q, 1'b0};
+  assign omega_last = (grp_q == t - 7'd1) && (idx_q == SymIdxW'(grp_q >> 2));
+
+  always_comb begin
+    state_d = state_q;
+    idx_d   = idx_q;
+    grp_d   = grp_q;
+    step_d  = step_q;
+    unique case (state_q)
+      StRecv: begin
+        if (sym_take) begin
+          idx_d = idx_q + 1'b1;
+          if (8'(idx_q) == n1 - 8'd1) begin
+            state_d = StSynSet;
+            grp_d   = '0;
+            step_d  = '0;
+          end
+        end
+      end
+      StSynSet: begin
+        step_d = step_q + 1'b1;
+        if (step_q == StepW'(PubLanes - 1)) begin
+          state_d = StSynRun;
+          idx_d   = SymIdxW'(n1 - 8'd1);
+        end
+      end
+      StSynRun: begin
+        idx_d = idx_q - 1'b1;
+        if (idx_q == '0) begin
+          step_d = '0;
+          grp_d  = grp_q + 1'b1;
+          if (grp_q == 7'(syn_passes_m1)) begin
+            state_d = StBmDsc;
+            grp_d   = '0;
+          end else begin
+            state_d = StSynSet;
+          end
+        end
+      end
+      StBmDsc: begin
+        step_d = step_q + 1'b1;
+        if (step_q == StepW'(dsc_chunks_m1) + StepW'(MulLatency)) begin
+          state_d = StBmZero;
+          step_d  = '0;
+        end
+      end
+      StBmZero: begin
+        step_d = step_q + 1'b1;
+        if (step_q == StepW'(ZeroCycles - 1)) begin
+          state_d = StBmUpd;
+          step_d  = '0;
+        end
+      end
+      StBmUpd: begin
+        step_d = step_q + 1'b1;
+        if (step_q == StepW'(upd_steps_m1) + StepW'(MulLatency)) begin
+          step_d = '0;
+          grp_d  = grp_q + 1'b1;
+          if (grp_q == t2 - 7'd1) begin
+            state_d = StOmega;
+            grp_d   = '0;
+            idx_d   = '0;
+          end else begin
+            state_d = StBmDsc;
+          end
+        end
+      end
+      StOmega: begin
+        if (step_q != '0 || omega_last) begin
+          step_d = step_q + 1'b1;
+          if (step_q == StepW'(MulLatency)) begin
+            state_d = StChSet;
+            step_d  = '0;
+            grp_d   = '0;
+          end
+        end else if (idx_q == SymIdxW'(grp_q >> 2)) begin
+          idx_d = '0;
+          grp_d = grp_q + 1'b1;
+        end else begin
+          idx_d = idx_q + 1'b1;
+        end
+      end
+      StChSet: begin
+        step_d = step_q + 1'b1;
+        if (step_q == StepW'(ChienLanes - 1)) begin
+          state_d = StChRun;
+          idx_d   = SymIdxW'(t);
+        end
+      end
+      StChRun: begin
+        idx_d = idx_q - 1'b1;
+        if (idx_q == '0) begin
+          state_d = StForney;
+          step_d  = '0;
+        end
+      end
+      StForney: begin
+        step_d = step_q + 1'b1;
+        if (step_q == StepW'(ForneySteps - 1)) begin
+          step_d = '0;
+          grp_d  = grp_q + 1'b1;
+          if (grp_q == 7'(groups_m1)) begin
+            state_d = StOut;
+            idx_d   = '0;
+          end else begin
+            state_d = StChSet;
+          end
+        end
+      end
+      StOut: begin
+        if (word_give) begin
+          idx_d = idx_q + 1'b1;
+          if (idx_q == SymIdxW'(out_words_m1)) state_d = StDone;
+        end
+      end
+      StEncIn: begin
+        if (word_take) begin
+          idx_d = idx_q + 1'b1;
+          if (idx_q == SymIdxW'(out_words_m1)) begin
+            state_d = StLfsrFeed;
+            idx_d   = SymIdxW'(k - 8'd1);
+          end
+        end
+      end
+      StLfsrFeed: begin
+        state_d = StLfsrRun;
+        step_d  = '0;
+      end
+      StLfsrRun: begin
+        step_d = step_q + 1'b1;
+        if (step_q == StepW'(lfsr_chunks_m1)) begin
+          idx_d = idx_q - 1'b1;
+          if (idx_q == '0) begin
+            state_d = StEncOut;
+            idx_d   = '0;
+          end else begin
+            state_d = StLfsrFeed;
+          end
+        end
+      end
+      StEncOut: begin
+        if (sym_give) begin
+          idx_d = idx_q + 1'b1;
+          if (8'(idx_q) == n1 - 8'd1) state_d = StDone;
+        end
+      end
+      default: ;
+    endcase
+    if (start) begin
+      state_d = (seq_rs_cmd_i.mode == RsEncode) ? StEncIn : StRecv;
+      idx_d   = '0;
+      grp_d   = '0;
+      step_d  = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      idx_q   <= '0;
+      grp_q   <= '0;
+      step_q  <= '0;
+    end else if (clear || start || adv) begin
+      state_q <= clear ? StIdle : state_d;
+      idx_q   <= clear ? '0 : idx_d;
+      grp_q   <= clear ? '0 : grp_d;
+      step_q  <= clear ? '0 : step_d;
+    end
+  end
+
+  // public field constants
+  gf_t poly;
+  gf_red_t red_q;
+  gf_t gen_q, gen2_q;
+  gf_t cst_q[PubLanes];
+  gf_t beta_q[ChienLanes];
+  gf_t beta2_q[ChienLanes];
+  logic chien_first;
+
+  assign poly = seq_all_param_i.field_poly;
+  assign chien_first = (state_q == StOmega) && (step_q == StepW'(MulLatency));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) red_q <= '0;
+    else if (clear || start) red_q <= clear ? '0 : gf_red_table(poly);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q  <= '0;
+      gen2_q <= '0;
+    end else if (clear || start || (adv && ((state_q == StSynSet) || (state_q == StChSet)
+                                            || chien_first))) begin
+      if (clear) begin
+        gen_q  <= '0;
+        gen2_q <= '0;
+      end else if (start) begin
+        gen_q  <= 8'h02;
+        gen2_q <= '0;
+      end else if (chien_first) begin
+        gen_q  <= 8'h01;
+        gen2_q <= 8'h01;
+      end else if (state_q == StSynSet) begin
+        gen_q <= gf_xtime(gen_q, poly);
+      end else begin
+        gen_q  <= gf_xtime_inv(gen_q, poly);
+        gen2_q <= gf_xtime_inv(gf_xtime_inv(gen2_q, poly), poly);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < PubLanes; m++) cst_q[m] <= '0;
+    end else if (clear || (adv && (state_q == StSynSet))) begin
+      for (int m = 0; m < PubLanes - 1; m++) cst_q[m] <= clear ? '0 : cst_q[m+1];
+      cst_q[PubLanes-1] <= clear ? '0 : gen_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < ChienLanes; l++) begin
+        beta_q[l]  <= '0;
+        beta2_q[l] <= '0;
+      end
+    end else if (clear || (adv && (state_q == StChSet))) begin
+      for (int l = 0; l < ChienLanes - 1; l++) begin
+        beta_q[l]  <= clear ? '0 : beta_q[l+1];
+        beta2_q[l] <= clear ? '0 : beta2_q[l+1];
+      end
+      beta_q[ChienLanes-1]  <= clear ? '0 : gen_q;
+      beta2_q[ChienLanes-1] <= clear ? '0 : gen2_q;
+    end
+  end
+
+  // secret storage, one array per share domain
+  gf_t sym0_q[N1Max];
+  gf_t sym1_q[N1Max];
+  gf_t syn0_q[SynMax];
+  gf_t syn1_q[SynMax];
+  gf_t lam0_q[LamLen];
+  gf_t lam1_q[LamLen];
+  gf_t bb0_q[LamLen];
+  gf_t bb1_q[LamLen];
+  gf_t omg0_q[DeltaMax];
+  gf_t omg1_q[DeltaMax];
+  gf_t acc0_q[PubLanes];
+  gf_t acc1_q[PubLanes];
+  gf_t gam0_q, gam1_q, dsc0_q, dsc1_q, kc0_q, kc1_q, fb0_q, fb1_q;
+
+  // coefficient read, zero past the last coefficient
+  function automatic gf_t pick(input gf_t coefs[LamLen], input logic [CoefIdxW-1:0] idx);
+    gf_t value;
+    value = '0;
+    for (int j = 0; j < LamLen; j++) if (idx == CoefIdxW'(j)) value = coefs[j];
+    return value;
+  endfunction
+
+  // public multiplier bank, sharewise
+  gf_t pub_a0[PubLanes];
+  gf_t pub_a1[PubLanes];
+  gf_t pub_c[PubLanes];
+  gf_t pub_x0[PubLanes];
+  gf_t pub_x1[PubLanes];
+  gf_t pub_y0[PubLanes];
+  gf_t pub_y1[PubLanes];
+  logic [CoefIdxW:0] lfsr_j[PubLanes];
+  logic [CoefIdxW:0] chien_j;
+
+  assign chien_j = {1'b0, idx_q[CoefIdxW-1:0]};
+
+  always_comb begin
+    for (int m = 0; m < PubLanes; m++) begin
+      lfsr_j[m] = t2 - 7'd1 - 7'(PubLanes * int'(step_q)) - 7'(m);
+      pub_a0[m] = acc0_q[m];
+      pub_a1[m] = acc1_q[m];
+      pub_c[m]  = cst_q[m];
+      pub_x0[m] = sym0_q[idx_q];
+      pub_x1[m] = sym1_q[idx_q];
+      if ((state_q == StChRun) || (state_q == StForney)) begin
+        pub_c[m] = ((m % ChienPolys) == 1) ? beta2_q[m/ChienPolys] : beta_q[m/ChienPolys];
+        if ((m % ChienPolys) == 2) begin
+          pub_x0[m] = (chien_j < t) ? omg0_q[chien_j[CoefIdxW-2:0]] : '0;
+          pub_x1[m] = (chien_j < t) ? omg1_q[chien_j[CoefIdxW-2:0]] : '0;
+        end else begin
+          pub_x0[m] = pick(lam0_q, chien_j[CoefIdxW-1:0]);
+          pub_x1[m] = pick(lam1_q, chien_j[CoefIdxW-1:0]);
+        end
+      end else if (state_q == StLfsrRun) begin
+        pub_a0[m] = fb0_q;
+        pub_a1[m] = fb1_q;
+        pub_c[m] = seq_all_param_i.gen_poly[8*lfsr_j[m][CoefIdxW-1:0]+:8];
+        pub_x0[m] = (lfsr_j[m] == '0 || lfsr_j[m][CoefIdxW]) ? '0 :
+            syn0_q[lfsr_j[m][CoefIdxW-1:0]-1'b1];
+        pub_x1[m] = (lfsr_j[m] == '0 || lfsr_j[m][CoefIdxW]) ? '0 :
+            syn1_q[lfsr_j[m][CoefIdxW-1:0]-1'b1];
+      end
+      pub_y0[m] = gf_mul(pub_a0[m], pub_c[m], red_q) ^ pub_x0[m];
+      pub_y1[m] = gf_mul(pub_a1[m], pub_c[m], red_q) ^ pub_x1[m];
+    end
+  end
+
+  // masked lanes
+  gf_t lane_a0[MulLanes];
+  gf_t lane_a1[MulLanes];
+  gf_t lane_b0[MulLanes];
+  gf_t lane_b1[MulLanes];
+  gf_t lane_q0[MulLanes];
+  gf_t lane_q1[MulLanes];
+  gf_t sq0[MulLanes];
+  gf_t sq1[MulLanes];
+  gf_t x2_0_q[MulLanes];
+  gf_t x2_1_q[MulLanes];
+  gf_t x3_0_q[MulLanes];
+  gf_t x3_1_q[MulLanes];
+  gf_t x12_0_q[MulLanes];
+  gf_t x12_1_q[MulLanes];
+  gf_t pw0_q[MulLanes];
+  gf_t pw1_q[MulLanes];
+  dpk_rs_tag_t tag_d, tag_s1_q, tag_s2_q;
+  logic [CoefIdxW:0] lane_j[MulLanes];
+  logic [CoefIdxW:0] lane_s[MulLanes];
+  logic lane_on[MulLanes];
+
+  always_comb begin
+    tag_d = '{kind: TagNone, idx: '0};
+    if (dsc_issue) tag_d = '{kind: TagDsc, idx: '0};
+    if (upd_issue) tag_d = '{kind: TagUpd, idx: upd_hi[CoefIdxW-1:0]};
+    if ((state_q == StOmega) && (step_q == '0))
+      tag_d = '{kind: TagOmega, idx: grp_q[CoefIdxW-1:0]};
+    for (int l = 0; l < MulLanes; l++) begin
+      lane_a0[l] = '0;
+      lane_a1[l] = '0;
+      lane_b0[l] = '0;
+      lane_b1[l] = '0;
+      lane_j[l] = '0;
+      lane_s[l] = '0;
+      lane_on[l] = 1'b0;
+      sq0[l] = '0;
+      sq1[l] = '0;
+      // convolution terms lam_j s_(target - j)
+      if (tag_d.kind == TagDsc || tag_d.kind == TagOmega) begin
+        lane_j[l]  = 7'(MulLanes) * ((tag_d.kind == TagDsc) ? 7'(step_q) : 7'(idx_q)) + 7'(l);
+        lane_s[l]  = grp_q - lane_j[l];
+        lane_on[l] = (lane_j[l] <= ((tag_d.kind == TagDsc) ? t : grp_q)) && !lane_s[l][CoefIdxW];
+        if (lane_on[l]) begin
+          lane_a0[l] = pick(lam0_q, lane_j[l][CoefIdxW-1:0]);
+          lane_a1[l] = pick(lam1_q, lane_j[l][CoefIdxW-1:0]);
+          lane_b0[l] = syn0_q[lane_s[l][CoefIdxW-1:0]];
+          lane_b1[l] = syn1_q[lane_s[l][CoefIdxW-1:0]];
+        end
+      end
+      // gamma lam_j and dsc b_(j-1), two coefficients a step
+      if (tag_d.kind == TagUpd) begin
+        lane_j[l]  = upd_hi - 7'(l / 2);
+        lane_on[l] = !lane_j[l][CoefIdxW];
+        if (lane_on[l] && (l % 2 == 0)) begin
+          lane_a0[l] = gam0_q;
+          lane_a1[l] = gam1_q;
+          lane_b0[l] = pick(lam0_q, lane_j[l][CoefIdxW-1:0]);
+          lane_b1[l] = pick(lam1_q, lane_j[l][CoefIdxW-1:0]);
+        end
+        if (lane_on[l] && (l % 2 == 1) && (lane_j[l] != '0)) begin
+          lane_a0[l] = dsc0_q;
+          lane_a1[l] = dsc1_q;
+          lane_b0[l] = pick(bb0_q, lane_j[l][CoefIdxW-1:0] - 1'b1);
+          lane_b1[l] = pick(bb1_q, lane_j[l][CoefIdxW-1:0] - 1'b1);
+        end
+      end
+      // inversion by x^254, then the error value
+      if (state_q == StForney) begin
+        unique case (step_q)
+          5'd0: begin
+            sq0[l] = gf_mul(acc0_q[ChienPolys*l+1], acc0_q[ChienPolys*l+1], red_q);
+            sq1[l] = gf_mul(acc1_q[ChienPolys*l+1], acc1_q[ChienPolys*l+1], red_q);
+            lane_a0[l] = acc0_q[ChienPolys*l+1];
+            lane_a1[l] = acc1_q[ChienPolys*l+1];
+            lane_b0[l] = sq0[l];
+            lane_b1[l] = sq1[l];
+          end
+          5'd2, 5'd5: begin
+            sq0[l] = gf_mul(lane_q0[l], lane_q0[l], red_q);
+            sq1[l] = gf_mul(lane_q1[l], lane_q1[l], red_q);
+          end
+          5'd3: begin
+            sq0[l] = gf_mul(pw0_q[l], pw0_q[l], red_q);
+            sq1[l] = gf_mul(pw1_q[l], pw1_q[l], red_q);
+            lane_a0[l] = x3_0_q[l];
+            lane_a1[l] = x3_1_q[l];
+            lane_b0[l] = sq0[l];
+            lane_b1[l] = sq1[l];
+          end
+          5'd6, 5'd7: begin
+            sq0[l] = gf_mul(pw0_q[l], pw0_q[l], red_q);
+            sq1[l] = gf_mul(pw1_q[l], pw1_q[l], red_q);
+          end
+          5'd8: begin
+            sq0[l] = gf_mul(pw0_q[l], pw0_q[l], red_q);
+            sq1[l] = gf_mul(pw1_q[l], pw1_q[l], red_q);
+            lane_a0[l] = sq0[l];
+            lane_a1[l] = sq1[l];
+            lane_b0[l] = x12_0_q[l];
+            lane_b1[l] = x12_1_q[l];
+          end
+          5'd10: begin
+            lane_a0[l] = lane_q0[l];
+            lane_a1[l] = lane_q1[l];
+            lane_b0[l] = x2_0_q[l];
+            lane_b1[l] = x2_1_q[l];
+          end
+          5'd12: begin
+            lane_a0[l] = lane_q0[l];
+            lane_a1[l] = lane_q1[l];
+            lane_b0[l] = acc0_q[ChienPolys*l+2];
+            lane_b1[l] = acc1_q[ChienPolys*l+2];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  for (genvar l = 0; l < MulLanes; l++) begin : gen_lane
+    dpk_gf_mul u_mul (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .en_i   (draw),
+        .clear_i(clear),
+        .red_i  (red_q),
+        .a0_i   (lane_a0[l]),
+        .a1_i   (lane_a1[l]),
+        .b0_i   (lane_b0[l]),
+        .b1_i   (lane_b1[l]),
+        .rand_i (prng_rs_rand_i[RandMulsLsb+l*MulRandW+:MulRandW]),
+        .q0_o   (lane_q0[l]),
+        .q1_o   (lane_q1[l])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_s1_q <= '{kind: TagNone, idx: '0};
+      tag_s2_q <= '{kind: TagNone, idx: '0};
+    end else if (clear || draw) begin
+      tag_s1_q <= clear ? '{kind: TagNone, idx: '0} : tag_d;
+      tag_s2_q <= clear ? '{kind: TagNone, idx: '0} : tag_s1_q;
+    end
+  end
+
+  // inversion chain registers
+  logic forney_x2, forney_x3, forney_x12, forney_pw;
+
+  assign forney_x2 = (state_q == StForney) && (step_q == 5'd0);
+  assign forney_x3 = (state_q == StForney) && (step_q == 5'd2);
+  assign forney_x12 = (state_q == StForney) && (step_q == 5'd3);
+  assign forney_pw = (state_q == StForney) && ((step_q == 5'd2) || (step_q == 5'd5)
+      || (step_q == 5'd6) || (step_q == 5'd7));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < MulLanes; l++) begin
+        x2_0_q[l]  <= '0;
+        x2_1_q[l]  <= '0;
+        x3_0_q[l]  <= '0;
+        x3_1_q[l]  <= '0;
+        x12_0_q[l] <= '0;
+        x12_1_q[l] <= '0;
+        pw0_q[l]   <= '0;
+        pw1_q[l]   <= '0;
+      end
+    end else if (clear || (draw && (forney_x2 || forney_x3 || forney_x12 || forney_pw))) begin
+      for (int l = 0; l < MulLanes; l++) begin
+        if (clear || forney_x2) begin
+          x2_0_q[l] <= clear ? '0 : sq0[l];
+          x2_1_q[l] <= clear ? '0 : sq1[l];
+        end
+        if (clear || forney_x3) begin
+          x3_0_q[l] <= clear ? '0 : lane_q0[l];
+          x3_1_q[l] <= clear ? '0 : lane_q1[l];
+        end
+        if (clear || forney_x12) begin
+          x12_0_q[l] <= clear ? '0 : sq0[l];
+          x12_1_q[l] <= clear ? '0 : sq1[l];
+        end
+        if (clear || forney_pw) begin
+          pw0_q[l] <= clear ? '0 : sq0[l];
+          pw1_q[l] <= clear ? '0 : sq1[l];
+        end
+      end
+    end
+  end
+
+  // zero tests: the discrepancy in the iterations, the locator values in the search
+  gf_t zero_x0[ChienLanes];
+  gf_t zero_x1[ChienLanes];
+  logic [ChienLanes-1:0] zero0, zero1;
+  logic [ZeroRandW-1:0] zero_rand[ChienLanes];
+  logic in_forney, in_bm;
+
+  assign in_forney = (state_q == StForney);
+  assign in_bm = (state_q == StBmDsc) || (state_q == StBmZero) || (state_q == StBmUpd);
+
+  always_comb begin
+    for (int l = 0; l < ChienLanes; l++) begin
+      zero_x0[l]   = in_forney ? acc0_q[ChienPolys*l] : '0;
+      zero_x1[l]   = in_forney ? acc1_q[ChienPolys*l] : '0;
+      zero_rand[l] = in_forney ? prng_rs_rand_i[RandAuxLsb+(l-1)*ZeroRandW+:ZeroRandW] : '0;
+    end
+    zero_x0[0]   = in_forney ? acc0_q[0] : dsc0_q;
+    zero_x1[0]   = in_forney ? acc1_q[0] : dsc1_q;
+    zero_rand[0] = prng_rs_rand_i[RandZeroLsb+:ZeroRandW];
+  end
+
+  for (genvar l = 0; l < ChienLanes; l++) begin : gen_zero
+    dpk_rs_zero u_zero (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .en_i   (draw),
+        .clear_i(clear),
+        .x0_i   (zero_x0[l]),
+        .x1_i   (zero_x1[l]),
+        .rand_i (zero_rand[l]),
+        .zero0_o(zero0[l]),
+        .zero1_o(zero1[l])
+    );
+  end
+
+  // k + 1 and the update condition, dsc nonzero and k >= 0
+  gf_t inc0, inc1;
+  logic cond0, cond1;
+  logic [IncRandW+CondRandW-1:0] bm_rand;
+
+  assign bm_rand = in_bm ? prng_rs_rand_i[RandAuxLsb+:IncRandW+CondRandW] : '0;
+
+  dpk_rs_inc u_inc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (draw),
+      .clear_i(clear),
+      .k0_i   (kc0_q),
+      .k1_i   (kc1_q),
+      .rand_i (bm_rand[IncRandW-1:0]),
+      .inc0_o (inc0),
+      .inc1_o (inc1)
+  );
+
+  dpk_hpc3_and #(
+      .Width(1)
+  ) u_cond (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (draw),
+      .clear_i(clear),
+      .a0_i   (!zero0[0]),
+      .a1_i   (zero1[0]),
+      .b0_i   (!kc0_q[GfW-1]),
+      .b1_i   (kc1_q[GfW-1]),
+      .rand_i (bm_rand[IncRandW+:CondRandW]),
+      .q0_o   (cond0),
+      .q1_o   (cond1)
+  );
+
+  // selects: b, gamma and k in the update, the error value in the search
+  gf_t sel_a0 [MulLanes];
+  gf_t sel_a1 [MulLanes];
+  gf_t sel_b0 [MulLanes];
+  gf_t sel_b1 [MulLanes];
+  gf_t sel_q0 [MulLanes];
+  gf_t sel_q1 [MulLanes];
+  gf_t keep0_q[MulLanes];
+  gf_t keep1_q[MulLanes];
+  gf_t keep0_d[MulLanes];
+  gf_t keep1_d[MulLanes];
+
+  always_comb begin
+    for (int l = 0; l < MulLanes; l++) begin
+      sel_a0[l]  = '0;
+      sel_a1[l]  = '0;
+      sel_b0[l]  = '0;
+      sel_b1[l]  = '0;
+      keep0_d[l] = '0;
+      keep1_d[l] = '0;
+    end
+    if (upd_issue) begin
+      // b_j becomes lam_j when cond holds, else b_(j-1)
+      for (int l = 0; l < 2; l++) begin
+        sel_a0[l] = {GfW{cond0}};
+        sel_a1[l] = {GfW{cond1}};
+        if (!lane_j[2*l][CoefIdxW]) begin
+          keep0_d[l] = (lane_j[2*l] == '0) ? '0 : pick(bb0_q, lane_j[2*l][CoefIdxW-1:0] - 1'b1);
+          keep1_d[l] = (lane_j[2*l] == '0) ? '0 : pick(bb1_q, lane_j[2*l][CoefIdxW-1:0] - 1'b1);
+          sel_b0[l]  = pick(lam0_q, lane_j[2*l][CoefIdxW-1:0]) ^ keep0_d[l];
+          sel_b1[l]  = pick(lam1_q, lane_j[2*l][CoefIdxW-1:0]) ^ keep1_d[l];
+        end
+      end
+      // gamma becomes dsc, k becomes -k - 1, when cond holds
+      if (upd_last) begin
+        sel_a0[2]  = {GfW{cond0}};
+        sel_a1[2]  = {GfW{cond1}};
+        keep0_d[2] = gam0_q;
+        keep1_d[2] = gam1_q;
+        sel_b0[2]  = dsc0_q ^ gam0_q;
+        sel_b1[2]  = dsc1_q ^ gam1_q;
+        sel_a0[3]  = {GfW{cond0}};
+        sel_a1[3]  = {GfW{cond1}};
+        keep0_d[3] = inc0;
+        keep1_d[3] = inc1;
+        sel_b0[3]  = ~kc0_q ^ inc0;
+        sel_b1[3]  = kc1_q ^ inc1;
+      end
+    end
+    if (in_forney && (step_q == 5'd14)) begin
+      for (int l = 0; l < MulLanes; l++) begin
+        sel_a0[l] = {GfW{zero0[l]}};
+        sel_a1[l] = {GfW{zero1[l]}};
+        sel_b0[l] = lane_q0[l];
+        sel_b1[l] = lane_q1[l];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < MulLanes; l++) begin : gen_sel
+    dpk_hpc3_and #(
+        .Width(GfW)
+    ) u_sel (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .en_i   (draw),
+        .clear_i(clear),
+        .a0_i   (sel_a0[l]),
+        .a1_i   (sel_a1[l]),
+        .b0_i   (sel_b0[l]),
+        .b1_i   (sel_b1[l]),
+        .rand_i (prng_rs_rand_i[RandSelLsb+l*SelRandW+:SelRandW]),
+        .q0_o   (sel_q0[l]),
+        .q1_o   (sel_q1[l])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < MulLanes; l++) begin
+        keep0_q[l] <= '0;
+        keep1_q[l] <= '0;
+      end
+    end else if (clear || draw) begin
+      for (int l = 0; l < MulLanes; l++) begin
+        keep0_q[l] <= clear ? '0 : keep0_d[l];
+        keep1_q[l] <= clear ? '0 : keep1_d[l];
+      end
+    end
+  end
+
+  // lane sums
+  gf_t sum_lo0, sum_lo1, sum_hi0, sum_hi1, sum_all0, sum_all1;
+
+  assign sum_hi0  = lane_q0[0] ^ lane_q0[1];
+  assign sum_hi1  = lane_q1[0] ^ lane_q1[1];
+  assign sum_lo0  = lane_q0[2] ^ lane_q0[3];
+  assign sum_lo1  = lane_q1[2] ^ lane_q1[3];
+  assign sum_all0 = sum_hi0 ^ sum_lo0;
+  assign sum_all1 = sum_hi1 ^ sum_lo1;
+
+  // iteration state
+  logic upd_s1, upd_s2, last_s1;
+  logic [CoefIdxW-1:0] hi_s1, hi_s2;
+
+  assign upd_s1 = draw && (tag_s1_q.kind == TagUpd);
+  assign upd_s2 = draw && (tag_s2_q.kind == TagUpd);
+  assign hi_s1  = tag_s1_q.idx;
+  assign hi_s2  = tag_s2_q.idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_s1 <= 1'b0;
+    else if (clear || draw) last_s1 <= !clear && upd_last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int j = 0; j < LamLen; j++) begin
+        lam0_q[j] <= '0;
+        lam1_q[j] <= '0;
+        bb0_q[j]  <= '0;
+        bb1_q[j]  <= '0;
+      end
+    end else if (clear || start || upd_s1 || upd_s2) begin
+      for (int j = 0; j < LamLen; j++) begin
+        if (clear || start) begin
+          lam0_q[j] <= (!clear && j == 0) ? 8'h01 : '0;
+          lam1_q[j] <= '0;
+          bb0_q[j]  <= (!clear && j == 0) ? 8'h01 : '0;
+          bb1_q[j]  <= '0;
+        end else begin
+          if (upd_s2 && j == int'(hi_s2)) begin
+            lam0_q[j] <= sum_hi0;
+            lam1_q[j] <= sum_hi1;
+          end
+          if (upd_s2 && j + 1 == int'(hi_s2)) begin
+            lam0_q[j] <= sum_lo0;
+            lam1_q[j] <= sum_lo1;
+          end
+          if (upd_s1 && j == int'(hi_s1)) begin
+            bb0_q[j] <= sel_q0[0] ^ keep0_q[0];
+            bb1_q[j] <= sel_q1[0] ^ keep1_q[0];
+          end
+          if (upd_s1 && j + 1 == int'(hi_s1)) begin
+            bb0_q[j] <= sel_q0[1] ^ keep0_q[1];
+            bb1_q[j] <= sel_q1[1] ^ keep1_q[1];
+          end
+        end
+      end
+    end
+  end
+
+  logic dsc_clear, dsc_acc;
+
+  assign dsc_clear = (state_q == StBmUpd) && (step_q == StepW'(upd_steps_m1) + StepW'(MulLatency));
+  assign dsc_acc   = draw && (tag_s2_q.kind == TagDsc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gam0_q <= '0;
+      gam1_q <= '0;
+      kc0_q  <= '0;
+      kc1_q  <= '0;
+      dsc0_q <= '0;
+      dsc1_q <= '0;
+    end else if (clear || start || (draw && (last_s1 || dsc_clear || dsc_acc))) begin
+      if (clear || start || last_s1) begin
+        gam0_q <= (clear || start) ? ((clear) ? '0 : 8'h01) : sel_q0[2] ^ keep0_q[2];
+        gam1_q <= (clear || start) ? '0 : sel_q1[2] ^ keep1_q[2];
+        kc0_q  <= (clear || start) ? '0 : sel_q0[3] ^ keep0_q[3];
+        kc1_q  <= (clear || start) ? '0 : sel_q1[3] ^ keep1_q[3];
+      end
+      if (clear || start || dsc_clear || dsc_acc) begin
+        dsc0_q <= (clear || start || dsc_clear) ? '0 : dsc0_q ^ sum_all0;
+        dsc1_q <= (clear || start || dsc_clear) ? '0 : dsc1_q ^ sum_all1;
+      end
+    end
+  end
+
+  // evaluator coefficients
+  logic omega_acc;
+
+  assign omega_acc = draw && (tag_s2_q.kind == TagOmega);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < DeltaMax; i++) begin
+        omg0_q[i] <= '0;
+        omg1_q[i] <= '0;
+      end
+    end else if (clear || start || omega_acc) begin
+      for (int i = 0; i < DeltaMax; i++) begin
+        if (clear || start) begin
+          omg0_q[i] <= '0;
+          omg1_q[i] <= '0;
+        end else if (i == int'(tag_s2_q.idx)) begin
+          omg0_q[i] <= omg0_q[i] ^ sum_all0;
+          omg1_q[i] <= omg1_q[i] ^ sum_all1;
+        end
+      end
+    end
+  end
+
+  // horner accumulators
+  logic acc_zero, acc_step;
+
+  assign acc_zero = adv && ((state_q == StSynSet) || (state_q == StChSet));
+  assign acc_step = adv && ((state_q == StSynRun) || (state_q == StChRun));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < PubLanes; m++) begin
+        acc0_q[m] <= '0;
+        acc1_q[m] <= '0;
+      end
+    end else if (clear || start || acc_zero || acc_step) begin
+      for (int m = 0; m < PubLanes; m++) begin
+        if (clear || start || acc_zero) begin
+          acc0_q[m] <= '0;
+          acc1_q[m] <= '0;
+        end else if (!((state_q == StChRun) && (m % ChienPolys == 1) && !chien_j[0])) begin
+          acc0_q[m] <= pub_y0[m];
+          acc1_q[m] <= pub_y1[m];
+        end
+      end
+    end
+  end
+
+  // syndromes, and the parity of the encoder in the same registers
+  logic syn_write, lfsr_write;
+
+  assign syn_write  = adv && (state_q == StSynRun) && (idx_q == '0);
+  assign lfsr_write = adv && (state_q == StLfsrRun);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int j = 0; j < SynMax; j++) begin
+        syn0_q[j] <= '0;
+        syn1_q[j] <= '0;
+      end
+    end else if (clear || start || syn_write || lfsr_write) begin
+      for (int j = 0; j < SynMax; j++) begin
+        if (clear || start) begin
+          syn0_q[j] <= '0;
+          syn1_q[j] <= '0;
+        end else if (syn_write) begin
+          for (int m = 0; m < PubLanes; m++) begin
+            if (j == PubLanes * int'(grp_q) + m) begin
+              syn0_q[j] <= pub_y0[m];
+              syn1_q[j] <= pub_y1[m];
+            end
+          end
+        end else begin
+          for (int m = 0; m < PubLanes; m++) begin
+            if (!lfsr_j[m][CoefIdxW] && j == int'(lfsr_j[m])) begin
+              syn0_q[j] <= pub_y0[m];
+              syn1_q[j] <= pub_y1[m];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // encoder feedback
+  logic [SymIdxW-1:0] msg_idx;
+
+  assign msg_idx = SymIdxW'(t2) + idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb0_q <= '0;
+      fb1_q <= '0;
+    end else if (clear || (adv && (state_q == StLfsrFeed))) begin
+      fb0_q <= clear ? '0 : sym0_q[msg_idx] ^ syn0_q[t2[CoefIdxW-1:0]-1'b1];
+      fb1_q <= clear ? '0 : sym1_q[msg_idx] ^ syn1_q[t2[CoefIdxW-1:0]-1'b1];
+    end
+  end
+
+  // received symbols, corrected in place; message bytes of the encoder
+  logic fix;
+  logic [SymIdxW-1:0] fix_pos[ChienLanes];
+  logic [SymIdxW-1:0] word_pos;
+
+  assign fix = adv && in_forney && (step_q == 5'd15);
+  assign word_pos = SymIdxW'(t2) + {idx_q[3:0], 3'b000};
+
+  always_comb begin
+    for (int l = 0; l < ChienLanes; l++) fix_pos[l] = SymIdxW'(ChienLanes * int'(grp_q) + l);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < N1Max; i++) begin
+        sym0_q[i] <= '0;
+        sym1_q[i] <= '0;
+      end
+    end else if (clear || start || sym_take || word_take || fix) begin
+      for (int i = 0; i < N1Max; i++) begin
+        if (clear || start) begin
+          sym0_q[i] <= '0;
+          sym1_q[i] <= '0;
+        end else if (sym_take) begin
+          if (i == int'(idx_q)) begin
+            sym0_q[i] <= rm_rs_sym0_i.data;
+            sym1_q[i] <= rm_rs_sym1_i.data;
+          end
+        end else if (word_take) begin
+          for (int b = 0; b < StrbW; b++) begin
+            if (i == int'(word_pos) + b && (8 * int'(idx_q) + b) < int'(k)) begin
+              sym0_q[i] <= scratch_rs_strm0_i.data[8*b+:8];
+              sym1_q[i] <= scratch_rs_strm1_i.data[8*b+:8];
+            end
+          end
+        end else begin
+          for (int l = 0; l < ChienLanes; l++) begin
+            if (i == int'(fix_pos[l]) && int'(fix_pos[l]) < int'(n1)) begin
+              sym0_q[i] <= sym0_q[i] ^ sel_q0[l];
+              sym1_q[i] <= sym1_q[i] ^ sel_q1[l];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // m' toward the scratch
+  logic [3:0] last_bytes;
+
+  assign last_bytes = 4'(k - {idx_q[4:0], 3'b000});
+
+  always_comb begin
+    rs_scratch_strm0_o = '0;
+    rs_scratch_strm1_o = '0;
+    if (run && state_q == StOut) begin
+      rs_scratch_strm0_o.valid = 1'b1;
+      rs_scratch_strm1_o.valid = 1'b1;
+      rs_scratch_strm0_o.last  = (idx_q == SymIdxW'(out_words_m1));
+      rs_scratch_strm1_o.last  = rs_scratch_strm0_o.last;
+      for (int b = 0; b < StrbW; b++) begin
+        if (rs_scratch_strm0_o.last ? (b < int'(last_bytes)) : 1'b1) begin
+          rs_scratch_strm0_o.strb[b] = 1'b1;
+          rs_scratch_strm1_o.strb[b] = 1'b1;
+          rs_scratch_strm0_o.data[8*b+:8] = sym0_q[word_pos+SymIdxW'(b)];
+          rs_scratch_strm1_o.data[8*b+:8] = sym1_q[word_pos+SymIdxW'(b)];
+        end
+      end
+    end
+  end
+
+  // codeword toward the reed-muller encoder
+  always_comb begin
+    rs_rm_sym0_o = '0;
+    rs_rm_sym1_o = '0;
+    if (run && state_q == StEncOut) begin
+      rs_rm_sym0_o.valid = 1'b1;
+      rs_rm_sym1_o.valid = 1'b1;
+      rs_rm_sym0_o.last  = (8'(idx_q) == n1 - 8'd1);
+      rs_rm_sym1_o.last  = rs_rm_sym0_o.last;
+      if (idx_q < SymIdxW'(t2)) begin
+        rs_rm_sym0_o.data = syn0_q[idx_q[CoefIdxW-1:0]];
+        rs_rm_sym1_o.data = syn1_q[idx_q[CoefIdxW-1:0]];
+      end else begin
+        rs_rm_sym0_o.data = sym0_q[idx_q];
+        rs_rm_sym1_o.data = sym1_q[idx_q];
+      end
+    end
+  end
+
+  // fields of other units, the count bits above the largest values, and the share-1 copies of
+  // handshake bits that move in lockstep with share 0
+  logic unused_inputs;
+
+  assign unused_inputs = ^{seq_all_param_i, rm_rs_sym0_i.last, rm_rs_sym1_i.valid,
+                           rm_rs_sym1_i.last, scratch_rs_strm0_i.last, scratch_rs_strm0_i.strb,
+                           scratch_rs_strm1_i.valid, scratch_rs_strm1_i.last,
+                           scratch_rs_strm1_i.strb, dsc_chunks_m1[CoefIdxW-1],
+                           upd_steps_m1[CoefIdxW-1], prng_rs_rand_i[RandSampW-1:RandUsedW]};
+
+endmodule

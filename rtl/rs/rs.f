@@ -1,0 +1,4 @@
+rtl/rs/dpk_rs_pkg.sv
+rtl/rs/dpk_rs_zero.sv
+rtl/rs/dpk_rs_inc.sv
+rtl/rs/dpk_rs.sv
