@@ -616,15 +616,20 @@ module dpk_rs
   logic cond0, cond1;
   logic [IncRandW+CondRandW-1:0] bm_rand;
 
+  // k and the condition enter their gadgets only while the iterations own the randomness slice
+  gf_t bm_k0, bm_k1;
+
   assign bm_rand = in_bm ? prng_rs_rand_i[RandAuxLsb+:IncRandW+CondRandW] : '0;
+  assign bm_k0   = in_bm ? kc0_q : '0;
+  assign bm_k1   = in_bm ? kc1_q : '0;
 
   dpk_rs_inc u_inc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (draw),
       .clear_i(clear),
-      .k0_i   (kc0_q),
-      .k1_i   (kc1_q),
+      .k0_i   (bm_k0),
+      .k1_i   (bm_k1),
       .rand_i (bm_rand[IncRandW-1:0]),
       .inc0_o (inc0),
       .inc1_o (inc1)
@@ -637,10 +642,10 @@ module dpk_rs
       .rst_ni (rst_ni),
       .en_i   (draw),
       .clear_i(clear),
-      .a0_i   (!zero0[0]),
-      .a1_i   (zero1[0]),
-      .b0_i   (!kc0_q[GfW-1]),
-      .b1_i   (kc1_q[GfW-1]),
+      .a0_i   (in_bm && !zero0[0]),
+      .a1_i   (in_bm && zero1[0]),
+      .b0_i   (in_bm && !kc0_q[GfW-1]),
+      .b1_i   (in_bm && kc1_q[GfW-1]),
       .rand_i (bm_rand[IncRandW+:CondRandW]),
       .q0_o   (cond0),
       .q1_o   (cond1)
