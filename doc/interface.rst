@@ -1050,11 +1050,32 @@ Decode(w) maps an l-bit vector to k bytes. For each symbol i the decoder sums th
 S_j = sum over r of bit 128 * (i * rm_dup + r) + j of w, takes the Hadamard transform
 T[x] = sum over j of (-1)^popcount(x AND j) * S_j for x = 0 to 127, and subtracts 64 * rm_dup from
 T[0]. The symbol is the smallest x at which the absolute value of T[x] is largest, with bit 7 set
-when T[x] >= 0. The Reed-Solomon decoder then corrects up to delta symbol errors, with syndromes at
-alpha^1 to alpha^(2 * delta), a Berlekamp-Massey run of 2 * delta iterations, a Chien search over the
-n1 positions and Forney's formula, and returns symbols 2 * delta to n1 - 1. With more than delta symbol
-errors the returned bytes are not specified. The final key does not depend on them, because a
-message decoded wrongly does not re-encrypt to the ciphertext.
+when T[x] >= 0.
+
+The Reed-Solomon decoder then takes these symbols r_0 to r_(n1 - 1) and computes, with t = delta and
+all arithmetic in GF(2^8) as above:
+
+1. Syndromes S_j = sum over i of r_i * alpha^((j + 1) * i), for j = 0 to 2t - 1.
+2. The error locator by an inversionless Berlekamp-Massey run. Lambda and B are held as t + 1
+   coefficients, of degree 0 to t, and start as Lambda = B = 1, with gamma = 1 and an integer
+   kappa = 0. Iteration r, for r = 0 to 2t - 1, computes the discrepancy
+   d = sum over j = 0 to min(r, t) of Lambda_j * S_(r - j) and replaces Lambda_j by
+   gamma * Lambda_j + d * B_(j - 1) for j = 0 to t, where B_(-1) = 0. When d is nonzero and
+   kappa >= 0, B takes the old Lambda, gamma becomes d and kappa becomes -kappa - 1. Otherwise B moves
+   up one degree (B_j becomes B_(j - 1), B_0 becomes 0 and the old B_t is dropped) and kappa becomes
+   kappa + 1.
+3. The evaluator Omega_i = sum over j = 0 to i of Lambda_j * S_(i - j), for i = 0 to t - 1.
+4. A search at every position i = 0 to n1 - 1. With beta = alpha^(-i), the decoder evaluates
+   Lambda(beta), the derivative Lambda'(beta) = sum over odd j of Lambda_j * beta^(j - 1) and
+   Omega(beta) = sum over j < t of Omega_j * beta^j. The error value is
+   e_i = Omega(beta) * Lambda'(beta)^254, which is zero when the derivative is zero. Symbol i becomes
+   r_i + e_i when Lambda(beta) = 0 and stays r_i otherwise.
+
+Decode returns symbols 2t to n1 - 1 after step 4. With up to delta symbol errors these are the
+message bytes. With more errors the result is exactly what the four steps give, which may differ from
+the message in any byte. The final key does not depend on those bytes, because a message decoded
+wrongly does not re-encrypt to the ciphertext. Every step runs in full for every received word, so the
+decoder's cycle count and its register accesses depend on n1, k and delta only.
 
 Truncate(a, l) keeps bits 0 to l - 1 of a.
 
