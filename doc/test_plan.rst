@@ -58,8 +58,8 @@ pairs of the masked HQC paper and the same pairs with each weight raised by one.
      - 57,600
      - 291
 
-Tests of parts that are not built yet (encapsulation, decapsulation, dpk_rm, dpk_rs, dpk_cmp, four
-lanes and hiding) are marked planned.
+Tests of parts that are not built yet (encapsulation, decapsulation, dpk_rm, dpk_cmp, four lanes and
+hiding) are marked planned. dpk_rs is tested as a unit and is not yet part of ``dpk_top``.
 
 Registers
 ---------
@@ -381,6 +381,39 @@ Multiplier
      - The hidden sweep visits each word once and adds at most 5 cycles per chunk, with t1 = m - 1
        and the jitter wrapping, also as a formal proof at m = 16 (R5)
      - t1 = 1 and m - 1, j = 0 and 7
+
+Reed-Solomon
+------------
+
+``make test-rs`` runs every row below in two runs, the second with random gaps in the randomness, the
+received symbols and both outputs. The sets are (n1, k, delta) = (46, 16, 15), (56, 24, 16),
+(90, 32, 29) and (128, 64, 32). The last lies outside the parameter block's rule k <= 32 and covers the
+unit's largest sizes. Masks are drawn afresh for every symbol and word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``unit_rs_decode``
+     - m' against reedsolo for 0, 1 and delta symbol errors, and against the galois model of the
+       decode steps in the specification for delta + 1
+     - error in the first position, in the last, both together, uncorrectable pattern
+   * - ``unit_rs_encode``
+     - Codeword symbols against the systematic encoder of reedsolo, with junk in the message bytes
+       past k
+     - each set
+   * - ``unit_rs_constant_time``
+     - The same count of moving cycles and of draws for every error count at one set, and the same
+       total cycle count in the run without gaps (bound checker and testbench)
+     - 0, 1, delta and delta + 1 errors
+   * - ``unit_rs_ports``
+     - Draws only with valid randomness and only in the masked steps, share domains in lockstep,
+       outputs held until taken and zero while not valid, strobes low-contiguous, state held while
+       disabled, every secret register zero after a clear (bound checker)
+     - stall in each masked step, clear after each command
 
 Key generation
 --------------
