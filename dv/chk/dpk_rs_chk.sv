@@ -28,14 +28,10 @@ module dpk_rs_chk
     input logic                        prng_rs_valid_i,
     input logic                        rs_prng_draw_o,
     input dpk_rs_state_e               state_q,
-    input dpk_rs_state_e               state_d,
     input logic          [SymIdxW-1:0] idx_q,
     input logic                        adv,
-    input logic                        masked,
     input logic                        sym_take,
     input logic                        word_take,
-    input logic                        sym_give,
-    input logic                        word_give,
     input gf_t                         sym0_q            [   N1Max],
     input gf_t                         sym1_q            [   N1Max],
     input gf_t                         syn0_q            [  SynMax],
@@ -55,6 +51,14 @@ module dpk_rs_chk
     input gf_t                         kc0_q,
     input gf_t                         kc1_q
 );
+
+  // steps and handshakes, from the ports and the state
+  logic masked, sym_give, word_give, done_q;
+
+  assign masked = (state_q == StBmDsc) || (state_q == StBmZero) || (state_q == StBmUpd)
+      || (state_q == StOmega) || (state_q == StForney);
+  assign sym_give = rs_rm_sym0_o.valid && rm_rs_ready_i;
+  assign word_give = rs_scratch_strm0_o.valid && scratch_rs_ready_i;
 
   // secret storage folded to one bit per share domain
   logic secret0, secret1;
@@ -207,23 +211,26 @@ module dpk_rs_chk
       moves <= 0;
     end else if (seq_rs_en_i && (seq_rs_clear_i || seq_rs_start_i)) begin
       moves <= 0;
-    end else if (progress) begin
-      moves <= moves + 1;
-      if (state_d == StDone) begin
+    end else begin
+      if (progress) moves <= moves + 1;
+      if (rs_seq_done_o && !done_q) begin
         if (seen_moves.exists(size_key)) begin
           constant_count_a :
-          assert (seen_moves[size_key] == moves + 1)
+          assert (seen_moves[size_key] == moves)
           else
             $error(
-                "rs: %0d moving cycles, %0d before at the same sizes",
-                moves + 1,
-                seen_moves[size_key]
+                "rs: %0d moving cycles, %0d before at the same sizes", moves, seen_moves[size_key]
             );
         end else begin
-          seen_moves[size_key] = moves + 1;
+          seen_moves[size_key] = moves;
         end
       end
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done_q <= 1'b0;
+    else done_q <= rs_seq_done_o;
   end
 
 endmodule

@@ -115,8 +115,8 @@ module tb_rs;
   // a cycle in which the unit moved, leaving out its waits on the streams
   assign progress = dut.adv && !((dut.state_q == dpk_rs_pkg::StRecv) && !dut.sym_take)
       && !((dut.state_q == dpk_rs_pkg::StEncIn) && !dut.word_take)
-      && !((dut.state_q == dpk_rs_pkg::StOut) && !dut.word_give)
-      && !((dut.state_q == dpk_rs_pkg::StEncOut) && !dut.sym_give);
+      && !((dut.state_q == dpk_rs_pkg::StOut) && !(out_strm0.valid && out_ready))
+      && !((dut.state_q == dpk_rs_pkg::StEncOut) && !(enc_sym0.valid && enc_ready));
 
   always_ff @(posedge clk) begin
     if (case_start) begin
