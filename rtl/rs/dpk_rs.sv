@@ -81,72 +81,6 @@ module dpk_rs
       .ctrl_out_words_m1_o (out_words_m1)
   );
 
-  // public field constants
-  gf_t poly;
-  gf_red_t red_q;
-  gf_t gen_q, gen2_q;
-  gf_t cst_q[PubLanes];
-  gf_t beta_q[ChienLanes];
-  gf_t beta2_q[ChienLanes];
-  logic chien_first;
-
-  assign poly = seq_all_param_i.field_poly;
-  assign chien_first = (state_q == StOmega) && (step_q == StepW'(MulLatency));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) red_q <= '0;
-    else if (clear || start) red_q <= clear ? '0 : gf_red_table(poly);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_q  <= '0;
-      gen2_q <= '0;
-    end else if (clear || start || (adv && ((state_q == StSynSet) || (state_q == StChSet)
-                                            || chien_first))) begin
-      if (clear) begin
-        gen_q  <= '0;
-        gen2_q <= '0;
-      end else if (start) begin
-        gen_q  <= 8'h02;
-        gen2_q <= '0;
-      end else if (chien_first) begin
-        gen_q  <= 8'h01;
-        gen2_q <= 8'h01;
-      end else if (state_q == StSynSet) begin
-        gen_q <= gf_xtime(gen_q, poly);
-      end else begin
-        gen_q  <= gf_xtime_inv(gen_q, poly);
-        gen2_q <= gf_xtime_inv(gf_xtime_inv(gen2_q, poly), poly);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int m = 0; m < PubLanes; m++) cst_q[m] <= '0;
-    end else if (clear || (adv && (state_q == StSynSet))) begin
-      for (int m = 0; m < PubLanes - 1; m++) cst_q[m] <= clear ? '0 : cst_q[m+1];
-      cst_q[PubLanes-1] <= clear ? '0 : gen_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int l = 0; l < ChienLanes; l++) begin
-        beta_q[l]  <= '0;
-        beta2_q[l] <= '0;
-      end
-    end else if (clear || (adv && (state_q == StChSet))) begin
-      for (int l = 0; l < ChienLanes - 1; l++) begin
-        beta_q[l]  <= clear ? '0 : beta_q[l+1];
-        beta2_q[l] <= clear ? '0 : beta2_q[l+1];
-      end
-      beta_q[ChienLanes-1]  <= clear ? '0 : gen_q;
-      beta2_q[ChienLanes-1] <= clear ? '0 : gen2_q;
-    end
-  end
-
   // secret storage, one array per share domain
   gf_t sym0_q[N1Max];
   gf_t sym1_q[N1Max];
@@ -158,8 +92,6 @@ module dpk_rs
   gf_t bb1_q[LamLen];
   gf_t omg0_q[DeltaMax];
   gf_t omg1_q[DeltaMax];
-  gf_t acc0_q[PubLanes];
-  gf_t acc1_q[PubLanes];
   gf_t gam0_q, gam1_q, dsc0_q, dsc1_q, kc0_q, kc1_q, fb0_q, fb1_q;
 
   // coefficient read, zero past the last coefficient
@@ -170,67 +102,59 @@ module dpk_rs
     return value;
   endfunction
 
-  // public multiplier bank, sharewise
-  gf_t pub_a0[PubLanes];
-  gf_t pub_a1[PubLanes];
-  gf_t pub_c[PubLanes];
-  gf_t pub_x0[PubLanes];
-  gf_t pub_x1[PubLanes];
+  // public multiplier bank
+  gf_red_t red_q;
+  gf_t acc0_q[PubLanes];
+  gf_t acc1_q[PubLanes];
   gf_t pub_y0[PubLanes];
   gf_t pub_y1[PubLanes];
   logic [CoefIdxW:0] lfsr_j[PubLanes];
-  logic [CoefIdxW:0] chien_j;
+  logic [CoefIdxW-1:0] chien_j;
 
-  assign chien_j = {1'b0, idx_q[CoefIdxW-1:0]};
+  assign chien_j = idx_q[CoefIdxW-1:0];
 
-  always_comb begin
-    for (int m = 0; m < PubLanes; m++) begin
-      lfsr_j[m] = t2 - 7'd1 - 7'(PubLanes * int'(step_q)) - 7'(m);
-      pub_a0[m] = acc0_q[m];
-      pub_a1[m] = acc1_q[m];
-      pub_c[m]  = cst_q[m];
-      pub_x0[m] = sym0_q[idx_q];
-      pub_x1[m] = sym1_q[idx_q];
-      if ((state_q == StChRun) || (state_q == StForney)) begin
-        pub_c[m] = ((m % ChienPolys) == 1) ? beta2_q[m/ChienPolys] : beta_q[m/ChienPolys];
-        if ((m % ChienPolys) == 2) begin
-          pub_x0[m] = (chien_j < t) ? omg0_q[chien_j[CoefIdxW-2:0]] : '0;
-          pub_x1[m] = (chien_j < t) ? omg1_q[chien_j[CoefIdxW-2:0]] : '0;
-        end else begin
-          pub_x0[m] = pick(lam0_q, chien_j[CoefIdxW-1:0]);
-          pub_x1[m] = pick(lam1_q, chien_j[CoefIdxW-1:0]);
-        end
-      end else if (state_q == StLfsrRun) begin
-        pub_a0[m] = fb0_q;
-        pub_a1[m] = fb1_q;
-        pub_c[m] = seq_all_param_i.gen_poly[8*lfsr_j[m][CoefIdxW-1:0]+:8];
-        pub_x0[m] = (lfsr_j[m] == '0 || lfsr_j[m][CoefIdxW]) ? '0 :
-            syn0_q[lfsr_j[m][CoefIdxW-1:0]-1'b1];
-        pub_x1[m] = (lfsr_j[m] == '0 || lfsr_j[m][CoefIdxW]) ? '0 :
-            syn1_q[lfsr_j[m][CoefIdxW-1:0]-1'b1];
-      end
-      pub_y0[m] = gf_mul(pub_a0[m], pub_c[m], red_q) ^ pub_x0[m];
-      pub_y1[m] = gf_mul(pub_a1[m], pub_c[m], red_q) ^ pub_x1[m];
-    end
-  end
+  dpk_rs_pub u_pub (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .seq_rs_poly_i    (seq_all_param_i.field_poly),
+      .seq_rs_gen_poly_i(seq_all_param_i.gen_poly),
+      .ctrl_state_i     (state_q),
+      .ctrl_coef_i      (chien_j),
+      .ctrl_step_i      (step_q),
+      .ctrl_clear_i     (clear),
+      .ctrl_start_i     (start),
+      .ctrl_adv_i       (adv),
+      .ctrl_delta_i     (t),
+      .ctrl_delta2_i    (t2),
+      .sym0_i           (sym0_q[idx_q]),
+      .sym1_i           (sym1_q[idx_q]),
+      .lam0_i           (pick(lam0_q, chien_j)),
+      .lam1_i           (pick(lam1_q, chien_j)),
+      .omg0_i           (omg0_q[chien_j[CoefIdxW-2:0]]),
+      .omg1_i           (omg1_q[chien_j[CoefIdxW-2:0]]),
+      .fb0_i            (fb0_q),
+      .fb1_i            (fb1_q),
+      .syn0_i           (syn0_q),
+      .syn1_i           (syn1_q),
+      .pub_red_o        (red_q),
+      .pub_acc0_o       (acc0_q),
+      .pub_acc1_o       (acc1_q),
+      .pub_y0_o         (pub_y0),
+      .pub_y1_o         (pub_y1),
+      .pub_lfsr_idx_o   (lfsr_j)
+  );
 
   // masked lanes
-  gf_t lane_a0[MulLanes];
-  gf_t lane_a1[MulLanes];
-  gf_t lane_b0[MulLanes];
-  gf_t lane_b1[MulLanes];
-  gf_t lane_q0[MulLanes];
-  gf_t lane_q1[MulLanes];
-  gf_t sq0[MulLanes];
-  gf_t sq1[MulLanes];
-  gf_t x2_0_q[MulLanes];
-  gf_t x2_1_q[MulLanes];
-  gf_t x3_0_q[MulLanes];
-  gf_t x3_1_q[MulLanes];
-  gf_t x12_0_q[MulLanes];
-  gf_t x12_1_q[MulLanes];
-  gf_t pw0_q[MulLanes];
-  gf_t pw1_q[MulLanes];
+  gf_t lane_a0  [MulLanes];
+  gf_t lane_a1  [MulLanes];
+  gf_t lane_b0  [MulLanes];
+  gf_t lane_b1  [MulLanes];
+  gf_t lane_q0  [MulLanes];
+  gf_t lane_q1  [MulLanes];
+  gf_t forney_a0[MulLanes];
+  gf_t forney_a1[MulLanes];
+  gf_t forney_b0[MulLanes];
+  gf_t forney_b1[MulLanes];
   dpk_rs_tag_t tag_d, tag_s1_q, tag_s2_q;
   logic [CoefIdxW:0] lane_j[MulLanes];
   logic [CoefIdxW:0] lane_s[MulLanes];
@@ -247,11 +171,9 @@ module dpk_rs
       lane_a1[l] = '0;
       lane_b0[l] = '0;
       lane_b1[l] = '0;
-      lane_j[l] = '0;
-      lane_s[l] = '0;
+      lane_j[l]  = '0;
+      lane_s[l]  = '0;
       lane_on[l] = 1'b0;
-      sq0[l] = '0;
-      sq1[l] = '0;
       // convolution terms lam_j s_(target - j)
       if (tag_d.kind == TagDsc || tag_d.kind == TagOmega) begin
         lane_j[l]  = 7'(MulLanes) * ((tag_d.kind == TagDsc) ? 7'(step_q) : 7'(idx_q)) + 7'(l);
@@ -281,60 +203,36 @@ module dpk_rs
           lane_b1[l] = pick(bb1_q, lane_j[l][CoefIdxW-1:0] - 1'b1);
         end
       end
-      // inversion by x^254, then the error value
       if (state_q == StForney) begin
-        unique case (step_q)
-          5'd0: begin
-            sq0[l] = gf_mul(acc0_q[ChienPolys*l+1], acc0_q[ChienPolys*l+1], red_q);
-            sq1[l] = gf_mul(acc1_q[ChienPolys*l+1], acc1_q[ChienPolys*l+1], red_q);
-            lane_a0[l] = acc0_q[ChienPolys*l+1];
-            lane_a1[l] = acc1_q[ChienPolys*l+1];
-            lane_b0[l] = sq0[l];
-            lane_b1[l] = sq1[l];
-          end
-          5'd2, 5'd5: begin
-            sq0[l] = gf_mul(lane_q0[l], lane_q0[l], red_q);
-            sq1[l] = gf_mul(lane_q1[l], lane_q1[l], red_q);
-          end
-          5'd3: begin
-            sq0[l] = gf_mul(pw0_q[l], pw0_q[l], red_q);
-            sq1[l] = gf_mul(pw1_q[l], pw1_q[l], red_q);
-            lane_a0[l] = x3_0_q[l];
-            lane_a1[l] = x3_1_q[l];
-            lane_b0[l] = sq0[l];
-            lane_b1[l] = sq1[l];
-          end
-          5'd6, 5'd7: begin
-            sq0[l] = gf_mul(pw0_q[l], pw0_q[l], red_q);
-            sq1[l] = gf_mul(pw1_q[l], pw1_q[l], red_q);
-          end
-          5'd8: begin
-            sq0[l] = gf_mul(pw0_q[l], pw0_q[l], red_q);
-            sq1[l] = gf_mul(pw1_q[l], pw1_q[l], red_q);
-            lane_a0[l] = sq0[l];
-            lane_a1[l] = sq1[l];
-            lane_b0[l] = x12_0_q[l];
-            lane_b1[l] = x12_1_q[l];
-          end
-          5'd10: begin
-            lane_a0[l] = lane_q0[l];
-            lane_a1[l] = lane_q1[l];
-            lane_b0[l] = x2_0_q[l];
-            lane_b1[l] = x2_1_q[l];
-          end
-          5'd12: begin
-            lane_a0[l] = lane_q0[l];
-            lane_a1[l] = lane_q1[l];
-            lane_b0[l] = acc0_q[ChienPolys*l+2];
-            lane_b1[l] = acc1_q[ChienPolys*l+2];
-          end
-          default: ;
-        endcase
+        lane_a0[l] = forney_a0[l];
+        lane_a1[l] = forney_a1[l];
+        lane_b0[l] = forney_b0[l];
+        lane_b1[l] = forney_b1[l];
       end
     end
   end
 
   for (genvar l = 0; l < MulLanes; l++) begin : gen_lane
+    dpk_rs_forney u_forney (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .ctrl_draw_i    (draw),
+        .ctrl_clear_i   (clear),
+        .ctrl_active_i  (state_q == StForney),
+        .ctrl_step_i    (step_q),
+        .pub_red_i      (red_q),
+        .pub_der0_i     (acc0_q[ChienPolys*l+1]),
+        .pub_der1_i     (acc1_q[ChienPolys*l+1]),
+        .pub_eval0_i    (acc0_q[ChienPolys*l+2]),
+        .pub_eval1_i    (acc1_q[ChienPolys*l+2]),
+        .mul_q0_i       (lane_q0[l]),
+        .mul_q1_i       (lane_q1[l]),
+        .forney_mul_a0_o(forney_a0[l]),
+        .forney_mul_a1_o(forney_a1[l]),
+        .forney_mul_b0_o(forney_b0[l]),
+        .forney_mul_b1_o(forney_b1[l])
+    );
+
     dpk_gf_mul u_mul (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -358,49 +256,6 @@ module dpk_rs
     end else if (clear || draw) begin
       tag_s1_q <= clear ? '{kind: TagNone, idx: '0} : tag_d;
       tag_s2_q <= clear ? '{kind: TagNone, idx: '0} : tag_s1_q;
-    end
-  end
-
-  // inversion chain registers
-  logic forney_x2, forney_x3, forney_x12, forney_pw;
-
-  assign forney_x2 = (state_q == StForney) && (step_q == 5'd0);
-  assign forney_x3 = (state_q == StForney) && (step_q == 5'd2);
-  assign forney_x12 = (state_q == StForney) && (step_q == 5'd3);
-  assign forney_pw = (state_q == StForney) && ((step_q == 5'd2) || (step_q == 5'd5)
-      || (step_q == 5'd6) || (step_q == 5'd7));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int l = 0; l < MulLanes; l++) begin
-        x2_0_q[l]  <= '0;
-        x2_1_q[l]  <= '0;
-        x3_0_q[l]  <= '0;
-        x3_1_q[l]  <= '0;
-        x12_0_q[l] <= '0;
-        x12_1_q[l] <= '0;
-        pw0_q[l]   <= '0;
-        pw1_q[l]   <= '0;
-      end
-    end else if (clear || (draw && (forney_x2 || forney_x3 || forney_x12 || forney_pw))) begin
-      for (int l = 0; l < MulLanes; l++) begin
-        if (clear || forney_x2) begin
-          x2_0_q[l] <= clear ? '0 : sq0[l];
-          x2_1_q[l] <= clear ? '0 : sq1[l];
-        end
-        if (clear || forney_x3) begin
-          x3_0_q[l] <= clear ? '0 : lane_q0[l];
-          x3_1_q[l] <= clear ? '0 : lane_q1[l];
-        end
-        if (clear || forney_x12) begin
-          x12_0_q[l] <= clear ? '0 : sq0[l];
-          x12_1_q[l] <= clear ? '0 : sq1[l];
-        end
-        if (clear || forney_pw) begin
-          pw0_q[l] <= clear ? '0 : sq0[l];
-          pw1_q[l] <= clear ? '0 : sq1[l];
-        end
-      end
     end
   end
 
@@ -677,31 +532,6 @@ module dpk_rs
         end else if (i == int'(tag_s2_q.idx)) begin
           omg0_q[i] <= omg0_q[i] ^ sum_all0;
           omg1_q[i] <= omg1_q[i] ^ sum_all1;
-        end
-      end
-    end
-  end
-
-  // horner accumulators
-  logic acc_zero, acc_step;
-
-  assign acc_zero = adv && ((state_q == StSynSet) || (state_q == StChSet));
-  assign acc_step = adv && ((state_q == StSynRun) || (state_q == StChRun));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int m = 0; m < PubLanes; m++) begin
-        acc0_q[m] <= '0;
-        acc1_q[m] <= '0;
-      end
-    end else if (clear || start || acc_zero || acc_step) begin
-      for (int m = 0; m < PubLanes; m++) begin
-        if (clear || start || acc_zero) begin
-          acc0_q[m] <= '0;
-          acc1_q[m] <= '0;
-        end else if (!((state_q == StChRun) && (m % ChienPolys == 1) && !chien_j[0])) begin
-          acc0_q[m] <= pub_y0[m];
-          acc1_q[m] <= pub_y1[m];
         end
       end
     end
