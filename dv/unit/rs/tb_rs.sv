@@ -6,7 +6,7 @@ module tb_rs;
   localparam int unsigned Timeout = 100000;
 
   logic clk, rst_n;
-  logic en, clear, start, done;
+  logic en, en_on, en_drop, clear, start, done;
   dpk_rs_cmd_t cmd;
   dpk_param_t  param;
   dpk_sym_t rm_sym0, rm_sym1, enc_sym0, enc_sym1;
@@ -91,6 +91,9 @@ module tb_rs;
     end
   end
 
+  // the unit must hold still while its enable is low, except in the cycles of start and clear
+  assign en = en_on && !(en_drop && !start && !clear);
+
   assign enc_ready = !stall_out;
   assign out_ready = !stall_out;
 
@@ -98,11 +101,13 @@ module tb_rs;
     if (!rst_n) begin
       stall_in   <= 1'b0;
       stall_out  <= 1'b0;
+      en_drop    <= 1'b0;
       prng_valid <= 1'b0;
       prng_rand  <= '0;
     end else begin
       stall_in   <= (gaps != 0) && ($urandom_range(0, 3) == 0);
       stall_out  <= (gaps != 0) && ($urandom_range(0, 3) == 0);
+      en_drop    <= (gaps != 0) && ($urandom_range(0, 7) == 0);
       prng_valid <= (gaps == 0) || ($urandom_range(0, 4) != 0);
       for (int b = 0; b < int'(RandSampW); b += 32) prng_rand[b+:32] <= $urandom();
     end
@@ -258,7 +263,7 @@ module tb_rs;
     if (!$value$plusargs("cases=%s", path)) $fatal(1, "FAIL rs: no +cases");
     for (int g = 0; g < MaxCases; g++) group_advances[g] = -1;
     errors = 0;
-    en = 1'b0;
+    en_on = 1'b0;
     clear = 1'b0;
     start = 1'b0;
     cmd = '0;
@@ -270,7 +275,7 @@ module tb_rs;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    en <= 1'b1;
+    en_on <= 1'b1;
     fd = $fopen({path, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL rs: no case file in %s", path);
     cases = 0;
