@@ -28,6 +28,11 @@ module dpk_rs
     output logic                        rs_prng_draw_o
 );
 
+  // the gadget slices of one draw never overlap and must fit the sampling field
+  if (RandUsedW > RandSampW) begin : gen_rand_fit
+    $error("randomness slices exceed the sampling field");
+  end
+
   // control
   dpk_rs_state_e state_q;
   logic [SymIdxW-1:0] idx_q;
@@ -126,16 +131,16 @@ module dpk_rs
       .ctrl_adv_i       (adv),
       .ctrl_delta_i     (t),
       .ctrl_delta2_i    (t2),
-      .sym0_i           (sym0_q[idx_q]),
-      .sym1_i           (sym1_q[idx_q]),
-      .lam0_i           (pick(lam0_q, chien_j)),
-      .lam1_i           (pick(lam1_q, chien_j)),
-      .omg0_i           (omg0_q[chien_j[CoefIdxW-2:0]]),
-      .omg1_i           (omg1_q[chien_j[CoefIdxW-2:0]]),
-      .fb0_i            (fb0_q),
-      .fb1_i            (fb1_q),
-      .syn0_i           (syn0_q),
-      .syn1_i           (syn1_q),
+      .store_pub_sym0_i (sym0_q[idx_q]),
+      .store_pub_sym1_i (sym1_q[idx_q]),
+      .store_pub_lam0_i (pick(lam0_q, chien_j)),
+      .store_pub_lam1_i (pick(lam1_q, chien_j)),
+      .store_pub_omg0_i (omg0_q[chien_j[CoefIdxW-2:0]]),
+      .store_pub_omg1_i (omg1_q[chien_j[CoefIdxW-2:0]]),
+      .store_pub_fb0_i  (fb0_q),
+      .store_pub_fb1_i  (fb1_q),
+      .store_pub_syn0_i (syn0_q),
+      .store_pub_syn1_i (syn1_q),
       .pub_red_o        (red_q),
       .pub_acc0_o       (acc0_q),
       .pub_acc1_o       (acc1_q),
@@ -214,23 +219,23 @@ module dpk_rs
 
   for (genvar l = 0; l < MulLanes; l++) begin : gen_lane
     dpk_rs_forney u_forney (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .ctrl_draw_i    (draw),
-        .ctrl_clear_i   (clear),
-        .ctrl_active_i  (state_q == StForney),
-        .ctrl_step_i    (step_q),
-        .pub_red_i      (red_q),
-        .pub_der0_i     (acc0_q[ChienPolys*l+1]),
-        .pub_der1_i     (acc1_q[ChienPolys*l+1]),
-        .pub_eval0_i    (acc0_q[ChienPolys*l+2]),
-        .pub_eval1_i    (acc1_q[ChienPolys*l+2]),
-        .mul_q0_i       (lane_q0[l]),
-        .mul_q1_i       (lane_q1[l]),
-        .forney_mul_a0_o(forney_a0[l]),
-        .forney_mul_a1_o(forney_a1[l]),
-        .forney_mul_b0_o(forney_b0[l]),
-        .forney_mul_b1_o(forney_b1[l])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .ctrl_draw_i       (draw),
+        .ctrl_clear_i      (clear),
+        .ctrl_active_i     (state_q == StForney),
+        .ctrl_step_i       (step_q),
+        .pub_forney_red_i  (red_q),
+        .pub_forney_der0_i (acc0_q[ChienPolys*l+1]),
+        .pub_forney_der1_i (acc1_q[ChienPolys*l+1]),
+        .pub_forney_eval0_i(acc0_q[ChienPolys*l+2]),
+        .pub_forney_eval1_i(acc1_q[ChienPolys*l+2]),
+        .mul_forney_q0_i   (lane_q0[l]),
+        .mul_forney_q1_i   (lane_q1[l]),
+        .forney_mul_a0_o   (forney_a0[l]),
+        .forney_mul_a1_o   (forney_a1[l]),
+        .forney_mul_b0_o   (forney_b0[l]),
+        .forney_mul_b1_o   (forney_b1[l])
     );
 
     dpk_gf_mul u_mul (

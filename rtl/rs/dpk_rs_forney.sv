@@ -8,13 +8,13 @@ module dpk_rs_forney
     input  logic                ctrl_clear_i,
     input  logic                ctrl_active_i,
     input  logic    [StepW-1:0] ctrl_step_i,
-    input  gf_red_t             pub_red_i,
-    input  gf_t                 pub_der0_i,
-    input  gf_t                 pub_der1_i,
-    input  gf_t                 pub_eval0_i,
-    input  gf_t                 pub_eval1_i,
-    input  gf_t                 mul_q0_i,
-    input  gf_t                 mul_q1_i,
+    input  gf_red_t             pub_forney_red_i,
+    input  gf_t                 pub_forney_der0_i,
+    input  gf_t                 pub_forney_der1_i,
+    input  gf_t                 pub_forney_eval0_i,
+    input  gf_t                 pub_forney_eval1_i,
+    input  gf_t                 mul_forney_q0_i,
+    input  gf_t                 mul_forney_q1_i,
     output gf_t                 forney_mul_a0_o,
     output gf_t                 forney_mul_a1_o,
     output gf_t                 forney_mul_b0_o,
@@ -36,48 +36,48 @@ module dpk_rs_forney
     if (ctrl_active_i) begin
       unique case (ctrl_step_i)
         5'd0: begin
-          sq0 = gf_mul(pub_der0_i, pub_der0_i, pub_red_i);
-          sq1 = gf_mul(pub_der1_i, pub_der1_i, pub_red_i);
-          forney_mul_a0_o = pub_der0_i;
-          forney_mul_a1_o = pub_der1_i;
+          sq0 = gf_mul(pub_forney_der0_i, pub_forney_der0_i, pub_forney_red_i);
+          sq1 = gf_mul(pub_forney_der1_i, pub_forney_der1_i, pub_forney_red_i);
+          forney_mul_a0_o = pub_forney_der0_i;
+          forney_mul_a1_o = pub_forney_der1_i;
           forney_mul_b0_o = sq0;
           forney_mul_b1_o = sq1;
         end
         5'd2, 5'd5: begin
-          sq0 = gf_mul(mul_q0_i, mul_q0_i, pub_red_i);
-          sq1 = gf_mul(mul_q1_i, mul_q1_i, pub_red_i);
+          sq0 = gf_mul(mul_forney_q0_i, mul_forney_q0_i, pub_forney_red_i);
+          sq1 = gf_mul(mul_forney_q1_i, mul_forney_q1_i, pub_forney_red_i);
         end
         5'd3: begin
-          sq0 = gf_mul(pw0_q, pw0_q, pub_red_i);
-          sq1 = gf_mul(pw1_q, pw1_q, pub_red_i);
+          sq0 = gf_mul(pw0_q, pw0_q, pub_forney_red_i);
+          sq1 = gf_mul(pw1_q, pw1_q, pub_forney_red_i);
           forney_mul_a0_o = x3_0_q;
           forney_mul_a1_o = x3_1_q;
           forney_mul_b0_o = sq0;
           forney_mul_b1_o = sq1;
         end
         5'd6, 5'd7: begin
-          sq0 = gf_mul(pw0_q, pw0_q, pub_red_i);
-          sq1 = gf_mul(pw1_q, pw1_q, pub_red_i);
+          sq0 = gf_mul(pw0_q, pw0_q, pub_forney_red_i);
+          sq1 = gf_mul(pw1_q, pw1_q, pub_forney_red_i);
         end
         5'd8: begin
-          sq0 = gf_mul(pw0_q, pw0_q, pub_red_i);
-          sq1 = gf_mul(pw1_q, pw1_q, pub_red_i);
+          sq0 = gf_mul(pw0_q, pw0_q, pub_forney_red_i);
+          sq1 = gf_mul(pw1_q, pw1_q, pub_forney_red_i);
           forney_mul_a0_o = sq0;
           forney_mul_a1_o = sq1;
           forney_mul_b0_o = x12_0_q;
           forney_mul_b1_o = x12_1_q;
         end
         5'd10: begin
-          forney_mul_a0_o = mul_q0_i;
-          forney_mul_a1_o = mul_q1_i;
+          forney_mul_a0_o = mul_forney_q0_i;
+          forney_mul_a1_o = mul_forney_q1_i;
           forney_mul_b0_o = x2_0_q;
           forney_mul_b1_o = x2_1_q;
         end
         5'd12: begin
-          forney_mul_a0_o = mul_q0_i;
-          forney_mul_a1_o = mul_q1_i;
-          forney_mul_b0_o = pub_eval0_i;
-          forney_mul_b1_o = pub_eval1_i;
+          forney_mul_a0_o = mul_forney_q0_i;
+          forney_mul_a1_o = mul_forney_q1_i;
+          forney_mul_b0_o = pub_forney_eval0_i;
+          forney_mul_b1_o = pub_forney_eval1_i;
         end
         default: ;
       endcase
@@ -105,8 +105,8 @@ module dpk_rs_forney
       x3_0_q <= '0;
       x3_1_q <= '0;
     end else if (ctrl_clear_i || (ctrl_draw_i && keep_x3)) begin
-      x3_0_q <= ctrl_clear_i ? '0 : mul_q0_i;
-      x3_1_q <= ctrl_clear_i ? '0 : mul_q1_i;
+      x3_0_q <= ctrl_clear_i ? '0 : mul_forney_q0_i;
+      x3_1_q <= ctrl_clear_i ? '0 : mul_forney_q1_i;
     end
   end
 

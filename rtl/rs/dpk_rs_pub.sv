@@ -15,16 +15,16 @@ module dpk_rs_pub
     input  logic                               ctrl_adv_i,
     input  logic          [        CoefIdxW:0] ctrl_delta_i,
     input  logic          [        CoefIdxW:0] ctrl_delta2_i,
-    input  gf_t                                sym0_i,
-    input  gf_t                                sym1_i,
-    input  gf_t                                lam0_i,
-    input  gf_t                                lam1_i,
-    input  gf_t                                omg0_i,
-    input  gf_t                                omg1_i,
-    input  gf_t                                fb0_i,
-    input  gf_t                                fb1_i,
-    input  gf_t                                syn0_i           [  SynMax],
-    input  gf_t                                syn1_i           [  SynMax],
+    input  gf_t                                store_pub_sym0_i,
+    input  gf_t                                store_pub_sym1_i,
+    input  gf_t                                store_pub_lam0_i,
+    input  gf_t                                store_pub_lam1_i,
+    input  gf_t                                store_pub_omg0_i,
+    input  gf_t                                store_pub_omg1_i,
+    input  gf_t                                store_pub_fb0_i,
+    input  gf_t                                store_pub_fb1_i,
+    input  gf_t                                store_pub_syn0_i [  SynMax],
+    input  gf_t                                store_pub_syn1_i [  SynMax],
     output gf_red_t                            pub_red_o,
     output gf_t                                pub_acc0_o       [PubLanes],
     output gf_t                                pub_acc1_o       [PubLanes],
@@ -133,25 +133,25 @@ module dpk_rs_pub
       pub_a0[m] = acc0_q[m];
       pub_a1[m] = acc1_q[m];
       pub_c[m]  = cst_q[m];
-      pub_x0[m] = sym0_i;
-      pub_x1[m] = sym1_i;
+      pub_x0[m] = store_pub_sym0_i;
+      pub_x1[m] = store_pub_sym1_i;
       if ((state_q == StChRun) || (state_q == StForney)) begin
         pub_c[m] = ((m % ChienPolys) == 1) ? beta2_q[m/ChienPolys] : beta_q[m/ChienPolys];
         if ((m % ChienPolys) == 2) begin
-          pub_x0[m] = (chien_j < t) ? omg0_i : '0;
-          pub_x1[m] = (chien_j < t) ? omg1_i : '0;
+          pub_x0[m] = (chien_j < t) ? store_pub_omg0_i : '0;
+          pub_x1[m] = (chien_j < t) ? store_pub_omg1_i : '0;
         end else begin
-          pub_x0[m] = lam0_i;
-          pub_x1[m] = lam1_i;
+          pub_x0[m] = store_pub_lam0_i;
+          pub_x1[m] = store_pub_lam1_i;
         end
       end else if (state_q == StLfsrRun) begin
-        pub_a0[m] = fb0_i;
-        pub_a1[m] = fb1_i;
+        pub_a0[m] = store_pub_fb0_i;
+        pub_a1[m] = store_pub_fb1_i;
         pub_c[m] = seq_rs_gen_poly_i[8*lfsr_j[m][CoefIdxW-1:0]+:8];
         pub_x0[m] = (lfsr_j[m] == '0 || lfsr_j[m][CoefIdxW]) ? '0 :
-            syn0_i[lfsr_j[m][CoefIdxW-1:0]-1'b1];
+            store_pub_syn0_i[lfsr_j[m][CoefIdxW-1:0]-1'b1];
         pub_x1[m] = (lfsr_j[m] == '0 || lfsr_j[m][CoefIdxW]) ? '0 :
-            syn1_i[lfsr_j[m][CoefIdxW-1:0]-1'b1];
+            store_pub_syn1_i[lfsr_j[m][CoefIdxW-1:0]-1'b1];
       end
       pub_y0[m] = gf_mul(pub_a0[m], pub_c[m], red_q) ^ pub_x0[m];
       pub_y1[m] = gf_mul(pub_a1[m], pub_c[m], red_q) ^ pub_x1[m];
