@@ -161,7 +161,8 @@ All ports are synchronous to ``clk_i`` except ``rst_ni`` and ``alarm_i``.
    * - ``m_axi_wstrb_o``
      - out
      - 8
-     - ``8'hFF`` on data beats, ``8'h00`` on drained beats and while ``m_axi_wvalid_o`` is low
+     - Byte strobes of the data beat (see Byte layouts), ``8'h00`` on drained beats and while
+       ``m_axi_wvalid_o`` is low
    * - ``m_axi_wlast_o``
      - out
      - 1
@@ -622,8 +623,9 @@ The DESC check fails when any of these holds:
 * encapsulation or decapsulation has neither KEY_MEM nor KEY_PORT set.
 
 The buffers that an opcode uses, and the bytes checked against the window, are given in the next
-table, where m = ceil(n/64) and lw = l/64. Address words that the opcode does not use are not checked
-against the window and are not accessed.
+table. A buffer is checked as [address, address + 8 * ceil(size / 8)), with the sizes ek_bytes,
+dk_bytes and ct_bytes taken from the byte layout of the parameter block. Address words that the
+opcode does not use are not checked against the window and are not accessed.
 
 .. list-table:: Buffers
    :header-rows: 1
@@ -636,19 +638,19 @@ against the window and are not accessed.
    * - Key generation
      - ek
      - write
-     - 32 + 8m
+     - 8 * ceil(ek_bytes / 8)
    * -
      - dk share 0, dk share 1
      - write
-     - 96 each
+     - 8 * ceil(dk_bytes / 8) each
    * - Encapsulation
      - ek
      - read
-     - 32 + 8m
+     - 8 * ceil(ek_bytes / 8)
    * -
      - ciphertext
      - write
-     - 8m + 8lw + 16
+     - 8 * ceil(ct_bytes / 8)
    * -
      - K share 0, K share 1
      - write
@@ -656,15 +658,15 @@ against the window and are not accessed.
    * - Decapsulation
      - ek
      - read
-     - 32 + 8m
+     - 8 * ceil(ek_bytes / 8)
    * -
      - dk share 0, dk share 1
      - read
-     - 96 each, of which the first 64 (seed_dk and sigma) are read
+     - 8 * ceil(dk_bytes / 8) each, of which the words holding seed_dk and sigma are read
    * -
      - ciphertext
      - read
-     - 8m + 8lw + 16
+     - 8 * ceil(ct_bytes / 8)
    * -
      - K share 0, K share 1
      - write
@@ -735,9 +737,82 @@ The parameter block is 128 bytes, 16 little-endian 64-bit words, at an 8-byte al
      - byte j of the 64
      - g_j
      - Generator polynomial coefficient g_j for j < 2 * delta. g_(2 * delta) = 1 is implied.
+   * - w12
+     - [15:0]
+     - order_h
+     - Input order and domain position of H
+   * - w12
+     - [31:16]
+     - order_g
+     - Input order and domain position of G
+   * - w12
+     - [47:32]
+     - order_j
+     - Input order and domain position of J
+   * - w12
+     - [48]
+     - dom_first_i
+     - dom_I comes before seed_KEM
+   * - w12
+     - [49]
+     - dom_first_xof
+     - dom_XOF comes before the seed
+   * - w13
+     - [15:0]
+     - off_seed_ek
+     - Byte offset of seed_ek in ek
+   * - w13
+     - [31:16]
+     - off_s
+     - Byte offset of s in ek
+   * - w13
+     - [47:32]
+     - ek_bytes
+     - Size of the ek buffer in bytes
+   * - w13
+     - [53:48]
+     - seed_bytes
+     - Length of seed_KEM, seed_dk, seed_ek and sigma in bytes
+   * - w13
+     - [60:56]
+     - salt_bytes
+     - Length of the salt in bytes
+   * - w14
+     - [15:0]
+     - off_seed_dk
+     - Byte offset of seed_dk in each dk share buffer
+   * - w14
+     - [31:16]
+     - off_sigma
+     - Byte offset of sigma in each dk share buffer
+   * - w14
+     - [47:32]
+     - off_seed_kem
+     - Byte offset of seed_KEM in each dk share buffer
+   * - w14
+     - [63:48]
+     - dk_bytes
+     - Size of each dk share buffer in bytes
+   * - w15
+     - [15:0]
+     - off_u
+     - Byte offset of u in the ciphertext
+   * - w15
+     - [31:16]
+     - off_v
+     - Byte offset of v in the ciphertext
+   * - w15
+     - [47:32]
+     - off_salt
+     - Byte offset of the salt in the ciphertext
+   * - w15
+     - [63:48]
+     - ct_bytes
+     - Size of the ciphertext buffer in bytes
 
-Every other bit and byte of w0 to w15 is zero, including generator bytes j >= 2 * delta and words w12
-to w15. The PARAM check fails when any of these rules is broken:
+Words w12 to w15 hold the byte layout, which is described under Byte layouts. Every other bit and
+byte of w0 to w15 is zero, including generator bytes j >= 2 * delta. The PARAM check fails when any
+of these rules is broken:
 
 * 64 <= n <= 65535,
 * n_mu * n <= 2^24 < (n_mu + 1) * n, and threshold = n_mu * n,
@@ -748,9 +823,16 @@ to w15. The PARAM check fails when any of these rules is broken:
 * rm_dup >= 1,
 * bit 0 of field_poly is set, and g_0 is nonzero,
 * the reserved bits and bytes are zero,
-* HIDING is not set when m = ceil(n/64) is below 16.
+* HIDING is not set when m = ceil(n/64) is below 16,
+* 1 <= seed_bytes <= 32 and 1 <= salt_bytes <= 16,
+* every field lies inside its buffer, offset + length <= size, with the field lengths of the Byte
+  layouts table,
+* no two fields of one buffer share a byte,
+* ct_bytes <= 16384,
+* in each of order_h, order_g and order_j the used positions hold every code of the hash exactly
+  once and the unused positions are zero.
 
-The products are compared at full width, so no rule passes by wrapping. A power of two n can never
+The products and the field ends are compared at full width, so no rule passes by wrapping. A power of two n can never
 pass, because its threshold n_mu * n is 2^24, which the 24-bit field cannot hold. Since n1 >= 3
 follows from the other rules, l >= 384 and the smallest n that passes is 384.
 
@@ -901,7 +983,8 @@ of a job is checked against the context's window before it is issued.
      - WVALID low with WDATA and WSTRB zero for at least one cycle between a beat of ID 0 and a
        beat of ID 1
    * - Write strobes
-     - ``8'hFF`` on data beats, zero on drained beats
+     - Set for the bytes of the field being written (see Byte layouts), ``8'hFF`` on completion
+       records and K buffers, zero on drained beats
    * - RREADY
      - A read is issued only when its buffer has room for the whole burst. RREADY therefore stays
        high under zero-wait memory.
@@ -932,15 +1015,18 @@ word, and the transferred words are used in the order received. A job uses the w
    * - Any job that passes admission
      - e0 to e23, the PRNG reseed
    * - Key generation
-     - e24 to e31 for seed_KEM, then e32 to e39 for sigma
+     - e24 to e(23 + 2S) for seed_KEM with S = ceil(seed_bytes/8), then the next 2S words for sigma
    * - Encapsulation
-     - e24 to e(23 + 2W) for m with W = ceil(k/8), then the next 2 words for the salt
+     - e24 to e(23 + 2W) for m with W = ceil(k/8), then the next ceil(salt_bytes/8) words for the
+       salt
    * - Decapsulation
      - No draws
 
 A secret of W words takes 2W consecutive words v_0 to v_(2W-1). Share 0 word j is v_j and share 1
-word j is v_(W+j), and the secret's word j is v_j XOR v_(W+j). The salt takes 2 words as they come,
-word 0 first. Message m is the first k bytes of its W words, and any further bytes are discarded.
+word j is v_(W+j), and the secret's word j is v_j XOR v_(W+j). The salt takes its words as they come,
+word 0 first. Message m is the first k bytes of its W words, seed_KEM and sigma the first seed_bytes
+bytes of their S words and the salt the first salt_bytes bytes of its words. Any further bytes are
+discarded.
 Words are numbered from e0, the first word the job receives.
 
 Further reseeds of 24 words each are taken when RESEED_LIMIT PRNG steps have passed since the last
@@ -983,11 +1069,16 @@ Conventions
 
 Byte strings are little-endian. A 64-bit word contributes its bytes 0 to 7 in order, byte b being bits
 [8b+7:8b]. Bit i of a vector is bit (i mod 64) of word floor(i/64). A vector of n bits is held in
-m = ceil(n/64) words, a vector of l bits in lw = l/64 words, and the block writes the bits at and
-above n (or l) of the last word as zero. Products are in GF(2)[X]/(X^n - 1) and sums are XOR.
+m = ceil(n/64) words and a vector of l bits in lw = l/64 words inside the block. In memory a vector
+is packed into ceil(n/8) bytes (or l/8 bytes), bit i being bit (i mod 8) of byte floor(i/8) of its
+field, and the block writes the bits at and above n of the last byte as zero. Products are in
+GF(2)[X]/(X^n - 1) and sums are XOR.
 
-SHAKE256(X, b) denotes the first b bytes of SHAKE256 over the byte string X. Each hash input ends
-with a single domain byte from the parameter block.
+SHAKE256(X, b) denotes the first b bytes of SHAKE256 over the byte string X. The table writes each
+hash input in its default order with the domain byte last. The parameter block sets the actual order
+of the input fields of H, G and J and, for every hash, whether the domain byte comes first or last
+(see Byte layouts). A hash absorbs its fields byte-exact and back to back, never a byte between
+two fields of a buffer.
 
 .. list-table:: Hash functions
    :header-rows: 1
@@ -996,16 +1087,17 @@ with a single domain byte from the parameter block.
    * - Name
      - Definition
    * - I
-     - (seed_dk, seed_ek) = SHAKE256(seed_KEM || dom_I, 64), seed_dk being bytes 0 to 31
+     - (seed_dk, seed_ek) = SHAKE256(seed_KEM || dom_I, 2 * seed_bytes), seed_dk being the first
+       seed_bytes bytes
    * - H
-     - H(ek) = SHAKE256(ek || dom_H, 32), over ek as it was read or written (32 + 8m bytes)
+     - H(ek) = SHAKE256(seed_ek || s || dom_H, 32), over the fields as they were read or written
    * - G
-     - (K, theta) = SHAKE256(H(ek) || m || salt || dom_G, 64), K being bytes 0 to 31. m has k bytes,
-       salt 16 bytes.
+     - (K, theta) = SHAKE256(H(ek) || m || salt || dom_G, 64), K being bytes 0 to 31
    * - J
-     - K_bar = SHAKE256(H(ek) || sigma || c || dom_J, 32)
+     - K_bar = SHAKE256(H(ek) || sigma || u || v || salt || dom_J, 32)
    * - XOF
-     - XOF(seed) = SHAKE256(seed || dom_XOF) as one continuous output stream
+     - XOF(seed) = SHAKE256(seed || dom_XOF) as one continuous output stream. The seed is seed_ek or
+       seed_dk (seed_bytes bytes) or theta (32 bytes).
 
 Samplers
 ~~~~~~~~
@@ -1061,42 +1153,47 @@ Truncate(a, l) keeps bits 0 to l - 1 of a.
 Key generation
 ~~~~~~~~~~~~~~
 
-1. seed_KEM and sigma, 32 bytes each, are drawn from entropy as secrets of 4 words.
+1. seed_KEM and sigma, seed_bytes each, are drawn from entropy as secrets of ceil(seed_bytes/8)
+   words.
 2. (seed_dk, seed_ek) = I(seed_KEM).
 3. y, then x, by SampleFixedWeightVect$ from XOF(seed_dk).
 4. h = SampleVect(seed_ek).
 5. s = x + h * y.
-6. The ek buffer receives seed_ek (4 words) then s (m words). dk share b receives share b of seed_dk,
-   sigma and seed_KEM, 4 words each in that order.
+6. seed_ek and s are written to their fields of the ek buffer, in that order. Share b of seed_dk,
+   sigma and seed_KEM is written to their fields of dk share buffer b, in that order, share 0 first.
 
-The shares written are random, and only their XOR is defined.
+The shares written are random, and only their XOR is defined. The bytes of the buffers outside these
+fields are not written.
 
 Encapsulation
 ~~~~~~~~~~~~~
 
-The ek buffer is read exactly once per job. Its words are absorbed into H(ek) and captured at the same
-time in an internal public RAM. seed_ek is kept in the scratch and s is later loaded from the internal
-copy. A bus master that rewrites ek during the job therefore changes nothing. The bits at and above n of s's
-last word enter H(ek) as read and are cleared before s is used in a product.
+Each field of ek is read exactly once per job, in the order of H. Its bytes are absorbed into H(ek)
+while, on the same stream, s is written into every active dense RAM copy and seed_ek into the
+scratch. The block keeps no other copy of ek, and a bus master that rewrites ek during the job
+therefore changes nothing. The bits at and above n of the last byte of s enter H(ek) as read and are
+cleared when s is written into the dense RAMs. A memory word that holds bytes of both fields is
+fetched once for each field.
 
-1. m (k bytes, secret) and the salt (16 bytes) are drawn from entropy.
+1. m (k bytes, secret) and the salt (salt_bytes bytes) are drawn from entropy.
 2. ek is read and H(ek) is computed.
 3. (K, theta) = G(H(ek) || m || salt).
 4. (r2, e, r1) = SampleFixedWeightVect(theta).
 5. h = SampleVect(seed_ek).
-6. u = r1 + h * r2 is written to ciphertext words 0 to m - 1.
-7. v = Encode(m) + Truncate(s * r2 + e, l) is written to ciphertext words m to m + lw - 1.
-8. The salt is written to ciphertext words m + lw and m + lw + 1.
+6. u = r1 + h * r2 is written to the u field of the ciphertext.
+7. v = Encode(m) + Truncate(s * r2 + e, l) is written to the v field.
+8. The salt is written to the salt field.
 9. K leaves as two shares, to the K buffers with KEY_MEM (share 0 buffer first) and then through the
    key port with KEY_PORT.
 
 Decapsulation
 ~~~~~~~~~~~~~
 
-The ciphertext c = (u, v, salt) and the ek buffer are each read once, in the order
-ciphertext, dk share 0, dk share 1, ek. u and v go to an internal ciphertext RAM and the salt to the
-scratch. ek is captured as in encapsulation. u enters the product u * y with its bits at and above n
-cleared, while the compare and J see all bits as read.
+The ciphertext buffer, the fields seed_dk and sigma of both dk share buffers and the fields of ek are
+each read once, in the order ciphertext, dk share 0, dk share 1, ek. The whole ciphertext buffer goes
+word for word into an internal ciphertext RAM, from which u, v and the salt are taken. ek is read as
+in encapsulation. u enters the product u * y with its bits at and above n cleared, while the compare
+and J see all bits as read.
 
 1. H(ek) is computed while ek is read.
 2. y by SampleFixedWeightVect$ from XOF(seed_dk), as in key generation.
@@ -1104,10 +1201,11 @@ cleared, while the compare and J see all bits as read.
 4. (K', theta') = G(H(ek) || m' || salt).
 5. (r2', e', r1') = SampleFixedWeightVect(theta').
 6. h = SampleVect(seed_ek).
-7. u' = r1' + h * r2' is compared with u, word by word over m words.
-8. v' = Encode(m') + Truncate(s * r2' + e', l) is compared with v, word by word over lw words.
-9. K_bar = J(H(ek) || sigma || c), with c = u || v || salt exactly as held in the ciphertext RAM and
-   the scratch (8m + 8lw + 16 bytes).
+7. u' = r1' + h * r2' is compared with u over its ceil(n/8) bytes, so a set bit at or above n in u
+   is a mismatch.
+8. v' = Encode(m') + Truncate(s * r2' + e', l) is compared with v over its l/8 bytes.
+9. K_bar = J(H(ek) || sigma || u || v || salt), with u, v and the salt taken from the ciphertext
+   RAM exactly as read.
 10. K is K' when both compares match and K_bar otherwise. It leaves as in encapsulation.
 
 The rejection key depends on the ciphertext, not on theta', and a tampered ciphertext gives a key
@@ -1118,11 +1216,107 @@ address sequence for a valid ciphertext and for any tampered one.
 Byte layouts
 ------------
 
-The requirements make byte layouts programmable. This build fixes one layout, and programmable
-layouts are not yet provided (known issue). In the fixed layout s, u and v are stored as whole
-little-endian 64-bit words (8m or 8lw bytes), with the bits above n or l zero when the block writes
-them. Seeds, sigma, theta, H(ek), K and the salt are plain byte strings. Each hash input is the
-concatenation of its fields with the domain byte after the input.
+Parameter block words w12 to w15 place every field of ek, dk and the ciphertext at a byte offset in
+its buffer and set the order in which each hash absorbs its fields. Buffer addresses stay 8-byte
+aligned, while a field can start at any byte. Both dk share buffers use the same layout.
+
+.. list-table:: Fields
+   :header-rows: 1
+   :widths: 18 16 22 44
+
+   * - Buffer
+     - Field
+     - Offset
+     - Length in bytes
+   * - ek
+     - seed_ek
+     - off_seed_ek
+     - seed_bytes
+   * -
+     - s
+     - off_s
+     - ceil(n/8)
+   * - dk share 0, dk share 1
+     - seed_dk
+     - off_seed_dk
+     - seed_bytes
+   * -
+     - sigma
+     - off_sigma
+     - seed_bytes
+   * -
+     - seed_KEM
+     - off_seed_kem
+     - seed_bytes
+   * - ciphertext
+     - u
+     - off_u
+     - ceil(n/8)
+   * -
+     - v
+     - off_v
+     - l/8
+   * -
+     - salt
+     - off_salt
+     - salt_bytes
+
+H(ek), K, theta and K_bar are 32 bytes and m is k bytes, whatever the layout. Vectors are packed as
+given under Conventions. Bytes of a buffer that belong to no field are gap bytes. The block never
+writes them and never absorbs them into a hash.
+
+The block reads and writes the whole 8-byte words that hold a field. On a write the strobes are set
+for the field's bytes only, so the first and last beat of a field that does not start or end on a
+word boundary carry partial strobes. A word that holds bytes of two fields is read or written once
+for each field.
+
+Hash input order
+~~~~~~~~~~~~~~~~
+
+Each of order_h, order_g and order_j is a 16-bit value. Bits [3p+2:3p] give the code of the field
+absorbed at position p, for p = 0 to 4, and bit 15 set puts the domain byte before the first field
+instead of after the last. Positions at and above the hash's field count are unused and must be zero.
+dom_first_i and dom_first_xof do the same for I and XOF, which have a single input.
+
+.. list-table:: Field codes
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Hash
+     - Order
+     - Codes
+   * - H
+     - w12 [15:0]
+     - 0 seed_ek, 1 s
+   * - G
+     - w12 [31:16]
+     - 0 H(ek), 1 m, 2 salt
+   * - J
+     - w12 [47:32]
+     - 0 H(ek), 1 sigma, 2 u, 3 v, 4 salt
+
+As an example, order_g = 0x8011 absorbs dom_G, then m, then salt, then H(ek).
+
+Default layout
+~~~~~~~~~~~~~~
+
+The default layout stores the fields back to back in the order of the Fields table and puts every
+domain byte last. With seed_bytes 32 and salt_bytes 16 it gives the following values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Word
+     - Value
+   * - w12
+     - 0x0000_4688_0088_0008
+   * - w13
+     - off_seed_ek 0, off_s 32, ek_bytes 32 + ceil(n/8), seed_bytes 32, salt_bytes 16
+   * - w14
+     - off_seed_dk 0, off_sigma 32, off_seed_kem 64, dk_bytes 96
+   * - w15
+     - off_u 0, off_v ceil(n/8), off_salt ceil(n/8) + l/8, ct_bytes ceil(n/8) + l/8 + 16
 
 Lanes and hiding
 ----------------
@@ -1241,6 +1435,5 @@ Known issues
 * Encapsulation, decapsulation and the hiding mode are not built. A descriptor with opcode 2 or 3, or
   with HIDING set, that passes the admission checks completes with DESC, without datapath activity and
   without taking entropy. The key port stays idle.
-* Byte layouts are fixed as described under Byte layouts. Programmable layouts are not yet provided.
 * For k <= 8 the message is drawn as W = 1 word, and its two shares come from adjacent entropy words.
   The HQC parameter sets use k of 16 or more.
