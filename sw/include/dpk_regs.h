@@ -192,6 +192,129 @@
 #define DPK_PARAM_GEN_POLY_BYTE(g, j) \
   (((uint64_t)(g) & DPK_PARAM_BYTE_MASK) << (8u * ((uint32_t)(j) % 8u)))
 
+/* byte layout, w12: hash input orders and domain positions */
+#define DPK_PARAM_W_LAYOUT_ORDER 12u
+#define DPK_PARAM_ORDER_H_SHIFT       0u
+#define DPK_PARAM_ORDER_G_SHIFT       16u
+#define DPK_PARAM_ORDER_J_SHIFT       32u
+#define DPK_PARAM_ORDER_MASK          UINT64_C(0xFFFF)
+#define DPK_PARAM_DOM_FIRST_I_SHIFT   48u
+#define DPK_PARAM_DOM_FIRST_XOF_SHIFT 49u
+
+/* position p of an order holds a 3-bit field code, bit 15 puts the domain byte first */
+#define DPK_ORDER_CODE_BITS  3u
+#define DPK_ORDER_CODE_MASK  0x7u
+#define DPK_ORDER_POSITIONS  5u
+#define DPK_ORDER_DOM_FIRST  0x8000u
+#define DPK_ORDER_CODE(code, p) \
+  (((uint32_t)(code) & DPK_ORDER_CODE_MASK) << (DPK_ORDER_CODE_BITS * (uint32_t)(p)))
+
+#define DPK_H_FIELDS 2u
+#define DPK_G_FIELDS 3u
+#define DPK_J_FIELDS 5u
+
+#define DPK_H_SEED_EK 0u
+#define DPK_H_S       1u
+#define DPK_G_HASH_EK 0u
+#define DPK_G_MSG     1u
+#define DPK_G_SALT    2u
+#define DPK_J_HASH_EK 0u
+#define DPK_J_SIGMA   1u
+#define DPK_J_U       2u
+#define DPK_J_V       3u
+#define DPK_J_SALT    4u
+
+#define DPK_ORDER_H_DEFAULT \
+  (DPK_ORDER_CODE(DPK_H_SEED_EK, 0) | DPK_ORDER_CODE(DPK_H_S, 1))
+#define DPK_ORDER_G_DEFAULT                                                  \
+  (DPK_ORDER_CODE(DPK_G_HASH_EK, 0) | DPK_ORDER_CODE(DPK_G_MSG, 1) |         \
+   DPK_ORDER_CODE(DPK_G_SALT, 2))
+#define DPK_ORDER_J_DEFAULT                                                  \
+  (DPK_ORDER_CODE(DPK_J_HASH_EK, 0) | DPK_ORDER_CODE(DPK_J_SIGMA, 1) |       \
+   DPK_ORDER_CODE(DPK_J_U, 2) | DPK_ORDER_CODE(DPK_J_V, 3) |                 \
+   DPK_ORDER_CODE(DPK_J_SALT, 4))
+
+#define DPK_PARAM_W12(order_h, order_g, order_j, dom_first_i, dom_first_xof)          \
+  ((((uint64_t)(order_h) & DPK_PARAM_ORDER_MASK) << DPK_PARAM_ORDER_H_SHIFT) |        \
+   (((uint64_t)(order_g) & DPK_PARAM_ORDER_MASK) << DPK_PARAM_ORDER_G_SHIFT) |        \
+   (((uint64_t)(order_j) & DPK_PARAM_ORDER_MASK) << DPK_PARAM_ORDER_J_SHIFT) |        \
+   (((uint64_t)(dom_first_i) & 1u) << DPK_PARAM_DOM_FIRST_I_SHIFT) |                  \
+   (((uint64_t)(dom_first_xof) & 1u) << DPK_PARAM_DOM_FIRST_XOF_SHIFT))
+
+#define DPK_PARAM_W12_DEFAULT UINT64_C(0x0000468800880008)
+
+/* byte layout, w13 to w15: offsets and sizes in bytes */
+#define DPK_PARAM_OFFSET_MASK UINT64_C(0xFFFF)
+
+#define DPK_PARAM_OFF_SEED_EK_SHIFT 0u
+#define DPK_PARAM_OFF_S_SHIFT       16u
+#define DPK_PARAM_EK_BYTES_SHIFT    32u
+#define DPK_PARAM_SEED_BYTES_SHIFT  48u
+#define DPK_PARAM_SEED_BYTES_MASK   UINT64_C(0x3F)
+#define DPK_PARAM_SALT_BYTES_SHIFT  56u
+#define DPK_PARAM_SALT_BYTES_MASK   UINT64_C(0x1F)
+
+#define DPK_PARAM_OFF_SEED_DK_SHIFT  0u
+#define DPK_PARAM_OFF_SIGMA_SHIFT    16u
+#define DPK_PARAM_OFF_SEED_KEM_SHIFT 32u
+#define DPK_PARAM_DK_BYTES_SHIFT     48u
+
+#define DPK_PARAM_OFF_U_SHIFT    0u
+#define DPK_PARAM_OFF_V_SHIFT    16u
+#define DPK_PARAM_OFF_SALT_SHIFT 32u
+#define DPK_PARAM_CT_BYTES_SHIFT 48u
+
+#define DPK_PARAM_W13(off_seed_ek, off_s, ek_bytes, seed_bytes, salt_bytes)                 \
+  ((((uint64_t)(off_seed_ek) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_OFF_SEED_EK_SHIFT) |     \
+   (((uint64_t)(off_s) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_OFF_S_SHIFT) |                 \
+   (((uint64_t)(ek_bytes) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_EK_BYTES_SHIFT) |           \
+   (((uint64_t)(seed_bytes) & DPK_PARAM_SEED_BYTES_MASK) << DPK_PARAM_SEED_BYTES_SHIFT) |   \
+   (((uint64_t)(salt_bytes) & DPK_PARAM_SALT_BYTES_MASK) << DPK_PARAM_SALT_BYTES_SHIFT))
+
+#define DPK_PARAM_W14(off_seed_dk, off_sigma, off_seed_kem, dk_bytes)                      \
+  ((((uint64_t)(off_seed_dk) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_OFF_SEED_DK_SHIFT) |    \
+   (((uint64_t)(off_sigma) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_OFF_SIGMA_SHIFT) |        \
+   (((uint64_t)(off_seed_kem) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_OFF_SEED_KEM_SHIFT) |  \
+   (((uint64_t)(dk_bytes) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_DK_BYTES_SHIFT))
+
+#define DPK_PARAM_W15(off_u, off_v, off_salt, ct_bytes)                                \
+  ((((uint64_t)(off_u) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_OFF_U_SHIFT) |            \
+   (((uint64_t)(off_v) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_OFF_V_SHIFT) |            \
+   (((uint64_t)(off_salt) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_OFF_SALT_SHIFT) |      \
+   (((uint64_t)(ct_bytes) & DPK_PARAM_OFFSET_MASK) << DPK_PARAM_CT_BYTES_SHIFT))
+
+/* field lengths in bytes, vectors packed */
+#define DPK_BYTES_OF_BITS(bits) (((uint32_t)(bits) + 7u) / 8u)
+#define DPK_S_BYTES(n)          DPK_BYTES_OF_BITS(n)
+#define DPK_U_BYTES(n)          DPK_BYTES_OF_BITS(n)
+#define DPK_V_BYTES(l)          ((uint32_t)(l) / 8u)
+
+/* default layout */
+#define DPK_DEFAULT_SEED_BYTES 32u
+#define DPK_DEFAULT_SALT_BYTES 16u
+#define DPK_DEFAULT_DK_BYTES   96u
+#define DPK_DEFAULT_EK_BYTES(n) (DPK_DEFAULT_SEED_BYTES + DPK_S_BYTES(n))
+#define DPK_DEFAULT_CT_BYTES(n, l) \
+  (DPK_U_BYTES(n) + DPK_V_BYTES(l) + DPK_DEFAULT_SALT_BYTES)
+
+#define DPK_PARAM_W13_DEFAULT(n)                                             \
+  DPK_PARAM_W13(0u, DPK_DEFAULT_SEED_BYTES, DPK_DEFAULT_EK_BYTES(n),         \
+                DPK_DEFAULT_SEED_BYTES, DPK_DEFAULT_SALT_BYTES)
+#define DPK_PARAM_W14_DEFAULT                                                \
+  DPK_PARAM_W14(0u, DPK_DEFAULT_SEED_BYTES, 2u * DPK_DEFAULT_SEED_BYTES,     \
+                DPK_DEFAULT_DK_BYTES)
+#define DPK_PARAM_W15_DEFAULT(n, l)                                          \
+  DPK_PARAM_W15(0u, DPK_U_BYTES(n), DPK_U_BYTES(n) + DPK_V_BYTES(l),         \
+                DPK_DEFAULT_CT_BYTES(n, l))
+
+/* layout limits */
+#define DPK_SEED_BYTES_MAX 32u
+#define DPK_SALT_BYTES_MAX 16u
+#define DPK_CT_BYTES_MAX   16384u
+
+/* a buffer is checked against the window over its size rounded up to whole words */
+#define DPK_WINDOW_BYTES(size) (8u * (((uint32_t)(size) + 7u) / 8u))
+
 /* parameter limits */
 #define DPK_N_MIN              64u
 #define DPK_N_MAX              65535u
@@ -223,15 +346,9 @@
 #define DPK_CPL_FIELD(word, name) \
   ((uint32_t)(((word) >> DPK_CPL_##name##_SHIFT) & DPK_CPL_##name##_MASK))
 
-/* buffer sizes in bytes, m = ceil(n / 64) and lw = l / 64 */
 #define DPK_WORDS_OF_BITS(bits) (((uint32_t)(bits) + 63u) / 64u)
-#define DPK_SEED_BYTES          32u
-#define DPK_SALT_BYTES          16u
+#define DPK_HASH_BYTES          32u
 #define DPK_KEY_BYTES           32u
-#define DPK_DK_SHARE_BYTES      96u
-#define DPK_DK_READ_BYTES       64u
-#define DPK_EK_BYTES(m)         (32u + 8u * (uint32_t)(m))
-#define DPK_CT_BYTES(m, lw)     (8u * (uint32_t)(m) + 8u * (uint32_t)(lw) + 16u)
 
 /* memory images are little-endian words, so these structs match memory only on a little-endian
    host. They hold uint64_t members alone and have no padding, which the size checks confirm. */
@@ -253,7 +370,10 @@ struct dpk_param {
   uint64_t code;
   uint64_t domains;
   uint64_t gen_poly[8];
-  uint64_t reserved[4];
+  uint64_t layout_order;
+  uint64_t layout_ek;
+  uint64_t layout_dk;
+  uint64_t layout_ct;
 };
 
 struct dpk_cpl {
@@ -261,15 +381,9 @@ struct dpk_cpl {
   uint64_t timing;
 };
 
-struct dpk_dk_share {
-  uint64_t seed_dk[4];
-  uint64_t sigma[4];
-  uint64_t seed_kem[4];
-};
 
 typedef char dpk_desc_size_check[(sizeof(struct dpk_desc) == DPK_DESC_BYTES) ? 1 : -1];
 typedef char dpk_param_size_check[(sizeof(struct dpk_param) == DPK_PARAM_BYTES) ? 1 : -1];
 typedef char dpk_cpl_size_check[(sizeof(struct dpk_cpl) == DPK_CPL_BYTES) ? 1 : -1];
-typedef char dpk_dk_share_size_check[(sizeof(struct dpk_dk_share) == DPK_DK_SHARE_BYTES) ? 1 : -1];
 
 #endif
