@@ -273,64 +273,46 @@ module dpk_host_job
       };
 
   // parameter block words
-  logic [ParamWords-5:0][WordW-1:0] param_words_q;
-  logic param_tail_q, param_word_take, param_start, param_done, param_error;
+  logic [ParamWords-1:0][WordW-1:0] param_words_q;
+  logic param_word_take, param_start, param_done, param_error;
 
   assign param_word_take = word_valid_q && !word_desc_q;
 
-  for (genvar w = 0; w < ParamWords - 4; w++) begin : gen_param_word
+  for (genvar w = 0; w < ParamWords; w++) begin : gen_param_word
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) param_words_q[w] <= '0;
       else if (param_word_take && word_index == 4'(w)) param_words_q[w] <= word_q;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) param_tail_q <= 1'b0;
-    else if (param_word_take)
-      param_tail_q <= (word_index == 4'd0) ? 1'b0 :
-          param_tail_q || (word_index >= 4'(ParamWords - 4) && word_q != '0);
-  end
-
   assign param_start = (state_q == JobParamRead) && read_end;
 
   dpk_host_param_check u_param_check (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .job_param_start_i       (param_start),
-      .job_param_words_i       (param_words_q),
-      .job_param_tail_nonzero_i(param_tail_q),
-      .job_param_lanes_log2_i  (host_seq_desc_o.lanes_log2),
-      .job_param_hiding_i      (host_seq_desc_o.hiding),
-      .param_job_done_o        (param_done),
-      .param_job_error_o       (param_error),
-      .param_job_param_o       (host_seq_param_o)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .job_param_start_i     (param_start),
+      .job_param_words_i     (param_words_q),
+      .job_param_lanes_log2_i(host_seq_desc_o.lanes_log2),
+      .job_param_hiding_i    (host_seq_desc_o.hiding),
+      .param_job_done_o      (param_done),
+      .param_job_error_o     (param_error),
+      .param_job_param_o     (host_seq_param_o)
   );
 
-  // buffer lengths, registered when the parameter checks finish
-  logic [ByteLenW-1:0] ek_bytes_q, ct_bytes_q;
+  // buffer sizes come from the layout. Addresses and window ends are word aligned, so checking the
+  // plain size also covers its round-up to whole words.
+  logic [ByteLenW-1:0] ek_bytes, dk_bytes, ct_bytes;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ek_bytes_q <= '0;
-      ct_bytes_q <= '0;
-    end else if (param_done) begin
-      ek_bytes_q <= ByteLenW'(SeedBytes) + (ByteLenW'(host_seq_param_o.m) << 3);
-      ct_bytes_q <= (ByteLenW'(host_seq_param_o.m) << 3) +
-          (ByteLenW'(host_seq_param_o.l_words) << 3) + ByteLenW'(SaltBytes);
-    end
-  end
+  assign ek_bytes = host_seq_param_o.layout.ek_bytes;
+  assign dk_bytes = host_seq_param_o.layout.dk_bytes;
+  assign ct_bytes = host_seq_param_o.layout.ct_bytes;
 
   logic ek_ok, dk0_ok, dk1_ok, ct_ok, key0_ok, key1_ok, buffers_ok, key_ok;
 
-  assign ek_ok = in_window(SlotAddrW'(host_seq_desc_o.ek_addr), ek_bytes_q, win_base_q, win_end_q);
-  assign dk0_ok = in_window(
-      SlotAddrW'(host_seq_desc_o.dk0_addr), ByteLenW'(DkShareBytes), win_base_q, win_end_q
-  );
-  assign dk1_ok = in_window(
-      SlotAddrW'(host_seq_desc_o.dk1_addr), ByteLenW'(DkShareBytes), win_base_q, win_end_q
-  );
-  assign ct_ok = in_window(SlotAddrW'(host_seq_desc_o.ct_addr), ct_bytes_q, win_base_q, win_end_q);
+  assign ek_ok = in_window(SlotAddrW'(host_seq_desc_o.ek_addr), ek_bytes, win_base_q, win_end_q);
+  assign dk0_ok = in_window(SlotAddrW'(host_seq_desc_o.dk0_addr), dk_bytes, win_base_q, win_end_q);
+  assign dk1_ok = in_window(SlotAddrW'(host_seq_desc_o.dk1_addr), dk_bytes, win_base_q, win_end_q);
+  assign ct_ok = in_window(SlotAddrW'(host_seq_desc_o.ct_addr), ct_bytes, win_base_q, win_end_q);
   assign key0_ok = in_window(
       SlotAddrW'(host_seq_desc_o.key0_addr), ByteLenW'(KeyShareBytes), win_base_q, win_end_q
   );

@@ -6,8 +6,7 @@ module dpk_host_param_check
     input logic rst_ni,
 
     input logic                             job_param_start_i,
-    input logic [ParamWords-5:0][WordW-1:0] job_param_words_i,
-    input logic                             job_param_tail_nonzero_i,
+    input logic [ParamWords-1:0][WordW-1:0] job_param_words_i,
     input logic [     LaneW-1:0]            job_param_lanes_log2_i,
     input logic                             job_param_hiding_i,
 
@@ -19,7 +18,7 @@ module dpk_host_param_check
   localparam int unsigned ProductW = 40;
 
   // fields
-  logic [WordW-1:0] word0, word1, word2, word3;
+  logic [WordW-1:0] word0, word1, word2, word3, word12, word13, word14, word15;
   logic [NW-1:0] n, l;
   logic [7:0] omega, omega_r, n1, k, delta, rm_dup, field_poly;
   logic [23:0] n_mu, threshold;
@@ -30,6 +29,10 @@ module dpk_host_param_check
   assign word1 = job_param_words_i[1];
   assign word2 = job_param_words_i[2];
   assign word3 = job_param_words_i[3];
+  assign word12 = job_param_words_i[12];
+  assign word13 = job_param_words_i[13];
+  assign word14 = job_param_words_i[14];
+  assign word15 = job_param_words_i[15];
   assign n = word0[15:0];
   assign omega = word0[23:16];
   assign omega_r = word0[31:24];
@@ -41,8 +44,30 @@ module dpk_host_param_check
   assign delta = word2[23:16];
   assign rm_dup = word2[31:24];
   assign field_poly = word2[39:32];
-  assign gen_poly = job_param_words_i[ParamWords-5:4];
+  assign gen_poly = job_param_words_i[11:4];
   assign m = words_of_bits(n);
+
+  dpk_layout_t layout;
+  assign layout = '{
+          hash_h: word12[15:0],
+          hash_g: word12[31:16],
+          hash_j: word12[47:32],
+          dom_first_i: word12[48],
+          dom_first_xof: word12[49],
+          off_seed_ek: word13[15:0],
+          off_s: word13[31:16],
+          ek_bytes: word13[47:32],
+          seed_bytes: word13[53:48],
+          salt_bytes: word13[60:56],
+          off_seed_dk: word14[15:0],
+          off_sigma: word14[31:16],
+          off_seed_kem: word14[47:32],
+          dk_bytes: word14[63:48],
+          off_u: word15[15:0],
+          off_v: word15[31:16],
+          off_salt: word15[47:32],
+          ct_bytes: word15[63:48]
+      };
 
   assign param_job_param_o = '{
           n: n,
@@ -65,6 +90,7 @@ module dpk_host_param_check
           dom_i: word3[23:16],
           dom_j: word3[31:24],
           dom_xof: word3[39:32],
+          layout: layout,
           lanes_log2: job_param_lanes_log2_i,
           hiding: job_param_hiding_i
       };
@@ -135,14 +161,28 @@ module dpk_host_param_check
       (10'(n1) != rs_length) || (k == '0) || (k > 8'(MessageMaxBytes)) || (rm_dup == '0);
   assign bad_poly = !field_poly[0] || (gen_poly[7:0] == '0) || (gen_spare_nonzero != '0);
   assign bad_reserved = (word0[63:48] != '0) || (word1[31:24] != '0) || (word1[63:56] != '0) ||
-      (word2[63:40] != '0) || (word3[63:40] != '0) || job_param_tail_nonzero_i;
+      (word2[63:40] != '0) || (word3[63:40] != '0) || (word12[63:50] != '0) ||
+      (word13[55:54] != '0) || (word13[63:61] != '0);
   assign bad_hiding = job_param_hiding_i && (m < WordCountW'(HidingMinWords));
+
+  // layout, two register stages that settle long before the products finish
+  logic bad_layout_q;
+
+  dpk_host_layout_check u_layout_check (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_layout_en_i   (running_q),
+      .job_layout_i      (layout),
+      .job_layout_n_i    (n),
+      .job_layout_l_i    (l),
+      .layout_job_error_o(bad_layout_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) param_job_error_o <= 1'b0;
     else if (finish)
       param_job_error_o <= bad_n || bad_barrett || bad_weights || bad_lengths || bad_code ||
-          bad_poly || bad_reserved || bad_hiding;
+          bad_poly || bad_reserved || bad_hiding || bad_layout_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

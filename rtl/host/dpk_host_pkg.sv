@@ -19,7 +19,6 @@ package dpk_host_pkg;
   localparam int unsigned CtrlIrqEn = 2;
 
   // buffer sizes in bytes
-  localparam int unsigned DkShareBytes = 96;
   localparam int unsigned KeyShareBytes = 32;
 
   // parameter limits

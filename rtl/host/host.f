@@ -1,5 +1,6 @@
 rtl/host/dpk_host_pkg.sv
 rtl/host/dpk_host_mul.sv
+rtl/host/dpk_host_layout_check.sv
 rtl/host/dpk_host_param_check.sv
 rtl/host/dpk_host_ctx.sv
 rtl/host/dpk_host_regs.sv

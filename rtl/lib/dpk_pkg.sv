@@ -134,29 +134,79 @@ package dpk_pkg;
   localparam int unsigned N1Max = 128;
   localparam int unsigned SpareCoefs = 64;
 
+  // byte layouts, parameter block words w12 to w15
+  localparam int unsigned LayoutOffW = 16;
+  localparam int unsigned HashFieldsMax = 5;
+  localparam int unsigned HashFieldW = 3;
+  localparam int unsigned FieldsH = 2;
+  localparam int unsigned FieldsG = 3;
+  localparam int unsigned FieldsJ = 5;
+  localparam int unsigned SeedBytesMax = 32;
+  localparam int unsigned SaltBytesMax = 16;
+  localparam int unsigned CtBytesMax = 16384;
+
+  // field codes of each hash input
+  localparam logic [HashFieldW-1:0] HFieldSeedEk = 3'd0;
+  localparam logic [HashFieldW-1:0] HFieldS = 3'd1;
+  localparam logic [HashFieldW-1:0] GFieldHashEk = 3'd0;
+  localparam logic [HashFieldW-1:0] GFieldMsg = 3'd1;
+  localparam logic [HashFieldW-1:0] GFieldSalt = 3'd2;
+  localparam logic [HashFieldW-1:0] JFieldHashEk = 3'd0;
+  localparam logic [HashFieldW-1:0] JFieldSigma = 3'd1;
+  localparam logic [HashFieldW-1:0] JFieldU = 3'd2;
+  localparam logic [HashFieldW-1:0] JFieldV = 3'd3;
+  localparam logic [HashFieldW-1:0] JFieldSalt = 3'd4;
+
   typedef struct packed {
-    logic [NW-1:0]          n;
-    logic [WordCountW-1:0]  m;
-    logic [5:0]             n_tail;
-    logic [7:0]             omega;
-    logic [7:0]             omega_r;
-    logic [NW-1:0]          l;
-    logic [WordCountW-1:0]  l_words;
-    logic [23:0]            n_mu;
-    logic [23:0]            threshold;
-    logic [7:0]             n1;
-    logic [7:0]             k;
-    logic [5:0]             delta;
-    logic [7:0]             rm_dup;
-    logic [7:0]             field_poly;
+    logic                                     dom_first;
+    logic [HashFieldsMax-1:0][HashFieldW-1:0] order;
+  } dpk_hash_order_t;
+
+  typedef struct packed {
+    dpk_hash_order_t       hash_h;
+    dpk_hash_order_t       hash_g;
+    dpk_hash_order_t       hash_j;
+    logic                  dom_first_i;
+    logic                  dom_first_xof;
+    logic [LayoutOffW-1:0] off_seed_ek;
+    logic [LayoutOffW-1:0] off_s;
+    logic [LayoutOffW-1:0] ek_bytes;
+    logic [5:0]            seed_bytes;
+    logic [4:0]            salt_bytes;
+    logic [LayoutOffW-1:0] off_seed_dk;
+    logic [LayoutOffW-1:0] off_sigma;
+    logic [LayoutOffW-1:0] off_seed_kem;
+    logic [LayoutOffW-1:0] dk_bytes;
+    logic [LayoutOffW-1:0] off_u;
+    logic [LayoutOffW-1:0] off_v;
+    logic [LayoutOffW-1:0] off_salt;
+    logic [LayoutOffW-1:0] ct_bytes;
+  } dpk_layout_t;
+
+  typedef struct packed {
+    logic [NW-1:0]             n;
+    logic [WordCountW-1:0]     m;
+    logic [5:0]                n_tail;
+    logic [7:0]                omega;
+    logic [7:0]                omega_r;
+    logic [NW-1:0]             l;
+    logic [WordCountW-1:0]     l_words;
+    logic [23:0]               n_mu;
+    logic [23:0]               threshold;
+    logic [7:0]                n1;
+    logic [7:0]                k;
+    logic [5:0]                delta;
+    logic [7:0]                rm_dup;
+    logic [7:0]                field_poly;
     logic [GenPolyBytes*8-1:0] gen_poly;
-    logic [7:0]             dom_g;
-    logic [7:0]             dom_h;
-    logic [7:0]             dom_i;
-    logic [7:0]             dom_j;
-    logic [7:0]             dom_xof;
-    logic [LaneW-1:0]       lanes_log2;
-    logic                   hiding;
+    logic [7:0]                dom_g;
+    logic [7:0]                dom_h;
+    logic [7:0]                dom_i;
+    logic [7:0]                dom_j;
+    logic [7:0]                dom_xof;
+    dpk_layout_t               layout;
+    logic [LaneW-1:0]          lanes_log2;
+    logic                      hiding;
   } dpk_param_t;
 
   // completion record, 2 words
@@ -327,55 +377,6 @@ package dpk_pkg;
   } dpk_rs_mode_e;
 
   typedef struct packed {dpk_rs_mode_e mode;} dpk_rs_cmd_t;
-
-  // byte layouts, parameter block words w12 to w15
-  localparam int unsigned LayoutOffW = 16;
-  localparam int unsigned HashFieldsMax = 5;
-  localparam int unsigned HashFieldW = 3;
-  localparam int unsigned FieldsH = 2;
-  localparam int unsigned FieldsG = 3;
-  localparam int unsigned FieldsJ = 5;
-  localparam int unsigned SeedBytesMax = 32;
-  localparam int unsigned SaltBytesMax = 16;
-  localparam int unsigned CtBytesMax = 16384;
-
-  // field codes of each hash input
-  localparam logic [HashFieldW-1:0] HFieldSeedEk = 3'd0;
-  localparam logic [HashFieldW-1:0] HFieldS = 3'd1;
-  localparam logic [HashFieldW-1:0] GFieldHashEk = 3'd0;
-  localparam logic [HashFieldW-1:0] GFieldMsg = 3'd1;
-  localparam logic [HashFieldW-1:0] GFieldSalt = 3'd2;
-  localparam logic [HashFieldW-1:0] JFieldHashEk = 3'd0;
-  localparam logic [HashFieldW-1:0] JFieldSigma = 3'd1;
-  localparam logic [HashFieldW-1:0] JFieldU = 3'd2;
-  localparam logic [HashFieldW-1:0] JFieldV = 3'd3;
-  localparam logic [HashFieldW-1:0] JFieldSalt = 3'd4;
-
-  typedef struct packed {
-    logic                                      dom_first;
-    logic [HashFieldsMax-1:0][HashFieldW-1:0] order;
-  } dpk_hash_order_t;
-
-  typedef struct packed {
-    dpk_hash_order_t       hash_h;
-    dpk_hash_order_t       hash_g;
-    dpk_hash_order_t       hash_j;
-    logic                  dom_first_i;
-    logic                  dom_first_xof;
-    logic [LayoutOffW-1:0] off_seed_ek;
-    logic [LayoutOffW-1:0] off_s;
-    logic [LayoutOffW-1:0] ek_bytes;
-    logic [5:0]            seed_bytes;
-    logic [4:0]            salt_bytes;
-    logic [LayoutOffW-1:0] off_seed_dk;
-    logic [LayoutOffW-1:0] off_sigma;
-    logic [LayoutOffW-1:0] off_seed_kem;
-    logic [LayoutOffW-1:0] dk_bytes;
-    logic [LayoutOffW-1:0] off_u;
-    logic [LayoutOffW-1:0] off_v;
-    logic [LayoutOffW-1:0] off_salt;
-    logic [LayoutOffW-1:0] ct_bytes;
-  } dpk_layout_t;
 
   // submodn request and result
   typedef struct packed {

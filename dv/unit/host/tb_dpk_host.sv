@@ -267,8 +267,50 @@ module tb_dpk_host;
     int unsigned dup;
     logic [7:0]  field_poly;
     logic [7:0]  gen[GenPolyBytes];
+    logic [15:0] order_h;
+    logic [15:0] order_g;
+    logic [15:0] order_j;
+    logic        dom_first_i;
+    logic        dom_first_xof;
+    int unsigned seed_bytes;
+    int unsigned salt_bytes;
+    int unsigned off_seed_ek;
+    int unsigned off_s;
+    int unsigned ek_bytes;
+    int unsigned off_seed_dk;
+    int unsigned off_sigma;
+    int unsigned off_seed_kem;
+    int unsigned dk_bytes;
+    int unsigned off_u;
+    int unsigned off_v;
+    int unsigned off_salt;
+    int unsigned ct_bytes;
     logic [63:0] extra[ParamWords];
   } param_t;
+
+  // the default layout: fields back to back, every domain byte last
+  function automatic void default_layout(inout param_t p);
+    int unsigned vector_bytes;
+    vector_bytes = (p.n + 7) / 8;
+    p.order_h = 16'h0008;
+    p.order_g = 16'h0088;
+    p.order_j = 16'h4688;
+    p.dom_first_i = 1'b0;
+    p.dom_first_xof = 1'b0;
+    p.seed_bytes = 32;
+    p.salt_bytes = 16;
+    p.off_seed_ek = 0;
+    p.off_s = 32;
+    p.ek_bytes = 32 + vector_bytes;
+    p.off_seed_dk = 0;
+    p.off_sigma = 32;
+    p.off_seed_kem = 64;
+    p.dk_bytes = 96;
+    p.off_u = 0;
+    p.off_v = vector_bytes;
+    p.off_salt = vector_bytes + p.l / 8;
+    p.ct_bytes = vector_bytes + p.l / 8 + 16;
+  endfunction
 
   function automatic param_t make_param(input int unsigned n, input int unsigned omega,
                                         input int unsigned omega_r, input int unsigned n1,
@@ -287,6 +329,7 @@ module tb_dpk_host;
     p.field_poly = 8'h1D;
     for (int j = 0; j < GenPolyBytes; j++) p.gen[j] = (j < 2 * p.delta) ? 8'(j * 7 + 3) : 8'h00;
     for (int w = 0; w < ParamWords; w++) p.extra[w] = '0;
+    default_layout(p);
     return p;
   endfunction
 
@@ -300,10 +343,22 @@ module tb_dpk_host;
     words[1] = {8'b0, 24'(p.threshold), 8'b0, 24'(p.n_mu)};
     words[2] = {24'b0, p.field_poly, 8'(p.dup), 8'(p.delta), 8'(p.k), 8'(p.n1)};
     words[3] = {24'b0, 8'h05, 8'h04, 8'h03, 8'h02, 8'h01};
-    for (int w = 4; w < ParamWords; w++) begin
+    for (int w = 4; w < 12; w++) begin
       words[w] = '0;
-      for (int b = 0; b < 8; b++) if (w < 12) words[w][8*b+:8] = p.gen[8*(w-4)+b];
+      for (int b = 0; b < 8; b++) words[w][8*b+:8] = p.gen[8*(w-4)+b];
     end
+    words[12] = {14'b0, p.dom_first_xof, p.dom_first_i, p.order_j, p.order_g, p.order_h};
+    words[13] = {
+      3'b0,
+      5'(p.salt_bytes),
+      2'b0,
+      6'(p.seed_bytes),
+      16'(p.ek_bytes),
+      16'(p.off_s),
+      16'(p.off_seed_ek)
+    };
+    words[14] = {16'(p.dk_bytes), 16'(p.off_seed_kem), 16'(p.off_sigma), 16'(p.off_seed_dk)};
+    words[15] = {16'(p.ct_bytes), 16'(p.off_salt), 16'(p.off_v), 16'(p.off_u)};
     for (int w = 0; w < ParamWords; w++) u_dma.write_word(addr + 32'(8 * w), words[w] ^ p.extra[w]);
   endtask
 

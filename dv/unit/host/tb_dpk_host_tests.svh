@@ -142,6 +142,21 @@ task automatic check_start(input int index, input int c, input desc_t d, input p
   expect_eq("param domains", 64'({par.dom_g, par.dom_h, par.dom_i, par.dom_j, par.dom_xof}),
             64'h01_02_03_04_05);
   expect_eq("param lanes", 64'({par.hiding, par.lanes_log2}), 64'(flags & 8'h07));
+  expect_eq("layout orders", 64'({par.layout.hash_h, par.layout.hash_g, par.layout.hash_j}), 64'({
+            p.order_h, p.order_g, p.order_j}));
+  expect_eq("layout domain positions", 64'({par.layout.dom_first_i, par.layout.dom_first_xof}),
+            64'({p.dom_first_i, p.dom_first_xof}));
+  expect_eq("layout lengths", 64'({par.layout.seed_bytes, par.layout.salt_bytes}), 64'({
+            6'(p.seed_bytes), 5'(p.salt_bytes)}));
+  expect_eq("layout ek", 64'({par.layout.off_seed_ek, par.layout.off_s, par.layout.ek_bytes}), 64'({
+            16'(p.off_seed_ek), 16'(p.off_s), 16'(p.ek_bytes)}));
+  expect_eq(
+      "layout dk", 64'({
+      par.layout.off_seed_dk, par.layout.off_sigma, par.layout.off_seed_kem, par.layout.dk_bytes}),
+      64'({16'(p.off_seed_dk), 16'(p.off_sigma), 16'(p.off_seed_kem), 16'(p.dk_bytes)}));
+  expect_eq("layout ct", 64'({
+            par.layout.off_u, par.layout.off_v, par.layout.off_salt, par.layout.ct_bytes}), 64'({
+            16'(p.off_u), 16'(p.off_v), 16'(p.off_salt), 16'(p.ct_bytes)}));
 endtask
 
 // jobs that pass admission, and statuses returned by the sequencer
@@ -277,7 +292,7 @@ task automatic test_param_errors();
   good  = small_param();
   index = 0;
 
-  for (int kind = 0; kind < 33; kind++) begin
+  for (int kind = 0; kind < 64; kind++) begin
     p = good;
     want_ok = 1'b0;
     flags = 8'h00;
@@ -336,8 +351,8 @@ task automatic test_param_errors();
       24: p.extra[1] = 64'h0100_0000_0000_0000;
       25: p.extra[2] = 64'h0000_0100_0000_0000;
       26: p.extra[3] = 64'h0000_0100_0000_0000;
-      27: p.extra[12] = 64'h1;
-      28: p.extra[15] = 64'h8000_0000_0000_0000;
+      27: p.extra[12] = 64'h0004_0000_0000_0000;
+      28: p.extra[12] = 64'h8000_0000_0000_0000;
       29: begin
         p = make_param(960, 10, 10, 3, 1, 2);
         flags = 8'h04;
@@ -351,9 +366,120 @@ task automatic test_param_errors();
         flags = 8'h04;
         want_ok = 1'b1;
       end
-      default: begin
+      32: begin
         p = make_param(65535, 1, 1, 46, 16, 11);
         want_ok = 1'b1;
+      end
+      // reserved bits of the layout
+      33: p.extra[13] = 64'h0040_0000_0000_0000;
+      34: p.extra[13] = 64'h2000_0000_0000_0000;
+      // seed and salt lengths
+      35: p.seed_bytes = 0;
+      36: begin
+        p.seed_bytes = 33;
+        p.off_s = 33;
+        p.ek_bytes = p.ek_bytes + 1;
+        p.dk_bytes = 99;
+        p.off_sigma = 33;
+        p.off_seed_kem = 66;
+      end
+      37: begin
+        p.seed_bytes = 1;
+        p.off_s = 1;
+        p.off_sigma = 1;
+        p.off_seed_kem = 2;
+        want_ok = 1'b1;
+      end
+      38: p.salt_bytes = 0;
+      39: p.salt_bytes = 17;
+      40: begin
+        p.salt_bytes = 1;
+        want_ok = 1'b1;
+      end
+      // fields inside their buffers
+      41: p.ek_bytes = p.ek_bytes - 1;
+      42: p.dk_bytes = 95;
+      43: p.ct_bytes = p.ct_bytes - 1;
+      44: begin
+        p.off_s = 16'hFFFF;
+        p.ek_bytes = 16'hFFFF;
+      end
+      45: begin
+        p.off_seed_kem = 16'hFFF0;
+        p.dk_bytes = 16'hFFFF;
+      end
+      // overlaps, each with room in the buffer
+      46: begin
+        p.off_s = 31;
+        p.ek_bytes = p.ek_bytes + 8;
+      end
+      47: begin
+        p.off_seed_ek = p.off_s + 2;
+        p.ek_bytes = p.ek_bytes + 64;
+      end
+      48: begin
+        p.off_sigma = 31;
+        p.dk_bytes  = 128;
+      end
+      49: begin
+        p.off_seed_kem = 40;
+        p.dk_bytes = 128;
+      end
+      50: begin
+        p.off_v = p.off_v - 1;
+        p.ct_bytes = p.ct_bytes + 8;
+      end
+      51: begin
+        p.off_salt = p.off_salt - 1;
+        p.ct_bytes = p.ct_bytes + 8;
+      end
+      52: begin
+        p.off_u = p.off_salt + 8;
+        p.ct_bytes = p.ct_bytes + 8 + (p.n + 7) / 8;
+      end
+      // gaps and any byte offset are fine
+      53: begin
+        p.off_seed_ek = 3;
+        p.off_s = 41;
+        p.ek_bytes = p.ek_bytes + 20;
+        p.off_seed_dk = 70;
+        p.off_sigma = 5;
+        p.off_seed_kem = 37;
+        p.dk_bytes = 103;
+        p.off_salt = 1;
+        p.off_u = 19;
+        p.off_v = 19 + (p.n + 7) / 8;
+        p.ct_bytes = p.off_v + p.l / 8 + 3;
+        want_ok = 1'b1;
+      end
+      // ciphertext ram bound, with the salt at the very end
+      54: begin
+        p.ct_bytes = 16384;
+        p.off_salt = 16384 - 16;
+        want_ok = 1'b1;
+      end
+      55: begin
+        p.ct_bytes = 16385;
+        p.off_salt = 16385 - 16;
+      end
+      // orders
+      56: p.order_h = 16'h0000;
+      57: p.order_h = 16'h0048;
+      58: p.order_g = 16'h0048;
+      59: p.order_j = 16'h4A88;
+      60: p.order_j = 16'h5688;
+      61: begin
+        p.order_g = 16'h8011;
+        p.order_h = 16'h8001;
+        p.order_j = 16'hC688;
+        p.dom_first_i = 1'b1;
+        p.dom_first_xof = 1'b1;
+        want_ok = 1'b1;
+      end
+      62: p.order_g = 16'h0288;
+      default: begin
+        p.order_j = 16'h0313;
+        want_ok   = 1'b1;
       end
     endcase
     addr = region(c) + ParamOffset + 32'(ParamBytes * kind);
@@ -373,8 +499,8 @@ endtask
 // buffer and parameter block windows, and ring faults
 task automatic test_window_errors();
   int c, first, index;
-  desc_t  d;
-  param_t p;
+  desc_t d;
+  param_t p, sized;
   logic [31:0] top, ek_bytes, ct_bytes, addr;
   dpk_status_e want;
   c = 4;
@@ -386,23 +512,31 @@ task automatic test_window_errors();
   ct_bytes = 8 * 277 + 8 * 276 + 16;
   index = 0;
 
-  for (int kind = 0; kind < 14; kind++) begin
+  // buffer sizes that are not whole words, checked rounded up
+  sized = small_param();
+  sized.ek_bytes = 3001;
+  sized.dk_bytes = 100;
+  sized.ct_bytes = sized.ct_bytes + 20;
+  put_param(region(c) + ParamOffset + ParamBytes, sized);
+
+  for (int kind = 0; kind < 20; kind++) begin
     d = make_desc(c, OpKeygen, 8'h00, 32'hF000_0000 + 32'(kind));
     want = StWindow;
+    if (kind >= 14) d.addr[1] = region(c) + ParamOffset + ParamBytes;
     unique case (kind)
-      0: d.addr[1] = top - 120;
+      0:  d.addr[1] = top - 120;
       1: begin
         d.addr[1] = top - 128;
         put_param(d.addr[1], p);
         want = StOk;
       end
-      2: d.addr[2] = top - ek_bytes + 8;
+      2:  d.addr[2] = top - ek_bytes + 8;
       3: begin
         d.addr[2] = top - ek_bytes;
         want = StOk;
       end
-      4: d.addr[4] = region(c) - 8;
-      5: d.addr[3] = top;
+      4:  d.addr[4] = region(c) - 8;
+      5:  d.addr[3] = top;
       6: begin
         d.opcode  = OpEncaps;
         d.flags   = 8'h10;
@@ -441,18 +575,39 @@ task automatic test_window_errors();
         d.flags   = 8'h18;
         d.addr[7] = top - 24;
       end
-      default: begin
+      13: begin
         d.opcode = OpDecaps;
         d.flags = 8'h18;
         d.addr[7] = top - 32;
         want = StOk;
+      end
+      14: begin
+        d.addr[2] = top - 3008;
+        want = StOk;
+      end
+      15: d.addr[2] = top - 3000;
+      16: begin
+        d.addr[3] = top - 104;
+        want = StOk;
+      end
+      17: d.addr[4] = top - 96;
+      18: begin
+        d.opcode = OpEncaps;
+        d.flags = 8'h10;
+        d.addr[5] = top - 8 * ((sized.ct_bytes + 7) / 8);
+        want = StOk;
+      end
+      default: begin
+        d.opcode  = OpEncaps;
+        d.flags   = 8'h10;
+        d.addr[5] = top - 8 * ((sized.ct_bytes + 7) / 8) + 8;
       end
     endcase
     first = starts();
     submit(c, d);
     wait_record(c);
     check_record(c, want, d.tag, d.opcode, index);
-    if (want == StOk) check_start(first, c, d, p, d.flags);
+    if (want == StOk) check_start(first, c, d, (kind >= 14) ? sized : p, d.flags);
     else expect_no_start($sformatf("no start after window error %0d", kind), first);
     index++;
   end
