@@ -23,9 +23,12 @@ enum dpk_model_kind {
   DPK_MODEL_SHARE1 = 2
 };
 
+/* one 8-byte aligned word, only the bytes with their strobe bit set are written and the others
+   are zero in data */
 struct dpk_model_write {
   uint64_t addr;
   uint64_t data;
+  uint32_t strb;
   uint32_t kind;
   uint32_t partner;
 };
@@ -67,15 +70,24 @@ int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *
 uint32_t dpk_model_check_desc(const uint64_t desc[16]);
 uint32_t dpk_model_check_param(const uint64_t param[16], const uint64_t desc[16]);
 
+/* XOF(seed), the domain byte before or after the seed */
+struct dpk_xof_seed {
+  const uint8_t *bytes;
+  size_t length;
+  uint8_t domain;
+  int domain_first;
+};
+
 /* primitives, exported for the self-test */
-void dpk_hash(const uint8_t *data, size_t length, uint8_t domain, uint8_t *out, size_t out_length);
+void dpk_hash(const uint8_t *data, size_t length, uint8_t domain, int domain_first, uint8_t *out,
+              size_t out_length);
 void dpk_ring_mul_sparse(uint64_t *out, const uint64_t *dense, const uint32_t *support,
                          unsigned weight, unsigned n);
-void dpk_sample_fixed_weight_rej(const uint8_t seed[32], uint8_t dom_xof, unsigned n,
-                                 uint32_t threshold, unsigned omega, uint32_t *y, uint32_t *x);
-void dpk_sample_fixed_weight(const uint8_t seed[32], uint8_t dom_xof, unsigned n,
-                             unsigned omega_r, uint32_t *r2, uint32_t *e, uint32_t *r1);
-void dpk_sample_vect(const uint8_t seed[32], uint8_t dom_xof, unsigned n, uint64_t *h);
+void dpk_sample_fixed_weight_rej(const struct dpk_xof_seed *seed, unsigned n, uint32_t threshold,
+                                 unsigned omega, uint32_t *y, uint32_t *x);
+void dpk_sample_fixed_weight(const struct dpk_xof_seed *seed, unsigned n, unsigned omega_r,
+                             uint32_t *r2, uint32_t *e, uint32_t *r1);
+void dpk_sample_vect(const struct dpk_xof_seed *seed, unsigned n, uint64_t *h);
 int dpk_encode(const uint64_t param[16], const uint8_t *message, uint8_t *codeword,
                uint64_t *vector);
 int dpk_decode(const uint64_t param[16], const uint64_t *vector, uint8_t *codeword,

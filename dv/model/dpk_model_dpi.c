@@ -21,6 +21,11 @@ static uint64_t *open_element(const svOpenArrayHandle handle, size_t index)
   return (uint64_t *)svGetArrElemPtr1(handle, svLow(handle, 1) + (int)index);
 }
 
+static uint32_t *open_strb(const svOpenArrayHandle handle, size_t index)
+{
+  return (uint32_t *)svGetArrElemPtr1(handle, svLow(handle, 1) + (int)index);
+}
+
 static uint64_t *copy_open(const svOpenArrayHandle handle, size_t count)
 {
   uint64_t *copy = malloc((count ? count : 1) * sizeof(uint64_t));
@@ -44,12 +49,14 @@ void dpk_model_setup(unsigned int desc_index, unsigned int win_base, unsigned in
 }
 
 /* Each share-0 buffer word is returned as share 0 xor share 1 and share-1 buffer words are left
-   out, because the block's own split is random. The key beats keep the model's split. */
+   out, because the block's own split is random. The key beats keep the model's split. The strobe
+   of a word marks the bytes the job writes, the others must keep their old value. */
 int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
                       const unsigned long long *param, const svOpenArrayHandle image_addr,
                       const svOpenArrayHandle image_data, const svOpenArrayHandle entropy,
                       const svOpenArrayHandle write_addr, const svOpenArrayHandle write_data,
-                      unsigned int *write_count, unsigned long long *cpl,
+                      const svOpenArrayHandle write_strb, unsigned int *write_count,
+                      unsigned long long *cpl,
                       unsigned long long *key_words, unsigned int *key_count)
 {
   struct dpk_model_input input;
@@ -74,7 +81,8 @@ int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
   memset(cpl, 0, 2 * sizeof(*cpl));
   memset(key_words, 0, 8 * sizeof(*key_words));
 
-  if (ctx > 15 || open_size(image_data) != image_count || open_size(write_data) < capacity)
+  if (ctx > 15 || open_size(image_data) != image_count || open_size(write_data) < capacity ||
+      open_size(write_strb) < capacity)
     return DPK_MODEL_ERR_ARG;
 
   for (unsigned i = 0; i < 16; i++) {
@@ -122,6 +130,7 @@ int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
     }
     *open_element(write_addr, kept) = write->addr;
     *open_element(write_data, kept) = value;
+    *open_strb(write_strb, kept) = write->strb;
     kept++;
   }
 
@@ -148,18 +157,21 @@ done:
 /* the last job's writes with both shares as the model holds them, kind 0 public, 1 share 0 and
    2 share 1 */
 int dpk_model_last_writes(const svOpenArrayHandle write_addr, const svOpenArrayHandle write_data,
-                          const svOpenArrayHandle write_kind, unsigned int *write_count)
+                          const svOpenArrayHandle write_strb, const svOpenArrayHandle write_kind,
+                          unsigned int *write_count)
 {
   size_t capacity = open_size(write_addr);
 
   *write_count = 0;
-  if (open_size(write_data) < capacity || open_size(write_kind) < capacity)
+  if (open_size(write_data) < capacity || open_size(write_strb) < capacity ||
+      open_size(write_kind) < capacity)
     return DPK_MODEL_ERR_ARG;
   if (last_count > capacity)
     return DPK_MODEL_ERR_CAPACITY;
   for (size_t i = 0; i < last_count; i++) {
     *open_element(write_addr, i) = last_writes[i].addr;
     *open_element(write_data, i) = last_writes[i].data;
+    *open_strb(write_strb, i) = last_writes[i].strb;
     *(uint32_t *)svGetArrElemPtr1(write_kind, svLow(write_kind, 1) + (int)i) = last_writes[i].kind;
   }
   *write_count = (unsigned int)last_count;

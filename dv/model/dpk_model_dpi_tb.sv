@@ -9,6 +9,7 @@ module dpk_model_dpi_tb;
     input  longint unsigned entropy[],
     output longint unsigned write_addr[],
     output longint unsigned write_data[],
+    output int unsigned     write_strb[],
     output int unsigned     write_count,
     output longint unsigned cpl[2],
     output longint unsigned key_words[8],
@@ -25,6 +26,7 @@ module dpk_model_dpi_tb;
   import "DPI-C" function int dpk_model_last_writes(
     output longint unsigned write_addr[],
     output longint unsigned write_data[],
+    output int unsigned     write_strb[],
     output int unsigned     write_kind[],
     output int unsigned     write_count
   );
@@ -59,6 +61,7 @@ module dpk_model_dpi_tb;
     word_t entropy_q[$];
     word_t expect_addr[$];
     word_t expect_data[$];
+    int unsigned expect_strb[$];
     word_t expect_cpl[2];
     word_t expect_key[8];
     word_t image_addr_a[];
@@ -66,12 +69,15 @@ module dpk_model_dpi_tb;
     word_t entropy_a[];
     word_t write_addr[];
     word_t write_data[];
+    int unsigned write_strb[];
     word_t cpl[2];
     word_t key_words[8];
     word_t got[word_t];
+    int unsigned got_strb[word_t];
     word_t share1[word_t];
     word_t split_addr[];
     word_t split_data[];
+    int unsigned split_strb[];
     int unsigned split_kind[];
     int unsigned split_count;
     int unsigned public_count;
@@ -80,8 +86,10 @@ module dpk_model_dpi_tb;
     int unsigned key_count;
     int result;
     int index;
+    int unsigned s;
     word_t a;
     word_t d;
+    word_t dk_bytes;
 
     forever begin
       void'($fscanf(fd, "%s", tag));
@@ -106,9 +114,10 @@ module dpk_model_dpi_tb;
           entropy_q.push_back(d);
         end
         "write": begin
-          void'($fscanf(fd, "%h %h", a, d));
+          void'($fscanf(fd, "%h %h %h", a, d, s));
           expect_addr.push_back(a);
           expect_data.push_back(d);
+          expect_strb.push_back(s);
         end
         "cpl": void'($fscanf(fd, "%h %h", expect_cpl[0], expect_cpl[1]));
         "keys": begin
@@ -128,23 +137,31 @@ module dpk_model_dpi_tb;
     foreach (entropy_q[i]) entropy_a[i] = entropy_q[i];
     write_addr = new[4096];
     write_data = new[4096];
+    write_strb = new[4096];
 
     dpk_model_setup(desc_index, win_base, win_end, cutoff);
     result = dpk_model_run_job(ctx, desc, param, image_addr_a, image_data_a, entropy_a, write_addr,
-                               write_data, write_count, cpl, key_words, key_count);
+                               write_data, write_strb, write_count, cpl, key_words, key_count);
 
     check(result == 0, $sformatf("%s: model returned %0d", name, result));
     check(write_count == expect_addr.size(),
           $sformatf("%s: %0d writes, expected %0d", name, write_count, expect_addr.size()));
-    for (int unsigned i = 0; i < write_count && i < write_addr.size(); i++) got[write_addr[i]] = write_data[i];
+    for (int unsigned i = 0; i < write_count && i < write_addr.size(); i++) begin
+      got[write_addr[i]] = write_data[i];
+      got_strb[write_addr[i]] = write_strb[i];
+    end
     foreach (expect_addr[i])
-      check(got.exists(expect_addr[i]) && got[expect_addr[i]] == expect_data[i],
-            $sformatf("%s: word at %h, expected %h", name, expect_addr[i], expect_data[i]));
+      check(got.exists(expect_addr[i]) && got[expect_addr[i]] == expect_data[i]
+            && got_strb[expect_addr[i]] == expect_strb[i],
+            $sformatf("%s: word at %h, expected %h strobe %h", name, expect_addr[i],
+                      expect_data[i], expect_strb[i]));
     // both shares, paired by their offset in the buffers of the descriptor
     split_addr = new[4096];
     split_data = new[4096];
+    split_strb = new[4096];
     split_kind = new[4096];
-    result = dpk_model_last_writes(split_addr, split_data, split_kind, split_count);
+    result = dpk_model_last_writes(split_addr, split_data, split_strb, split_kind, split_count);
+    dk_bytes = param[14] >> 48;
     check(result == 0, $sformatf("%s: share view returned %0d", name, result));
     public_count = 0;
     share0_count = 0;
@@ -155,12 +172,13 @@ module dpk_model_dpi_tb;
       case (split_kind[i])
         0: begin
           public_count++;
-          check(got.exists(split_addr[i]) && got[split_addr[i]] == split_data[i],
+          check(got.exists(split_addr[i]) && got[split_addr[i]] == split_data[i]
+                && got_strb[split_addr[i]] == split_strb[i],
                 $sformatf("%s: public word at %h differs between the views", name, split_addr[i]));
         end
         1: begin
           share0_count++;
-          if (split_addr[i] - desc[3] < 96) partner = desc[4] + (split_addr[i] - desc[3]);
+          if (split_addr[i] - desc[3] < dk_bytes) partner = desc[4] + (split_addr[i] - desc[3]);
           else partner = desc[7] + (split_addr[i] - desc[6]);
           check(share1.exists(partner) && got.exists(split_addr[i]) &&
                 (split_data[i] ^ share1[partner]) == got[split_addr[i]],

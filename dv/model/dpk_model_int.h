@@ -32,7 +32,7 @@ void dpk_ring_clear_tail(uint64_t *vector, unsigned bits);
 void dpk_ring_from_support(uint64_t *out, const uint32_t *support, unsigned weight, unsigned n);
 
 /* samplers */
-void dpk_xof_init(struct dpk_shake *xof, const uint8_t seed[32], uint8_t dom_xof);
+void dpk_xof_init(struct dpk_shake *xof, const struct dpk_xof_seed *seed);
 
 /* codes */
 struct dpk_code {

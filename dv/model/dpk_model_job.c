@@ -19,6 +19,46 @@
 #define FLAG_KEY_PORT 0x10u
 
 #define RESEED_WORDS 24u
+#define HASH_BYTES 32u
+#define SEED_BYTES_MAX 32u
+#define SALT_BYTES_MAX 16u
+#define CT_BYTES_MAX 16384u
+
+/* field codes of the hash inputs */
+#define FIELDS_H 2u
+#define FIELDS_G 3u
+#define FIELDS_J 5u
+#define H_SEED_EK 0u
+#define H_S 1u
+#define G_HASH_EK 0u
+#define G_MSG 1u
+#define G_SALT 2u
+#define J_HASH_EK 0u
+#define J_SIGMA 1u
+#define J_U 2u
+#define J_V 3u
+#define J_SALT 4u
+
+struct layout {
+  uint16_t order_h;
+  uint16_t order_g;
+  uint16_t order_j;
+  int first_i;
+  int first_xof;
+  unsigned seed_bytes;
+  unsigned salt_bytes;
+  unsigned off_seed_ek;
+  unsigned off_s;
+  unsigned ek_bytes;
+  unsigned off_seed_dk;
+  unsigned off_sigma;
+  unsigned off_seed_kem;
+  unsigned dk_bytes;
+  unsigned off_u;
+  unsigned off_v;
+  unsigned off_salt;
+  unsigned ct_bytes;
+};
 
 struct params {
   unsigned n;
@@ -27,6 +67,8 @@ struct params {
   unsigned omega_r;
   unsigned l;
   unsigned lw;
+  unsigned s_bytes;
+  unsigned v_bytes;
   uint32_t threshold;
   struct dpk_code code;
   uint8_t dom_g;
@@ -34,6 +76,7 @@ struct params {
   uint8_t dom_i;
   uint8_t dom_j;
   uint8_t dom_xof;
+  struct layout layout;
 };
 
 struct image_entry {
@@ -52,9 +95,37 @@ struct job {
   int error;
 };
 
+/* one input field of a hash */
+struct span {
+  const uint8_t *bytes;
+  size_t length;
+};
+
 static uint64_t field(uint64_t word, unsigned lsb, unsigned width)
 {
   return (word >> lsb) & ((UINT64_C(1) << width) - 1);
+}
+
+static void decode_layout(const uint64_t param[16], struct layout *layout)
+{
+  layout->order_h = (uint16_t)field(param[12], 0, 16);
+  layout->order_g = (uint16_t)field(param[12], 16, 16);
+  layout->order_j = (uint16_t)field(param[12], 32, 16);
+  layout->first_i = (int)field(param[12], 48, 1);
+  layout->first_xof = (int)field(param[12], 49, 1);
+  layout->off_seed_ek = (unsigned)field(param[13], 0, 16);
+  layout->off_s = (unsigned)field(param[13], 16, 16);
+  layout->ek_bytes = (unsigned)field(param[13], 32, 16);
+  layout->seed_bytes = (unsigned)field(param[13], 48, 6);
+  layout->salt_bytes = (unsigned)field(param[13], 56, 5);
+  layout->off_seed_dk = (unsigned)field(param[14], 0, 16);
+  layout->off_sigma = (unsigned)field(param[14], 16, 16);
+  layout->off_seed_kem = (unsigned)field(param[14], 32, 16);
+  layout->dk_bytes = (unsigned)field(param[14], 48, 16);
+  layout->off_u = (unsigned)field(param[15], 0, 16);
+  layout->off_v = (unsigned)field(param[15], 16, 16);
+  layout->off_salt = (unsigned)field(param[15], 32, 16);
+  layout->ct_bytes = (unsigned)field(param[15], 48, 16);
 }
 
 static void decode_params(const uint64_t param[16], struct params *p)
@@ -66,6 +137,8 @@ static void decode_params(const uint64_t param[16], struct params *p)
   p->omega_r = (unsigned)field(param[0], 24, 8);
   p->l = (unsigned)field(param[0], 32, 16);
   p->lw = p->l / 64;
+  p->s_bytes = (p->n + 7) / 8;
+  p->v_bytes = p->l / 8;
   p->threshold = (uint32_t)field(param[1], 32, 24);
   p->code.n1 = (unsigned)field(param[2], 0, 8);
   p->code.k = (unsigned)field(param[2], 8, 8);
@@ -81,9 +154,100 @@ static void decode_params(const uint64_t param[16], struct params *p)
   p->dom_i = (uint8_t)field(param[3], 16, 8);
   p->dom_j = (uint8_t)field(param[3], 24, 8);
   p->dom_xof = (uint8_t)field(param[3], 32, 8);
+  decode_layout(param, &p->layout);
+}
+
+static struct dpk_xof_seed xof_seed(const struct params *p, const uint8_t *seed, size_t length)
+{
+  struct dpk_xof_seed xof = {seed, length, p->dom_xof, p->layout.first_xof};
+  return xof;
+}
+
+/* the fields in the programmed order, the domain byte first when bit 15 is set */
+static void hash_fields(uint16_t order, const struct span *fields, unsigned count, uint8_t domain,
+                        uint8_t *out, size_t out_length)
+{
+  struct dpk_shake shake;
+  int domain_first = (order >> 15) & 1;
+
+  dpk_shake_init(&shake);
+  if (domain_first)
+    dpk_shake_absorb(&shake, &domain, 1);
+  for (unsigned position = 0; position < count; position++) {
+    const struct span *input = &fields[(order >> (3 * position)) & 7];
+    dpk_shake_absorb(&shake, input->bytes, input->length);
+  }
+  if (!domain_first)
+    dpk_shake_absorb(&shake, &domain, 1);
+  dpk_shake_finish(&shake);
+  dpk_shake_squeeze(&shake, out, out_length);
 }
 
 /* admission checks */
+
+/* the used positions hold a permutation of the codes and the unused positions are zero */
+static int order_valid(uint16_t order, unsigned count)
+{
+  unsigned seen = 0;
+
+  if ((order & 0x7FFFu) >> (3 * count) != 0)
+    return 0;
+  for (unsigned position = 0; position < count; position++) {
+    unsigned code = (order >> (3 * position)) & 7;
+    if (code >= count || (seen >> code) & 1)
+      return 0;
+    seen |= 1u << code;
+  }
+  return 1;
+}
+
+struct extent {
+  unsigned offset;
+  unsigned length;
+};
+
+/* every field inside its buffer and no two fields overlapping */
+static int buffer_valid(const struct extent *fields, unsigned count, unsigned size)
+{
+  for (unsigned i = 0; i < count; i++) {
+    if ((uint64_t)fields[i].offset + fields[i].length > size)
+      return 0;
+    for (unsigned j = 0; j < i; j++)
+      if (fields[i].offset < fields[j].offset + fields[j].length &&
+          fields[j].offset < fields[i].offset + fields[i].length)
+        return 0;
+  }
+  return 1;
+}
+
+static int layout_valid(const struct params *p, const uint64_t param[16])
+{
+  const struct layout *layout = &p->layout;
+  struct extent ek[2] = {{layout->off_seed_ek, layout->seed_bytes}, {layout->off_s, p->s_bytes}};
+  struct extent dk[3] = {{layout->off_seed_dk, layout->seed_bytes},
+                         {layout->off_sigma, layout->seed_bytes},
+                         {layout->off_seed_kem, layout->seed_bytes}};
+  struct extent ct[3] = {{layout->off_u, p->s_bytes},
+                         {layout->off_v, p->v_bytes},
+                         {layout->off_salt, layout->salt_bytes}};
+
+  /* reserved bits of w12 and w13 */
+  if ((param[12] >> 50) != 0)
+    return 0;
+  if (field(param[13], 54, 2) != 0 || (param[13] >> 61) != 0)
+    return 0;
+  if (layout->seed_bytes < 1 || layout->seed_bytes > SEED_BYTES_MAX)
+    return 0;
+  if (layout->salt_bytes < 1 || layout->salt_bytes > SALT_BYTES_MAX)
+    return 0;
+  if (!order_valid(layout->order_h, FIELDS_H) || !order_valid(layout->order_g, FIELDS_G) ||
+      !order_valid(layout->order_j, FIELDS_J))
+    return 0;
+  if (layout->ct_bytes > CT_BYTES_MAX)
+    return 0;
+  return buffer_valid(ek, 2, layout->ek_bytes) && buffer_valid(dk, 3, layout->dk_bytes) &&
+         buffer_valid(ct, 3, layout->ct_bytes);
+}
 
 uint32_t dpk_model_check_desc(const uint64_t desc[16])
 {
@@ -151,9 +315,8 @@ uint32_t dpk_model_check_param(const uint64_t param[16], const uint64_t desc[16]
   for (unsigned j = 2 * p.code.delta; j < 64; j++)
     if (field(param[4 + j / 8], 8 * (j % 8), 8) != 0)
       return ST_PARAM;
-  for (unsigned w = 12; w < 16; w++)
-    if (param[w] != 0)
-      return ST_PARAM;
+  if (!layout_valid(&p, param))
+    return ST_PARAM;
 
   if ((flags & FLAG_HIDING) && p.m < 16)
     return ST_PARAM;
@@ -172,12 +335,13 @@ static uint32_t check_buffers(const struct dpk_model_setup *setup, const uint64_
 {
   unsigned opcode = (unsigned)field(desc[0], 0, 8);
   unsigned flags = (unsigned)field(desc[0], 8, 8);
-  uint64_t ek_bytes = 32 + 8 * (uint64_t)p->m;
-  uint64_t ct_bytes = 8 * (uint64_t)p->m + 8 * (uint64_t)p->lw + 16;
+  uint64_t ek_bytes = 8 * (((uint64_t)p->layout.ek_bytes + 7) / 8);
+  uint64_t dk_bytes = 8 * (((uint64_t)p->layout.dk_bytes + 7) / 8);
+  uint64_t ct_bytes = 8 * (((uint64_t)p->layout.ct_bytes + 7) / 8);
   int ok = in_window(setup, desc[2], ek_bytes);
 
   if (opcode == OP_KEYGEN || opcode == OP_DECAPS)
-    ok = ok && in_window(setup, desc[3], 96) && in_window(setup, desc[4], 96);
+    ok = ok && in_window(setup, desc[3], dk_bytes) && in_window(setup, desc[4], dk_bytes);
   if (opcode == OP_ENCAPS || opcode == OP_DECAPS) {
     ok = ok && in_window(setup, desc[5], ct_bytes);
     if (flags & FLAG_KEY_MEM)
@@ -236,13 +400,22 @@ static uint64_t read_word(struct job *job, uint64_t addr)
   return job->image[low - 1].data;
 }
 
-static void read_words(struct job *job, uint64_t addr, uint64_t *words, unsigned count)
+static void read_bytes(struct job *job, uint64_t addr, uint8_t *bytes, size_t count)
 {
-  for (unsigned i = 0; i < count; i++)
-    words[i] = read_word(job, addr + 8 * (uint64_t)i);
+  uint64_t word = 0;
+  uint64_t word_addr = 1;
+
+  for (size_t i = 0; i < count; i++) {
+    uint64_t byte_addr = addr + i;
+    if ((byte_addr & ~UINT64_C(7)) != word_addr) {
+      word_addr = byte_addr & ~UINT64_C(7);
+      word = read_word(job, word_addr);
+    }
+    bytes[i] = (uint8_t)(word >> (8 * (byte_addr & 7)));
+  }
 }
 
-static void emit(struct job *job, uint64_t addr, uint64_t data, uint32_t kind)
+static void emit(struct job *job, uint64_t addr, uint64_t data, uint32_t strb, uint32_t kind)
 {
   struct dpk_model_output *output = job->output;
 
@@ -252,29 +425,89 @@ static void emit(struct job *job, uint64_t addr, uint64_t data, uint32_t kind)
   }
   output->writes[output->write_count].addr = addr;
   output->writes[output->write_count].data = data;
+  output->writes[output->write_count].strb = strb;
   output->writes[output->write_count].kind = kind;
   output->writes[output->write_count].partner = 0;
   output->write_count++;
 }
 
-static void emit_words(struct job *job, uint64_t addr, const uint64_t *words, unsigned count,
-                       uint32_t kind)
+/* an output buffer as the job leaves it, bytes outside the fields are never written */
+struct buffer {
+  unsigned size;
+  uint8_t *bytes[2];
+  uint8_t *written;
+};
+
+static int buffer_open(struct buffer *buffer, unsigned size)
 {
-  for (unsigned i = 0; i < count; i++)
-    emit(job, addr + 8 * (uint64_t)i, words[i], kind);
+  size_t rounded = 8 * (((size_t)size + 7) / 8) + 8;
+
+  buffer->size = size;
+  buffer->bytes[0] = calloc(rounded, 1);
+  buffer->bytes[1] = calloc(rounded, 1);
+  buffer->written = calloc(rounded, 1);
+  return buffer->bytes[0] && buffer->bytes[1] && buffer->written ? 0 : -1;
+}
+
+static void buffer_close(struct buffer *buffer)
+{
+  free(buffer->bytes[0]);
+  free(buffer->bytes[1]);
+  free(buffer->written);
+}
+
+static void buffer_put(struct buffer *buffer, unsigned share, unsigned offset, const uint8_t *bytes,
+                       size_t count)
+{
+  memcpy(buffer->bytes[share] + offset, bytes, count);
+  memset(buffer->written + offset, 1, count);
+}
+
+static uint64_t buffer_word(const uint8_t *bytes, const uint8_t *written, unsigned w,
+                            uint32_t *strb)
+{
+  uint64_t word = 0;
+
+  *strb = 0;
+  for (unsigned b = 0; b < 8; b++) {
+    if (!written[8 * w + b])
+      continue;
+    word |= (uint64_t)bytes[8 * w + b] << (8 * b);
+    *strb |= 1u << b;
+  }
+  return word;
+}
+
+static void emit_public(struct job *job, uint64_t addr, const struct buffer *buffer)
+{
+  for (unsigned w = 0; w < (buffer->size + 7) / 8; w++) {
+    uint32_t strb;
+    uint64_t word = buffer_word(buffer->bytes[0], buffer->written, w, &strb);
+    if (strb)
+      emit(job, addr + 8 * (uint64_t)w, word, strb, DPK_MODEL_PUBLIC);
+  }
 }
 
 /* share 0 words then share 1 words, each naming its partner */
-static void emit_shares(struct job *job, uint64_t addr0, uint64_t addr1, const uint64_t *share0,
-                        const uint64_t *share1, unsigned count)
+static void emit_shares(struct job *job, uint64_t addr0, uint64_t addr1,
+                        const struct buffer *buffer)
 {
   size_t first = job->output->write_count;
+  size_t count;
 
-  emit_words(job, addr0, share0, count, DPK_MODEL_SHARE0);
-  emit_words(job, addr1, share1, count, DPK_MODEL_SHARE1);
+  for (unsigned share = 0; share < 2; share++) {
+    for (unsigned w = 0; w < (buffer->size + 7) / 8; w++) {
+      uint32_t strb;
+      uint64_t word = buffer_word(buffer->bytes[share], buffer->written, w, &strb);
+      if (strb)
+        emit(job, (share ? addr1 : addr0) + 8 * (uint64_t)w, word, strb,
+             share ? DPK_MODEL_SHARE1 : DPK_MODEL_SHARE0);
+    }
+  }
   if (job->error)
     return;
-  for (unsigned i = 0; i < count; i++) {
+  count = (job->output->write_count - first) / 2;
+  for (size_t i = 0; i < count; i++) {
     job->output->writes[first + i].partner = (uint32_t)(first + count + i);
     job->output->writes[first + count + i].partner = (uint32_t)(first + i);
   }
@@ -290,6 +523,20 @@ static void bytes_to_words(const uint8_t *bytes, unsigned count, uint64_t *words
 {
   for (unsigned i = 0; i < count; i++)
     words[i] = dpk_load64(bytes + 8 * i);
+}
+
+/* a packed vector field, the bytes past its end read as zero in the last word */
+static void field_to_vector(const uint8_t *bytes, unsigned count, uint64_t *words, unsigned word_count)
+{
+  memset(words, 0, 8 * (size_t)word_count);
+  for (unsigned i = 0; i < count; i++)
+    words[i / 8] |= (uint64_t)bytes[i] << (8 * (i % 8));
+}
+
+static void vector_to_field(const uint64_t *words, unsigned count, uint8_t *bytes)
+{
+  for (unsigned i = 0; i < count; i++)
+    bytes[i] = (uint8_t)(words[i / 8] >> (8 * (i % 8)));
 }
 
 static void toggle_support(uint64_t *vector, const uint32_t *support, unsigned weight)
@@ -321,89 +568,110 @@ static int health_fails(const struct dpk_model_input *input, const size_t *resta
   return 0;
 }
 
+static unsigned words_of_bytes(unsigned bytes)
+{
+  return (bytes + 7) / 8;
+}
+
 /* A secret of W words takes v_0 to v_(2W-1), share 0 word j being v_j and share 1 word j
-   being v_(W+j). */
-static void draw_secret(struct job *job, unsigned *next, unsigned words, uint64_t *share0,
-                        uint64_t *share1)
+   being v_(W+j). Each share keeps the first length bytes of its words. */
+static void draw_secret(struct job *job, unsigned *next, unsigned length, uint8_t *share0,
+                        uint8_t *share1)
 {
   const uint64_t *entropy = job->input->entropy + *next;
+  unsigned words = words_of_bytes(length);
+  uint8_t bytes[2][8 * 4];
 
-  for (unsigned j = 0; j < words; j++) {
-    share0[j] = entropy[j];
-    share1[j] = entropy[words + j];
-  }
+  words_to_bytes(entropy, words, bytes[0]);
+  words_to_bytes(entropy + words, words, bytes[1]);
+  memcpy(share0, bytes[0], length);
+  memcpy(share1, bytes[1], length);
   *next += 2 * words;
+}
+
+static void xor_bytes(uint8_t *out, const uint8_t *left, const uint8_t *right, size_t count)
+{
+  for (size_t i = 0; i < count; i++)
+    out[i] = left[i] ^ right[i];
 }
 
 /* hash functions */
 
-static void hash_ek(const struct params *p, const uint64_t *ek, uint8_t hash[32])
+static void hash_ek(const struct params *p, const uint8_t *seed_ek, const uint8_t *s,
+                    uint8_t hash[HASH_BYTES])
 {
-  struct dpk_shake shake;
+  struct span fields[FIELDS_H] = {{seed_ek, p->layout.seed_bytes}, {s, p->s_bytes}};
 
-  dpk_shake_init(&shake);
-  dpk_shake_words(&shake, ek, 4 + p->m);
-  dpk_shake_absorb(&shake, &p->dom_h, 1);
-  dpk_shake_finish(&shake);
-  dpk_shake_squeeze(&shake, hash, 32);
+  hash_fields(p->layout.order_h, fields, FIELDS_H, p->dom_h, hash, HASH_BYTES);
 }
 
-static void hash_g(const struct params *p, const uint8_t hash_ek_bytes[32], const uint8_t *message,
-                   const uint64_t salt[2], uint8_t key[32], uint8_t theta[32])
+static void hash_g(const struct params *p, const uint8_t hash_ek_bytes[HASH_BYTES],
+                   const uint8_t *message, const uint8_t *salt, uint8_t key[HASH_BYTES],
+                   uint8_t theta[HASH_BYTES])
 {
-  struct dpk_shake shake;
-  uint8_t out[64];
+  struct span fields[FIELDS_G] = {
+      {hash_ek_bytes, HASH_BYTES}, {message, p->code.k}, {salt, p->layout.salt_bytes}};
+  uint8_t out[2 * HASH_BYTES];
 
-  dpk_shake_init(&shake);
-  dpk_shake_absorb(&shake, hash_ek_bytes, 32);
-  dpk_shake_absorb(&shake, message, p->code.k);
-  dpk_shake_words(&shake, salt, 2);
-  dpk_shake_absorb(&shake, &p->dom_g, 1);
-  dpk_shake_finish(&shake);
-  dpk_shake_squeeze(&shake, out, 64);
-  memcpy(key, out, 32);
-  memcpy(theta, out + 32, 32);
+  hash_fields(p->layout.order_g, fields, FIELDS_G, p->dom_g, out, sizeof(out));
+  memcpy(key, out, HASH_BYTES);
+  memcpy(theta, out + HASH_BYTES, HASH_BYTES);
 }
 
-/* PKE encryption body shared by encapsulation and the re-encryption of decapsulation */
-static void encrypt(const struct params *p, const uint64_t *ek, const uint8_t *message,
-                    const uint8_t theta[32], uint64_t *u, uint64_t *v)
+/* PKE encryption body shared by encapsulation and the re-encryption of decapsulation, u and v
+   as packed fields */
+static void encrypt(const struct params *p, const uint8_t *seed_ek, const uint64_t *s,
+                    const uint8_t *message, const uint8_t theta[HASH_BYTES], uint8_t *u_field,
+                    uint8_t *v_field)
 {
   uint32_t r1[DPK_MAX_SUPPORT];
   uint32_t r2[DPK_MAX_SUPPORT];
   uint32_t e[DPK_MAX_SUPPORT];
   uint64_t h[DPK_MAX_WORDS];
+  uint64_t u[DPK_MAX_WORDS];
   uint64_t product[DPK_MAX_WORDS];
   uint64_t encoded[DPK_MAX_WORDS];
-  uint8_t seed_ek[32];
+  uint64_t v[DPK_MAX_WORDS];
   uint8_t codeword[DPK_MAX_N1];
+  struct dpk_xof_seed theta_seed = xof_seed(p, theta, HASH_BYTES);
+  struct dpk_xof_seed ek_seed = xof_seed(p, seed_ek, p->layout.seed_bytes);
 
-  dpk_sample_fixed_weight(theta, p->dom_xof, p->n, p->omega_r, r2, e, r1);
-
-  words_to_bytes(ek, 4, seed_ek);
-  dpk_sample_vect(seed_ek, p->dom_xof, p->n, h);
+  dpk_sample_fixed_weight(&theta_seed, p->n, p->omega_r, r2, e, r1);
+  dpk_sample_vect(&ek_seed, p->n, h);
 
   dpk_ring_mul_sparse(u, h, r2, p->omega_r, p->n);
   toggle_support(u, r1, p->omega_r);
 
-  dpk_ring_mul_sparse(product, ek + 4, r2, p->omega_r, p->n);
+  dpk_ring_mul_sparse(product, s, r2, p->omega_r, p->n);
   toggle_support(product, e, p->omega_r);
 
   dpk_rs_encode(&p->code, message, codeword);
   dpk_rm_encode(&p->code, codeword, encoded);
   for (unsigned w = 0; w < p->lw; w++)
     v[w] = encoded[w] ^ product[w];
+
+  vector_to_field(u, p->s_bytes, u_field);
+  vector_to_field(v, p->v_bytes, v_field);
 }
 
-static void deliver_key(struct job *job, const uint64_t share0[4], const uint64_t share1[4])
+static void deliver_key(struct job *job, const uint8_t share0[HASH_BYTES],
+                        const uint8_t share1[HASH_BYTES])
 {
   unsigned flags = (unsigned)field(job->desc[0], 8, 8);
+  struct buffer key;
 
+  if ((flags & FLAG_KEY_MEM) && buffer_open(&key, HASH_BYTES) == 0) {
+    buffer_put(&key, 0, 0, share0, HASH_BYTES);
+    buffer_put(&key, 1, 0, share1, HASH_BYTES);
+    emit_shares(job, job->desc[6], job->desc[7], &key);
+  } else if (flags & FLAG_KEY_MEM) {
+    job->error = DPK_MODEL_ERR_ARG;
+  }
   if (flags & FLAG_KEY_MEM)
-    emit_shares(job, job->desc[6], job->desc[7], share0, share1, 4);
+    buffer_close(&key);
   if (flags & FLAG_KEY_PORT) {
-    memcpy(job->output->key[0], share0, 32);
-    memcpy(job->output->key[1], share1, 32);
+    bytes_to_words(share0, 4, job->output->key[0]);
+    bytes_to_words(share1, 4, job->output->key[1]);
     job->output->key_beats = 2;
   }
 }
@@ -413,145 +681,203 @@ static void deliver_key(struct job *job, const uint64_t share0[4], const uint64_
 static void run_keygen(struct job *job, unsigned *next)
 {
   const struct params *p = &job->params;
-  uint64_t seed_kem[2][4];
-  uint64_t sigma[2][4];
-  uint64_t seed_kem_words[4];
-  uint64_t dk[2][12];
-  uint8_t seed_kem_bytes[32];
-  uint8_t seeds[64];
+  const struct layout *layout = &p->layout;
+  unsigned seed_bytes = layout->seed_bytes;
+  uint8_t seed_kem[2][SEED_BYTES_MAX];
+  uint8_t sigma[2][SEED_BYTES_MAX];
+  uint8_t seed_kem_value[SEED_BYTES_MAX];
+  uint8_t seeds[2 * SEED_BYTES_MAX];
+  uint8_t zero[SEED_BYTES_MAX];
+  uint8_t s_field[DPK_MAX_WORDS * 8];
   uint32_t y[DPK_MAX_SUPPORT];
   uint32_t x[DPK_MAX_SUPPORT];
   uint64_t h[DPK_MAX_WORDS];
-  uint64_t ek[4 + DPK_MAX_WORDS];
+  uint64_t s[DPK_MAX_WORDS];
+  struct dpk_xof_seed dk_seed;
+  struct dpk_xof_seed ek_seed;
+  struct buffer ek;
+  struct buffer dk;
 
-  draw_secret(job, next, 4, seed_kem[0], seed_kem[1]);
-  draw_secret(job, next, 4, sigma[0], sigma[1]);
-  for (unsigned j = 0; j < 4; j++)
-    seed_kem_words[j] = seed_kem[0][j] ^ seed_kem[1][j];
+  draw_secret(job, next, seed_bytes, seed_kem[0], seed_kem[1]);
+  draw_secret(job, next, seed_bytes, sigma[0], sigma[1]);
+  xor_bytes(seed_kem_value, seed_kem[0], seed_kem[1], seed_bytes);
+  dpk_hash(seed_kem_value, seed_bytes, p->dom_i, layout->first_i, seeds, 2 * seed_bytes);
 
-  words_to_bytes(seed_kem_words, 4, seed_kem_bytes);
-  dpk_hash(seed_kem_bytes, 32, p->dom_i, seeds, 64);
-  memset(dk, 0, sizeof(dk));
-  bytes_to_words(seeds, 4, dk[0]);
-  for (unsigned j = 0; j < 4; j++) {
-    dk[0][4 + j] = sigma[0][j];
-    dk[1][4 + j] = sigma[1][j];
-    dk[0][8 + j] = seed_kem[0][j];
-    dk[1][8 + j] = seed_kem[1][j];
+  dk_seed = xof_seed(p, seeds, seed_bytes);
+  ek_seed = xof_seed(p, seeds + seed_bytes, seed_bytes);
+  dpk_sample_fixed_weight_rej(&dk_seed, p->n, p->threshold, p->omega, y, x);
+  dpk_sample_vect(&ek_seed, p->n, h);
+  dpk_ring_mul_sparse(s, h, y, p->omega, p->n);
+  toggle_support(s, x, p->omega);
+  vector_to_field(s, p->s_bytes, s_field);
+
+  if (buffer_open(&ek, layout->ek_bytes) || buffer_open(&dk, layout->dk_bytes)) {
+    job->error = DPK_MODEL_ERR_ARG;
+  } else {
+    memset(zero, 0, sizeof(zero));
+    buffer_put(&ek, 0, layout->off_seed_ek, seeds + seed_bytes, seed_bytes);
+    buffer_put(&ek, 0, layout->off_s, s_field, p->s_bytes);
+    buffer_put(&dk, 0, layout->off_seed_dk, seeds, seed_bytes);
+    buffer_put(&dk, 1, layout->off_seed_dk, zero, seed_bytes);
+    for (unsigned share = 0; share < 2; share++) {
+      buffer_put(&dk, share, layout->off_sigma, sigma[share], seed_bytes);
+      buffer_put(&dk, share, layout->off_seed_kem, seed_kem[share], seed_bytes);
+    }
+    emit_public(job, job->desc[2], &ek);
+    emit_shares(job, job->desc[3], job->desc[4], &dk);
   }
-  bytes_to_words(seeds + 32, 4, ek);
+  buffer_close(&ek);
+  buffer_close(&dk);
+}
 
-  dpk_sample_fixed_weight_rej(seeds, p->dom_xof, p->n, p->threshold, p->omega, y, x);
-  dpk_sample_vect(seeds + 32, p->dom_xof, p->n, h);
-  dpk_ring_mul_sparse(ek + 4, h, y, p->omega, p->n);
-  toggle_support(ek + 4, x, p->omega);
+/* ek fields as read, s also as a vector with the bits at and above n cleared */
+struct ek_fields {
+  uint8_t seed_ek[SEED_BYTES_MAX];
+  uint8_t s_field[DPK_MAX_WORDS * 8];
+  uint64_t s[DPK_MAX_WORDS];
+};
 
-  emit_words(job, job->desc[2], ek, 4 + p->m, DPK_MODEL_PUBLIC);
-  emit_shares(job, job->desc[3], job->desc[4], dk[0], dk[1], 12);
+static void read_ek(struct job *job, struct ek_fields *ek)
+{
+  const struct params *p = &job->params;
+
+  read_bytes(job, job->desc[2] + p->layout.off_seed_ek, ek->seed_ek, p->layout.seed_bytes);
+  read_bytes(job, job->desc[2] + p->layout.off_s, ek->s_field, p->s_bytes);
+  field_to_vector(ek->s_field, p->s_bytes, ek->s, p->m);
+  dpk_ring_clear_tail(ek->s, p->n);
 }
 
 static void run_encaps(struct job *job, unsigned *next)
 {
   const struct params *p = &job->params;
-  unsigned message_words = (p->code.k + 7) / 8;
-  uint64_t message[2][4];
-  uint64_t message_words_xor[4];
-  uint64_t salt[2];
-  uint64_t ek[4 + DPK_MAX_WORDS];
-  uint64_t u[DPK_MAX_WORDS];
-  uint64_t v[DPK_MAX_WORDS];
-  uint64_t key_words[4];
-  uint64_t zero[4] = {0, 0, 0, 0};
-  uint8_t message_bytes[32];
-  uint8_t hash[32];
-  uint8_t key[32];
-  uint8_t theta[32];
+  const struct layout *layout = &p->layout;
+  uint8_t message[2][32];
+  uint8_t message_value[32];
+  uint8_t salt[SALT_BYTES_MAX];
+  uint8_t salt_words[8 * 2];
+  uint8_t hash[HASH_BYTES];
+  uint8_t key[HASH_BYTES];
+  uint8_t zero[HASH_BYTES];
+  uint8_t theta[HASH_BYTES];
+  uint8_t u[DPK_MAX_WORDS * 8];
+  uint8_t v[DPK_MAX_WORDS * 8];
+  unsigned salt_word_count = words_of_bytes(layout->salt_bytes);
+  struct ek_fields *ek = malloc(sizeof(*ek));
+  struct buffer ct;
 
-  draw_secret(job, next, message_words, message[0], message[1]);
-  for (unsigned j = 0; j < message_words; j++)
-    message_words_xor[j] = message[0][j] ^ message[1][j];
-  words_to_bytes(message_words_xor, message_words, message_bytes);
-  salt[0] = job->input->entropy[(*next)++];
-  salt[1] = job->input->entropy[(*next)++];
-
-  read_words(job, job->desc[2], ek, 4 + p->m);
-  if (job->error)
+  if (!ek) {
+    job->error = DPK_MODEL_ERR_ARG;
     return;
-  hash_ek(p, ek, hash);
-  hash_g(p, hash, message_bytes, salt, key, theta);
-  encrypt(p, ek, message_bytes, theta, u, v);
+  }
+  draw_secret(job, next, p->code.k, message[0], message[1]);
+  xor_bytes(message_value, message[0], message[1], p->code.k);
+  words_to_bytes(job->input->entropy + *next, salt_word_count, salt_words);
+  memcpy(salt, salt_words, layout->salt_bytes);
+  *next += salt_word_count;
 
-  emit_words(job, job->desc[5], u, p->m, DPK_MODEL_PUBLIC);
-  emit_words(job, job->desc[5] + 8 * (uint64_t)p->m, v, p->lw, DPK_MODEL_PUBLIC);
-  emit_words(job, job->desc[5] + 8 * (uint64_t)(p->m + p->lw), salt, 2, DPK_MODEL_PUBLIC);
+  read_ek(job, ek);
+  if (job->error) {
+    free(ek);
+    return;
+  }
+  hash_ek(p, ek->seed_ek, ek->s_field, hash);
+  hash_g(p, hash, message_value, salt, key, theta);
+  encrypt(p, ek->seed_ek, ek->s, message_value, theta, u, v);
+  free(ek);
 
-  bytes_to_words(key, 4, key_words);
-  deliver_key(job, key_words, zero);
+  if (buffer_open(&ct, layout->ct_bytes)) {
+    job->error = DPK_MODEL_ERR_ARG;
+  } else {
+    buffer_put(&ct, 0, layout->off_u, u, p->s_bytes);
+    buffer_put(&ct, 0, layout->off_v, v, p->v_bytes);
+    buffer_put(&ct, 0, layout->off_salt, salt, layout->salt_bytes);
+    emit_public(job, job->desc[5], &ct);
+  }
+  buffer_close(&ct);
+
+  memset(zero, 0, sizeof(zero));
+  deliver_key(job, key, zero);
 }
 
 static void run_decaps(struct job *job)
 {
   const struct params *p = &job->params;
-  unsigned ct_words = p->m + p->lw + 2;
-  uint64_t ct[2 * DPK_MAX_WORDS + 2];
-  uint64_t dk[2][8];
-  uint64_t ek[4 + DPK_MAX_WORDS];
-  uint64_t secret[8];
+  const struct layout *layout = &p->layout;
+  unsigned seed_bytes = layout->seed_bytes;
+  uint8_t seed_dk[2][SEED_BYTES_MAX];
+  uint8_t sigma[2][SEED_BYTES_MAX];
+  uint8_t seed_dk_value[SEED_BYTES_MAX];
+  uint8_t sigma_value[SEED_BYTES_MAX];
+  uint8_t u[DPK_MAX_WORDS * 8];
+  uint8_t v[DPK_MAX_WORDS * 8];
+  uint8_t salt[SALT_BYTES_MAX];
+  uint8_t u_again[DPK_MAX_WORDS * 8];
+  uint8_t v_again[DPK_MAX_WORDS * 8];
+  uint64_t u_vector[DPK_MAX_WORDS];
+  uint64_t v_vector[DPK_MAX_WORDS];
   uint64_t product[DPK_MAX_WORDS];
   uint64_t received[DPK_MAX_WORDS];
-  uint64_t u_again[DPK_MAX_WORDS];
-  uint64_t v_again[DPK_MAX_WORDS];
-  uint64_t key_words[4];
-  uint64_t zero[4] = {0, 0, 0, 0};
   uint32_t y[DPK_MAX_SUPPORT];
-  uint8_t seed_dk[32];
-  uint8_t hash[32];
+  uint8_t hash[HASH_BYTES];
   uint8_t codeword[DPK_MAX_N1];
   uint8_t message[32];
-  uint8_t key[32];
-  uint8_t theta[32];
-  int match = 1;
+  uint8_t key[HASH_BYTES];
+  uint8_t zero[HASH_BYTES];
+  uint8_t theta[HASH_BYTES];
+  struct dpk_xof_seed dk_seed;
+  struct ek_fields *ek = malloc(sizeof(*ek));
+  int match;
 
-  read_words(job, job->desc[5], ct, ct_words);
-  read_words(job, job->desc[3], dk[0], 8);
-  read_words(job, job->desc[4], dk[1], 8);
-  read_words(job, job->desc[2], ek, 4 + p->m);
-  if (job->error)
+  if (!ek) {
+    job->error = DPK_MODEL_ERR_ARG;
     return;
-  for (unsigned j = 0; j < 8; j++)
-    secret[j] = dk[0][j] ^ dk[1][j];
+  }
+  read_bytes(job, job->desc[5] + layout->off_u, u, p->s_bytes);
+  read_bytes(job, job->desc[5] + layout->off_v, v, p->v_bytes);
+  read_bytes(job, job->desc[5] + layout->off_salt, salt, layout->salt_bytes);
+  for (unsigned share = 0; share < 2; share++) {
+    uint64_t base = job->desc[3 + share];
+    read_bytes(job, base + layout->off_seed_dk, seed_dk[share], seed_bytes);
+    read_bytes(job, base + layout->off_sigma, sigma[share], seed_bytes);
+  }
+  read_ek(job, ek);
+  if (job->error) {
+    free(ek);
+    return;
+  }
+  xor_bytes(seed_dk_value, seed_dk[0], seed_dk[1], seed_bytes);
+  xor_bytes(sigma_value, sigma[0], sigma[1], seed_bytes);
 
-  hash_ek(p, ek, hash);
+  hash_ek(p, ek->seed_ek, ek->s_field, hash);
 
-  words_to_bytes(secret, 4, seed_dk);
-  dpk_sample_fixed_weight_rej(seed_dk, p->dom_xof, p->n, p->threshold, p->omega, y, NULL);
-  dpk_ring_mul_sparse(product, ct, y, p->omega, p->n);
+  dk_seed = xof_seed(p, seed_dk_value, seed_bytes);
+  dpk_sample_fixed_weight_rej(&dk_seed, p->n, p->threshold, p->omega, y, NULL);
+  field_to_vector(u, p->s_bytes, u_vector, p->m);
+  dpk_ring_clear_tail(u_vector, p->n);
+  field_to_vector(v, p->v_bytes, v_vector, p->lw);
+  dpk_ring_mul_sparse(product, u_vector, y, p->omega, p->n);
   for (unsigned w = 0; w < p->lw; w++)
-    received[w] = ct[p->m + w] ^ product[w];
+    received[w] = v_vector[w] ^ product[w];
   dpk_rm_decode(&p->code, received, codeword);
   dpk_rs_decode(&p->code, codeword, message);
 
-  hash_g(p, hash, message, ct + p->m + p->lw, key, theta);
-  encrypt(p, ek, message, theta, u_again, v_again);
-  for (unsigned w = 0; w < p->m; w++)
-    match = match && u_again[w] == ct[w];
-  for (unsigned w = 0; w < p->lw; w++)
-    match = match && v_again[w] == ct[p->m + w];
+  hash_g(p, hash, message, salt, key, theta);
+  encrypt(p, ek->seed_ek, ek->s, message, theta, u_again, v_again);
+  free(ek);
+  match = memcmp(u_again, u, p->s_bytes) == 0 && memcmp(v_again, v, p->v_bytes) == 0;
   job->output->decaps_match = (uint32_t)match;
 
   if (!match) {
-    struct dpk_shake shake;
-    dpk_shake_init(&shake);
-    dpk_shake_absorb(&shake, hash, 32);
-    dpk_shake_words(&shake, secret + 4, 4);
-    dpk_shake_words(&shake, ct, ct_words);
-    dpk_shake_absorb(&shake, &p->dom_j, 1);
-    dpk_shake_finish(&shake);
-    dpk_shake_squeeze(&shake, key, 32);
+    struct span fields[FIELDS_J] = {{hash, HASH_BYTES},
+                                    {sigma_value, seed_bytes},
+                                    {u, p->s_bytes},
+                                    {v, p->v_bytes},
+                                    {salt, layout->salt_bytes}};
+    hash_fields(layout->order_j, fields, FIELDS_J, p->dom_j, key, HASH_BYTES);
   }
 
-  bytes_to_words(key, 4, key_words);
-  deliver_key(job, key_words, zero);
+  memset(zero, 0, sizeof(zero));
+  deliver_key(job, key, zero);
 }
 
 static uint64_t record_word0(const uint64_t desc[16], uint32_t ctx, uint32_t status)
@@ -602,13 +928,15 @@ int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *
     size_t restart[2] = {0, 0};
     unsigned restarts = 0;
     if (opcode == OP_KEYGEN) {
-      needed += 16;
-      restart[0] = 24 + 4;
-      restart[1] = 32 + 4;
+      unsigned words = words_of_bytes(job.params.layout.seed_bytes);
+      needed += 4 * words;
+      restart[0] = RESEED_WORDS + words;
+      restart[1] = RESEED_WORDS + 3 * words;
       restarts = 2;
     } else if (opcode == OP_ENCAPS) {
-      needed += 2 * ((job.params.code.k + 7) / 8) + 2;
-      restart[0] = 24 + (job.params.code.k + 7) / 8;
+      unsigned words = words_of_bytes(job.params.code.k);
+      needed += 2 * words + words_of_bytes(job.params.layout.salt_bytes);
+      restart[0] = RESEED_WORDS + words;
       restarts = 1;
     }
     if (health_fails(input, restart, restarts))

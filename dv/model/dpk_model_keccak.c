@@ -108,13 +108,17 @@ void dpk_shake_words(struct dpk_shake *shake, const uint64_t *words, size_t coun
   }
 }
 
-void dpk_hash(const uint8_t *data, size_t length, uint8_t domain, uint8_t *out, size_t out_length)
+void dpk_hash(const uint8_t *data, size_t length, uint8_t domain, int domain_first, uint8_t *out,
+              size_t out_length)
 {
   struct dpk_shake shake;
 
   dpk_shake_init(&shake);
+  if (domain_first)
+    dpk_shake_absorb(&shake, &domain, 1);
   dpk_shake_absorb(&shake, data, length);
-  dpk_shake_absorb(&shake, &domain, 1);
+  if (!domain_first)
+    dpk_shake_absorb(&shake, &domain, 1);
   dpk_shake_finish(&shake);
   dpk_shake_squeeze(&shake, out, out_length);
 }

@@ -2,11 +2,14 @@
 
 #include "dpk_model_int.h"
 
-void dpk_xof_init(struct dpk_shake *xof, const uint8_t seed[32], uint8_t dom_xof)
+void dpk_xof_init(struct dpk_shake *xof, const struct dpk_xof_seed *seed)
 {
   dpk_shake_init(xof);
-  dpk_shake_absorb(xof, seed, 32);
-  dpk_shake_absorb(xof, &dom_xof, 1);
+  if (seed->domain_first)
+    dpk_shake_absorb(xof, &seed->domain, 1);
+  dpk_shake_absorb(xof, seed->bytes, seed->length);
+  if (!seed->domain_first)
+    dpk_shake_absorb(xof, &seed->domain, 1);
   dpk_shake_finish(xof);
 }
 
@@ -37,12 +40,12 @@ static void fill_rejection(struct dpk_shake *xof, unsigned n, uint32_t threshold
   }
 }
 
-void dpk_sample_fixed_weight_rej(const uint8_t seed[32], uint8_t dom_xof, unsigned n,
-                                 uint32_t threshold, unsigned omega, uint32_t *y, uint32_t *x)
+void dpk_sample_fixed_weight_rej(const struct dpk_xof_seed *seed, unsigned n, uint32_t threshold,
+                                 unsigned omega, uint32_t *y, uint32_t *x)
 {
   struct dpk_shake xof;
 
-  dpk_xof_init(&xof, seed, dom_xof);
+  dpk_xof_init(&xof, seed);
   fill_rejection(&xof, n, threshold, omega, y);
   if (x)
     fill_rejection(&xof, n, threshold, omega, x);
@@ -64,23 +67,23 @@ static void fill_fixed(struct dpk_shake *xof, unsigned n, unsigned weight, uint3
       support[i] = i;
 }
 
-void dpk_sample_fixed_weight(const uint8_t seed[32], uint8_t dom_xof, unsigned n,
-                             unsigned omega_r, uint32_t *r2, uint32_t *e, uint32_t *r1)
+void dpk_sample_fixed_weight(const struct dpk_xof_seed *seed, unsigned n, unsigned omega_r,
+                             uint32_t *r2, uint32_t *e, uint32_t *r1)
 {
   struct dpk_shake xof;
 
-  dpk_xof_init(&xof, seed, dom_xof);
+  dpk_xof_init(&xof, seed);
   fill_fixed(&xof, n, omega_r, r2);
   fill_fixed(&xof, n, omega_r, e);
   fill_fixed(&xof, n, omega_r, r1);
 }
 
-void dpk_sample_vect(const uint8_t seed[32], uint8_t dom_xof, unsigned n, uint64_t *h)
+void dpk_sample_vect(const struct dpk_xof_seed *seed, unsigned n, uint64_t *h)
 {
   struct dpk_shake xof;
   unsigned words = (n + 63) / 64;
 
-  dpk_xof_init(&xof, seed, dom_xof);
+  dpk_xof_init(&xof, seed);
   for (unsigned w = 0; w < words; w++) {
     uint8_t bytes[8];
     dpk_shake_squeeze(&xof, bytes, 8);

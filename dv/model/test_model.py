@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import ctypes
 import hashlib
+import itertools
 import pathlib
 import random
 import sys
@@ -23,7 +25,12 @@ class Setup(ctypes.Structure):
 
 
 class Write(ctypes.Structure):
-    _fields_ = [("addr", U64), ("data", U64), ("kind", U32), ("partner", U32)]
+    _fields_ = [("addr", U64), ("data", U64), ("strb", U32), ("kind", U32), ("partner", U32)]
+
+
+class Seed(ctypes.Structure):
+    _fields_ = [("bytes", ctypes.c_char_p), ("length", ctypes.c_size_t), ("domain", ctypes.c_uint8),
+                ("domain_first", ctypes.c_int)]
 
 
 class Input(ctypes.Structure):
@@ -75,15 +82,19 @@ class Model:
         self.lib = ctypes.CDLL(path)
         self.lib.dpk_model_job.argtypes = [ctypes.POINTER(Input), ctypes.POINTER(Output)]
         self.lib.dpk_model_job.restype = ctypes.c_int
-        self.lib.dpk_hash.argtypes = [ctypes.c_char_p, ctypes.c_size_t, ctypes.c_uint8,
+        self.lib.dpk_hash.argtypes = [ctypes.c_char_p, ctypes.c_size_t, ctypes.c_uint8, ctypes.c_int,
                                       ctypes.c_void_p, ctypes.c_size_t]
         self.lib.dpk_model_check_desc.restype = U32
         self.lib.dpk_model_check_param.restype = U32
 
-    def hash(self, data, domain, length):
+    def hash(self, data, domain, length, first=False):
         out = ctypes.create_string_buffer(max(length, 1))
-        self.lib.dpk_hash(bytes(data), len(data), domain, out, length)
+        self.lib.dpk_hash(bytes(data), len(data), domain, int(first), out, length)
         return out.raw[:length]
+
+    @staticmethod
+    def seed(data, domain, first):
+        return ctypes.byref(Seed(bytes(data), len(data), domain, int(first)))
 
     def mul_sparse(self, dense_words, support, n):
         m = ref.words_of(n)
@@ -92,21 +103,21 @@ class Model:
                                      U32(len(support)), U32(n))
         return list(out)
 
-    def fixed_weight_rejection(self, seed, domain, n, threshold, omega):
+    def fixed_weight_rejection(self, seed, domain, n, threshold, omega, first=False):
         y, x = (U32 * omega)(), (U32 * omega)()
-        self.lib.dpk_sample_fixed_weight_rej(bytes(seed), ctypes.c_uint8(domain), U32(n),
-                                             U32(threshold), U32(omega), y, x)
+        self.lib.dpk_sample_fixed_weight_rej(self.seed(seed, domain, first), U32(n), U32(threshold),
+                                             U32(omega), y, x)
         return (list(y), list(x))
 
-    def fixed_weight(self, seed, domain, n, omega_r):
+    def fixed_weight(self, seed, domain, n, omega_r, first=False):
         vectors = [(U32 * omega_r)() for _ in range(3)]
-        self.lib.dpk_sample_fixed_weight(bytes(seed), ctypes.c_uint8(domain), U32(n), U32(omega_r),
+        self.lib.dpk_sample_fixed_weight(self.seed(seed, domain, first), U32(n), U32(omega_r),
                                          *vectors)
         return [list(v) for v in vectors]
 
-    def sample_vect(self, seed, domain, n):
+    def sample_vect(self, seed, domain, n, first=False):
         out = (U64 * ref.words_of(n))()
-        self.lib.dpk_sample_vect(bytes(seed), ctypes.c_uint8(domain), U32(n), out)
+        self.lib.dpk_sample_vect(self.seed(seed, domain, first), U32(n), out)
         return list(out)
 
     def encode(self, param, message):
@@ -216,6 +227,12 @@ def check_shake(model, checks):
         data = rng_bytes(rng, 32)
         expected = hashlib.shake_256(data + b"\x1f").digest(out_length)
         checks.equal("shake", model.hash(data, 0x1F, out_length), expected, f"output {out_length}")
+    for length in range(0, 300, 3):
+        data = rng_bytes(rng, length)
+        domain = rng.getrandbits(8)
+        expected = hashlib.shake_256(bytes([domain]) + data).digest(64)
+        checks.equal("shake", model.hash(data, domain, 64, first=True), expected,
+                     f"domain byte first, input {length} bytes")
 
 
 def check_ring(model, checks):
@@ -316,35 +333,118 @@ def check_samplers(model, checks):
              (5, 5, 5), (12, 11, 10), (8, 3, 8)]
     for n, omega, omega_r in cases:
         threshold = ((1 << 24) // n) * n
-        for trial in range(3):
-            seed = rng_bytes(rng, 32)
+        for trial in range(4):
+            # seeds of any length from 1 to 32 bytes, the domain byte before or after them
+            seed = rng_bytes(rng, 32 if trial == 0 else rng.randint(1, 32))
+            first = trial == 3
             domain = rng.getrandbits(8)
-            limit = threshold if trial < 2 else threshold // 7
-            got = model.fixed_weight_rejection(seed, domain, n, limit, omega)
-            expected = ref.fixed_weight_rejection(seed, domain, n, limit, omega)
-            checks.equal("samplers", got, expected, f"rejection n {n} threshold {limit}")
+            limit = threshold if trial != 2 else threshold // 7
+            what = f"n {n} seed {len(seed)} bytes{' domain first' if first else ''}"
+            got = model.fixed_weight_rejection(seed, domain, n, limit, omega, first)
+            expected = ref.fixed_weight_rejection(seed, domain, n, limit, omega, first=first)
+            checks.equal("samplers", got, expected, f"rejection {what} threshold {limit}")
             # a threshold equal to the first value must reject it
-            first = int.from_bytes(hashlib.shake_256(seed + bytes([domain])).digest(3), "little")
-            if trial == 0 and first > 0:
-                got = model.fixed_weight_rejection(seed, domain, n, first, omega)
-                expected = ref.fixed_weight_rejection(seed, domain, n, first, omega)
+            first_value = int.from_bytes(hashlib.shake_256(seed + bytes([domain])).digest(3), "little")
+            if trial == 0 and first_value > 0:
+                got = model.fixed_weight_rejection(seed, domain, n, first_value, omega)
+                expected = ref.fixed_weight_rejection(seed, domain, n, first_value, omega)
                 checks.equal("samplers", got, expected, f"rejection n {n} at the threshold")
-            got = model.fixed_weight(seed, domain, n, omega_r)
-            checks.equal("samplers", got, ref.fixed_weight(seed, domain, n, omega_r),
-                         f"fixed weight n {n} omega_r {omega_r}")
-            got = model.sample_vect(seed, domain, n)
-            checks.equal("samplers", got, ref.bits_to_words(ref.sample_vect(seed, domain, n),
-                                                            ref.words_of(n)), f"vector n {n}")
+            got = model.fixed_weight(seed, domain, n, omega_r, first)
+            checks.equal("samplers", got, ref.fixed_weight(seed, domain, n, omega_r, first),
+                         f"fixed weight {what} omega_r {omega_r}")
+            got = model.sample_vect(seed, domain, n, first)
+            checks.equal("samplers", got, ref.bits_to_words(ref.sample_vect(seed, domain, n, first),
+                                                            ref.words_of(n)), f"vector {what}")
 
 
-def split_writes(writes):
-    public, shares = {}, {}
+# layouts
+
+def arrange(rng, names, lengths, gaps):
+    """Offsets of the fields in a shuffled order, with gaps between them, and the buffer size."""
+    order = list(names)
+    rng.shuffle(order)
+    offset = rng.choice(gaps)
+    offsets = {}
+    for name in order:
+        offsets[name] = offset
+        offset += lengths[name] + rng.choice(gaps)
+    return offsets, offset
+
+
+def random_layout(rng, n, l, seed_bytes=None, salt_bytes=None):
+    """Fields in random order at odd offsets with gaps, random hash orders and domain positions."""
+    seed_bytes = seed_bytes or rng.randint(1, 32)
+    salt_bytes = salt_bytes or rng.randint(1, 16)
+    probe = ref.Layout(n, l, seed_bytes, salt_bytes)
+    lengths = {name: probe.length(name) for name in
+               ["seed_ek", "s", "seed_dk", "sigma", "seed_kem", "u", "v", "salt"]}
+    gaps = [0, 0, 1, 3, 5, 7, 13]
+    offsets, sizes = {}, {}
+    for buffer, names in [("ek", ["seed_ek", "s"]), ("dk", ["seed_dk", "sigma", "seed_kem"]),
+                          ("ct", ["u", "v", "salt"])]:
+        placed, size = arrange(rng, names, lengths, gaps)
+        offsets.update(placed)
+        sizes[buffer] = size
+    orders = {}
+    for which, names in [("h", ref.H_FIELDS), ("g", ref.G_FIELDS), ("j", ref.J_FIELDS)]:
+        orders[which] = tuple(rng.sample(names, len(names)))
+    first = {which: bool(rng.getrandbits(1)) for which in ["h", "g", "j", "i", "xof"]}
+    return ref.Layout(n, l, seed_bytes, salt_bytes, offsets, sizes, orders, first)
+
+
+def stress_layout(n, l):
+    """Reordered fields at odd offsets, a field ending inside a word, every domain byte first."""
+    s, v = (n + 7) // 8, l // 8
+    offsets = {"s": 3, "seed_ek": 3 + s + 5, "seed_kem": 1, "sigma": 1 + 21 + 2,
+               "seed_dk": 1 + 21 + 2 + 21 + 7, "salt": 5, "v": 5 + 11 + 3, "u": 5 + 11 + 3 + v + 1}
+    sizes = {"ek": 3 + s + 5 + 21 + 2, "dk": 1 + 21 + 2 + 21 + 7 + 21 + 4,
+             "ct": 5 + 11 + 3 + v + 1 + s + 6}
+    orders = {"h": ("s", "seed_ek"), "g": ("salt", "hash_ek", "m"),
+              "j": ("v", "salt", "sigma", "hash_ek", "u")}
+    first = {"h": True, "g": True, "j": True, "i": True, "xof": True}
+    return ref.Layout(n, l, 21, 11, offsets, sizes, orders, first)
+
+
+def with_layout(params, layout):
+    other = copy.copy(params)
+    other.layout = layout
+    return other
+
+
+def buffer_words(layout, buffer, fields, rng, base):
+    """Memory words of a buffer: the fields at their offsets, random bytes in the gaps."""
+    size = 8 * ((layout.sizes[buffer] + 7) // 8)
+    data = bytearray(rng_bytes(rng, size))
+    for offset, byte in layout.place(fields).items():
+        data[offset] = byte
+    return {base + i: int.from_bytes(data[i:i + 8], "little") for i in range(0, size, 8)}
+
+
+def split_writes(writes, checks=None):
+    """Byte maps of the writes: public bytes and share 0 xor share 1 keyed by both addresses."""
+    public, shares, problems = {}, {}, []
     for write in writes:
-        if write.kind == PUBLIC:
-            public[write.addr] = write.data
-        elif write.kind == SHARE0:
-            partner = writes[write.partner]
-            shares[(write.addr, partner.addr)] = write.data ^ partner.data
+        if write.addr % 8 or not 0 < write.strb < 0x100:
+            problems.append(f"word at 0x{write.addr:x} strobe 0x{write.strb:x}")
+        if write.data & ~sum(0xFF << (8 * b) for b in range(8) if write.strb >> b & 1):
+            problems.append(f"word at 0x{write.addr:x} has data outside its strobe")
+        if write.kind == SHARE1:
+            continue
+        partner = writes[write.partner] if write.kind == SHARE0 else None
+        if partner is not None and (partner.kind != SHARE1 or partner.strb != write.strb):
+            problems.append(f"share word at 0x{write.addr:x} has no matching partner")
+        for b in range(8):
+            if not write.strb >> b & 1:
+                continue
+            byte = write.data >> (8 * b) & 0xFF
+            if write.kind == PUBLIC:
+                if write.addr + b in public:
+                    problems.append(f"byte 0x{write.addr + b:x} written twice")
+                public[write.addr + b] = byte
+            else:
+                shares[(write.addr + b, partner.addr + b)] = byte ^ (partner.data >> (8 * b) & 0xFF)
+    if checks is not None:
+        checks.equal("writes", problems, [], "form of the write list")
     return public, shares
 
 
@@ -352,99 +452,119 @@ def expected_record(desc, status, ctx, index):
     return [(desc[0] >> 32) | status << 32 | (desc[0] & 0xFF) << 40 | ctx << 48, index << 32]
 
 
-def check_keygen(model, checks, sets):
+def check_keygen(model, checks, sets, layouts_per_set=3):
     rng = random.Random(41)
-    for name, (params, _) in sets.items():
-        for trial in range(2):
+    for name, (base, _) in sets.items():
+        for trial in range(layouts_per_set):
+            if trial == 0:
+                params = base
+            elif trial == 1:
+                params = with_layout(base, stress_layout(base.n, base.l))
+            else:
+                params = with_layout(base, random_layout(rng, base.n, base.l))
+            lay = params.layout
+            what = f"{name} layout {trial}"
             ctx = rng.randrange(16)
             index = rng.randrange(1 << 16)
-            desc = descriptor(1, flags=trial, tag=rng.getrandbits(32))
-            entropy = entropy_words(rng, 40 + 24 * trial)
+            desc = descriptor(1, flags=trial % 2, tag=rng.getrandbits(32))
+            draw_words = 4 * ((lay.seed_bytes + 7) // 8)
+            entropy = entropy_words(rng, 24 + draw_words + 24 * (trial % 2))
             result, output, writes = model.job(desc, params.block(), entropy, ctx=ctx, desc_index=index)
-            checks.equal("keygen", result, 0, f"{name} model result")
-            ek, dk = ref.keygen(params, entropy)
-            public, shares = split_writes(writes)
-            expected_public = {desc[2] + 8 * i: w for i, w in enumerate(ek)}
-            expected_shares = {(desc[3] + 8 * i, desc[4] + 8 * i): w for i, w in enumerate(dk)}
-            checks.equal("keygen", public, expected_public, f"{name} ek")
-            checks.equal("keygen", shares, expected_shares, f"{name} dk share xor")
-            checks.equal("keygen", len(writes), len(ek) + 2 * len(dk), f"{name} write count")
+            checks.equal("keygen", result, 0, f"{what} model result")
+            ek, dk, _ = ref.keygen(params, entropy)
+            public, shares = split_writes(writes, checks)
+            expected_public = {desc[2] + o: b for o, b in lay.place(ek).items()}
+            expected_shares = {(desc[3] + o, desc[4] + o): b for o, b in lay.place(dk).items()}
+            checks.equal("keygen", public, expected_public, f"{what} ek")
+            checks.equal("keygen", shares, expected_shares, f"{what} dk share xor")
             checks.equal("keygen", list(output.cpl), expected_record(desc, ST_OK, ctx, index),
-                         f"{name} record")
-            checks.equal("keygen", output.key_beats, 0, f"{name} key beats")
-            checks.equal("keygen", output.entropy_used, 40, f"{name} entropy words")
+                         f"{what} record")
+            checks.equal("keygen", output.key_beats, 0, f"{what} key beats")
+            checks.equal("keygen", output.entropy_used, 24 + draw_words, f"{what} entropy words")
 
 
-def key_outputs(output, writes, desc):
-    public, shares = split_writes(writes)
-    memory = [shares.get((desc[6] + 8 * i, desc[7] + 8 * i)) for i in range(4)]
-    port = [output.key[0][i] ^ output.key[1][i] for i in range(4)] if output.key_beats == 2 else None
+def key_outputs(output, writes, desc, checks):
+    public, shares = split_writes(writes, checks)
+    memory = [shares.get((desc[6] + i, desc[7] + i)) for i in range(32)]
+    memory = bytes(memory) if None not in memory else None
+    port = None
+    if output.key_beats == 2:
+        port = ref.words_to_bytes([output.key[0][i] ^ output.key[1][i] for i in range(4)])
     return public, memory, port
 
 
 def check_kem(model, checks, sets, decodable=True):
     rng = random.Random(53)
-    for name, (params, codes) in sets.items():
-        entropy = entropy_words(rng, 40)
-        ek, dk = ref.keygen(params, entropy)
-        for trial in range(2):
-            flags = [0x08, 0x18, 0x10][trial + (name == "small")]
+    for name, (base, codes) in sets.items():
+        for trial in range(3):
+            if trial == 0:
+                params = base
+            elif trial == 1:
+                params = with_layout(base, stress_layout(base.n, base.l))
+            else:
+                params = with_layout(base, random_layout(rng, base.n, base.l))
+            lay = params.layout
+            what = f"{name} layout {trial}"
+            entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8))
+            ek, dk, _ = ref.keygen(params, entropy)
+            flags = [0x08, 0x18, 0x10][(trial + (name == "small")) % 3]
             desc = descriptor(2, flags=flags)
-            image = {desc[2] + 8 * i: w for i, w in enumerate(ek)}
-            if trial == 1:
+            ek_read = dict(ek)
+            if trial == 1 and params.n % 8:
                 # bits above n of s enter H(ek) but not the products
-                image[desc[2] + 8 * (4 + params.m - 1)] |= 1 << 63
-            ek_read = [image[desc[2] + 8 * i] for i in range(len(ek))]
-            draws = entropy_words(rng, 24 + 2 * ((params.k + 7) // 8) + 2)
+                last = bytearray(ek_read["s"])
+                last[-1] |= 0x80
+                ek_read["s"] = bytes(last)
+            image = buffer_words(lay, "ek", ek_read, rng, desc[2])
+            draws = entropy_words(rng, 24 + 2 * ((params.k + 7) // 8) + (lay.salt_bytes + 7) // 8)
             result, output, writes = model.job(desc, params.block(), draws, image=image)
-            checks.equal("kem", result, 0, f"{name} encaps result")
+            checks.equal("kem", result, 0, f"{what} encaps result")
             ct, key = ref.encaps(params, codes, ek_read, draws)
-            key_words = ref.bytes_to_words(key)
-            public, memory, port = key_outputs(output, writes, desc)
-            checks.equal("kem", public, {desc[5] + 8 * i: w for i, w in enumerate(ct)},
-                         f"{name} ciphertext")
-            checks.equal("kem", memory, key_words if flags & 0x08 else [None] * 4, f"{name} K buffers")
-            checks.equal("kem", port, key_words if flags & 0x10 else None, f"{name} K port")
-            checks.equal("kem", list(output.cpl), expected_record(desc, ST_OK, 0, 0), f"{name} record")
-            checks.equal("kem", output.entropy_used, len(draws), f"{name} entropy words")
+            public, memory, port = key_outputs(output, writes, desc, checks)
+            checks.equal("kem", public, {desc[5] + o: b for o, b in lay.place(ct).items()},
+                         f"{what} ciphertext")
+            checks.equal("kem", memory, key if flags & 0x08 else None, f"{what} K buffers")
+            checks.equal("kem", port, key if flags & 0x10 else None, f"{what} K port")
+            checks.equal("kem", list(output.cpl), expected_record(desc, ST_OK, 0, 0), f"{what} record")
+            checks.equal("kem", output.entropy_used, len(draws), f"{what} entropy words")
 
             # decapsulation of the same ciphertext and of tampered ones
             for tamper in ["none", "u", "v", "salt", "u above n"]:
-                bad = list(ct)
+                bad = {field: bytearray(value) for field, value in ct.items()}
                 if tamper == "u":
-                    bad[0 if trial == 0 else params.m - 1] ^= 1
+                    bad["u"][0 if trial == 0 else -1] ^= 1
                 elif tamper == "v":
-                    bad[params.m if trial == 0 else params.m + params.lw - 1] ^= 1 << 63
+                    bad["v"][0 if trial == 0 else -1] ^= 0x80
                 elif tamper == "salt":
-                    bad[-1] ^= 1 << 40
+                    bad["salt"][-1] ^= 0x10
                 elif tamper == "u above n":
-                    if params.n % 64 == 0:
+                    if params.n % 8 == 0:
                         continue
-                    bad[params.m - 1] |= 1 << 63
+                    bad["u"][-1] |= 0x80
+                bad = {field: bytes(value) for field, value in bad.items()}
                 ddesc = descriptor(3, flags=flags, tag=0xDEC0)
-                mask = entropy_words(rng, 12)
-                dimage = dict(image)
-                dimage.update({ddesc[5] + 8 * i: w for i, w in enumerate(bad)})
-                dimage.update({ddesc[3] + 8 * i: mask[i] for i in range(12)})
-                dimage.update({ddesc[4] + 8 * i: mask[i] ^ dk[i] for i in range(12)})
-                dimage.update({ddesc[2] + 8 * i: w for i, w in enumerate(ek_read)})
+                mask = {field: rng_bytes(rng, len(value)) for field, value in dk.items()}
+                other = {field: ref.xor(mask[field], value) for field, value in dk.items()}
+                dimage = buffer_words(lay, "ek", ek_read, rng, ddesc[2])
+                dimage.update(buffer_words(lay, "ct", bad, rng, ddesc[5]))
+                dimage.update(buffer_words(lay, "dk", mask, rng, ddesc[3]))
+                dimage.update(buffer_words(lay, "dk", other, rng, ddesc[4]))
                 result, output, writes = model.job(ddesc, params.block(), entropy_words(rng, 24),
                                                    image=dimage)
-                checks.equal("kem", result, 0, f"{name} decaps result")
+                checks.equal("kem", result, 0, f"{what} decaps result")
                 expected_key, valid = ref.decaps(params, codes, ek_read, dk, bad)
                 # random shapes may carry more noise than their code corrects
                 if decodable or tamper != "none":
-                    checks.equal("kem", valid, tamper == "none", f"{name} reference verdict {tamper}")
-                checks.equal("kem", output.decaps_match, int(valid), f"{name} decaps verdict {tamper}")
-                key_words = ref.bytes_to_words(expected_key)
-                public, memory, port = key_outputs(output, writes, ddesc)
-                checks.equal("kem", public, {}, f"{name} decaps public writes")
-                checks.equal("kem", memory, key_words if flags & 0x08 else [None] * 4,
-                             f"{name} decaps K buffers {tamper}")
-                checks.equal("kem", port, key_words if flags & 0x10 else None,
-                             f"{name} decaps K port {tamper}")
+                    checks.equal("kem", valid, tamper == "none", f"{what} reference verdict {tamper}")
+                checks.equal("kem", output.decaps_match, int(valid), f"{what} decaps verdict {tamper}")
+                public, memory, port = key_outputs(output, writes, ddesc, checks)
+                checks.equal("kem", public, {}, f"{what} decaps public writes")
+                checks.equal("kem", memory, expected_key if flags & 0x08 else None,
+                             f"{what} decaps K buffers {tamper}")
+                checks.equal("kem", port, expected_key if flags & 0x10 else None,
+                             f"{what} decaps K port {tamper}")
                 if tamper == "none" and decodable:
-                    checks.equal("kem", expected_key, key, f"{name} decaps returns the encaps key")
+                    checks.equal("kem", expected_key, key, f"{what} decaps returns the encaps key")
 
 
 def check_admission(model, checks, sets):
@@ -452,11 +572,12 @@ def check_admission(model, checks, sets):
     good = params.block()
     rng = random.Random(61)
     entropy = entropy_words(rng, 64)
-    ek, _ = ref.keygen(params, entropy)
+    ek, _, _ = ref.keygen(params, entropy)
+    ek_image = buffer_words(params.layout, "ek", ek, rng, 0)
 
     def run(desc, param, window=None, cutoff=16, stream=entropy):
-        image = {desc[2] + 8 * i: w for i, w in enumerate(ek)}
-        image.update({desc[5] + 8 * i: 0 for i in range(params.m + params.lw + 2)})
+        image = {desc[2] + a: w for a, w in ek_image.items()}
+        image.update({desc[5] + 8 * i: 0 for i in range(2048)})
         image.update({desc[b] + 8 * i: 0 for b in (3, 4) for i in range(12)})
         result, output, writes = model.job(desc, param, stream, image=image, window=window,
                                            cutoff=cutoff, ctx=3, desc_index=7)
@@ -551,6 +672,7 @@ def check_admission(model, checks, sets):
         n_mu = (1 << 24) // n
         param[0] = param[0] & ~0xFFFF | n
         param[1] = n_mu | (n_mu * n & 0xFFFFFF) << 32
+        param[12:16] = ref.Layout(n, 384).words()
         status, _, _ = run(descriptor(1), param)
         checks.equal("admission", status, expected, f"n {n}")
         if n == 1000:
@@ -558,6 +680,10 @@ def check_admission(model, checks, sets):
             checks.equal("admission", status, ST_OK, "HIDING with m 16")
     status, _, _ = run(descriptor(1, 0x04), tiny)
     checks.equal("admission", status, ST_PARAM, "HIDING with m 15")
+
+    check_layout_rules(checks, params, lambda param, what, expected, opcode=1:
+                       checks.equal("admission", run(descriptor(opcode, 0 if opcode == 1 else 0x08),
+                                                     param)[0], expected, what))
 
     # windows
     desc = descriptor(2, 0x08)
@@ -575,6 +701,23 @@ def check_admission(model, checks, sets):
     checks.equal("admission", run(tight, good, window=(0x18000, top))[0], ST_OK, "ek ends at the window end")
     tight[2] = top - ek_bytes + 8
     checks.equal("admission", run(tight, good, window=(0x18000, top))[0], ST_WINDOW, "ek past the window end")
+    # the window takes the buffer sizes of the layout, rounded up to whole words
+    grown = params.block()
+    grown[12:16] = ref.Layout(params.n, params.l, sizes={"ek": params.layout.sizes["ek"] + 8,
+                                                         "dk": 201}).words()
+    tight[2] = top - ek_bytes
+    checks.equal("admission", run(tight, grown, window=(0x18000, top))[0], ST_WINDOW,
+                 "ek of the layout's size past the window end")
+    tight[2] = top - ek_bytes - 8
+    checks.equal("admission", run(tight, grown, window=(0x18000, top))[0], ST_OK,
+                 "ek of the layout's size at the window end")
+    dk_keygen = descriptor(1)
+    dk_keygen[4] = top - 200
+    checks.equal("admission", run(dk_keygen, grown, window=(0x18000, top))[0], ST_WINDOW,
+                 "dk of 201 bytes checked as 208")
+    dk_keygen[4] = top - 208
+    checks.equal("admission", run(dk_keygen, grown, window=(0x18000, top))[0], ST_OK,
+                 "dk of 201 bytes ends at the window end")
     checks.equal("admission", run(desc, good, window=(0x18000, 0x10000 + 0x8000 * 6))[0], ST_WINDOW,
                  "K buffers outside")
     port = descriptor(2, 0x10)
@@ -628,6 +771,117 @@ def check_admission(model, checks, sets):
     checks.equal("admission", result, 4, "write list too small")
 
 
+def check_layout_rules(checks, params, case):
+    """PARAM rules of w12 to w15, each near its limit on both sides."""
+    n, l = params.n, params.l
+
+    def block(layout):
+        words = params.block()
+        words[12:16] = layout.words()
+        return words
+
+    def layout(**kwargs):
+        return ref.Layout(n, l, **kwargs)
+
+    case(block(layout()), "default layout", ST_OK)
+    case(params.block(), "default layout from the parameter set", ST_OK)
+    for opcode in (2, 3):
+        case(block(layout(sizes={"ct": 16385}, offsets={"salt": 16385 - 16})),
+             f"ciphertext of 16,385 bytes, opcode {opcode}", ST_PARAM, opcode)
+    case(block(layout(sizes={"ct": 16385}, offsets={"salt": 16385 - 16})),
+         "ciphertext of 16,385 bytes in a keygen", ST_PARAM)
+    case(block(layout(sizes={"ct": 16384}, offsets={"salt": 16384 - 16})),
+         "ciphertext of 16,384 bytes", ST_OK)
+    # fields 64 bytes apart, so that only the length rule can fail
+    spaced = layout(offsets={"s": 64, "sigma": 64, "seed_kem": 128},
+                    sizes={"ek": 64 + params.layout.s_bytes, "dk": 192})
+    for seed_bytes, expected in [(0, ST_PARAM), (1, ST_OK), (32, ST_OK), (33, ST_PARAM),
+                                 (63, ST_PARAM)]:
+        words = block(spaced)
+        words[13] = words[13] & ~(0x3F << 48) | seed_bytes << 48
+        case(words, f"seed_bytes {seed_bytes}", expected)
+    for salt_bytes, expected in [(0, ST_PARAM), (1, ST_OK), (16, ST_OK), (17, ST_PARAM),
+                                 (31, ST_PARAM)]:
+        words = block(layout(salt_bytes=max(min(salt_bytes, 16), 1)))
+        words[13] = words[13] & ~(0x1F << 56) | salt_bytes << 56
+        if salt_bytes > 16:
+            words[15] = words[15] & ~(0xFFFF << 48) | (params.layout.s_bytes + params.layout.v_bytes
+                                                       + salt_bytes) << 48
+        case(words, f"salt_bytes {salt_bytes}", expected)
+
+    # every field as the last one of its buffer, ending at the buffer end and one byte past it
+    buffers = {"ek": ["seed_ek", "s"], "dk": ["seed_dk", "sigma", "seed_kem"],
+               "ct": ["u", "v", "salt"]}
+    probe = layout(seed_bytes=19, salt_bytes=9)
+    for buffer, names in buffers.items():
+        for last in names:
+            order = [name for name in names if name != last] + [last]
+            offsets, offset = {}, 1
+            for name in order:
+                offsets[name] = offset
+                offset += probe.length(name)
+            for size, expected in [(offset, ST_OK), (offset - 1, ST_PARAM)]:
+                case(block(layout(seed_bytes=19, salt_bytes=9, offsets=offsets,
+                                  sizes={buffer: size})),
+                     f"{last} ends {offset - size} bytes past {buffer}", expected)
+        # each pair of fields touching, then overlapping by one byte
+        for first_name in names:
+            for second in names:
+                if first_name == second:
+                    continue
+                rest = [name for name in names if name not in (first_name, second)]
+                offsets, offset = {}, 3
+                for name in [first_name, second] + rest:
+                    offsets[name] = offset
+                    offset += probe.length(name) + 2
+                offsets[second] = offsets[first_name] + probe.length(first_name)
+                case(block(layout(seed_bytes=19, salt_bytes=9, offsets=offsets,
+                                  sizes={buffer: offset})),
+                     f"{second} right after {first_name}", ST_OK)
+                offsets[second] -= 1
+                case(block(layout(seed_bytes=19, salt_bytes=9, offsets=offsets,
+                                  sizes={buffer: offset})),
+                     f"{second} overlapping {first_name} by one byte", ST_PARAM)
+    # offsets near the top of the 16-bit range must not wrap
+    case(block(layout(offsets={"seed_ek": 65535}, sizes={"ek": 65535})), "seed_ek at 65535",
+         ST_PARAM)
+    case(block(layout(offsets={"seed_ek": 65503}, sizes={"ek": 65535})), "seed_ek ending at 65535",
+         ST_OK)
+
+    # hash orders
+    def order_case(shift, value, what, expected):
+        words = block(layout())
+        words[12] = words[12] & ~(0xFFFF << shift) | value << shift
+        case(words, what, expected)
+
+    order_case(0, 0o01 | 1 << 15, "H order (s, seed_ek), domain first", ST_OK)
+    order_case(0, 0o00, "H order (seed_ek, seed_ek)", ST_PARAM)
+    order_case(0, 0o11, "H order (s, s)", ST_PARAM)
+    order_case(0, 0o21, "H order with code 2", ST_PARAM)
+    order_case(0, 0o110, "H order with unused position 2 nonzero", ST_PARAM)
+    order_case(0, 0o40010, "H order with unused position 4 nonzero", ST_PARAM)
+    for perm in itertools.permutations(range(3)):
+        value = perm[0] | perm[1] << 3 | perm[2] << 6
+        order_case(16, value, f"G order {perm}", ST_OK)
+    order_case(16, 0o010, "G order (0, 1, 0)", ST_PARAM)
+    order_case(16, 0o310, "G order with code 3", ST_PARAM)
+    order_case(16, 0o1210, "G order with unused position 3 nonzero", ST_PARAM)
+    order_case(32, 0o01234 | 1 << 15, "J order reversed, domain first", ST_OK)
+    order_case(32, 0o43210 & ~0o7000 | 0o2000, "J order (0, 1, 2, 2, 4)", ST_PARAM)
+    order_case(32, 0o53210, "J order with code 5", ST_PARAM)
+    order_case(32, 0o73210, "J order with code 7", ST_PARAM)
+
+    # reserved bits of w12 and w13
+    for word, bit in [(12, 50), (12, 55), (12, 63), (13, 54), (13, 55), (13, 61), (13, 63)]:
+        words = block(layout())
+        words[word] |= 1 << bit
+        case(words, f"reserved bit {bit} of w{word}", ST_PARAM)
+    for bit, what in [(48, "I"), (49, "XOF")]:
+        words = block(layout())
+        words[12] |= 1 << bit
+        case(words, f"domain byte first for {what}", ST_OK)
+
+
 def write_dpi_cases(path, sets):
     """Jobs for the testbench that runs the model over DPI, with the expected results taken from the
     Python reference. Share buffers are expected as share 0 xor share 1 at the share-0 address."""
@@ -643,39 +897,59 @@ def write_dpi_cases(path, sets):
         lines.extend([f"param {i} {w:x}" for i, w in enumerate(params.block())])
         lines.extend([f"image {a:x} {d:x}" for a, d in image.items()])
         lines.extend([f"entropy {w:x}" for w in entropy])
-        lines.extend([f"write {a:x} {d:x}" for a, d in writes.items()])
+        lines.extend([f"write {a:x} {d:x} {s:x}" for a, (d, s) in writes.items()])
         lines.append(f"cpl {record[0]:x} {record[1]:x}")
         key_words = ref.bytes_to_words(keys) if keys else [0] * 4
         lines.append(f"keys {2 if keys else 0} " + " ".join(f"{w:x}" for w in key_words + [0] * 4))
         lines.append("end")
 
+    def word_writes(placed):
+        """Byte map to 8-byte aligned words with strobes."""
+        out = {}
+        for addr, byte in placed.items():
+            data, strb = out.get(addr & ~7, (0, 0))
+            out[addr & ~7] = (data | byte << (8 * (addr & 7)), strb | 1 << (addr & 7))
+        return out
+
     params, codes = sets["hqc1"]
     desc = descriptor(1, tag=0xA5A5_0001)
     entropy = entropy_words(rng, 40)
-    ek, dk = ref.keygen(params, entropy)
-    writes = {desc[2] + 8 * i: w for i, w in enumerate(ek)}
-    writes.update({desc[3] + 8 * i: w for i, w in enumerate(dk)})
+    ek, dk, _ = ref.keygen(params, entropy)
+    lay = params.layout
+    writes = word_writes({desc[2] + o: b for o, b in lay.place(ek).items()})
+    writes.update(word_writes({desc[3] + o: b for o, b in lay.place(dk).items()}))
     case("keygen", desc, params, entropy, {}, writes, expected_record(desc, ST_OK, 5, 3), None,
          ctx=5, index=3, window=(0x10000, 0x10000 + 0x8000 * 8))
 
     params, codes = sets["small"]
-    ek, dk = ref.keygen(params, entropy_words(rng, 40))
+    params = with_layout(params, stress_layout(params.n, params.l))
+    lay = params.layout
+    desc = descriptor(1, tag=0xA5A5_0005)
+    entropy = entropy_words(rng, 36)
+    ek, dk, _ = ref.keygen(params, entropy)
+    writes = word_writes({desc[2] + o: b for o, b in lay.place(ek).items()})
+    writes.update(word_writes({desc[3] + o: b for o, b in lay.place(dk).items()}))
+    case("keygen-layout", desc, params, entropy, {}, writes, expected_record(desc, ST_OK, 2, 1),
+         None, ctx=2, index=1)
+
     desc = descriptor(2, flags=0x18, tag=0xA5A5_0002)
-    image = {desc[2] + 8 * i: w for i, w in enumerate(ek)}
-    draws = entropy_words(rng, 28)
+    image = buffer_words(lay, "ek", ek, rng, desc[2])
+    draws = entropy_words(rng, 24 + 2 + 2)
     ct, key = ref.encaps(params, codes, ek, draws)
-    writes = {desc[5] + 8 * i: w for i, w in enumerate(ct)}
-    writes.update({desc[6] + 8 * i: w for i, w in enumerate(ref.bytes_to_words(key))})
+    writes = word_writes({desc[5] + o: b for o, b in lay.place(ct).items()})
+    writes.update(word_writes({desc[6] + i: b for i, b in enumerate(key)}))
     case("encaps", desc, params, draws, image, writes, expected_record(desc, ST_OK, 9, 0), key, ctx=9)
 
     desc = descriptor(3, flags=0x10, tag=0xA5A5_0003)
-    ct[0] ^= 1
-    mask = entropy_words(rng, 12)
-    image = {desc[2] + 8 * i: w for i, w in enumerate(ek)}
-    image.update({desc[5] + 8 * i: w for i, w in enumerate(ct)})
-    image.update({desc[3] + 8 * i: mask[i] for i in range(12)})
-    image.update({desc[4] + 8 * i: mask[i] ^ dk[i] for i in range(12)})
-    key, valid = ref.decaps(params, codes, ek, dk, ct)
+    bad = dict(ct)
+    bad["u"] = bytes([ct["u"][0] ^ 1]) + ct["u"][1:]
+    mask = {field: rng_bytes(rng, len(value)) for field, value in dk.items()}
+    other = {field: ref.xor(mask[field], value) for field, value in dk.items()}
+    image = buffer_words(lay, "ek", ek, rng, desc[2])
+    image.update(buffer_words(lay, "ct", bad, rng, desc[5]))
+    image.update(buffer_words(lay, "dk", mask, rng, desc[3]))
+    image.update(buffer_words(lay, "dk", other, rng, desc[4]))
+    key, valid = ref.decaps(params, codes, ek, dk, bad)
     assert not valid
     case("decaps", desc, params, entropy_words(rng, 24), image, {}, expected_record(desc, ST_OK, 15, 65535),
          key, ctx=15, index=65535)
@@ -687,7 +961,7 @@ def write_dpi_cases(path, sets):
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 
-SECTIONS = ["shake", "ring", "codes", "samplers", "keygen", "kem", "admission"]
+SECTIONS = ["shake", "ring", "codes", "samplers", "keygen", "kem", "admission", "writes"]
 
 
 def main():

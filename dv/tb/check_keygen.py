@@ -7,7 +7,8 @@ import sys
 RESEED_WORDS = 24
 
 
-def shake(data, length):
+def shake(data, domain, first, length):
+    data = bytes([domain]) + data if first else data + bytes([domain])
     return hashlib.shake_256(data).digest(length)
 
 
@@ -15,8 +16,14 @@ def words_to_bytes(words):
     return b"".join(w.to_bytes(8, "little") for w in words)
 
 
-def draw_secret(entropy, first):
-    return [entropy[first + j] ^ entropy[first + 4 + j] for j in range(4)]
+def draw_secret(entropy, first, length):
+    count = (length + 7) // 8
+    words = [entropy[first + j] ^ entropy[first + count + j] for j in range(count)]
+    return words_to_bytes(words)[:length], 2 * count
+
+
+def bits(word, lsb, width):
+    return (word >> lsb) & ((1 << width) - 1)
 
 
 def sample_support(stream, n, threshold, omega):
@@ -60,43 +67,50 @@ def main():
     dom_i = (param[3] >> 16) & 0xFF
     dom_xof = (param[3] >> 32) & 0xFF
     m = (n + 63) // 64
+    first_i, first_xof = bits(param[12], 48, 1), bits(param[12], 49, 1)
+    seed_bytes = bits(param[13], 48, 6)
+    offsets = {"seed_ek": bits(param[13], 0, 16), "s": bits(param[13], 16, 16),
+               "seed_dk": bits(param[14], 0, 16), "sigma": bits(param[14], 16, 16),
+               "seed_kem": bits(param[14], 32, 16)}
+    sizes = {"ek": bits(param[13], 32, 16), "dk": bits(param[14], 48, 16)}
 
-    seed_kem = draw_secret(entropy, RESEED_WORDS)
-    sigma = draw_secret(entropy, RESEED_WORDS + 8)
-    seeds = shake(words_to_bytes(seed_kem) + bytes([dom_i]), 64)
-    seed_dk, seed_ek = seeds[:32], seeds[32:]
+    seed_kem, used = draw_secret(entropy, RESEED_WORDS, seed_bytes)
+    sigma, _ = draw_secret(entropy, RESEED_WORDS + used, seed_bytes)
+    seeds = shake(seed_kem, dom_i, first_i, 2 * seed_bytes)
+    seed_dk, seed_ek = seeds[:seed_bytes], seeds[seed_bytes:]
 
-    stream = shake(seed_dk + bytes([dom_xof]), 3 * 64 * omega)
+    stream = shake(seed_dk, dom_xof, first_xof, 3 * 64 * omega)
     y, x = sample_support(stream, n, threshold, omega)
 
-    h = int.from_bytes(shake(seed_ek + bytes([dom_xof]), 8 * m), "little") & ((1 << n) - 1)
+    h = int.from_bytes(shake(seed_ek, dom_xof, first_xof, 8 * m), "little") & ((1 << n) - 1)
     mask = (1 << n) - 1
     s = sum(1 << i for i in x)
     for p in y:
         s ^= ((h << p) | (h >> (n - p))) & mask
 
-    expected_ek = [int.from_bytes(seed_ek[8 * j:8 * j + 8], "little") for j in range(4)]
-    expected_ek += [(s >> (64 * j)) & ((1 << 64) - 1) for j in range(m)]
-    expected_dk = [int.from_bytes(seed_dk[8 * j:8 * j + 8], "little") for j in range(4)]
-    expected_dk += sigma + seed_kem
+    expected = {"ek": {"seed_ek": seed_ek, "s": s.to_bytes((n + 7) // 8, "little")},
+                "dk": {"seed_dk": seed_dk, "sigma": sigma, "seed_kem": seed_kem}}
+    buffers = {"ek": words_to_bytes(ek), "dk": words_to_bytes(dk)}
 
     errors = 0
-    if len(ek) != len(expected_ek):
-        print(f"ek has {len(ek)} words, expected {len(expected_ek)}")
-        errors += 1
-    for i, (got, want) in enumerate(zip(ek, expected_ek)):
-        if got != want:
+    for buffer, fields in expected.items():
+        if len(buffers[buffer]) < sizes[buffer]:
+            print(f"{buffer} has {len(buffers[buffer])} bytes in the dump, the layout gives "
+                  f"{sizes[buffer]}")
             errors += 1
-            if errors < 10:
-                print(f"ek word {i}: 0x{got:016x}, expected 0x{want:016x}")
-    for i, (got, want) in enumerate(zip(dk, expected_dk)):
-        if got != want:
-            errors += 1
-            print(f"dk word {i} (share xor): 0x{got:016x}, expected 0x{want:016x}")
+            continue
+        for name, want in fields.items():
+            got = buffers[buffer][offsets[name]:offsets[name] + len(want)]
+            if got != want:
+                errors += 1
+                first = next(i for i in range(len(want)) if got[i] != want[i])
+                print(f"{name} differs first at byte {first}: 0x{got[first]:02x}, "
+                      f"expected 0x{want[first]:02x}")
     if errors:
         print(f"FAIL keygen check: {errors} mismatches")
         sys.exit(1)
-    print(f"PASS keygen check: ek of {len(ek)} words and dk recombined match")
+    print(f"PASS keygen check: ek and dk fields of {len(buffers['ek'])} and {len(buffers['dk'])} "
+          f"bytes match")
 
 
 if __name__ == "__main__":

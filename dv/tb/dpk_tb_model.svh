@@ -9,6 +9,7 @@
     input  longint unsigned entropy[],
     output longint unsigned write_addr[],
     output longint unsigned write_data[],
+    output int unsigned     write_strb[],
     output int unsigned     write_count,
     output longint unsigned cpl[2],
     output longint unsigned key_words[8],

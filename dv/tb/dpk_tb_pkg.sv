@@ -10,20 +10,28 @@ package dpk_tb_pkg;
   localparam logic [1:0] RespDecErr = 2'b11;
 
   // buffer lengths in bytes
+  localparam int unsigned DefaultSeedBytes = 32;
+  localparam int unsigned DefaultSaltBytes = 16;
+  localparam int unsigned DkBytes = 96;
+  localparam int unsigned KeyBytes = 32;
+
   function automatic int unsigned words_of(input int unsigned bits);
     return (bits + 63) / 64;
   endfunction
 
+  // buffer sizes of the default layout
   function automatic int unsigned ek_bytes(input int unsigned n);
-    return 32 + 8 * words_of(n);
+    return DefaultSeedBytes + (n + 7) / 8;
   endfunction
 
   function automatic int unsigned ct_bytes(input int unsigned n, input int unsigned l);
-    return 8 * words_of(n) + 8 * words_of(l) + 16;
+    return (n + 7) / 8 + l / 8 + DefaultSaltBytes;
   endfunction
 
-  localparam int unsigned DkBytes = 96;
-  localparam int unsigned KeyBytes = 32;
+  // a buffer's extent in memory, whole words
+  function automatic int unsigned span_of(input int unsigned bytes);
+    return 8 * ((bytes + 7) / 8);
+  endfunction
 
   // parameter block fields
   typedef struct {
@@ -44,7 +52,21 @@ package dpk_tb_pkg;
     byte unsigned dom_j;
     byte unsigned dom_xof;
     logic [GenPolyBytes*8-1:0] gen_poly;
+    logic [3:0][63:0] layout;
   } dpk_tb_param_t;
+
+  // words w12 to w15 of the default layout
+  function automatic logic [3:0][63:0] default_layout(input int unsigned n, input int unsigned l);
+    logic [3:0][63:0] w;
+    int unsigned s_bytes;
+    s_bytes = (n + 7) / 8;
+    w[0] = 64'h0000_4688_0088_0008;
+    w[1] = {3'd0, 5'(DefaultSaltBytes), 2'd0, 6'(DefaultSeedBytes), 16'(ek_bytes(n)),
+            16'(DefaultSeedBytes), 16'd0};
+    w[2] = {16'(DkBytes), 16'(2 * DefaultSeedBytes), 16'(DefaultSeedBytes), 16'd0};
+    w[3] = {16'(ct_bytes(n, l)), 16'(s_bytes + l / 8), 16'(s_bytes), 16'd0};
+    return w;
+  endfunction
 
   function automatic dpk_tb_block_t param_block(input dpk_tb_param_t p);
     dpk_tb_block_t w;
@@ -66,6 +88,7 @@ package dpk_tb_pkg;
     w[3][31:24] = p.dom_j;
     w[3][39:32] = p.dom_xof;
     for (int i = 0; i < 8; i++) w[4+i] = p.gen_poly[64*i+:64];
+    for (int i = 0; i < 4; i++) w[12+i] = p.layout[i];
     return w;
   endfunction
 
@@ -183,6 +206,10 @@ package dpk_tb_pkg;
         else d[8*i+:8] = 8'h00;
       end
       return d;
+    endfunction
+
+    function logic [7:0] read8(longint unsigned addr);
+      return bytes.exists(addr) ? bytes[addr] : 8'h00;
     endfunction
 
     function void write64(longint unsigned addr, logic [63:0] data, logic [7:0] strb = 8'hFF);

@@ -261,6 +261,7 @@
     p.dom_j = words[3][31:24];
     p.dom_xof = words[3][39:32];
     for (int i = 0; i < 8; i++) p.gen_poly[64*i+:64] = words[4+i];
+    for (int i = 0; i < 4; i++) p.layout[i] = words[12+i];
     if (param_block(p) != block) fail({"parameter block encoding disagrees with ", file});
   endtask
 

@@ -34,6 +34,16 @@ def generator(delta):
     return coeffs[:-1]
 
 
+def default_layout(n, l):
+    """Words w12 to w15: fields back to back, 32-byte seeds, a 16-byte salt, domain bytes last."""
+    s_bytes, v_bytes = (n + 7) // 8, l // 8
+    w12 = 0x0000_4688_0088_0008
+    w13 = 0 | 32 << 16 | (32 + s_bytes) << 32 | 32 << 48 | 16 << 56
+    w14 = 0 | 32 << 16 | 64 << 32 | 96 << 48
+    w15 = 0 | s_bytes << 16 | (s_bytes + v_bytes) << 32 | (s_bytes + v_bytes + 16) << 48
+    return [w12, w13, w14, w15]
+
+
 def block(n, omega, omega_r, n1, k, delta, rm_dup, domains):
     l = n1 * 128 * rm_dup
     n_mu = (1 << 24) // n
@@ -50,6 +60,7 @@ def block(n, omega, omega_r, n1, k, delta, rm_dup, domains):
     poly = bytes(generator(delta)).ljust(64, b"\0")
     for i in range(8):
         words[4 + i] = int.from_bytes(poly[8 * i:8 * i + 8], "little")
+    words[12:16] = default_layout(n, l)
     return words
 
 

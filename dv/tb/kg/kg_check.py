@@ -5,7 +5,8 @@ import hashlib
 import sys
 
 
-def shake(data, length):
+def shake(data, domain, first, length):
+    data = bytes([domain]) + data if first else data + bytes([domain])
     return hashlib.shake_256(data).digest(length)
 
 
@@ -13,8 +14,33 @@ def to_bytes(words):
     return b"".join(w.to_bytes(8, "little") for w in words)
 
 
-def secret(entropy, first):
-    return [entropy[first + j] ^ entropy[first + 4 + j] for j in range(4)]
+def field(word, lsb, width):
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+class Layout:
+    """Byte layout of parameter-block words w12 to w15."""
+
+    def __init__(self, param, n):
+        w12, w13, w14, w15 = param[12:16]
+        self.first_i = bool(field(w12, 48, 1))
+        self.first_xof = bool(field(w12, 49, 1))
+        self.seed_bytes = field(w13, 48, 6)
+        self.salt_bytes = field(w13, 56, 5)
+        self.ek_bytes = field(w13, 32, 16)
+        self.dk_bytes = field(w14, 48, 16)
+        self.offsets = {"seed_ek": field(w13, 0, 16), "s": field(w13, 16, 16),
+                        "seed_dk": field(w14, 0, 16), "sigma": field(w14, 16, 16),
+                        "seed_kem": field(w14, 32, 16)}
+        self.s_bytes = (n + 7) // 8
+
+
+def draw(entropy, first, length):
+    """Share 0 xor share 1 of a secret of length bytes, and the words it took."""
+    count = (length + 7) // 8
+    share0 = to_bytes(entropy[first:first + count])
+    share1 = to_bytes(entropy[first + count:first + 2 * count])
+    return bytes(a ^ b for a, b in zip(share0, share1))[:length], 2 * count
 
 
 def fixed_weight_rej(stream, n, threshold, omega):
@@ -32,30 +58,39 @@ def fixed_weight_rej(stream, n, threshold, omega):
 
 
 def keygen(param, entropy):
+    """ek fields and dk fields (shares recombined) of a key generation."""
     n = param[0] & 0xFFFF
     omega = (param[0] >> 16) & 0xFF
     threshold = (param[1] >> 32) & 0xFFFFFF
     dom_i = (param[3] >> 16) & 0xFF
     dom_xof = (param[3] >> 32) & 0xFF
     m = (n + 63) // 64
+    lay = Layout(param, n)
 
-    seed_kem = to_bytes(secret(entropy, 24))
-    sigma = to_bytes(secret(entropy, 32))
-    seeds = shake(seed_kem + bytes([dom_i]), 64)
-    seed_dk, seed_ek = seeds[:32], seeds[32:]
+    seed_kem, used = draw(entropy, 24, lay.seed_bytes)
+    sigma, _ = draw(entropy, 24 + used, lay.seed_bytes)
+    seeds = shake(seed_kem, dom_i, lay.first_i, 2 * lay.seed_bytes)
+    seed_dk, seed_ek = seeds[:lay.seed_bytes], seeds[lay.seed_bytes:]
 
     # take the stream long enough for any rejection run of these sizes
-    y, x = fixed_weight_rej(shake(seed_dk + bytes([dom_xof]), 64 * omega), n, threshold, omega)
+    stream = shake(seed_dk, dom_xof, lay.first_xof, 64 * omega)
+    y, x = fixed_weight_rej(stream, n, threshold, omega)
     mask = (1 << n) - 1
-    h = int.from_bytes(shake(seed_ek + bytes([dom_xof]), 8 * m), "little") & mask
+    h = int.from_bytes(shake(seed_ek, dom_xof, lay.first_xof, 8 * m), "little") & mask
     s = 0
     for shift in y:
         s ^= ((h << shift) | (h >> (n - shift))) & mask
     for bit in x:
         s ^= 1 << bit
-    ek = seed_ek + s.to_bytes(8 * m, "little")
-    dk = seed_dk + sigma + seed_kem
-    return ek, dk
+    ek = {"seed_ek": seed_ek, "s": s.to_bytes(lay.s_bytes, "little")}
+    dk = {"seed_dk": seed_dk, "sigma": sigma, "seed_kem": seed_kem}
+    return lay, ek, dk
+
+
+def compare(lay, buffer, fields):
+    """Names of the fields that differ from the buffer bytes at their offsets."""
+    return [name for name, value in fields.items()
+            if buffer[lay.offsets[name]:lay.offsets[name] + len(value)] != value]
 
 
 def main():
@@ -77,15 +112,13 @@ def main():
 
     failed = 0
     for job in jobs:
-        ek, dk = keygen(job["param"], job["entropy"])
+        lay, ek, dk = keygen(job["param"], job["entropy"])
         errors = []
-        if to_bytes(job["ek"][:4]) != ek[:32]:
-            errors.append("seed_ek")
-        if to_bytes(job["ek"][4:]) != ek[32:]:
-            errors.append("s")
-        for name, lo in (("seed_dk", 0), ("sigma", 32), ("seed_KEM", 64)):
-            if to_bytes(job["dk"])[lo:lo + 32] != dk[lo:lo + 32]:
-                errors.append(name)
+        if len(job["ek"]) * 8 < lay.ek_bytes or len(job["dk"]) * 8 < lay.dk_bytes:
+            errors.append("buffers short in the dump")
+        else:
+            errors += compare(lay, to_bytes(job["ek"]), ek)
+            errors += compare(lay, to_bytes(job["dk"]), dk)
         if errors:
             failed += 1
             print(f"job {job['name']}: {', '.join(errors)} differ")

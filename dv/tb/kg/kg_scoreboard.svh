@@ -21,9 +21,14 @@
     dpk_tb_block_t desc;
     dpk_tb_block_t param;
     int unsigned n;
+    int unsigned ek_len;
+    int unsigned dk_len;
     longint unsigned ek;
     longint unsigned dk0;
     longint unsigned dk1;
+    int unsigned ek_fill;
+    int unsigned dk0_fill;
+    int unsigned dk1_fill;
     longint unsigned cpl_addr;
     longint unsigned posted;
   } kg_job_t;
@@ -42,6 +47,8 @@
   int unsigned kg_jobs_checked = 0;
   int unsigned kg_jobs_expected = 0;
   int unsigned kg_fill = 0;
+  // compare the bytes the model leaves alone with their prefill as well
+  bit kg_check_gaps = 1'b0;
 
   // parameter sets, each checked against the values it must hold
   task automatic kg_load(input string set, input int unsigned n, input int unsigned omega,
@@ -53,7 +60,7 @@
     if (p.n != n || p.omega != omega || p.omega_r != omega_r || p.n1 != n1 || p.k != k
         || p.delta != delta || p.rm_dup != rm_dup || p.l != n1 * 128 * rm_dup
         || p.n_mu != (1 << 24) / n || p.threshold != p.n_mu * n || p.field_poly != 'h1D
-        || p.gen_poly[7:0] == 0)
+        || p.gen_poly[7:0] == 0 || p.layout != default_layout(n, p.l))
       fail({set, ".hex does not hold the expected parameter set"});
     kg_param[set] = p;
     kg_param_block[set] = block;
@@ -74,11 +81,19 @@
     kg_read_ranges.push_back('{fw_desc_base[ctx], fw_desc_base[ctx] + 128 * size, 0});
   endtask
 
-  function automatic void kg_prefill(longint unsigned addr, int unsigned bytes);
-    for (int unsigned i = 0; i < bytes / 8; i++) begin
-      u_mem.store.write64(addr + 8 * i, mix64(64'hF111_0000_0000_0000 + 64'(kg_fill)));
+  function automatic logic [63:0] kg_fill_word(int unsigned index);
+    return mix64(64'hF111_0000_0000_0000 + 64'(index));
+  endfunction
+
+  // whole words over the buffer, the first fill index returned
+  function automatic int unsigned kg_prefill(longint unsigned addr, int unsigned bytes);
+    int unsigned first;
+    first = kg_fill;
+    for (int unsigned i = 0; i < span_of(bytes) / 8; i++) begin
+      u_mem.store.write64(addr + 8 * i, kg_fill_word(kg_fill));
       kg_fill++;
     end
+    return first;
   endfunction
 
   // descriptor for one lane, buffers prefilled so that a missing write shows
@@ -93,6 +108,8 @@
     job.set = set;
     job.param = kg_param_block[set];
     job.n = kg_param[set].n;
+    job.ek_len = job.param[13][47:32];
+    job.dk_len = job.param[14][63:48];
     job.ek = region(ctx) + KgOffEk + KgEkStride * buffer + ek_shift;
     job.dk0 = region(ctx) + KgOffDk0 + KgDkStride * buffer;
     job.dk1 = region(ctx) + KgOffDk1 + KgDkStride * buffer;
@@ -114,16 +131,14 @@
   task automatic kg_post(input int unsigned ctx, input string set, output kg_job_t job,
                          input bit ring = 1'b1, input longint unsigned ek_shift = 0);
     int unsigned slot;
-    int unsigned ek_len;
     job = kg_make(ctx, fw_desc_tail[ctx], set, ek_shift);
-    ek_len = ek_bytes(job.n);
     u_mem.store.write_block(job.desc[1], job.param);
-    kg_prefill(job.ek, ek_len);
-    kg_prefill(job.dk0, DkBytes);
-    kg_prefill(job.dk1, DkBytes);
-    kg_write_ranges.push_back('{job.ek, job.ek + ek_len, 0});
-    kg_write_ranges.push_back('{job.dk0, job.dk0 + DkBytes, 0});
-    kg_write_ranges.push_back('{job.dk1, job.dk1 + DkBytes, 1});
+    job.ek_fill = kg_prefill(job.ek, job.ek_len);
+    job.dk0_fill = kg_prefill(job.dk0, job.dk_len);
+    job.dk1_fill = kg_prefill(job.dk1, job.dk_len);
+    kg_write_ranges.push_back('{job.ek, job.ek + span_of(job.ek_len), 0});
+    kg_write_ranges.push_back('{job.dk0, job.dk0 + span_of(job.dk_len), 0});
+    kg_write_ranges.push_back('{job.dk1, job.dk1 + span_of(job.dk_len), 1});
     kg_read_ranges.push_back('{job.desc[1], job.desc[1] + 128, 0});
     post(ctx, job.desc, slot, ring);
     if (slot != job.slot) fail("descriptor slot bookkeeping");
@@ -171,7 +186,8 @@
     kg_jobs_checked++;
   endtask
 
-  // outputs against the reference model
+  // outputs against the reference model, every byte of the buffers: the model's value where it
+  // writes, the prefill everywhere else
   task automatic kg_score(input kg_job_t job, input dpk_tb_cpl_t cpl, input kg_record_t rec);
 `ifdef DPK_MODEL
     longint unsigned desc_words[16];
@@ -181,13 +197,20 @@
     longint unsigned entropy[];
     longint unsigned write_addr[];
     longint unsigned write_data[];
+    int unsigned write_strb[];
     longint unsigned cpl_words[2];
     longint unsigned key_words[8];
     int unsigned write_count;
     int unsigned key_count;
-    int unsigned ek_len;
-    int unsigned ek_seen;
-    int unsigned dk_seen;
+    int unsigned ek_span;
+    int unsigned dk_span;
+    int unsigned seed_bytes;
+    int unsigned draw_words;
+    int unsigned errors;
+    logic [7:0] ek_model[];
+    logic [7:0] dk_model[];
+    bit ek_set[];
+    bit dk_set[];
     int result;
     foreach (desc_words[i]) desc_words[i] = job.desc[i];
     foreach (param_words[i]) param_words[i] = job.param[i];
@@ -197,11 +220,12 @@
     foreach (entropy[i]) entropy[i] = kg_entropy[rec.entropy_start + i];
     write_addr = new[4096];
     write_data = new[4096];
+    write_strb = new[4096];
     dpk_model_setup(job.slot, 32'(region(job.ctx)), 32'(region(job.ctx) + RegionBytes),
                     kg_entropy_cutoff);
     result = dpk_model_run_job(job.ctx, desc_words, param_words, image_addr, image_data, entropy,
-                               write_addr, write_data, write_count, cpl_words, key_words,
-                               key_count);
+                               write_addr, write_data, write_strb, write_count, cpl_words,
+                               key_words, key_count);
     if (result != 0) begin
       fail($sformatf("reference model returned %0d on %0d entropy words", result, entropy.size()));
       return;
@@ -212,49 +236,115 @@
       fail($sformatf("record word 1 is 0x%016h, model 0x%016h", cpl.w1, cpl_words[1]));
     if (key_count != 0) fail("model delivered a key for key generation");
 
-    ek_len = ek_bytes(job.n);
-    ek_seen = 0;
-    dk_seen = 0;
+    ek_span = span_of(job.ek_len);
+    dk_span = span_of(job.dk_len);
+    ek_model = new[ek_span];
+    dk_model = new[dk_span];
+    ek_set = new[ek_span];
+    dk_set = new[dk_span];
     for (int unsigned i = 0; i < write_count; i++) begin
       longint unsigned addr;
-      logic [63:0] share0;
-      logic [63:0] share1;
-      logic [63:0] value;
-      logic [63:0] drawn;
-      longint unsigned word;
       addr = write_addr[i];
-      if (addr >= job.ek && addr < job.ek + ek_len) begin
-        value = u_mem.store.read64(addr);
-        if (value != write_data[i])
-          fail($sformatf("ek word %0d is 0x%016h, model 0x%016h", (addr - job.ek) / 8, value,
-                         write_data[i]));
-        ek_seen++;
-      end else if (addr >= job.dk0 && addr < job.dk0 + DkBytes) begin
-        share0 = u_mem.store.read64(addr);
-        share1 = u_mem.store.read64(job.dk1 + (addr - job.dk0));
-        value = share0 ^ share1;
-        if (value != write_data[i])
-          fail($sformatf("dk word %0d recombines to 0x%016h, model 0x%016h", (addr - job.dk0) / 8,
-                         value, write_data[i]));
-        word = (addr - job.dk0) / 8;
-        if (word >= 4 && entropy.size() >= 40) begin
-          drawn = word < 8 ? entropy[32 + word - 4] ^ entropy[36 + word - 4]
-                           : entropy[24 + word - 8] ^ entropy[28 + word - 8];
-          if (value != drawn)
-            fail($sformatf("dk word %0d recombines to 0x%016h, entropy draw 0x%016h", word, value,
-                           drawn));
+      for (int b = 0; b < 8; b++) begin
+        if (!write_strb[i][b]) continue;
+        if (addr >= job.ek && addr + b < job.ek + ek_span) begin
+          ek_model[addr+b-job.ek] = write_data[i][8*b+:8];
+          ek_set[addr+b-job.ek] = 1'b1;
+        end else if (addr >= job.dk0 && addr + b < job.dk0 + dk_span) begin
+          dk_model[addr+b-job.dk0] = write_data[i][8*b+:8];
+          dk_set[addr+b-job.dk0] = 1'b1;
+        end else begin
+          fail($sformatf("model wrote 0x%08h outside the job's buffers", addr + b));
         end
-        if (share0 == share1 || share0 == value || share1 == value)
-          fail($sformatf("dk word %0d written unmasked (0x%016h, 0x%016h)", (addr - job.dk0) / 8,
-                         share0, share1));
-        dk_seen++;
-      end else begin
-        fail($sformatf("model wrote 0x%08h outside the job's buffers", addr));
       end
     end
-    if (ek_seen != ek_len / 8 || dk_seen != DkBytes / 8)
-      fail($sformatf("model gave %0d ek and %0d dk words, expected %0d and %0d", ek_seen, dk_seen,
-                     ek_len / 8, DkBytes / 8));
+
+    begin
+      int unsigned ek_count;
+      int unsigned dk_count;
+      ek_count = 0;
+      dk_count = 0;
+      foreach (ek_set[a]) ek_count += ek_set[a];
+      foreach (dk_set[a]) dk_count += dk_set[a];
+      if (ek_count != job.param[13][53:48] + (job.n + 7) / 8 || dk_count != 3 * job.param[13][53:48])
+        fail($sformatf("model gave %0d ek and %0d dk bytes for the fields", ek_count, dk_count));
+    end
+
+    // ek, the first few differing bytes reported
+    errors = 0;
+    for (int unsigned a = 0; a < ek_span; a++) begin
+      logic [7:0] got;
+      logic [7:0] want;
+      logic [63:0] fill;
+      fill = kg_fill_word(job.ek_fill + a / 8);
+      got = u_mem.store.read8(job.ek + a);
+      want = ek_set[a] ? ek_model[a] : fill[8*(a%8)+:8];
+      if (got !== want && (ek_set[a] || kg_check_gaps)) begin
+        errors++;
+        if (errors <= 4)
+          fail($sformatf("ek byte %0d is 0x%02h, %s 0x%02h", a, got,
+                         ek_set[a] ? "model" : "untouched fill", want));
+      end
+    end
+    if (errors > 4) fail($sformatf("%0d ek bytes differ in all", errors));
+
+    // dk, recombined where the model writes, each share its own fill elsewhere
+    errors = 0;
+    for (int unsigned a = 0; a < dk_span; a++) begin
+      logic [7:0] share0;
+      logic [7:0] share1;
+      logic [63:0] fill0;
+      logic [63:0] fill1;
+      fill0 = kg_fill_word(job.dk0_fill + a / 8);
+      fill1 = kg_fill_word(job.dk1_fill + a / 8);
+      share0 = u_mem.store.read8(job.dk0 + a);
+      share1 = u_mem.store.read8(job.dk1 + a);
+      if (dk_set[a] ? (share0 ^ share1) !== dk_model[a]
+                    : kg_check_gaps && (share0 !== fill0[8*(a%8)+:8]
+                                        || share1 !== fill1[8*(a%8)+:8])) begin
+        errors++;
+        if (errors <= 4)
+          fail($sformatf("dk byte %0d shares 0x%02h 0x%02h, %s", a, share0, share1,
+                         dk_set[a] ? $sformatf("model 0x%02h recombined", dk_model[a])
+                                   : "expected untouched fill"));
+      end
+    end
+    if (errors > 4) fail($sformatf("%0d dk bytes differ in all", errors));
+
+    // seed_KEM and sigma recombine to the entropy draws, each share written masked
+    seed_bytes = job.param[13][53:48];
+    draw_words = (seed_bytes + 7) / 8;
+    if (entropy.size() >= 24 + 4 * draw_words) begin
+      for (int unsigned j = 0; j < seed_bytes; j++) begin
+        logic [63:0] kem_word;
+        logic [63:0] sigma_word;
+        longint unsigned kem_at;
+        longint unsigned sigma_at;
+        kem_word = entropy[24 + j / 8] ^ entropy[24 + draw_words + j / 8];
+        sigma_word = entropy[24 + 2 * draw_words + j / 8] ^ entropy[24 + 3 * draw_words + j / 8];
+        kem_at = job.param[14][47:32] + j;
+        sigma_at = job.param[14][31:16] + j;
+        if ((u_mem.store.read8(job.dk0 + kem_at) ^ u_mem.store.read8(job.dk1 + kem_at))
+            != kem_word[8*(j%8)+:8])
+          fail($sformatf("seed_KEM byte %0d does not recombine to the entropy draw", j));
+        if ((u_mem.store.read8(job.dk0 + sigma_at) ^ u_mem.store.read8(job.dk1 + sigma_at))
+            != sigma_word[8*(j%8)+:8])
+          fail($sformatf("sigma byte %0d does not recombine to the entropy draw", j));
+      end
+    end else fail($sformatf("%0d entropy words, the draws need %0d", entropy.size(),
+                            24 + 4 * draw_words));
+    for (int unsigned w = 0; w < dk_span / 8; w++) begin
+      logic [63:0] share0;
+      logic [63:0] share1;
+      bit full;
+      full = 1'b1;
+      for (int b = 0; b < 8; b++) full &= dk_set[8*w+b];
+      if (!full) continue;
+      share0 = u_mem.store.read64(job.dk0 + 8 * w);
+      share1 = u_mem.store.read64(job.dk1 + 8 * w);
+      if (share0 == share1 || share0 == (share0 ^ share1) || share1 == (share0 ^ share1))
+        fail($sformatf("dk word %0d written unmasked (0x%016h, 0x%016h)", w, share0, share1));
+    end
 `else
     fail("built without the reference model, outputs cannot be checked");
 `endif
@@ -274,9 +364,9 @@
     for (int i = 0; i < 16; i++) $fwrite(kg_dump_fd, "param %016h\n", job.param[i]);
     for (int unsigned i = rec.entropy_start; i < rec.entropy_end; i++)
       $fwrite(kg_dump_fd, "entropy %016h\n", kg_entropy[i]);
-    for (int unsigned i = 0; i < ek_bytes(job.n) / 8; i++)
+    for (int unsigned i = 0; i < span_of(job.ek_len) / 8; i++)
       $fwrite(kg_dump_fd, "ek %016h\n", u_mem.store.read64(job.ek + 8 * i));
-    for (int i = 0; i < DkBytes / 8; i++)
+    for (int unsigned i = 0; i < span_of(job.dk_len) / 8; i++)
       $fwrite(kg_dump_fd, "dk %016h %016h\n", u_mem.store.read64(job.dk0 + 8 * i),
               u_mem.store.read64(job.dk1 + 8 * i));
     $fflush(kg_dump_fd);

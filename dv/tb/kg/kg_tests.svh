@@ -291,7 +291,7 @@
         // slow write acceptance keeps the first output burst in flight
         u_mem.cfg.w_ready_pct = 30;
         while (!(m_axi_awvalid && m_axi_awready && m_axi_awaddr >= job.ek
-                 && m_axi_awaddr < job.dk1 + DkBytes && m_axi_awlen >= 7))
+                 && m_axi_awaddr < job.dk1 + job.dk_len && m_axi_awlen >= 7))
           @(posedge clk);
       end
       kg_raise_alarm(raised, seen);
@@ -419,7 +419,7 @@
         fail($sformatf("job took %0d entropy words, expected 40", rec.entropy_end - rec.entropy_start));
     end
 
-    for (int unsigned i = 0; i < ek_bytes(jobs[0].n) / 8; i++) begin
+    for (int unsigned i = 0; i < span_of(jobs[0].ek_len) / 8; i++) begin
       ek_word = u_mem.store.read64(jobs[0].ek + 8 * i);
       if (u_mem.store.read64(jobs[1].ek + 8 * i) != ek_word)
         fail($sformatf("ek word %0d changed with the mask words", i));

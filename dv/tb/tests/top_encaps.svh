@@ -4,8 +4,6 @@
     int unsigned slot;
     int unsigned entropy_used;
     int unsigned entropy_mark;
-    int unsigned m;
-    int unsigned lw;
     int unsigned words;
     logic [63:0] keygen_result[$];
     logic [255:0] key_mem;
@@ -19,13 +17,11 @@
     ctx_open(ctx, 8, 8);
     u_mem.cfg.backpressure(80);
     u_key.cfg.ready_pct = 40;
-    m = words_of(param_hqc1.n);
-    lw = param_hqc1.l / 64;
     keygen_job(ctx, 0, 32'hEE00_0001, StOk, keygen_result, entropy_used);
 
     d = job_desc(ctx, OpEncaps, 32'hEE00_0002);
     d.flags = desc_flags(0, 1'b0, 1'b1, 1'b1);
-    words = ct_bytes(param_hqc1.n, param_hqc1.l) / 8;
+    words = span_of(ct_bytes(param_hqc1.n, param_hqc1.l)) / 8;
     u_mem.store.forget(d.addr[4], 8 * words);
     u_mem.store.forget(d.addr[5], KeyBytes);
     u_mem.store.forget(d.addr[6], KeyBytes);
@@ -37,15 +33,19 @@
     expect_cpl(cpl, ctx, d.tag, StOk, OpEncaps, slot, "encaps");
 
     // ciphertext and key buffers in full, salt from the public draw after m
-    if (!range_written(d.addr[4], 8 * words)) fail("ciphertext not written in full");
+    if (!range_written(d.addr[4], ct_bytes(param_hqc1.n, param_hqc1.l)))
+      fail("ciphertext not written in full");
     if (!range_written(d.addr[5], KeyBytes) || !range_written(d.addr[6], KeyBytes))
       fail("K shares not written in full");
-    if ((u_mem.store.read64(d.addr[4] + 8 * (m - 1)) >> (param_hqc1.n % 64)) != 0)
+    if ((u_mem.store.read8(d.addr[4] + (param_hqc1.n + 7) / 8 - 1) >> (param_hqc1.n % 8)) != 0)
       fail("u has bits at or above n");
     if (u_entropy.cfg.taken.size() >= entropy_mark + 30) begin
-      for (int j = 0; j < 2; j++) begin
-        if (u_mem.store.read64(d.addr[4] + 8 * (m + lw + j)) != u_entropy.cfg.taken[entropy_mark + 28 + j])
-          fail($sformatf("salt word %0d is not entropy word %0d", j, 28 + j));
+      for (int j = 0; j < DefaultSaltBytes; j++) begin
+        logic [63:0] drawn;
+        drawn = u_entropy.cfg.taken[entropy_mark + 28 + j / 8];
+        if (u_mem.store.read8(d.addr[4] + (param_hqc1.n + 7) / 8 + param_hqc1.l / 8 + j)
+            != drawn[8*(j%8)+:8])
+          fail($sformatf("salt byte %0d is not byte %0d of entropy word %0d", j, j % 8, 28 + j / 8));
       end
     end else fail("encaps took too few entropy words");
 
@@ -68,6 +68,6 @@
 
 `ifdef DPK_MODEL
     check_against_model(ctx, desc_block(d), param_block(param_hqc1), entropy_mark, cpl, d.addr[1],
-                        ek_bytes(param_hqc1.n) / 8);
+                        span_of(ek_bytes(param_hqc1.n)) / 8);
 `endif
   endtask

@@ -145,8 +145,8 @@
   task automatic test_param_err();
     param_case_t cases[$];
     param_case_t c;
-    int unsigned reserved_word[9] = '{0, 1, 1, 2, 3, 12, 13, 14, 15};
-    int unsigned reserved_bit[9] = '{48, 24, 56, 40, 63, 0, 9, 33, 62};
+    int unsigned reserved_word[9] = '{0, 1, 1, 2, 3, 12, 12, 13, 13};
+    int unsigned reserved_bit[9] = '{48, 24, 56, 40, 63, 50, 63, 54, 61};
     int unsigned ctx;
     ctx = 2;
     load_cases();
@@ -341,16 +341,16 @@
       case (opcode)
         OpKeygen: begin
           words = '{2, 3, 4};
-          lengths = '{ek_bytes(n), DkBytes, DkBytes};
+          lengths = '{span_of(ek_bytes(n)), DkBytes, DkBytes};
         end
         OpEncaps: begin
           words = '{2, 5, 6, 7};
-          lengths = '{ek_bytes(n), ct_bytes(n, param_hqc1.l), KeyBytes, KeyBytes};
+          lengths = '{span_of(ek_bytes(n)), span_of(ct_bytes(n, param_hqc1.l)), KeyBytes, KeyBytes};
         end
         default: begin
           words = '{2, 3, 4, 5, 6, 7};
-          lengths = '{ek_bytes(n), DkBytes, DkBytes, ct_bytes(n, param_hqc1.l), KeyBytes,
-                      KeyBytes};
+          lengths = '{span_of(ek_bytes(n)), DkBytes, DkBytes, span_of(ct_bytes(n, param_hqc1.l)),
+                      KeyBytes, KeyBytes};
         end
       endcase
       foreach (words[j]) begin

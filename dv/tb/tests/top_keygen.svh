@@ -84,7 +84,8 @@
       longint unsigned hi;
       b = u_mem.store.bursts[i];
       hi = b.addr + 8 * b.beats;
-      if (b.write && !((b.addr >= ek && hi <= ek + ek_len) || (b.addr >= dk0 && hi <= dk0 + DkBytes)
+      if (b.write && !((b.addr >= ek && hi <= ek + span_of(ek_len))
+                       || (b.addr >= dk0 && hi <= dk0 + DkBytes)
                        || (b.addr >= dk1 && hi <= dk1 + DkBytes)
                        || (b.addr >= fw_cpl_base[ctx] && hi <= fw_cpl_base[ctx] + 16 * 8)))
         fail($sformatf("keygen wrote %0d beats at 0x%08h", b.beats, b.addr));
@@ -139,7 +140,7 @@
       for (int i = 0; i < 16; i++) $fwrite(fd, "param %016h\n", pb[i]);
       for (int unsigned i = entropy_mark; i < u_entropy.cfg.taken.size(); i++)
         $fwrite(fd, "entropy %016h\n", u_entropy.cfg.taken[i]);
-      for (int unsigned i = 0; i < ek_len / 8; i++)
+      for (int unsigned i = 0; i < span_of(ek_len) / 8; i++)
         $fwrite(fd, "ek %016h\n", u_mem.store.read64(ek + 8 * i));
       for (int i = 0; i < 12; i++) $fwrite(fd, "dk %016h %016h\n", share0[i], share1[i]);
       $fclose(fd);
@@ -163,11 +164,15 @@
     longint unsigned entropy[];
     longint unsigned write_addr[];
     longint unsigned write_data[];
+    int unsigned write_strb[];
     longint unsigned cpl_words[2];
     longint unsigned key_words[8];
+    longint unsigned dk_span;
     int unsigned write_count;
     int unsigned key_count;
+    int unsigned bytes_compared;
     int status;
+    dk_span = span_of(param[14][63:48]);
     foreach (desc_words[i]) desc_words[i] = desc[i];
     foreach (param_words[i]) param_words[i] = param[i];
     image_addr = new[image_words];
@@ -180,9 +185,10 @@
     foreach (entropy[i]) entropy[i] = u_entropy.cfg.taken[entropy_mark + i];
     write_addr = new[4096];
     write_data = new[4096];
+    write_strb = new[4096];
     status = dpk_model_run_job(ctx, desc_words, param_words, image_addr, image_data, entropy,
-                               write_addr, write_data, write_count, cpl_words, key_words,
-                               key_count);
+                               write_addr, write_data, write_strb, write_count, cpl_words,
+                               key_words, key_count);
     if (status != 0) fail($sformatf("reference model returned %0d", status));
     if (write_count == 0) fail("reference model predicted no memory writes");
     if (key_count != u_key.cfg.beats.size())
@@ -198,19 +204,25 @@
       fail("key port shares do not recombine to the model's key");
     if (cpl_words[0] != cpl.w0 || cpl_words[1][63:32] != cpl.w1[63:32])
       fail("completion record differs from the model");
+    bytes_compared = 0;
     for (int unsigned i = 0; i < write_count; i++) begin
       logic [63:0] got;
       longint unsigned addr;
       addr = write_addr[i];
       got = u_mem.store.read64(addr);
-      if (addr >= desc[3] && addr < desc[3] + DkBytes)
+      if (addr >= desc[3] && addr < desc[3] + dk_span)
         got = got ^ u_mem.store.read64(desc[4] + (addr - desc[3]));
       if (desc[6] != 0 && addr >= desc[6] && addr < desc[6] + KeyBytes)
         got = got ^ u_mem.store.read64(desc[7] + (addr - desc[6]));
-      if (got != write_data[i])
-        fail($sformatf("word at 0x%08h is 0x%016h, model 0x%016h", addr, got, write_data[i]));
+      for (int b = 0; b < 8; b++) begin
+        if (!write_strb[i][b]) continue;
+        bytes_compared++;
+        if (got[8*b+:8] != write_data[i][8*b+:8])
+          fail($sformatf("byte at 0x%08h is 0x%02h, model 0x%02h", addr + b, got[8*b+:8],
+                         write_data[i][8*b+:8]));
+      end
     end
-    $display("model: %0d words compared", write_count);
+    $display("model: %0d words, %0d bytes compared", write_count, bytes_compared);
   endtask
 `endif
 
@@ -300,7 +312,8 @@
     if (!range_written(d.addr[1], ek_len)) fail("ek buffer not written in full");
     if (!range_written(d.addr[2], DkBytes) || !range_written(d.addr[3], DkBytes))
       fail("dk buffers not written in full");
-    for (int unsigned i = 0; i < ek_len / 8; i++) result.push_back(u_mem.store.read64(d.addr[1] + 8 * i));
+    for (int unsigned i = 0; i < span_of(ek_len) / 8; i++)
+      result.push_back(u_mem.store.read64(d.addr[1] + 8 * i));
     for (int unsigned i = 0; i < 12; i++)
       result.push_back(u_mem.store.read64(d.addr[2] + 8 * i) ^ u_mem.store.read64(d.addr[3] + 8 * i));
   endtask
@@ -419,7 +432,7 @@
     cpl = cpl_decode(u_mem.store.read64(old_cpl), u_mem.store.read64(old_cpl + 8));
     expect_cpl(cpl, ctx, 32'h5A00_0002, StOk, OpKeygen, slot, "keygen with registers changed");
     result.delete();
-    for (int unsigned i = 0; i < ek_bytes(param_hqc1.n) / 8; i++)
+    for (int unsigned i = 0; i < span_of(ek_bytes(param_hqc1.n)) / 8; i++)
       result.push_back(u_mem.store.read64(d.addr[1] + 8 * i));
     foreach (result[i]) begin
       if (result[i] !== reference[i]) begin
