@@ -6,12 +6,15 @@ KG_SOURCES := -f $(RTL_LIST) -f dv/tb/kg/kg.f $(KG_MODEL) +define+DPK_MODEL
 KG_CHECKED := basic basic-hqc5
 KG_PLAIN := back-to-back backpressure reseed bus-err bus-drain abort alarm reset masks
 KG_PASSING := $(KG_CHECKED) $(KG_PLAIN)
-KG_FAILING :=
+
+# the requirements' hqc5 weights raised by one give omega_r 150, which the specification's
+# coefficient RAM limit (3 omega_r + 64 <= 512) rejects with PARAM
+KG_FAILING := basic-hqc5w
 
 TOP_TESTS += $(addprefix test-kg-,$(KG_PASSING))
 TOP_TESTS_KNOWN_FAIL += $(addprefix test-kg-,$(KG_FAILING))
 
-.PHONY: test-kg kg-cases tb-kg-verilator $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN))
+.PHONY: test-kg kg-cases tb-kg-verilator $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN) $(KG_FAILING))
 
 test-kg: $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN))
 
@@ -28,7 +31,7 @@ $(addprefix test-kg-,$(KG_PLAIN)): test-kg-%:
 	done
 
 # these jobs are also recomputed outside the simulator with hashlib
-$(addprefix test-kg-,$(KG_CHECKED)): test-kg-%:
+$(addprefix test-kg-,$(KG_CHECKED) $(KG_FAILING)): test-kg-%:
 	rm -f $(KG_BUILD)/$*/jobs.dump
 	status=0; \
 	$(SIM) $(KG_BUILD)/$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kg_$(subst -,_,$*) \

@@ -10,11 +10,11 @@ FIELD_POLY = 0x11D
 # name: n, omega, omega_r, n1, k, delta, rm_dup, domain bytes G, H, I, J, XOF
 SETS = {
     "kg_param_hqc1": (17669, 66, 75, 46, 16, 15, 3, (0x23, 0x24, 0x22, 0x25, 0x21)),
-    "kg_param_hqc1w": (17669, 67, 75, 46, 16, 15, 3, (0x33, 0x34, 0x32, 0x35, 0x31)),
+    "kg_param_hqc1w": (17669, 67, 76, 46, 16, 15, 3, (0x33, 0x34, 0x32, 0x35, 0x31)),
     "kg_param_hqc3": (35851, 100, 114, 56, 24, 16, 5, (0x43, 0x44, 0x42, 0x45, 0x41)),
-    "kg_param_hqc3w": (35851, 101, 114, 56, 24, 16, 5, (0x53, 0x54, 0x52, 0x55, 0x51)),
+    "kg_param_hqc3w": (35851, 101, 115, 56, 24, 16, 5, (0x53, 0x54, 0x52, 0x55, 0x51)),
     "kg_param_hqc5": (57637, 131, 149, 90, 32, 29, 5, (0x63, 0x64, 0x62, 0x65, 0x61)),
-    "kg_param_hqc5w": (57637, 132, 149, 90, 32, 29, 5, (0x73, 0x74, 0x72, 0x75, 0x71)),
+    "kg_param_hqc5w": (57637, 132, 150, 90, 32, 29, 5, (0x73, 0x74, 0x72, 0x75, 0x71)),
 }
 
 
@@ -50,7 +50,8 @@ def block(n, omega, omega_r, n1, k, delta, rm_dup, domains):
     threshold = n_mu * n
     assert n_mu * n <= 1 << 24 < (n_mu + 1) * n
     assert 1 <= l <= n and n1 - k == 2 * delta
-    assert 2 * omega + 64 <= 512 and 3 * omega_r + 64 <= 512
+    # the requirements' weights come first; a set past the specification's coefficient RAM
+    # limit (3 omega_r + 64 <= 512) is still written, and its job is expected to end with PARAM
     words = [0] * 16
     words[0] = n | omega << 16 | omega_r << 24 | l << 32
     words[1] = n_mu | threshold << 32

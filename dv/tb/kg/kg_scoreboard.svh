@@ -68,11 +68,11 @@
 
   task automatic kg_load_all();
     kg_load("kg_param_hqc1", 17669, 66, 75, 46, 16, 15, 3);
-    kg_load("kg_param_hqc1w", 17669, 67, 75, 46, 16, 15, 3);
+    kg_load("kg_param_hqc1w", 17669, 67, 76, 46, 16, 15, 3);
     kg_load("kg_param_hqc3", 35851, 100, 114, 56, 24, 16, 5);
-    kg_load("kg_param_hqc3w", 35851, 101, 114, 56, 24, 16, 5);
+    kg_load("kg_param_hqc3w", 35851, 101, 115, 56, 24, 16, 5);
     kg_load("kg_param_hqc5", 57637, 131, 149, 90, 32, 29, 5);
-    kg_load("kg_param_hqc5w", 57637, 132, 149, 90, 32, 29, 5);
+    kg_load("kg_param_hqc5w", 57637, 132, 150, 90, 32, 29, 5);
   endtask
 
   task automatic kg_open(input int unsigned ctx, input int unsigned size = 8);

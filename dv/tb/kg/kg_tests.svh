@@ -17,20 +17,25 @@
     reg_expect(ctx_reg(ctx, CtxIrq), 32'h1, 32'h3, {what, ", IRQ"});
   endtask
 
-  // one job per parameter set, the two largest sets in a target of their own
-  task automatic test_kg_basic(input bit largest);
+  // one job per parameter set, the two largest sets in targets of their own
+  task automatic test_kg_basic(input int unsigned group);
     string sets[$];
     kg_job_t job;
     kg_record_t rec;
     int unsigned ctx;
+    bit largest;
     kg_load_all();
-    if (largest) sets = '{"kg_param_hqc5", "kg_param_hqc5w"};
-    else sets = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w"};
+    largest = group != 0;
+    case (group)
+      0: sets = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w"};
+      1: sets = '{"kg_param_hqc5"};
+      default: sets = '{"kg_param_hqc5w"};
+    endcase
     cycle_budget = 100000 + sets.size() * KgJobBudget;
     kg_jobs_expected = sets.size();
     kg_sweep_sampling = 1'b1;
     foreach (sets[i]) begin
-      ctx = largest ? 14 + i : 3 * i;
+      ctx = largest ? 13 + group : 3 * i;
       kg_open(ctx);
       kg_post(ctx, sets[i], job);
       kg_collect(job, StOk, KgJobBudget, rec);
@@ -440,3 +445,4 @@
     if (share_changes != 4)
       fail($sformatf("%0d of 4 seed_dk share words changed with the mask words", share_changes));
   endtask
+
