@@ -87,6 +87,7 @@ module tb_dpk_top;
   `include "tests/top_reset.svh"
   `include "tests/top_keygen.svh"
   `include "tests/top_encaps.svh"
+  `include "tests/top_layout.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -119,6 +120,7 @@ module tb_dpk_top;
       "top_encaps": test_encaps();
       "top_alarm_record": test_alarm_record(1'b0);
       "top_alarm_response": test_alarm_record(1'b1);
+      "top_param_layout": test_param_layout();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

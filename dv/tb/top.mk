@@ -24,11 +24,13 @@ TOP_TESTS += test-top-snapshot
 TOP_TESTS += test-top-keygen-model
 TOP_TESTS += test-top-alarm-record
 TOP_TESTS += test-top-alarm-response
+TOP_TESTS += test-top-param-layout
 
-# a keygen with HIDING ends OK at once with no entropy drawn and neither ek nor dk written
+# hiding is not built yet, a keygen with HIDING ends with DESC, no entropy drawn and neither ek nor
+# dk written
 TOP_TESTS_KNOWN_FAIL += test-top-keygen-hiding
 
-# encapsulation is not built yet, the job ends OK with no entropy drawn and no outputs
+# encapsulation is not built yet, the job ends with DESC, no entropy drawn and no outputs
 TOP_TESTS_KNOWN_FAIL += test-top-encaps
 
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))

@@ -11,6 +11,11 @@ KG_PASSING := $(KG_CHECKED) $(KG_PLAIN)
 # coefficient RAM limit (3 omega_r + 64 <= 512) rejects with PARAM
 KG_FAILING := basic-hqc5w
 
+# the datapath still writes the fixed word layout: at the default layout the last word of s is
+# written with every strobe set, over the 7 bytes past the ek buffer, and at the stress layout
+# every field lands at its old word offset
+KG_FAILING += layout
+
 TOP_TESTS += $(addprefix test-kg-,$(KG_PASSING))
 TOP_TESTS_KNOWN_FAIL += $(addprefix test-kg-,$(KG_FAILING))
 

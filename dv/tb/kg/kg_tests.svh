@@ -446,3 +446,45 @@
       fail($sformatf("%0d of 4 seed_dk share words changed with the mask words", share_changes));
   endtask
 
+  // seeds of 21 bytes and a salt of 11, every field at an odd offset and ending inside a word,
+  // fields in another order than the default, every domain byte first
+  function automatic logic [3:0][63:0] kg_stress_layout(input int unsigned n, input int unsigned l);
+    logic [3:0][63:0] w;
+    int unsigned s;
+    int unsigned v;
+    s = (n + 7) / 8;
+    v = l / 8;
+    w[0] = {14'd0, 1'b1, 1'b1, 16'hA063, 16'h8042, 16'h8001};
+    w[1] = {3'd0, 5'd11, 2'd0, 6'd21, 16'(s + 31), 16'd3, 16'(3 + s + 5)};
+    w[2] = {16'd77, 16'd1, 16'd24, 16'd52};
+    w[3] = {16'(s + v + 26), 16'd5, 16'd19, 16'(19 + v + 1)};
+    return w;
+  endfunction
+
+  task automatic kg_add_layout(input string set, input string name);
+    kg_param[name] = kg_param[set];
+    kg_param[name].layout = kg_stress_layout(kg_param[set].n, kg_param[set].l);
+    kg_param_block[name] = param_block(kg_param[name]);
+  endtask
+
+  // key generation at the default layout and at the stress layout, every byte of the buffers
+  // compared, the gap bytes with their prefill
+  task automatic test_kg_layout();
+    string sets[3] = '{"kg_param_hqc1", "kg_param_hqc1_stress", "kg_param_hqc3w_stress"};
+    kg_job_t job;
+    kg_record_t rec;
+    kg_load_all();
+    kg_add_layout("kg_param_hqc1", "kg_param_hqc1_stress");
+    kg_add_layout("kg_param_hqc3w", "kg_param_hqc3w_stress");
+    cycle_budget = 100000 + 3 * KgJobBudget;
+    kg_jobs_expected = 3;
+    kg_check_gaps = 1'b1;
+    u_mem.cfg.backpressure(70);
+    foreach (sets[i]) begin
+      kg_open(5 + i);
+      kg_post(5 + i, sets[i], job);
+      kg_collect(job, StOk, KgJobBudget, rec);
+      kg_expect_ctx(5 + i, 1'b1, 1'b0, StOk, 1, sets[i]);
+    end
+    kg_expect_idle(500, "after the last job");
+  endtask

@@ -85,6 +85,7 @@ module tb_dpk_kg;
       "kg_basic": test_kg_basic(0);
       "kg_basic_hqc5": test_kg_basic(1);
       "kg_basic_hqc5w": test_kg_basic(2);
+      "kg_layout": test_kg_layout();
       "kg_back_to_back": test_kg_back_to_back();
       "kg_backpressure": test_kg_backpressure();
       "kg_reseed": test_kg_reseed();
