@@ -10,5 +10,6 @@ rtl/seq/dpk_seq_pkg.sv
 rtl/seq/dpk_seq_rom.sv
 rtl/seq/dpk_seq.sv
 rtl/top/dpk_route_reader.sv
+rtl/top/dpk_route_align.sv
 rtl/top/dpk_route.sv
 rtl/top/dpk_top.sv

@@ -308,20 +308,84 @@ module dpk_seq
     endcase
   end
 
+  // seed and salt lengths come from the layout
   function automatic logic [ByteLenW-1:0] len_bytes(
       input dpk_len_e len, input logic [WordCountW-1:0] m, input logic [WordCountW-1:0] l_words,
       input logic [7:0] k);
     unique case (len)
-      LenSeed: return ByteLenW'(SeedBytes);
-      LenSeed2: return ByteLenW'(2 * SeedBytes);
+      LenSeed: return ByteLenW'(param_q.layout.seed_bytes);
+      LenSeed2: return ByteLenW'({param_q.layout.seed_bytes, 1'b0});
       LenDense: return ByteLenW'({m, 3'b000});
-      LenEk: return ByteLenW'(SeedBytes) + ByteLenW'({m, 3'b000});
+      LenEk: return ByteLenW'(param_q.layout.ek_bytes);
       LenTrunc: return ByteLenW'({l_words, 3'b000});
-      LenSalt: return ByteLenW'(SaltBytes);
+      LenSalt: return ByteLenW'(param_q.layout.salt_bytes);
       LenMsg: return ByteLenW'(k);
       default: return '0;
     endcase
   endfunction
+
+  function automatic logic [ByteLenW-4:0] words_of_span(input logic [2:0] offset,
+                                                        input logic [ByteLenW-1:0] bytes);
+    logic [ByteLenW:0] span;
+    span = (ByteLenW + 1)'(offset) + (ByteLenW + 1)'(bytes) + (ByteLenW + 1)'(StrbW - 1);
+    return (ByteLenW - 3)'(span >> 3);
+  endfunction
+
+  // field of the step, where it sits inside the block and in its memory buffer. seed_ek follows
+  // seed_dk in the output of I, so it starts seed_bytes into the seed_dk slot.
+  localparam logic [7:0] ByteSeedKem = {SlotSeedKem, 3'b000};
+  localparam logic [7:0] ByteSigma = {SlotSigma, 3'b000};
+  localparam logic [7:0] ByteSeedDk = {SlotSeedDk, 3'b000};
+
+  logic [7:0] field_src_byte;
+  logic [ByteLenW-1:0] field_bytes, field_offset;
+  logic field_in_scratch;
+
+  always_comb begin
+    field_src_byte = '0;
+    field_bytes = ByteLenW'(param_q.layout.seed_bytes);
+    field_offset = '0;
+    field_in_scratch = 1'b1;
+    unique case (step.field)
+      FieldSeedKem: begin
+        field_src_byte = ByteSeedKem;
+        field_offset   = param_q.layout.off_seed_kem;
+      end
+      FieldSigma: begin
+        field_src_byte = ByteSigma;
+        field_offset   = param_q.layout.off_sigma;
+      end
+      FieldSeedDk: begin
+        field_src_byte = ByteSeedDk;
+        field_offset   = param_q.layout.off_seed_dk;
+      end
+      FieldSeedEk: begin
+        field_src_byte = ByteSeedDk + 8'(param_q.layout.seed_bytes);
+        field_offset   = param_q.layout.off_seed_ek;
+      end
+      FieldS: begin
+        field_bytes = ByteLenW'((17'(param_q.n) + 17'd7) >> 3);
+        field_offset = param_q.layout.off_s;
+        field_in_scratch = 1'b0;
+      end
+      default: begin
+        field_bytes = '0;
+        field_in_scratch = 1'b0;
+      end
+    endcase
+  end
+
+  // the field lands at its byte offset only on a write
+  logic [2:0] field_out_offset;
+  logic [ByteLenW-4:0] field_out_words;
+  logic [3:0] field_scratch_words;
+
+  assign field_out_offset = step.dma_write ? field_offset[2:0] : 3'd0;
+  assign field_out_words  = words_of_span(field_out_offset, field_bytes);
+  // scratch fields are seeds of at most 32 bytes
+  logic [5:0] scratch_span;
+  assign scratch_span = 6'(field_src_byte[2:0]) + 6'(field_bytes) + 6'(StrbW - 1);
+  assign field_scratch_words = field_in_scratch ? 4'(scratch_span >> 3) : '0;
 
   logic dma_sent_en, dma_sent_d;
   always_comb begin
@@ -346,8 +410,8 @@ module dpk_seq
     seq_dma_cmd_o = '0;
     seq_dma_cmd_o.write = step.dma_write;
     seq_dma_cmd_o.share = step.dma_share;
-    seq_dma_cmd_o.addr = dma_base + AxiAddrW'({step.dma_offset_words, 3'b000});
-    seq_dma_cmd_o.bytes = len_bytes(step.dma_len, param_q.m, param_q.l_words, param_q.k);
+    seq_dma_cmd_o.addr = dma_base + AxiAddrW'({field_offset[ByteLenW-1:3], 3'b000});
+    seq_dma_cmd_o.bytes = {field_out_words, 3'b000};
   end
 
   // dma commands accepted and not yet done
@@ -475,7 +539,8 @@ module dpk_seq
     seq_mul_cmd_o.weight = step.mul_weight_r ? param_q.omega_r : param_q.omega;
     seq_mul_cmd_o.insert = step.mul_insert;
 
-    seq_prng_draw_cmd_o.words = step.draw_words;
+    seq_prng_draw_cmd_o.words =
+        3'(words_of_span(3'd0, len_bytes(step.draw_len, param_q.m, param_q.l_words, param_q.k)));
     seq_prng_draw_cmd_o.secret = step.draw_secret;
   end
 
@@ -497,13 +562,16 @@ module dpk_seq
     seq_route_cfg_o.coef_to_mul = step.en[UnitMul];
     seq_route_cfg_o.acc_to_mul = step.en[UnitMul];
     seq_route_cfg_o.dense_to_mul = step.en[UnitMul];
-    seq_route_cfg_o.scratch_rd_base = step.scratch_rd_base;
-    seq_route_cfg_o.scratch_rd_words = step.scratch_rd_words;
+    seq_route_cfg_o.scratch_rd_base = field_src_byte[7:3];
+    seq_route_cfg_o.scratch_rd_words = field_scratch_words;
     seq_route_cfg_o.scratch_rd_pass = step.scratch_rd_pass;
     seq_route_cfg_o.scratch_wr_base = step.scratch_wr_base;
     seq_route_cfg_o.acc_rd_pass = step.acc_rd_pass;
     seq_route_cfg_o.acc_rd_words = param_q.m;
     seq_route_cfg_o.lanes = lanes;
+    seq_route_cfg_o.align_in_offset = field_src_byte[2:0];
+    seq_route_cfg_o.align_out_offset = field_out_offset;
+    seq_route_cfg_o.align_bytes = field_bytes;
   end
 
   assign seq_route_zero_o = (state_q == StSweep);

@@ -56,6 +56,17 @@ package dpk_seq_pkg;
     BufKey1 = 3'd5
   } dpk_buf_e;
 
+  // fields moved through the byte aligner, each with its scratch or accumulator position, its
+  // length and its offset in a memory buffer
+  typedef enum logic [2:0] {
+    FieldNone    = 3'd0,
+    FieldSeedKem = 3'd1,
+    FieldSigma   = 3'd2,
+    FieldSeedDk  = 3'd3,
+    FieldSeedEk  = 3'd4,
+    FieldS       = 3'd5
+  } dpk_field_e;
+
   // coefficient ram region bases
   typedef enum logic [1:0] {
     CoefZero    = 2'd0,
@@ -85,21 +96,18 @@ package dpk_seq_pkg;
     logic                    mul_weight_r;
     logic                    mul_insert;
     // entropy draw
-    logic [2:0]              draw_words;
+    dpk_len_e                draw_len;
     logic                    draw_secret;
     // dma
     logic                    dma_write;
     logic                    dma_share;
     dpk_buf_e                dma_buf;
-    logic [7:0]              dma_offset_words;
-    dpk_len_e                dma_len;
     // routes
+    dpk_field_e              field;
     dpk_src_e                absorb_src;
     dpk_src_e                scratch_src;
     dpk_src_e                dma_wr_src;
     logic                    dense_from_samp;
-    logic [ScratchAddrW-1:0] scratch_rd_base;
-    logic [3:0]              scratch_rd_words;
     dpk_pass_e               scratch_rd_pass;
     logic [ScratchAddrW-1:0] scratch_wr_base;
     dpk_pass_e               acc_rd_pass;
@@ -121,6 +129,9 @@ package dpk_seq_pkg;
     dpk_pass_e               acc_rd_pass;
     logic [WordCountW-1:0]   acc_rd_words;
     logic [MaxLanes-1:0]     lanes;
+    logic [2:0]              align_in_offset;
+    logic [2:0]              align_out_offset;
+    logic [ByteLenW-1:0]     align_bytes;
   } dpk_route_cfg_t;
 
 endpackage

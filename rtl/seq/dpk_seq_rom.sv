@@ -34,16 +34,15 @@ module dpk_seq_rom
     step.en = EnPrng | EnRoute;
     step.start = EnPrng | EnRoute;
     step.wait_done = EnRoute;
-    step.draw_words = 3'(SeedWords);
+    step.draw_len = LenSeed;
     step.draw_secret = 1'b1;
     step.scratch_src = SrcDraw;
     step.scratch_wr_base = slot;
     return step;
   endfunction
 
-  // scratch words to memory
-  function automatic dpk_step_t step_write_scratch(input dpk_buf_e buffer, input logic [7:0] offset,
-                                                   input logic [ScratchAddrW-1:0] slot,
+  // a scratch field to its place in a memory buffer
+  function automatic dpk_step_t step_write_scratch(input dpk_buf_e buffer, input dpk_field_e field,
                                                    input dpk_pass_e pass);
     dpk_step_t step;
     step = step_idle();
@@ -53,11 +52,8 @@ module dpk_seq_rom
     step.dma_write = 1'b1;
     step.dma_share = (pass == PassShare1);
     step.dma_buf = buffer;
-    step.dma_offset_words = offset;
-    step.dma_len = LenSeed;
+    step.field = field;
     step.dma_wr_src = SrcScratch;
-    step.scratch_rd_base = slot;
-    step.scratch_rd_words = 4'(SeedWords);
     step.scratch_rd_pass = pass;
     return step;
   endfunction
@@ -79,8 +75,7 @@ module dpk_seq_rom
         step.keccak_dom = DomI;
         step.keccak_squeeze_len = LenSeed2;
         step.absorb_src = SrcScratch;
-        step.scratch_rd_base = SlotSeedKem;
-        step.scratch_rd_words = 4'(SeedWords);
+        step.field = FieldSeedKem;
         step.scratch_src = SrcKeccak;
         step.scratch_wr_base = SlotSeedDk;
       end
@@ -97,8 +92,7 @@ module dpk_seq_rom
         step.samp_vectors = 2'd2;
         step.samp_base = CoefZero;
         step.absorb_src = SrcScratch;
-        step.scratch_rd_base = SlotSeedDk;
-        step.scratch_rd_words = 4'(SeedWords);
+        step.field = FieldSeedDk;
       end
 
       // h from seed_ek into the dense rams
@@ -112,8 +106,7 @@ module dpk_seq_rom
         step.keccak_public = 1'b1;
         step.samp_mode = SampVect;
         step.absorb_src = SrcScratch;
-        step.scratch_rd_base = SlotSeedEk;
-        step.scratch_rd_words = 4'(SeedWords);
+        step.field = FieldSeedEk;
         step.dense_from_samp = 1'b1;
       end
 
@@ -127,28 +120,27 @@ module dpk_seq_rom
         step.mul_insert = 1'b1;
       end
 
-      // ek = seed_ek || s
-      6'd6: step = step_write_scratch(BufEk, 8'd0, SlotSeedEk, PassRecomb);
+      // ek fields
+      6'd6: step = step_write_scratch(BufEk, FieldSeedEk, PassRecomb);
       6'd7: begin
         step.en = EnDma | EnRoute;
         step.start = EnDma | EnRoute;
         step.wait_done = EnDma | EnRoute;
         step.dma_write = 1'b1;
         step.dma_buf = BufEk;
-        step.dma_offset_words = 8'(SeedWords);
-        step.dma_len = LenDense;
+        step.field = FieldS;
         step.dma_wr_src = SrcAcc;
         step.acc_rd_pass = PassRecomb;
       end
 
-      // dk shares: seed_dk, sigma, seed_KEM
-      6'd8: step = step_write_scratch(BufDk0, 8'd0, SlotSeedDk, PassShare0);
-      6'd9: step = step_write_scratch(BufDk0, 8'd4, SlotSigma, PassShare0);
-      6'd10: step = step_write_scratch(BufDk0, 8'd8, SlotSeedKem, PassShare0);
-      6'd11: step = step_write_scratch(BufDk1, 8'd0, SlotSeedDk, PassShare1);
-      6'd12: step = step_write_scratch(BufDk1, 8'd4, SlotSigma, PassShare1);
+      // dk share fields
+      6'd8: step = step_write_scratch(BufDk0, FieldSeedDk, PassShare0);
+      6'd9: step = step_write_scratch(BufDk0, FieldSigma, PassShare0);
+      6'd10: step = step_write_scratch(BufDk0, FieldSeedKem, PassShare0);
+      6'd11: step = step_write_scratch(BufDk1, FieldSeedDk, PassShare1);
+      6'd12: step = step_write_scratch(BufDk1, FieldSigma, PassShare1);
       6'd13: begin
-        step = step_write_scratch(BufDk1, 8'd8, SlotSeedKem, PassShare1);
+        step = step_write_scratch(BufDk1, FieldSeedKem, PassShare1);
         step.last = 1'b1;
       end
       default: step = step_idle();

@@ -174,61 +174,99 @@ module dpk_route
       .out_ready_i(acc_rd_ready)
   );
 
-  // keccak absorb
-  logic scratch_rd_ready_abs, scratch_rd_ready_dma;
-  assign scratch_rd_ready = scratch_rd_ready_abs | scratch_rd_ready_dma;
+  // byte aligner between the readers and the absorb or dma write sinks
+  dpk_src_e align_src;
+  logic align_used, align_done, align_in_ready, align_out_ready;
+  dpk_strm_t align_in_strm0, align_in_strm1, align_out_strm0, align_out_strm1;
+
+  assign align_src = (seq_route_cfg_i.absorb_src != SrcNone) ? seq_route_cfg_i.absorb_src
+                                                            : seq_route_cfg_i.dma_wr_src;
+  assign align_used = (align_src == SrcScratch) || (align_src == SrcAcc);
 
   always_comb begin
-    route_keccak_abs_strm0_o = '0;
-    route_keccak_abs_strm1_o = '0;
-    scratch_rd_ready_abs = 1'b0;
-    route_dma_rd_ready0_o = 1'b0;
-    route_dma_rd_ready1_o = 1'b0;
-    unique case (seq_route_cfg_i.absorb_src)
+    align_in_strm0 = '0;
+    align_in_strm1 = '0;
+    scratch_rd_ready = 1'b0;
+    acc_rd_ready = 1'b0;
+    unique case (align_src)
       SrcScratch: begin
-        route_keccak_abs_strm0_o = scratch_rd_strm0;
-        route_keccak_abs_strm1_o = scratch_rd_strm1;
-        scratch_rd_ready_abs = keccak_abs_ready_i;
+        align_in_strm0   = scratch_rd_strm0;
+        align_in_strm1   = scratch_rd_strm1;
+        scratch_rd_ready = align_in_ready;
+      end
+      SrcAcc: begin
+        align_in_strm0 = acc_rd_strm0;
+        align_in_strm1 = acc_rd_strm1;
+        acc_rd_ready   = align_in_ready;
       end
       default: ;
     endcase
+  end
+
+  dpk_route_align u_align (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .en_i        (en),
+      .clear_i     (seq_route_clear_i),
+      .start_i     (seq_route_start_i && align_used),
+      .in_offset_i (seq_route_cfg_i.align_in_offset),
+      .out_offset_i(seq_route_cfg_i.align_out_offset),
+      .bytes_i     (seq_route_cfg_i.align_bytes),
+      .done_o      (align_done),
+      .in_strm0_i  (align_in_strm0),
+      .in_strm1_i  (align_in_strm1),
+      .in_ready_o  (align_in_ready),
+      .out_strm0_o (align_out_strm0),
+      .out_strm1_o (align_out_strm1),
+      .out_ready_i (align_out_ready)
+  );
+
+  // sinks of the aligned stream; with two sinks a word moves only when both take it, so each
+  // sees valid only while the other is ready
+  logic to_absorb, to_write, write_share1, write_ready, absorb_ready;
+
+  assign to_absorb = seq_route_cfg_i.absorb_src != SrcNone;
+  assign to_write = seq_owns_dma && (seq_route_cfg_i.dma_wr_src != SrcNone);
+  assign write_share1 = (seq_route_cfg_i.dma_wr_src == SrcScratch)
+                      ? (seq_route_cfg_i.scratch_rd_pass == PassShare1)
+                      : (seq_route_cfg_i.acc_rd_pass == PassShare1);
+  assign write_ready = write_share1 ? dma_wr_ready1_i : dma_wr_ready0_i;
+  assign absorb_ready = keccak_abs_ready_i;
+  assign align_out_ready = (!to_absorb || absorb_ready) && (!to_write || write_ready);
+
+  // keccak absorb
+  always_comb begin
+    route_keccak_abs_strm0_o = '0;
+    route_keccak_abs_strm1_o = '0;
+    route_dma_rd_ready0_o = 1'b0;
+    route_dma_rd_ready1_o = 1'b0;
+    if (to_absorb) begin
+      route_keccak_abs_strm0_o = align_out_strm0;
+      route_keccak_abs_strm1_o = align_out_strm1;
+      route_keccak_abs_strm0_o.valid = align_out_strm0.valid && (!to_write || write_ready);
+      route_keccak_abs_strm1_o.valid = align_out_strm1.valid && (!to_write || write_ready);
+    end
     if (!seq_owns_dma) route_dma_rd_ready0_o = host_dma_ready_i;
   end
 
   assign dma_host_strm_o = seq_owns_dma ? dpk_strm_t'('0) : dma_rd_strm0_i;
 
-  // dma write data
+  // dma write data, share 1 on its own stream
   always_comb begin
     route_dma_wr_strm0_o = '0;
     route_dma_wr_strm1_o = '0;
-    acc_rd_ready = 1'b0;
-    scratch_rd_ready_dma = 1'b0;
     dma_host_ready_o = 1'b0;
     if (!seq_owns_dma) begin
       route_dma_wr_strm0_o = host_dma_strm_i;
       dma_host_ready_o = dma_wr_ready0_i;
-    end else begin
-      unique case (seq_route_cfg_i.dma_wr_src)
-        SrcScratch: begin
-          if (seq_route_cfg_i.scratch_rd_pass == PassShare1) begin
-            route_dma_wr_strm1_o = scratch_rd_strm1;
-            scratch_rd_ready_dma = dma_wr_ready1_i;
-          end else begin
-            route_dma_wr_strm0_o = scratch_rd_strm0;
-            scratch_rd_ready_dma = dma_wr_ready0_i;
-          end
-        end
-        SrcAcc: begin
-          if (seq_route_cfg_i.acc_rd_pass == PassShare1) begin
-            route_dma_wr_strm1_o = acc_rd_strm1;
-            acc_rd_ready = dma_wr_ready1_i;
-          end else begin
-            route_dma_wr_strm0_o = acc_rd_strm0;
-            acc_rd_ready = dma_wr_ready0_i;
-          end
-        end
-        default: ;
-      endcase
+    end else if (to_write) begin
+      if (write_share1) begin
+        route_dma_wr_strm1_o = align_out_strm1;
+        route_dma_wr_strm1_o.valid = align_out_strm1.valid && (!to_absorb || absorb_ready);
+      end else begin
+        route_dma_wr_strm0_o = align_out_strm0;
+        route_dma_wr_strm0_o.valid = align_out_strm0.valid && (!to_absorb || absorb_ready);
+      end
     end
   end
 
@@ -286,10 +324,10 @@ module dpk_route
   assign scratch_wr_done = scratch_wr_valid && scratch_wr_strm0.last;
 
   // step completion of the agents
-  logic [2:0] agents_q;
+  logic [3:0] agents_q;
   logic agents_armed_q;
-  logic [2:0] agents_left;
-  assign agents_left = agents_q & ~{acc_rd_done, scratch_wr_done, scratch_rd_done};
+  logic [3:0] agents_left;
+  assign agents_left = agents_q & ~{align_done, acc_rd_done, scratch_wr_done, scratch_rd_done};
 
   logic agents_en;
   assign agents_en = en && (seq_route_start_i || seq_route_clear_i || agents_armed_q);
@@ -304,6 +342,7 @@ module dpk_route
         agents_armed_q <= 1'b0;
       end else if (seq_route_start_i) begin
         agents_q <= {
+          align_used,
           acc_reader_used,
           seq_route_cfg_i.scratch_src != SrcNone,
           seq_route_cfg_i.scratch_rd_words != '0
