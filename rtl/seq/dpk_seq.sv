@@ -511,13 +511,29 @@ module dpk_seq
   endfunction
 
   logic [7:0] dom;
+  logic dom_first;
   always_comb begin
     unique case (step.keccak_dom)
-      DomG: dom = param_q.dom_g;
-      DomH: dom = param_q.dom_h;
-      DomI: dom = param_q.dom_i;
-      DomJ: dom = param_q.dom_j;
-      default: dom = param_q.dom_xof;
+      DomG: begin
+        dom = param_q.dom_g;
+        dom_first = param_q.layout.hash_g.dom_first;
+      end
+      DomH: begin
+        dom = param_q.dom_h;
+        dom_first = param_q.layout.hash_h.dom_first;
+      end
+      DomI: begin
+        dom = param_q.dom_i;
+        dom_first = param_q.layout.dom_first_i;
+      end
+      DomJ: begin
+        dom = param_q.dom_j;
+        dom_first = param_q.layout.hash_j.dom_first;
+      end
+      default: begin
+        dom = param_q.dom_xof;
+        dom_first = param_q.layout.dom_first_xof;
+      end
     endcase
   end
 
@@ -525,7 +541,7 @@ module dpk_seq
     seq_keccak_cmd_o.absorb_bytes =
         len_bytes(step.keccak_absorb_len, param_q.m, param_q.l_words, param_q.k);
     seq_keccak_cmd_o.dom = dom;
-    seq_keccak_cmd_o.dom_first = 1'b0;
+    seq_keccak_cmd_o.dom_first = dom_first;
     seq_keccak_cmd_o.squeeze_bytes =
         len_bytes(step.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
     seq_keccak_cmd_o.public_out = step.keccak_public;
