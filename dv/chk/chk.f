@@ -14,6 +14,8 @@ dv/chk/dpk_p4_chk.sv
 dv/chk/dpk_p5_chk.sv
 dv/chk/dpk_prng_chk.sv
 dv/chk/dpk_samp_chk.sv
+dv/chk/dpk_route_align_chk.sv
+dv/chk/dpk_route_chk.sv
 dv/chk/dpk_seq_chk.sv
 dv/unit/mul/dpk_mul_bind.sv
 dv/unit/prng/dpk_prng_bind.sv

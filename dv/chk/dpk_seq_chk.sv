@@ -10,7 +10,12 @@ module dpk_seq_chk
   input logic          seq_host_ready_o,
   input logic          host_seq_start_i,
   input logic [3:0]    state_q,
-  input logic          sweep_all_q
+  input logic          sweep_all_q,
+  input logic          seq_dma_cmd_valid_o,
+  input dpk_dma_cmd_t  seq_dma_cmd_o,
+  input dpk_desc_t     desc_q,
+  input dpk_param_t    param_q,
+  input dpk_seq_pkg::dpk_step_t step
 );
 
   // clear and sweep states of the sequencer
@@ -45,6 +50,51 @@ module dpk_seq_chk
     $rose(zeroizing) && !sweep_all_q |-> ##[1:1100] !zeroizing);
   a_zeroize_all_budget: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $rose(zeroizing) && sweep_all_q |-> ##[1:2100] !zeroizing);
+
+  // every dma command of a job covers whole words inside its buffer, whose extent is its layout
+  // size rounded up to whole words
+  function automatic longint unsigned extent(input int unsigned bytes);
+    return 8 * ((longint'(bytes) + 7) / 8);
+  endfunction
+
+  logic [AxiAddrW-1:0] buffer_base;
+  longint unsigned buffer_bytes;
+  always_comb begin
+    unique case (step.dma_buf)
+      dpk_seq_pkg::BufEk: begin
+        buffer_base  = desc_q.ek_addr;
+        buffer_bytes = extent(param_q.layout.ek_bytes);
+      end
+      dpk_seq_pkg::BufDk0: begin
+        buffer_base  = desc_q.dk0_addr;
+        buffer_bytes = extent(param_q.layout.dk_bytes);
+      end
+      dpk_seq_pkg::BufDk1: begin
+        buffer_base  = desc_q.dk1_addr;
+        buffer_bytes = extent(param_q.layout.dk_bytes);
+      end
+      dpk_seq_pkg::BufCt: begin
+        buffer_base  = desc_q.ct_addr;
+        buffer_bytes = extent(param_q.layout.ct_bytes);
+      end
+      dpk_seq_pkg::BufKey0: begin
+        buffer_base  = desc_q.key0_addr;
+        buffer_bytes = 32;
+      end
+      default: begin
+        buffer_base  = desc_q.key1_addr;
+        buffer_bytes = 32;
+      end
+    endcase
+  end
+
+  a_dma_cmd_words: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o |-> (seq_dma_cmd_o.addr[2:0] == '0) && (seq_dma_cmd_o.bytes[2:0] == '0)
+        && (seq_dma_cmd_o.bytes != '0));
+  a_dma_cmd_in_buffer: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o |-> (seq_dma_cmd_o.addr >= buffer_base) &&
+        (longint'(seq_dma_cmd_o.addr) - longint'(buffer_base) + longint'(seq_dma_cmd_o.bytes)
+         <= buffer_bytes));
 
 endmodule
 
