@@ -23,9 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/dpk_route.sv" -match "*seq_all_en_i*"
 // streams move in lockstep
 lint_off -rule UNUSEDSIGNAL -file "*/dpk_route.sv" -match "*scratch_wr_strm*"
 
-// share-1 read data has no consumer until decapsulation loads the dk shares
-lint_off -rule UNUSEDSIGNAL -file "*/dpk_route.sv" -match "*dma_rd_strm1_i*"
-
 // the coefficient ram is two macro slices side by side with no select flop, so that mapping of the
 // wrapper has nothing to reset
 lint_off -rule UNUSEDSIGNAL -file "*/dpk_ram_1p.sv" -match "*rst_ni*"

@@ -5,6 +5,10 @@ module dpk_route_chk
     input logic      rst_ni,
     input logic      to_absorb,
     input logic      to_write,
+    input logic      to_dense,
+    input logic      to_scratch,
+    input logic      dense_wr_valid,
+    input logic      scratch_wr_valid,
     input logic      write_share1,
     input dpk_strm_t align_out_strm0,
     input logic      align_out_ready,
@@ -31,6 +35,13 @@ module dpk_route_chk
 
   write_with_aligner_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) to_write |-> write_take == align_take);
+
+  dense_with_aligner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) to_dense |-> dense_wr_valid == align_take);
+
+  scratch_with_aligner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) to_scratch |->
+      scratch_wr_valid == align_take);
 
   no_absorb_unrouted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !to_absorb |->

@@ -576,6 +576,9 @@ module dpk_seq
     seq_route_cfg_o.scratch_src = step.scratch_src;
     seq_route_cfg_o.dma_wr_src = step.dma_wr_src;
     seq_route_cfg_o.dense_from_samp = step.dense_from_samp;
+    seq_route_cfg_o.dense_from_dma = step.dense_from_dma;
+    seq_route_cfg_o.dense_tail = param_q.n_tail;
+    seq_route_cfg_o.dma_rd_share = step.dma_share;
     seq_route_cfg_o.coef_to_mul = step.en[UnitMul];
     seq_route_cfg_o.acc_to_mul = step.en[UnitMul];
     seq_route_cfg_o.dense_to_mul = step.en[UnitMul];

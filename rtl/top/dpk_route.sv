@@ -174,20 +174,35 @@ module dpk_route
       .out_ready_i(acc_rd_ready)
   );
 
-  // byte aligner between the readers and the absorb or dma write sinks
+  // byte aligner between a reader or the dma read data and its sinks; all sinks of a step take
+  // the same source
   dpk_src_e align_src;
   logic align_used, align_done, align_in_ready, align_out_ready;
   dpk_strm_t align_in_strm0, align_in_strm1, align_out_strm0, align_out_strm1;
+  logic to_absorb, to_write, to_dense, to_scratch;
 
-  assign align_src = (seq_route_cfg_i.absorb_src != SrcNone) ? seq_route_cfg_i.absorb_src
-                                                            : seq_route_cfg_i.dma_wr_src;
-  assign align_used = (align_src == SrcScratch) || (align_src == SrcAcc);
+  assign to_absorb  = seq_route_cfg_i.absorb_src != SrcNone;
+  assign to_write   = seq_owns_dma && (seq_route_cfg_i.dma_wr_src != SrcNone);
+  assign to_dense   = seq_route_cfg_i.dense_from_dma;
+  assign to_scratch = seq_route_cfg_i.scratch_src == SrcDma;
 
+  always_comb begin
+    if (to_absorb) align_src = seq_route_cfg_i.absorb_src;
+    else if (seq_route_cfg_i.dma_wr_src != SrcNone) align_src = seq_route_cfg_i.dma_wr_src;
+    else if (to_dense || to_scratch) align_src = SrcDma;
+    else align_src = SrcNone;
+  end
+
+  assign align_used = (align_src == SrcScratch) || (align_src == SrcAcc) || (align_src == SrcDma);
+
+  // a share-1 read drives the aligner's control from its own valid, with no data on share 0
   always_comb begin
     align_in_strm0 = '0;
     align_in_strm1 = '0;
     scratch_rd_ready = 1'b0;
     acc_rd_ready = 1'b0;
+    route_dma_rd_ready0_o = 1'b0;
+    route_dma_rd_ready1_o = 1'b0;
     unique case (align_src)
       SrcScratch: begin
         align_in_strm0   = scratch_rd_strm0;
@@ -199,8 +214,19 @@ module dpk_route
         align_in_strm1 = acc_rd_strm1;
         acc_rd_ready   = align_in_ready;
       end
+      SrcDma: begin
+        if (seq_owns_dma && seq_route_cfg_i.dma_rd_share) begin
+          align_in_strm0.valid = dma_rd_strm1_i.valid;
+          align_in_strm1 = dma_rd_strm1_i;
+          route_dma_rd_ready1_o = align_in_ready;
+        end else if (seq_owns_dma) begin
+          align_in_strm0 = dma_rd_strm0_i;
+          route_dma_rd_ready0_o = align_in_ready;
+        end
+      end
       default: ;
     endcase
+    if (!seq_owns_dma) route_dma_rd_ready0_o = host_dma_ready_i;
   end
 
   dpk_route_align u_align (
@@ -221,32 +247,35 @@ module dpk_route
       .out_ready_i (align_out_ready)
   );
 
-  // sinks of the aligned stream; with two sinks a word moves only when both take it, so each
-  // sees valid only while the other is ready
-  logic to_absorb, to_write, write_share1, write_ready, absorb_ready;
+  // with several sinks a word moves only when all take it, so each sees valid only while the
+  // others are ready
+  logic write_share1, absorb_ready, write_ready, dense_ready, scratch_ready;
+  logic absorb_others, write_others, dense_others, scratch_others;
 
-  assign to_absorb = seq_route_cfg_i.absorb_src != SrcNone;
-  assign to_write = seq_owns_dma && (seq_route_cfg_i.dma_wr_src != SrcNone);
   assign write_share1 = (seq_route_cfg_i.dma_wr_src == SrcScratch)
                       ? (seq_route_cfg_i.scratch_rd_pass == PassShare1)
                       : (seq_route_cfg_i.acc_rd_pass == PassShare1);
-  assign write_ready = write_share1 ? dma_wr_ready1_i : dma_wr_ready0_i;
-  assign absorb_ready = keccak_abs_ready_i;
-  assign align_out_ready = (!to_absorb || absorb_ready) && (!to_write || write_ready);
+  assign absorb_ready = !to_absorb || keccak_abs_ready_i;
+  assign write_ready = !to_write || (write_share1 ? dma_wr_ready1_i : dma_wr_ready0_i);
+  assign dense_ready = 1'b1;
+  assign scratch_ready = !to_scratch || (scratch_wr_busy_q && !seq_route_zero_i);
+
+  assign absorb_others = write_ready && dense_ready && scratch_ready;
+  assign write_others = absorb_ready && dense_ready && scratch_ready;
+  assign dense_others = absorb_ready && write_ready && scratch_ready;
+  assign scratch_others = absorb_ready && write_ready && dense_ready;
+  assign align_out_ready = absorb_ready && write_ready && dense_ready && scratch_ready;
 
   // keccak absorb
   always_comb begin
     route_keccak_abs_strm0_o = '0;
     route_keccak_abs_strm1_o = '0;
-    route_dma_rd_ready0_o = 1'b0;
-    route_dma_rd_ready1_o = 1'b0;
     if (to_absorb) begin
       route_keccak_abs_strm0_o = align_out_strm0;
       route_keccak_abs_strm1_o = align_out_strm1;
-      route_keccak_abs_strm0_o.valid = align_out_strm0.valid && (!to_write || write_ready);
-      route_keccak_abs_strm1_o.valid = align_out_strm1.valid && (!to_write || write_ready);
+      route_keccak_abs_strm0_o.valid = align_out_strm0.valid && absorb_others;
+      route_keccak_abs_strm1_o.valid = align_out_strm1.valid && absorb_others;
     end
-    if (!seq_owns_dma) route_dma_rd_ready0_o = host_dma_ready_i;
   end
 
   assign dma_host_strm_o = seq_owns_dma ? dpk_strm_t'('0) : dma_rd_strm0_i;
@@ -262,12 +291,32 @@ module dpk_route
     end else if (to_write) begin
       if (write_share1) begin
         route_dma_wr_strm1_o = align_out_strm1;
-        route_dma_wr_strm1_o.valid = align_out_strm1.valid && (!to_absorb || absorb_ready);
+        route_dma_wr_strm1_o.valid = align_out_strm1.valid && write_others;
       end else begin
         route_dma_wr_strm0_o = align_out_strm0;
-        route_dma_wr_strm0_o.valid = align_out_strm0.valid && (!to_absorb || absorb_ready);
+        route_dma_wr_strm0_o.valid = align_out_strm0.valid && write_others;
       end
     end
+  end
+
+  // dense writer, public words into every active lane, bits at and above n of the last word
+  // cleared
+  logic dense_wr_valid;
+  logic [DenseAddrW-1:0] dense_wr_addr_q;
+  logic [WordW-1:0] dense_wr_mask, dense_wr_data;
+
+  assign dense_wr_valid = en && to_dense && align_out_strm0.valid && dense_others;
+  assign dense_wr_mask = (align_out_strm0.last && (seq_route_cfg_i.dense_tail != '0))
+                       ? ~({WordW{1'b1}} << seq_route_cfg_i.dense_tail) : {WordW{1'b1}};
+  assign dense_wr_data = align_out_strm0.data & dense_wr_mask;
+
+  logic dense_wr_en;
+  assign dense_wr_en = en && (seq_route_start_i || seq_route_clear_i || dense_wr_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dense_wr_addr_q <= '0;
+    else if (dense_wr_en)
+      dense_wr_addr_q <= (seq_route_start_i || seq_route_clear_i) ? '0 : dense_wr_addr_q + 1'b1;
   end
 
   // squeeze and draw sinks
@@ -288,6 +337,12 @@ module dpk_route
         scratch_wr_strm0  = prng_draw_strm0_i;
         scratch_wr_strm1  = prng_draw_strm1_i;
         draw_prng_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
+      end
+      SrcDma: begin
+        scratch_wr_strm0 = align_out_strm0;
+        scratch_wr_strm1 = align_out_strm1;
+        scratch_wr_strm0.valid = align_out_strm0.valid && scratch_others;
+        scratch_wr_strm1.valid = align_out_strm1.valid && scratch_others;
       end
       default: begin
         keccak_samp_strm0_o = keccak_sqz_strm0_i;
@@ -381,12 +436,15 @@ module dpk_route
       };
       scratch1_req_o = scratch0_req_o;
     end else if (scratch_wr_valid) begin
-      scratch0_req_o = '{
-          cs: 1'b1,
-          we: 1'b1,
-          addr: scratch_wr_addr_q,
-          wdata: scratch_wr_strm0.data
-      };
+      // a share-1 read leaves the share-0 scratch alone
+      if (!(to_scratch && seq_route_cfg_i.dma_rd_share)) begin
+        scratch0_req_o = '{
+            cs: 1'b1,
+            we: 1'b1,
+            addr: scratch_wr_addr_q,
+            wdata: scratch_wr_strm0.data
+        };
+      end
       scratch1_req_o = '{
           cs: 1'b1,
           we: 1'b1,
@@ -433,6 +491,15 @@ module dpk_route
         };
       end else if (seq_route_cfg_i.dense_from_samp && seq_all_en_i[UnitSamp]) begin
         if (seq_route_cfg_i.lanes[lane]) dense_req_o[lane] = samp_dense_req_i;
+      end else if (dense_wr_valid) begin
+        if (seq_route_cfg_i.lanes[lane]) begin
+          dense_req_o[lane] = '{
+              cs: 1'b1,
+              we: 1'b1,
+              addr: dense_wr_addr_q,
+              wdata: dense_wr_data
+          };
+        end
       end else if (seq_route_cfg_i.dense_to_mul && seq_all_en_i[UnitMul]) begin
         dense_req_o[lane] = mul_dense_req_i[lane];
       end
