@@ -161,8 +161,8 @@ All ports are synchronous to ``clk_i`` except ``rst_ni`` and ``alarm_i``.
    * - ``m_axi_wstrb_o``
      - out
      - 8
-     - Byte strobes of the data beat (see Byte layouts), ``8'h00`` on drained beats and while
-       ``m_axi_wvalid_o`` is low
+     - Byte strobes of the written field on data beats (see Memory interface), ``8'h00`` on drained
+       beats and while ``m_axi_wvalid_o`` is low
    * - ``m_axi_wlast_o``
      - out
      - 1
@@ -983,8 +983,9 @@ of a job is checked against the context's window before it is issued.
      - WVALID low with WDATA and WSTRB zero for at least one cycle between a beat of ID 0 and a
        beat of ID 1
    * - Write strobes
-     - Set for the bytes of the field being written (see Byte layouts), ``8'hFF`` on completion
-       records and K buffers, zero on drained beats
+     - On data beats, the strobes of the bytes that belong to the written field (``8'hFF`` on every
+       beat of a field that starts and ends on a word boundary). Bytes outside the field are never
+       written. Zero on drained beats.
    * - RREADY
      - A read is issued only when its buffer has room for the whole burst. RREADY therefore stays
        high under zero-wait memory.
