@@ -91,6 +91,14 @@ module dpk_tb_axi_mem
     $error("axi memory: %s (cycle %0d)", what, cycle);
   endfunction
 
+  function automatic bit strobe_run(logic [7:0] strb);
+    int unsigned edges;
+    edges = 0;
+    for (int b = 0; b < 8; b++) if (strb[b] != (b == 0 ? 1'b0 : strb[b-1])) edges++;
+    if (strb[7]) edges++;
+    return edges <= 2;
+  endfunction
+
   function automatic logic [1:0] resp_of(longint unsigned addr, int unsigned len);
     longint unsigned last;
     last = addr + 8 * (len + 1);
@@ -253,8 +261,8 @@ module dpk_tb_axi_mem
 
       // write data, one zero cycle between the domains
       if (!wvalid_i && (wdata_i != '0 || wstrb_i != '0)) fail("write data nonzero with valid low");
-      if (wvalid_i && wstrb_i != 8'hFF && wstrb_i != 8'h00)
-        fail($sformatf("write strobe 0x%02h", wstrb_i));
+      // a beat writes one field, so its strobes are a single run of bytes
+      if (wvalid_i && !strobe_run(wstrb_i)) fail($sformatf("write strobe 0x%02h", wstrb_i));
       if (!wvalid_i && wdata_i == '0 && wstrb_i == '0) wdata_zero_seen = 1'b1;
       if (wvalid_i && wready_o) begin
         wbeat_q.push_back('{wdata_i, wstrb_i, wlast_i, wdata_zero_seen});

@@ -405,7 +405,6 @@
     kg_job_t jobs[2];
     kg_record_t rec;
     logic [63:0] secrets[16];
-    logic [63:0] ek_word;
     int unsigned share_changes;
     kg_load_all();
     cycle_budget = 2 * 100000 + 50000;
@@ -424,10 +423,12 @@
         fail($sformatf("job took %0d entropy words, expected 40", rec.entropy_end - rec.entropy_start));
     end
 
-    for (int unsigned i = 0; i < span_of(jobs[0].ek_len) / 8; i++) begin
-      ek_word = u_mem.store.read64(jobs[0].ek + 8 * i);
-      if (u_mem.store.read64(jobs[1].ek + 8 * i) != ek_word)
-        fail($sformatf("ek word %0d changed with the mask words", i));
+    // the bytes past the buffer in its last word keep each buffer's own prefill
+    for (int unsigned i = 0; i < jobs[0].ek_len; i++) begin
+      if (u_mem.store.read8(jobs[1].ek + i) != u_mem.store.read8(jobs[0].ek + i)) begin
+        fail($sformatf("ek byte %0d changed with the mask words", i));
+        break;
+      end
     end
     share_changes = 0;
     for (int i = 0; i < DkBytes / 8; i++) begin
