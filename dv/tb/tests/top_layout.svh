@@ -210,6 +210,7 @@
     end
     $display("%0d layout PARAM cases", cases.size());
     param_layout_controls();
+    window_layout_cases();
   endtask
 
   // the near side of the limits passes admission and the keygen runs
@@ -254,4 +255,38 @@
         fail($sformatf("%s: keygen took %0d entropy words", names[i],
                        u_entropy.cfg.taken.size() - entropy_mark));
     end
+  endtask
+
+  // windows sized from the layout: dk of 201 bytes checked as 208, ek grown by 8 bytes
+  task automatic window_layout_cases();
+    layout_t y;
+    dpk_tb_param_t p;
+    dpk_tb_desc_t d;
+    dpk_tb_cpl_t cpl;
+    longint unsigned win_end;
+    int unsigned ctx;
+    int unsigned slot;
+    ctx = 12;
+    ctx_open(ctx, 8, 8);
+    win_end = region(ctx) + RegionBytes;
+    p = param_small;
+    y = layout_default(param_small.n, param_small.l);
+    y.dk_bytes = 201;
+    y.ek_bytes = ek_bytes(param_small.n) + 8;
+    p.layout = layout_words(y);
+    u_mem.store.write_block(region(ctx) + OffParam, param_block(p));
+
+    d = job_desc(ctx, OpKeygen, 32'hCC00_0001);
+    d.addr[3] = win_end - 200;
+    run_error_case(ctx, desc_block(d), StWindow, "dk of 201 bytes 200 bytes before the window end");
+    d = job_desc(ctx, OpKeygen, 32'hCC00_0002);
+    d.addr[1] = win_end - span_of(ek_bytes(param_small.n));
+    run_error_case(ctx, desc_block(d), StWindow, "ek grown by 8 bytes at the default extent");
+
+    d = job_desc(ctx, OpKeygen, 32'hCC00_0003);
+    d.addr[3] = win_end - 208;
+    d.addr[1] = win_end - 1024 - span_of(y.ek_bytes);
+    post(ctx, desc_block(d), slot);
+    wait_cpl(ctx, cpl, 200000);
+    expect_cpl(cpl, ctx, 32'hCC00_0003, StOk, OpKeygen, slot, "buffers of the layout's size at the window end");
   endtask
