@@ -382,6 +382,7 @@ module dpk_seq
 
   assign field_out_offset = step.dma_write ? field_offset[2:0] : 3'd0;
   assign field_out_words  = words_of_span(field_out_offset, field_bytes);
+
   // scratch fields are seeds of at most 32 bytes
   logic [5:0] scratch_span;
   assign scratch_span = 6'(field_src_byte[2:0]) + 6'(field_bytes) + 6'(StrbW - 1);

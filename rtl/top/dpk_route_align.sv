@@ -61,9 +61,9 @@ module dpk_route_align
 
   assign end_byte = out_offset_i + bytes_i[ByteIdxW-1:0];
 
-  // each output word takes the window {next input word, previous input word} at the byte shift;
-  // when the field moves up in its word the first output has no previous word and the window
-  // starts primed with zero
+  // each output word is the window {next input word, previous input word} shifted by the byte
+  // distance. When the field moves down in its word the first input word only fills the window,
+  // and when it moves up the window starts with a zero previous word.
   logic in_left, out_left, need_input, prime, out_free, produce, consume, out_take;
 
   assign in_left = in_count_q != in_words_q;
