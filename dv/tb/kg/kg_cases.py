@@ -10,11 +10,11 @@ FIELD_POLY = 0x11D
 # name: n, omega, omega_r, n1, k, delta, rm_dup, domain bytes G, H, I, J, XOF
 SETS = {
     "kg_param_hqc1": (17669, 66, 75, 46, 16, 15, 3, (0x23, 0x24, 0x22, 0x25, 0x21)),
-    "kg_param_hqc1w": (17669, 67, 75, 46, 16, 15, 3, (0x33, 0x34, 0x32, 0x35, 0x31)),
+    "kg_param_hqc1w": (17669, 67, 76, 46, 16, 15, 3, (0x33, 0x34, 0x32, 0x35, 0x31)),
     "kg_param_hqc3": (35851, 100, 114, 56, 24, 16, 5, (0x43, 0x44, 0x42, 0x45, 0x41)),
-    "kg_param_hqc3w": (35851, 101, 114, 56, 24, 16, 5, (0x53, 0x54, 0x52, 0x55, 0x51)),
+    "kg_param_hqc3w": (35851, 101, 115, 56, 24, 16, 5, (0x53, 0x54, 0x52, 0x55, 0x51)),
     "kg_param_hqc5": (57637, 131, 149, 90, 32, 29, 5, (0x63, 0x64, 0x62, 0x65, 0x61)),
-    "kg_param_hqc5w": (57637, 132, 149, 90, 32, 29, 5, (0x73, 0x74, 0x72, 0x75, 0x71)),
+    "kg_param_hqc5w": (57637, 132, 150, 90, 32, 29, 5, (0x73, 0x74, 0x72, 0x75, 0x71)),
 }
 
 
@@ -34,13 +34,24 @@ def generator(delta):
     return coeffs[:-1]
 
 
+def default_layout(n, l):
+    """Words w12 to w15: fields back to back, 32-byte seeds, a 16-byte salt, domain bytes last."""
+    s_bytes, v_bytes = (n + 7) // 8, l // 8
+    w12 = 0x0000_4688_0088_0008
+    w13 = 0 | 32 << 16 | (32 + s_bytes) << 32 | 32 << 48 | 16 << 56
+    w14 = 0 | 32 << 16 | 64 << 32 | 96 << 48
+    w15 = 0 | s_bytes << 16 | (s_bytes + v_bytes) << 32 | (s_bytes + v_bytes + 16) << 48
+    return [w12, w13, w14, w15]
+
+
 def block(n, omega, omega_r, n1, k, delta, rm_dup, domains):
     l = n1 * 128 * rm_dup
     n_mu = (1 << 24) // n
     threshold = n_mu * n
     assert n_mu * n <= 1 << 24 < (n_mu + 1) * n
     assert 1 <= l <= n and n1 - k == 2 * delta
-    assert 2 * omega + 64 <= 512 and 3 * omega_r + 64 <= 512
+    # the requirements' weights come first; a set past the specification's coefficient RAM
+    # limit (3 omega_r + 64 <= 512) is still written, and its job is expected to end with PARAM
     words = [0] * 16
     words[0] = n | omega << 16 | omega_r << 24 | l << 32
     words[1] = n_mu | threshold << 32
@@ -50,6 +61,7 @@ def block(n, omega, omega_r, n1, k, delta, rm_dup, domains):
     poly = bytes(generator(delta)).ljust(64, b"\0")
     for i in range(8):
         words[4 + i] = int.from_bytes(poly[8 * i:8 * i + 8], "little")
+    words[12:16] = default_layout(n, l)
     return words
 
 
