@@ -462,23 +462,85 @@
     return w;
   endfunction
 
-  task automatic kg_add_layout(input string set, input string name);
+  // fields in shuffled order with random gaps, random orders and domain positions
+  function automatic logic [3:0][63:0] kg_random_layout(input int unsigned n, input int unsigned l,
+                                                       input int unsigned seed_bytes);
+    logic [3:0][63:0] w;
+    int unsigned gaps[7] = '{0, 0, 1, 3, 5, 7, 13};
+    int unsigned length[8];
+    int unsigned offset[8];
+    int unsigned size[3];
+    int unsigned fields[3][$];
+    int unsigned codes[5];
+    logic [15:0] order[3];
+    int unsigned salt_bytes;
+    salt_bytes = $urandom_range(16, 1);
+    // fields 0 seed_ek, 1 s, 2 seed_dk, 3 sigma, 4 seed_KEM, 5 u, 6 v, 7 salt
+    length = '{seed_bytes, (n + 7) / 8, seed_bytes, seed_bytes, seed_bytes, (n + 7) / 8, l / 8,
+               salt_bytes};
+    fields[0] = '{0, 1};
+    fields[1] = '{2, 3, 4};
+    fields[2] = '{5, 6, 7};
+    foreach (fields[b]) begin
+      int unsigned at;
+      fields[b].shuffle();
+      at = gaps[$urandom_range(6)];
+      foreach (fields[b][i]) begin
+        offset[fields[b][i]] = at;
+        at += length[fields[b][i]] + gaps[$urandom_range(6)];
+      end
+      size[b] = at;
+    end
+    foreach (order[h]) begin
+      int unsigned count;
+      count = h == 0 ? 2 : (h == 1 ? 3 : 5);
+      foreach (codes[i]) codes[i] = i;
+      for (int i = count - 1; i > 0; i--) begin
+        int unsigned j;
+        int unsigned swap;
+        j = $urandom_range(i);
+        swap = codes[i];
+        codes[i] = codes[j];
+        codes[j] = swap;
+      end
+      order[h] = {1'($urandom_range(1)), 15'd0};
+      for (int p = 0; p < count; p++) order[h][3*p+:3] = 3'(codes[p]);
+    end
+    w[0] = {14'd0, 1'($urandom_range(1)), 1'($urandom_range(1)), order[2], order[1], order[0]};
+    w[1] = {3'd0, 5'(salt_bytes), 2'd0, 6'(seed_bytes), 16'(size[0]), 16'(offset[1]),
+            16'(offset[0])};
+    w[2] = {16'(size[1]), 16'(offset[4]), 16'(offset[3]), 16'(offset[2])};
+    w[3] = {16'(size[2]), 16'(offset[7]), 16'(offset[6]), 16'(offset[5])};
+    return w;
+  endfunction
+
+  task automatic kg_add_layout(input string set, input string name,
+                               input int unsigned seed_bytes = 0);
     kg_param[name] = kg_param[set];
-    kg_param[name].layout = kg_stress_layout(kg_param[set].n, kg_param[set].l);
+    if (seed_bytes == 0)
+      kg_param[name].layout = kg_stress_layout(kg_param[set].n, kg_param[set].l);
+    else
+      kg_param[name].layout = kg_random_layout(kg_param[set].n, kg_param[set].l, seed_bytes);
     kg_param_block[name] = param_block(kg_param[name]);
+    $display("%s: layout words %016h %016h %016h %016h", name, kg_param[name].layout[0],
+             kg_param[name].layout[1], kg_param[name].layout[2], kg_param[name].layout[3]);
   endtask
 
-  // key generation at the default layout and at the stress layout, every byte of the buffers
-  // compared, the gap bytes with their prefill
+  // key generation at the default layout, at the stress layout and at random layouts of the
+  // seed, one with 1-byte seeds, every byte of the buffers compared, the gap bytes with their
+  // prefill
   task automatic test_kg_layout();
-    string sets[3] = '{"kg_param_hqc1", "kg_param_hqc1_stress", "kg_param_hqc3w_stress"};
+    string sets[5] = '{"kg_param_hqc1", "kg_param_hqc1_stress", "kg_param_hqc3w_stress",
+                       "kg_param_hqc1w_seed1", "kg_param_hqc1_random"};
     kg_job_t job;
     kg_record_t rec;
     kg_load_all();
     kg_add_layout("kg_param_hqc1", "kg_param_hqc1_stress");
     kg_add_layout("kg_param_hqc3w", "kg_param_hqc3w_stress");
-    cycle_budget = 100000 + 3 * KgJobBudget;
-    kg_jobs_expected = 3;
+    kg_add_layout("kg_param_hqc1w", "kg_param_hqc1w_seed1", 1);
+    kg_add_layout("kg_param_hqc1", "kg_param_hqc1_random", $urandom_range(32, 1));
+    cycle_budget = 100000 + 5 * KgJobBudget;
+    kg_jobs_expected = 5;
     kg_check_gaps = 1'b1;
     u_mem.cfg.backpressure(70);
     foreach (sets[i]) begin
