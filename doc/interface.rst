@@ -1056,6 +1056,10 @@ n1 positions and Forney's formula, and returns symbols 2 * delta to n1 - 1. With
 errors the returned bytes are not specified. The final key does not depend on them, because a
 message decoded wrongly does not re-encrypt to the ciphertext.
 
+The parameter checks admit rm_dup from 1 to 170, because l = n1 * 128 * rm_dup cannot exceed 65535
+and n1 is at least 3. The Reed-Muller decoder follows Decode(w) exactly for every rm_dup up to 255,
+since |T[x]| never exceeds 64 * rm_dup.
+
 Truncate(a, l) keeps bits 0 to l - 1 of a.
 
 Key generation
