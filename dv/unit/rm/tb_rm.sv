@@ -168,7 +168,8 @@ module tb_rm;
 
   task automatic run_case(input string dir, input string name, input int abort_at);
     int fd, code;
-    int unsigned is_encode, dup, n1, words;
+    int unsigned mode_code, dup, n1, words;
+    bit is_encode;
     logic [WordW-1:0] expect_acc[AccDepth];
     logic [WordW-1:0] value[AccDepth];
     string key;
@@ -176,9 +177,10 @@ module tb_rm;
     int abort_after;
     fd = $fopen({dir, "/case.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL rm: no case file in %s", dir);
-    code = $fscanf(fd, "%d %d %d", is_encode, dup, n1);
+    code = $fscanf(fd, "%d %d %d", mode_code, dup, n1);
     $fclose(fd);
     if (code != 3) $fatal(1, "FAIL rm: bad case file in %s", dir);
+    is_encode = (mode_code != 0);
     $readmemh({dir, "/acc.hex"}, value);
     $readmemh({dir, "/expect_acc.hex"}, expect_acc);
     $readmemh({dir, "/sym.hex"}, sym_mem);
@@ -309,7 +311,7 @@ module tb_rm;
   endtask
 
   initial begin
-    string dir, name, list;
+    string dir, name;
     int fd;
     if (!$value$plusargs("cases=%s", dir)) $fatal(1, "FAIL rm: no +cases");
     if (!$value$plusargs("rand_gap=%d", rand_gap)) rand_gap = 0;
