@@ -39,7 +39,7 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV)/bin/pip install -q -r dv/requirements.txt
 	touch $@
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-rm
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(RTL_LIST)
