@@ -86,7 +86,8 @@ First review
      - medium
      - A pairwise tournament with one masked comparator per tree level, overlapped with the
        conversion of the next codeword.
-     - Planned with the Reed-Muller decoder and decapsulation.
+     - ``make test-rm`` (46 codewords at rm_dup 3 in 6,472 cycles without stalls). Decapsulation is
+       planned.
    * - R9
      - Hiding needs a select bit every cycle and t1 and j every chunk, but the multiplier's field had
        no bits for t1 and j, and an 82nd bit would break the 81-bit figure of the requirements.

@@ -58,8 +58,8 @@ pairs of the masked HQC paper and the same pairs with each weight raised by one.
      - 57,600
      - 291
 
-Tests of parts that are not built yet (encapsulation, decapsulation, dpk_rm, dpk_rs, dpk_cmp, four
-lanes and hiding) are marked planned.
+Tests of parts that are not built yet (encapsulation, decapsulation, dpk_rs, dpk_cmp, four lanes
+and hiding) are marked planned.
 
 Registers
 ---------
@@ -452,9 +452,18 @@ Decapsulation
        completion. A valid and a tampered ciphertext give the same cycle count and RAM address
        trace (R6, R8).
      - valid, tampered in u, tampered in v
-   * - ``unit_rm_decode`` (planned)
-     - Reed-Muller decoding with duplication against the model, ties to the lowest index (R8)
-     - each rm_dup, errors up to the decoding limit, ties
+   * - ``unit_rm_decode``
+     - Reed-Muller decoding with duplication against a NumPy model of Decode(w), every symbol and its
+       last flag, ties to the lowest index, no accumulator write, reads in address order, the same
+       count of advancing cycles for every vector of one size, and the same total cycles without
+       stalls (R8). Share 1 of the vector is a fresh mask each run.
+     - rm_dup 1, 3, 5, 9, 170 and 255, errors inside, at and beyond the decoding radius, random
+       vectors, ties of equal and of opposite sign, abort part way, gaps in the randomness, the
+       enable and the symbol consumer
+   * - ``unit_rm_encode``
+     - Sharewise Reed-Muller encoding XORed into the accumulator against the same model, the XOR of
+       the two shares in every one of the 1,024 words, and no randomness drawn
+     - rm_dup 1, 3, 5 and 170, gaps in the symbol stream and the enable, abort part way
    * - ``unit_rs_decode`` (planned)
      - Reed-Solomon decoding against galois and reedsolo in constant time
      - 0 to delta errors, error in a parity symbol and in a message symbol
