@@ -88,7 +88,7 @@ module dpk_rm
   assign rm_acc0_wr_o = enc_acc0_wr;
   assign rm_acc1_wr_o = enc_acc1_wr;
 
-  // codeword reader: one word per share every eight advancing cycles, one lane group a cycle
+  // codeword reader, one word per share every eight advancing cycles
   logic ld_run_q;
   logic [2:0] ld_byte_q;
   logic ld_half_q;
@@ -207,7 +207,7 @@ module dpk_rm
       .data_o ({add_valid, add_first, add_last})
   );
 
-  // transform control: load the sums, seven layers, then 128 values out
+  // transform control
   dpk_rm_fht_state_e fht_state_q;
   logic [2:0] fht_level_q;
   logic [IdxW-1:0] fht_count_q;
@@ -348,7 +348,7 @@ module dpk_rm
     );
   end
 
-  // decoded symbols: index bits, and bit 7 set for a non-negative T[x]
+  // decoded symbols, with bit 7 set for a non-negative T[x]
   logic [7:0] sym0_q, sym1_q, sym_count_q;
   logic sym_last_q, sym_load, dec_end;
   logic [RecW-1:0] win0, win1;

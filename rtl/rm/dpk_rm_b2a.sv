@@ -13,8 +13,8 @@ module dpk_rm_b2a #(
     output logic [Width-1:0] arith1_o
 );
 
-  // share 1 keeps the mask r, and share 0 becomes x - r: share 1 offers x1 - r and 1 - x1 - r,
-  // and share 0 picks one with x0 through a masked multiplexer
+  // share 1 keeps the mask r and share 0 becomes x - r. Share 1 offers x1 - r and 1 - x1 - r, and
+  // share 0 picks one with x0 through a masked multiplexer.
   logic [Width-1:0] mask, pick0, pick1, pick_diff;
   logic flop_en;
 

@@ -50,7 +50,7 @@ module dpk_rm_cmp
   assign right0 = issue ? in_rec0_i[LiveW-1:0] : '0;
   assign right1 = issue ? in_rec1_i[LiveW-1:0] : '0;
 
-  // left magnitude minus right magnitude; the carry out is set when the left one is not smaller
+  // left magnitude minus right magnitude, whose carry out is set when the left one is not smaller
   logic [MagW-1:0] left_mag0, left_mag1, right_mag0, right_mag1;
   logic cout0, cout1, unused_tap0, unused_tap1;
   logic [MagW-1:0] unused_sum0, unused_sum1;
@@ -83,7 +83,7 @@ module dpk_rm_cmp
       .cout1_o(cout1)
   );
 
-  // records wait for the borrow: the difference one cycle less than the left entry
+  // records wait for the borrow
   logic [LiveW-1:0] diff0_line, diff1_line, left0_line, left1_line;
   logic valid_line;
 

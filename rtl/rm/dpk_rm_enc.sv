@@ -21,7 +21,7 @@ module dpk_rm_enc
     output logic                        done_o
 );
 
-  // one symbol at a time: 2 * rm_dup reads, each written back a cycle later with its half
+  // one symbol at a time, in 2 * rm_dup reads that are written back a cycle later with the half
   // codeword folded in
   logic busy_q, held_q;
   logic [7:0] sym0_q, sym1_q;

@@ -37,7 +37,7 @@ module dpk_rm_fht
     end
   end
 
-  // transform values: load, butterfly layers in place, then drain from the head
+  // transform values, loaded, transformed in place and drained from the head
   logic [ArithW-1:0] fht_q[Values];
   logic [ArithW-1:0] fht_d[Values];
   logic fht_en;

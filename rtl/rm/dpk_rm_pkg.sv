@@ -18,7 +18,7 @@ package dpk_rm_pkg;
   localparam int unsigned SignBit = MagW;
   localparam int unsigned RecW = MagW + 1 + IdxW;
 
-  // tournament records: magnitude, sign and the index bits decided so far
+  // tournament records hold the magnitude, the sign and the index bits decided so far
   function automatic int unsigned live_width(input int unsigned level);
     return MagW + 1 + level;
   endfunction
