@@ -49,12 +49,22 @@ module tb_rm;
   // accumulator rams, one per share, read data held until the next read
   logic [WordW-1:0] acc0_mem[AccDepth];
   logic [WordW-1:0] acc1_mem[AccDepth];
+  logic [WordW-1:0] load0_mem[AccDepth];
+  logic [WordW-1:0] load1_mem[AccDepth];
+  logic preload;
 
   always_ff @(posedge clk) begin
+    if (preload) begin
+      for (int j = 0; j < int'(AccDepth); j++) begin
+        acc0_mem[j] <= load0_mem[j];
+        acc1_mem[j] <= load1_mem[j];
+      end
+    end else begin
+      if (wr0.cs) acc0_mem[wr0.addr] <= wr0.wdata;
+      if (wr1.cs) acc1_mem[wr1.addr] <= wr1.wdata;
+    end
     if (rd0.cs) rdata0 <= acc0_mem[rd0.addr];
     if (rd1.cs) rdata1 <= acc1_mem[rd1.addr];
-    if (wr0.cs) acc0_mem[wr0.addr] <= wr0.wdata;
-    if (wr1.cs) acc1_mem[wr1.addr] <= wr1.wdata;
   end
 
   // gaps in the randomness, the symbol consumer, the symbol producer and the enable
@@ -115,8 +125,17 @@ module tb_rm;
   logic monitor_on, decode_case;
   int unsigned word_limit;
 
+  logic count_reset;
+
   always_ff @(posedge clk) begin
-    if (rst_n && monitor_on) begin
+    if (count_reset) begin
+      draws <= 0;
+      cycles <= 0;
+      out_count <= 0;
+      rd_count <= 0;
+      wr_count <= 0;
+      errors <= 0;
+    end else if (rst_n && monitor_on) begin
       cycles <= cycles + 1;
       if (prng_draw) draws <= draws + 1;
       if (prng_draw && !prng_valid) $fatal(1, "FAIL rm: draw without valid randomness");
@@ -192,8 +211,8 @@ module tb_rm;
     for (int j = 0; j < int'(AccDepth); j++) begin
       logic [WordW-1:0] mask;
       mask = {$urandom(), $urandom()};
-      acc0_mem[j] = value[j] ^ mask;
-      acc1_mem[j] = mask;
+      load0_mem[j] = value[j] ^ mask;
+      load1_mem[j] = mask;
     end
     for (int j = 0; j < int'(MaxSyms); j++) sym_mask[j] = 8'($urandom());
 
@@ -206,12 +225,12 @@ module tb_rm;
     decode_case = !is_encode;
     sym_count = n1;
     word_limit = words;
-    draws = 0;
-    cycles = 0;
-    out_count = 0;
-    rd_count = 0;
-    wr_count = 0;
-    errors = 0;
+    @(negedge clk);
+    preload = 1'b1;
+    count_reset = 1'b1;
+    @(negedge clk);
+    preload = 1'b0;
+    count_reset = 1'b0;
 
     @(negedge clk);
     start = 1'b1;
@@ -324,6 +343,8 @@ module tb_rm;
     cmd = '0;
     param = '0;
     monitor_on = 1'b0;
+    preload = 1'b0;
+    count_reset = 1'b0;
     decode_case = 1'b1;
     sym_on = 1'b0;
     sym_count = 0;
