@@ -8,6 +8,7 @@ module dpk_rm_cmp_chk
     input logic             rst_ni,
     input logic             en_i,
     input logic             clear_i,
+    input logic             issue,
     input logic             pair_q,
     input logic [LiveW-1:0] left0_q,
     input logic [LiveW-1:0] left1_q,
@@ -22,6 +23,34 @@ module dpk_rm_cmp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> {
       pair_q, left0_q, left1_q, out_valid_o, out_rec0_o, out_rec1_o
   } == '0);
+
+  // pairs come no closer than two records of the level below, which the held pair of the upper
+  // levels relies on
+  localparam int unsigned Spacing = 2 ** (Level + 1);
+
+  logic [7:0] since_q;
+  logic seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= '0;
+      seen_q  <= 1'b0;
+    end else if (clear_i) begin
+      since_q <= '0;
+      seen_q  <= 1'b0;
+    end else if (en_i) begin
+      if (issue) begin
+        since_q <= 8'd1;
+        seen_q  <= 1'b1;
+      end else if (since_q != '1) begin
+        since_q <= since_q + 1'b1;
+      end
+    end
+  end
+
+  pair_spacing_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      en_i && !clear_i && issue && seen_q |-> since_q >= 8'(Spacing));
 
   level_holds_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !en_i && !clear_i |=> $stable(

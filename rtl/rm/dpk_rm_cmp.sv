@@ -83,57 +83,13 @@ module dpk_rm_cmp
       .cout1_o(cout1)
   );
 
-  // records wait for the borrow
+  // records wait for the borrow, in delay lines where pairs come closer than the comparison takes
+  // and in one held pair at the upper levels
+  localparam int unsigned Spacing = 2 ** (Level + 1);
+  localparam bit HoldPair = (Spacing >= MagW + 3);
+
   logic [LiveW-1:0] diff0_line, diff1_line, left0_line, left1_line;
   logic valid_line;
-
-  dpk_conv_delay #(
-      .Width(LiveW),
-      .Depth(MagW + 1)
-  ) u_diff0 (
-      .clk_i,
-      .rst_ni,
-      .en_i,
-      .clear_i,
-      .data_i(issue ? left0_q ^ right0 : '0),
-      .data_o(diff0_line)
-  );
-
-  dpk_conv_delay #(
-      .Width(LiveW),
-      .Depth(MagW + 1)
-  ) u_diff1 (
-      .clk_i,
-      .rst_ni,
-      .en_i,
-      .clear_i,
-      .data_i(issue ? left1_q ^ right1 : '0),
-      .data_o(diff1_line)
-  );
-
-  dpk_conv_delay #(
-      .Width(LiveW),
-      .Depth(MagW + 3)
-  ) u_left0 (
-      .clk_i,
-      .rst_ni,
-      .en_i,
-      .clear_i,
-      .data_i(issue ? left0_q : '0),
-      .data_o(left0_line)
-  );
-
-  dpk_conv_delay #(
-      .Width(LiveW),
-      .Depth(MagW + 3)
-  ) u_left1 (
-      .clk_i,
-      .rst_ni,
-      .en_i,
-      .clear_i,
-      .data_i(issue ? left1_q : '0),
-      .data_o(left1_line)
-  );
 
   dpk_conv_delay #(
       .Width(1),
@@ -146,6 +102,91 @@ module dpk_rm_cmp
       .data_i(issue),
       .data_o(valid_line)
   );
+
+  if (HoldPair) begin : g_hold
+    logic [LiveW-1:0] diff0_q, diff1_q, held0_q, held1_q;
+    logic diff_due;
+
+    dpk_conv_delay #(
+        .Width(1),
+        .Depth(MagW + 1)
+    ) u_due (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i(issue),
+        .data_o(diff_due)
+    );
+
+    // the pair is zeroed once the winner has been taken
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        diff0_q <= '0;
+        diff1_q <= '0;
+        held0_q <= '0;
+        held1_q <= '0;
+      end else if (clear_i || (en_i && (issue || valid_line))) begin
+        diff0_q <= (clear_i || !issue) ? '0 : left0_q ^ right0;
+        diff1_q <= (clear_i || !issue) ? '0 : left1_q ^ right1;
+        held0_q <= (clear_i || !issue) ? '0 : left0_q;
+        held1_q <= (clear_i || !issue) ? '0 : left1_q;
+      end
+    end
+
+    assign diff0_line = diff_due ? diff0_q : '0;
+    assign diff1_line = diff_due ? diff1_q : '0;
+    assign left0_line = valid_line ? held0_q : '0;
+    assign left1_line = valid_line ? held1_q : '0;
+  end else begin : g_lines
+    dpk_conv_delay #(
+        .Width(LiveW),
+        .Depth(MagW + 1)
+    ) u_diff0 (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i(issue ? left0_q ^ right0 : '0),
+        .data_o(diff0_line)
+    );
+
+    dpk_conv_delay #(
+        .Width(LiveW),
+        .Depth(MagW + 1)
+    ) u_diff1 (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i(issue ? left1_q ^ right1 : '0),
+        .data_o(diff1_line)
+    );
+
+    dpk_conv_delay #(
+        .Width(LiveW),
+        .Depth(MagW + 3)
+    ) u_left0 (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i(issue ? left0_q : '0),
+        .data_o(left0_line)
+    );
+
+    dpk_conv_delay #(
+        .Width(LiveW),
+        .Depth(MagW + 3)
+    ) u_left1 (
+        .clk_i,
+        .rst_ni,
+        .en_i,
+        .clear_i,
+        .data_i(issue ? left1_q : '0),
+        .data_o(left1_line)
+    );
+  end
 
   // take the right entry when it is strictly larger
   logic take0, take1;
