@@ -6,7 +6,7 @@ RM_OUT := $(BUILD)/rm
 
 UNIT_TESTS += test-rm
 
-.PHONY: test-rm test-rm-model lint-rm elab-rm
+.PHONY: test-rm test-rm-model lint-rm elab-rm cover-rm
 
 test-rm-model: venv
 	$(PYTHON) dv/unit/rm/rm_model.py dv/tests/cases/rm_cases.txt $(RM_OUT)/cases
@@ -27,3 +27,20 @@ elab-rm:
 	mkdir -p $(RM_OUT)
 	printf '%s\n' $(RM_LIB) $$(cat rtl/rm/rm.f) > $(RM_OUT)/elab.f
 	$(call ELAB_CMD,dpk_rm,$(RM_OUT)/elab.f)
+
+# line and toggle coverage of the same two runs, built in Verilator because the simulator counts none
+RM_COVER := $(RM_OUT)/cover
+
+cover-rm: test-rm-model
+	rm -rf $(RM_COVER)
+	mkdir -p $(RM_COVER)/obj
+	verilator --binary --timing --assert --coverage-line --coverage-toggle -j 2 -Wno-fatal -Wno-lint \
+	  -Wno-style --top-module tb_rm -Mdir $(RM_COVER)/obj $(RM_SRC) dv/unit/rm/tb_rm.sv
+	$(RM_COVER)/obj/Vtb_rm +cases=$(RM_OUT)/cases +verilator+seed+1 \
+	  +verilator+coverage+file+$(RM_COVER)/run1.dat > $(RM_COVER)/run1.log
+	grep -q '^PASS' $(RM_COVER)/run1.log
+	$(RM_COVER)/obj/Vtb_rm +cases=$(RM_OUT)/cases +verilator+seed+2 +rand_gap=4 +ready_gap=3 \
+	  +sym_gap=3 +en_gap=16 +verilator+coverage+file+$(RM_COVER)/run2.dat > $(RM_COVER)/run2.log
+	grep -q '^PASS' $(RM_COVER)/run2.log
+	verilator_coverage --annotate $(RM_COVER)/annotated --annotate-min 1 \
+	  $(RM_COVER)/run1.dat $(RM_COVER)/run2.dat
