@@ -6,14 +6,14 @@ RM_OUT := $(BUILD)/rm
 
 UNIT_TESTS += test-rm
 
-.PHONY: test-rm test-rm-model lint-rm elab-rm cover-rm
+.PHONY: test-rm test-rm-model lint-rm elab-rm cover-rm check-rm-domains
 
 test-rm-model: venv
 	$(PYTHON) dv/unit/rm/rm_model.py dv/tests/cases/rm_cases.txt $(RM_OUT)/cases
 
 # every case without gaps, then with gaps in the randomness, the enable and both symbol streams;
 # each case is aborted once part way before its full run
-test-rm: test-rm-model
+test-rm: test-rm-model check-rm-domains
 	$(SIM) $(RM_OUT) tb_rm 1 $(RM_SRC) dv/unit/rm/tb_rm.sv +cases=$(RM_OUT)/cases
 	$(SIM) $(RM_OUT) tb_rm 2 $(RM_SRC) dv/unit/rm/tb_rm.sv +cases=$(RM_OUT)/cases \
 		+rand_gap=4 +ready_gap=3 +sym_gap=3 +en_gap=16
@@ -44,3 +44,14 @@ cover-rm: test-rm-model
 	grep -q '^PASS' $(RM_COVER)/run2.log
 	verilator_coverage --annotate $(RM_COVER)/annotated --annotate-min 1 \
 	  $(RM_COVER)/run1.dat $(RM_COVER)/run2.dat
+
+# share domains of every register and output, from the elaborated netlist with the gadgets kept
+RM_DOM := $(RM_OUT)/domains
+
+check-rm-domains:
+	mkdir -p $(RM_DOM)
+	yosys -q -l $(RM_DOM)/yosys.log -p "read_slang --keep-hierarchy --top dpk_rm $(RM_LIB) \
+	  $$(tr '\n' ' ' < rtl/rm/rm.f); hierarchy -top dpk_rm; proc; \
+	  setattr -mod -set keep_hierarchy 1 dpk_hpc2_and\$$*; flatten; opt_clean; \
+	  write_json $(RM_DOM)/netlist.json"
+	python3 dv/unit/rm/domains.py $(RM_DOM)/netlist.json
