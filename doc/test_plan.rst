@@ -460,6 +460,12 @@ Decapsulation
      - rm_dup 1, 3, 5, 9, 170 and 255, errors inside, at and beyond the decoding radius, random
        vectors, ties of equal and of opposite sign, abort part way, gaps in the randomness, the
        enable and the symbol consumer
+   * - ``unit_rm_domains``
+     - The elaborated netlist of dpk_rm, labelled bit by bit with the share domains each value
+       depends on: no register or output depends on both shares outside the HPC2 gadgets and the
+       opening of x - r in the bit conversion, gadget inputs keep to their domains, and no
+       register enable, address, handshake or done depends on either share
+     - every register of the unit
    * - ``unit_rm_encode``
      - Sharewise Reed-Muller encoding XORed into the accumulator against the same model, the XOR of
        the two shares in every one of the 1,024 words, and no randomness drawn
