@@ -48,10 +48,10 @@ cover-rm: test-rm-model
 # share domains of every register and output, from the elaborated netlist with the gadgets kept
 RM_DOM := $(RM_OUT)/domains
 
-check-rm-domains:
+check-rm-domains: venv
 	mkdir -p $(RM_DOM)
 	yosys -q -l $(RM_DOM)/yosys.log -p "read_slang --keep-hierarchy --top dpk_rm $(RM_LIB) \
 	  $$(tr '\n' ' ' < rtl/rm/rm.f); hierarchy -top dpk_rm; proc; \
 	  setattr -mod -set keep_hierarchy 1 dpk_hpc2_and\$$*; flatten; opt_clean; \
 	  write_json $(RM_DOM)/netlist.json"
-	python3 dv/unit/rm/domains.py $(RM_DOM)/netlist.json
+	$(PYTHON) dv/unit/rm/domains.py $(RM_DOM)/netlist.json
