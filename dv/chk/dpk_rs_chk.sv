@@ -5,51 +5,52 @@ module dpk_rs_chk
   import dpk_gf_pkg::*;
   import dpk_rs_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        seq_rs_en_i,
-    input logic                        seq_rs_clear_i,
-    input logic                        seq_rs_start_i,
-    input dpk_rs_cmd_t                 seq_rs_cmd_i,
-    input dpk_param_t                  seq_all_param_i,
-    input logic                        rs_seq_done_o,
-    input dpk_sym_t                    rm_rs_sym0_i,
-    input dpk_sym_t                    rm_rs_sym1_i,
-    input logic                        rs_rm_ready_o,
-    input dpk_sym_t                    rs_rm_sym0_o,
-    input dpk_sym_t                    rs_rm_sym1_o,
-    input logic                        rm_rs_ready_i,
-    input dpk_strm_t                   scratch_rs_strm0_i,
-    input dpk_strm_t                   scratch_rs_strm1_i,
-    input logic                        rs_scratch_ready_o,
-    input dpk_strm_t                   rs_scratch_strm0_o,
-    input dpk_strm_t                   rs_scratch_strm1_o,
-    input logic                        scratch_rs_ready_i,
-    input logic                        prng_rs_valid_i,
-    input logic                        rs_prng_draw_o,
-    input dpk_rs_state_e               state_q,
-    input logic          [SymIdxW-1:0] idx_q,
-    input logic                        adv,
-    input logic                        sym_take,
-    input logic                        word_take,
-    input gf_t                         sym0_q            [   N1Max],
-    input gf_t                         sym1_q            [   N1Max],
-    input gf_t                         syn0_q            [  SynMax],
-    input gf_t                         syn1_q            [  SynMax],
-    input gf_t                         lam0_q            [  LamLen],
-    input gf_t                         lam1_q            [  LamLen],
-    input gf_t                         bb0_q             [  LamLen],
-    input gf_t                         bb1_q             [  LamLen],
-    input gf_t                         omg0_q            [DeltaMax],
-    input gf_t                         omg1_q            [DeltaMax],
-    input gf_t                         acc0_q            [PubLanes],
-    input gf_t                         acc1_q            [PubLanes],
-    input gf_t                         gam0_q,
-    input gf_t                         gam1_q,
-    input gf_t                         dsc0_q,
-    input gf_t                         dsc1_q,
-    input gf_t                         kc0_q,
-    input gf_t                         kc1_q
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          seq_rs_en_i,
+    input logic                          seq_rs_clear_i,
+    input logic                          seq_rs_start_i,
+    input dpk_rs_cmd_t                   seq_rs_cmd_i,
+    input dpk_param_t                    seq_all_param_i,
+    input logic                          rs_seq_done_o,
+    input dpk_sym_t                      rm_rs_sym0_i,
+    input dpk_sym_t                      rm_rs_sym1_i,
+    input logic                          rs_rm_ready_o,
+    input dpk_sym_t                      rs_rm_sym0_o,
+    input dpk_sym_t                      rs_rm_sym1_o,
+    input logic                          rm_rs_ready_i,
+    input dpk_strm_t                     scratch_rs_strm0_i,
+    input dpk_strm_t                     scratch_rs_strm1_i,
+    input logic                          rs_scratch_ready_o,
+    input dpk_strm_t                     rs_scratch_strm0_o,
+    input dpk_strm_t                     rs_scratch_strm1_o,
+    input logic                          scratch_rs_ready_i,
+    input logic                          prng_rs_valid_i,
+    input logic                          rs_prng_draw_o,
+    input dpk_rs_state_e                 state_q,
+    input logic          [  SymIdxW-1:0] idx_q,
+    input logic                          adv,
+    input logic                          sym_take,
+    input logic                          word_take,
+    input gf_t                           sym0_q            [     N1Max],
+    input gf_t                           sym1_q            [     N1Max],
+    input gf_t                           syn0_q            [    SynMax],
+    input gf_t                           syn1_q            [    SynMax],
+    input gf_t                           lam0_q            [    LamLen],
+    input gf_t                           lam1_q            [    LamLen],
+    input gf_t                           bb0_q             [    LamLen],
+    input gf_t                           bb1_q             [    LamLen],
+    input gf_t                           omg0_q            [  DeltaMax],
+    input gf_t                           omg1_q            [  DeltaMax],
+    input gf_t                           acc0_q            [  PubLanes],
+    input gf_t                           acc1_q            [  PubLanes],
+    input gf_t                           gam0_q,
+    input gf_t                           gam1_q,
+    input gf_t                           dsc0_q,
+    input gf_t                           dsc1_q,
+    input gf_t                           kc0_q,
+    input gf_t                           kc1_q,
+    input logic          [ZeroRandW-1:0] zero_rand         [ChienLanes]
 );
 
   // steps and handshakes, from the ports and the state
@@ -231,6 +232,32 @@ module dpk_rs_chk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) done_q <= 1'b0;
     else done_q <= rs_seq_done_o;
+  end
+
+  // zero tests never share randomness: equal slices on eight draws in a row mean one slice feeds
+  // two gadgets, since two independent 14-bit slices agree by chance about once in 2^112 such runs
+  localparam int unsigned SameRunMax = 8;
+  logic [3:0] same_run_q[ChienLanes][ChienLanes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int a = 0; a < ChienLanes; a++)
+      for (int b = 0; b < ChienLanes; b++) same_run_q[a][b] <= '0;
+    end else if (rs_prng_draw_o && state_q == StForney) begin
+      for (int a = 0; a < ChienLanes; a++) begin
+        for (int b = a + 1; b < ChienLanes; b++) begin
+          if (zero_rand[a] == zero_rand[b]) same_run_q[a][b] <= same_run_q[a][b] + 1'b1;
+          else same_run_q[a][b] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar a = 0; a < ChienLanes; a++) begin : g_rand_a
+    for (genvar b = a + 1; b < ChienLanes; b++) begin : g_rand_b
+      assert property (@(posedge clk_i) disable iff (!rst_ni) same_run_q[a][b] < 4'(SameRunMax))
+      else $error("zero tests %0d and %0d take the same random bits", a, b);
+    end
   end
 
 endmodule
