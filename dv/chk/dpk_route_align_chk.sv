@@ -73,6 +73,10 @@ module dpk_route_align_chk
       out_strm1_o
   ));
 
+  // a transfer of no bytes would never end, and the step that started it would hang
+  start_nonempty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) en_i && start_i |-> bytes_i != '0);
+
   input_only_while_busy_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o |-> busy_q);
 
