@@ -6,6 +6,8 @@
 -f rtl/conv/conv.f
 -f rtl/samp/samp.f
 -f rtl/mul/mul.f
+-f rtl/rm/rm.f
+-f rtl/rs/rs.f
 rtl/seq/dpk_seq_pkg.sv
 rtl/seq/dpk_seq_rom.sv
 rtl/seq/dpk_seq.sv

@@ -13,6 +13,11 @@ dv/chk/dpk_p2_chk.sv
 dv/chk/dpk_p4_chk.sv
 dv/chk/dpk_p5_chk.sv
 dv/chk/dpk_prng_chk.sv
+dv/chk/dpk_rm_chk.sv
+dv/chk/dpk_rm_b2a_chk.sv
+dv/chk/dpk_rm_cmp_chk.sv
+dv/chk/dpk_rm_fht_chk.sv
+dv/chk/dpk_rs_chk.sv
 dv/chk/dpk_samp_chk.sv
 dv/chk/dpk_route_align_chk.sv
 dv/chk/dpk_route_chk.sv

@@ -25,6 +25,8 @@ module dpk_seq
     output dpk_keccak_cmd_t seq_keccak_cmd_o,
     output dpk_samp_cmd_t   seq_samp_cmd_o,
     output dpk_mul_cmd_t    seq_mul_cmd_o,
+    output dpk_rm_cmd_t     seq_rm_cmd_o,
+    output dpk_rs_cmd_t     seq_rs_cmd_o,
     output dpk_draw_cmd_t   seq_prng_draw_cmd_o,
 
     // prng
@@ -556,6 +558,8 @@ module dpk_seq
     seq_mul_cmd_o.sparse2_base = coef_base(step.mul_sparse2, param_q.omega, param_q.omega_r);
     seq_mul_cmd_o.weight = step.mul_weight_r ? param_q.omega_r : param_q.omega;
     seq_mul_cmd_o.insert = step.mul_insert;
+    seq_rm_cmd_o.mode = step.rm_mode;
+    seq_rs_cmd_o.mode = step.rs_mode;
 
     seq_prng_draw_cmd_o.words =
         3'(words_of_span(3'd0, len_bytes(step.draw_len, param_q.m, param_q.l_words, param_q.k)));
@@ -593,6 +597,7 @@ module dpk_seq
     seq_route_cfg_o.align_in_offset = field_src_byte[2:0];
     seq_route_cfg_o.align_out_offset = field_out_offset;
     seq_route_cfg_o.align_bytes = field_bytes;
+    seq_route_cfg_o.scratch_to_rs = step.en[UnitRs];
   end
 
   assign seq_route_zero_o = (state_q == StSweep);

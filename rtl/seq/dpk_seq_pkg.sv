@@ -16,7 +16,7 @@ package dpk_seq_pkg;
     SrcDraw    = 3'd4,
     SrcAcc     = 3'd5,
     SrcCt      = 3'd6,
-    SrcEncoder = 3'd7
+    SrcRs      = 3'd7
   } dpk_src_e;
 
   // which share domains a ram reader passes on
@@ -87,6 +87,9 @@ package dpk_seq_pkg;
     logic                    keccak_public;
     // samplers
     dpk_samp_mode_e          samp_mode;
+    // decoders and encoders
+    dpk_rm_mode_e            rm_mode;
+    dpk_rs_mode_e            rs_mode;
     logic [1:0]              samp_vectors;
     logic                    samp_weight_r;
     dpk_coef_base_e          samp_base;
@@ -136,6 +139,7 @@ package dpk_seq_pkg;
     logic [2:0]              align_in_offset;
     logic [2:0]              align_out_offset;
     logic [ByteLenW-1:0]     align_bytes;
+    logic                    scratch_to_rs;
   } dpk_route_cfg_t;
 
 endpackage

@@ -75,6 +75,18 @@ module dpk_route
     input dpk_acc_rd_req_t mul_acc1_rd_i,
     input dpk_acc_wr_req_t mul_acc1_wr_i,
 
+    // decoders and encoders
+    input  dpk_acc_rd_req_t rm_acc0_rd_i,
+    input  dpk_acc_wr_req_t rm_acc0_wr_i,
+    input  dpk_acc_rd_req_t rm_acc1_rd_i,
+    input  dpk_acc_wr_req_t rm_acc1_wr_i,
+    output dpk_strm_t       scratch_rs_strm0_o,
+    output dpk_strm_t       scratch_rs_strm1_o,
+    input  logic            rs_scratch_ready_i,
+    input  dpk_strm_t       rs_scratch_strm0_i,
+    input  dpk_strm_t       rs_scratch_strm1_i,
+    output logic            scratch_rs_ready_o,
+
     // rams
     output dpk_coef_req_t                coef0_req_o,
     output dpk_coef_req_t                coef1_req_o,
@@ -180,6 +192,7 @@ module dpk_route
   logic align_used, align_done, align_in_ready, align_out_ready;
   dpk_strm_t align_in_strm0, align_in_strm1, align_out_strm0, align_out_strm1;
   logic to_absorb, to_write, to_dense, to_scratch;
+  logic rs_from_scratch;
 
   assign to_absorb  = seq_route_cfg_i.absorb_src != SrcNone;
   assign to_write   = seq_owns_dma && (seq_route_cfg_i.dma_wr_src != SrcNone);
@@ -227,7 +240,13 @@ module dpk_route
       default: ;
     endcase
     if (!seq_owns_dma) route_dma_rd_ready0_o = host_dma_ready_i;
+    if (rs_from_scratch) scratch_rd_ready = rs_scratch_ready_i;
   end
+
+  // message words into the reed-solomon encoder
+  assign rs_from_scratch = seq_route_cfg_i.scratch_to_rs && (align_src != SrcScratch);
+  assign scratch_rs_strm0_o = rs_from_scratch ? scratch_rd_strm0 : '0;
+  assign scratch_rs_strm1_o = rs_from_scratch ? scratch_rd_strm1 : '0;
 
   dpk_route_align u_align (
       .clk_i       (clk_i),
@@ -327,6 +346,7 @@ module dpk_route
     keccak_samp_strm1_o = '0;
     sqz_ready_o = 1'b0;
     draw_prng_ready_o = 1'b0;
+    scratch_rs_ready_o = 1'b0;
     unique case (seq_route_cfg_i.scratch_src)
       SrcKeccak: begin
         scratch_wr_strm0 = keccak_sqz_strm0_i;
@@ -337,6 +357,11 @@ module dpk_route
         scratch_wr_strm0  = prng_draw_strm0_i;
         scratch_wr_strm1  = prng_draw_strm1_i;
         draw_prng_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
+      end
+      SrcRs: begin
+        scratch_wr_strm0   = rs_scratch_strm0_i;
+        scratch_wr_strm1   = rs_scratch_strm1_i;
+        scratch_rs_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
       end
       SrcDma: begin
         scratch_wr_strm0 = align_out_strm0;
@@ -523,6 +548,11 @@ module dpk_route
       acc1_rd_o = mul_acc1_rd_i;
       acc0_wr_o = mul_acc0_wr_i;
       acc1_wr_o = mul_acc1_wr_i;
+    end else if (seq_all_en_i[UnitRm]) begin
+      acc0_rd_o = rm_acc0_rd_i;
+      acc1_rd_o = rm_acc1_rd_i;
+      acc0_wr_o = rm_acc0_wr_i;
+      acc1_wr_o = rm_acc1_wr_i;
     end else begin
       acc0_rd_o = '{cs: acc_rd_cs0, addr: acc_rd_addr};
       acc1_rd_o = '{cs: acc_rd_cs1, addr: acc_rd_addr};

@@ -99,6 +99,17 @@ module dpk_top
   dpk_keccak_cmd_t seq_keccak_cmd;
   dpk_samp_cmd_t seq_samp_cmd;
   dpk_mul_cmd_t seq_mul_cmd;
+  dpk_rm_cmd_t seq_rm_cmd;
+  dpk_rs_cmd_t seq_rs_cmd;
+
+  // decoders and encoders
+  dpk_acc_rd_req_t rm_acc0_rd, rm_acc1_rd;
+  dpk_acc_wr_req_t rm_acc0_wr, rm_acc1_wr;
+  dpk_sym_t rm_rs_sym0, rm_rs_sym1, rs_rm_sym0, rs_rm_sym1;
+  logic rs_rm_ready, rm_rs_ready;
+  dpk_strm_t scratch_rs_strm0, scratch_rs_strm1, rs_scratch_strm0, rs_scratch_strm1;
+  logic rs_scratch_ready, scratch_rs_ready;
+  logic rm_prng_draw, rs_prng_draw;
   dpk_draw_cmd_t seq_prng_draw_cmd;
   dpk_route_cfg_t seq_route_cfg;
   logic seq_route_zero;
@@ -242,6 +253,8 @@ module dpk_top
       .seq_keccak_cmd_o     (seq_keccak_cmd),
       .seq_samp_cmd_o       (seq_samp_cmd),
       .seq_mul_cmd_o        (seq_mul_cmd),
+      .seq_rm_cmd_o         (seq_rm_cmd),
+      .seq_rs_cmd_o         (seq_rs_cmd),
       .seq_prng_draw_cmd_o  (seq_prng_draw_cmd),
       .seq_prng_reseed_o    (seq_prng_reseed),
       .prng_seq_ready_i     (prng_seq_ready),
@@ -320,6 +333,16 @@ module dpk_top
       .mul_acc0_wr_i           (mul_acc0_wr),
       .mul_acc1_rd_i           (mul_acc1_rd),
       .mul_acc1_wr_i           (mul_acc1_wr),
+      .rm_acc0_rd_i            (rm_acc0_rd),
+      .rm_acc0_wr_i            (rm_acc0_wr),
+      .rm_acc1_rd_i            (rm_acc1_rd),
+      .rm_acc1_wr_i            (rm_acc1_wr),
+      .scratch_rs_strm0_o      (scratch_rs_strm0),
+      .scratch_rs_strm1_o      (scratch_rs_strm1),
+      .rs_scratch_ready_i      (rs_scratch_ready),
+      .rs_scratch_strm0_i      (rs_scratch_strm0),
+      .rs_scratch_strm1_i      (rs_scratch_strm1),
+      .scratch_rs_ready_o      (scratch_rs_ready),
       .coef0_req_o             (coef0_req),
       .coef1_req_o             (coef1_req),
       .dense_req_o             (dense_req),
@@ -429,7 +452,7 @@ module dpk_top
       .keccak_prng_draw_i   (keccak_prng_draw),
       .prng_samp_rand_o     (prng_samp_rand),
       .prng_samp_valid_o    (prng_samp_valid),
-      .samp_prng_draw_i     (samp_prng_draw),
+      .samp_prng_draw_i     (samp_prng_draw || rm_prng_draw || rs_prng_draw),
       .prng_mul_rand_o      (prng_mul_rand),
       .prng_mul_valid_o     (prng_mul_valid),
       .mul_prng_draw_i      (mul_prng_draw),
@@ -564,8 +587,60 @@ module dpk_top
 
 
   // units still to come drive idle outputs
-  assign all_seq_done[UnitRm] = 1'b0;
-  assign all_seq_done[UnitRs] = 1'b0;
+  // reed-muller decoder and encoder
+  dpk_rm u_rm (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .seq_rm_en_i    (seq_all_unit_en[UnitRm]),
+      .seq_rm_clear_i (seq_all_clear[UnitRm]),
+      .seq_rm_start_i (seq_all_start[UnitRm]),
+      .seq_rm_cmd_i   (seq_rm_cmd),
+      .seq_all_param_i(seq_all_param),
+      .rm_seq_done_o  (all_seq_done[UnitRm]),
+      .rm_acc0_rd_o   (rm_acc0_rd),
+      .rm_acc1_rd_o   (rm_acc1_rd),
+      .acc0_rm_rdata_i(acc0_rdata),
+      .acc1_rm_rdata_i(acc1_rdata),
+      .rm_acc0_wr_o   (rm_acc0_wr),
+      .rm_acc1_wr_o   (rm_acc1_wr),
+      .rm_rs_sym0_o   (rm_rs_sym0),
+      .rm_rs_sym1_o   (rm_rs_sym1),
+      .rs_rm_ready_i  (rs_rm_ready),
+      .rs_rm_sym0_i   (rs_rm_sym0),
+      .rs_rm_sym1_i   (rs_rm_sym1),
+      .rm_rs_ready_o  (rm_rs_ready),
+      .prng_rm_rand_i (prng_samp_rand),
+      .prng_rm_valid_i(prng_samp_valid),
+      .rm_prng_draw_o (rm_prng_draw)
+  );
+
+  // reed-solomon decoder and encoder
+  dpk_rs u_rs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .seq_rs_en_i       (seq_all_unit_en[UnitRs]),
+      .seq_rs_clear_i    (seq_all_clear[UnitRs]),
+      .seq_rs_start_i    (seq_all_start[UnitRs]),
+      .seq_rs_cmd_i      (seq_rs_cmd),
+      .seq_all_param_i   (seq_all_param),
+      .rs_seq_done_o     (all_seq_done[UnitRs]),
+      .rm_rs_sym0_i      (rm_rs_sym0),
+      .rm_rs_sym1_i      (rm_rs_sym1),
+      .rs_rm_ready_o     (rs_rm_ready),
+      .rs_rm_sym0_o      (rs_rm_sym0),
+      .rs_rm_sym1_o      (rs_rm_sym1),
+      .rm_rs_ready_i     (rm_rs_ready),
+      .scratch_rs_strm0_i(scratch_rs_strm0),
+      .scratch_rs_strm1_i(scratch_rs_strm1),
+      .rs_scratch_ready_o(rs_scratch_ready),
+      .rs_scratch_strm0_o(rs_scratch_strm0),
+      .rs_scratch_strm1_o(rs_scratch_strm1),
+      .scratch_rs_ready_i(scratch_rs_ready),
+      .prng_rs_rand_i    (prng_samp_rand),
+      .prng_rs_valid_i   (prng_samp_valid),
+      .rs_prng_draw_o    (rs_prng_draw)
+  );
+
   assign all_seq_done[UnitCmp] = 1'b0;
   assign key_valid_o = 1'b0;
   assign key_data_o = '0;
