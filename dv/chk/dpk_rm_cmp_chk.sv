@@ -52,6 +52,10 @@ module dpk_rm_cmp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       en_i && !clear_i && issue && seen_q |-> since_q >= 8'(Spacing));
 
+  // nothing leaves a level before a pair has entered it since reset or clear
+  level_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seen_q |-> !out_valid_o);
+
   level_holds_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !en_i && !clear_i |=> $stable(
       {pair_q, left0_q, left1_q, out_valid_o, out_rec0_o, out_rec1_o}

@@ -134,6 +134,16 @@ package dpk_pkg;
   localparam int unsigned N1Max = 128;
   localparam int unsigned SpareCoefs = 64;
 
+  // compare, key select and key port
+  typedef enum logic [1:0] {
+    CmpInit   = 2'd0,
+    CmpWords  = 2'd1,
+    CmpSelect = 2'd2,
+    CmpKeyOut = 2'd3
+  } dpk_cmp_mode_e;
+
+  typedef struct packed {dpk_cmp_mode_e mode;} dpk_cmp_cmd_t;
+
   // byte layouts, parameter block words w12 to w15
   localparam int unsigned LayoutOffW = 16;
   localparam int unsigned HashFieldsMax = 5;
