@@ -3,3 +3,7 @@
 SIM := tools/sim.sh
 MACRO_MODELS := $(shell cat rtl/lib/macro/macro.f)
 ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(2)
+
+# synthesis at the slow corner; reports and netlist in $(4), old ones removed first
+SYNTH_THREADS ?= 2
+SYNTH_CMD = (set -o pipefail && rm -rf $(4) && mkdir -p $(4) && gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) 2>&1 | tee $(4)/synth.log)
