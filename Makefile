@@ -21,7 +21,7 @@ MUTANT_UNITS := host dma keccak prng conv samp mul
 -include dv/tb/kg/kg.mk
 
 
-.PHONY: ci all lint lint-verilator lint-slang test elab formal mutants venv clean
+.PHONY: ci all lint lint-verilator lint-slang test elab synth formal mutants venv clean
 
 all: lint test elab
 
@@ -49,6 +49,9 @@ lint-slang:
 
 elab:
 	$(call ELAB_CMD,$(TOP),rtl/dpk_syn.f)
+
+synth:
+	$(call SYNTH_CMD,$(TOP),rtl/dpk_syn.f,syn/dpk_top.sdc,$(BUILD)/syn) && python3 syn/timing_summary.py $(BUILD)/syn
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 

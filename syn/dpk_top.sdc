@@ -13,3 +13,9 @@ set_output_delay -min 50 -clock clk [all_outputs]
 # both enter through synchronizers inside the host
 set_false_path -from [get_ports rst_ni]
 set_false_path -from [get_ports alarm_i]
+
+# The synchronized reset reaches every register unbuffered until placement builds its tree, so
+# recovery and removal are timed only when TIME_RESET_PINS is set in the environment.
+if {![info exists ::env(TIME_RESET_PINS)] || !$::env(TIME_RESET_PINS)} {
+  set_false_path -to [all_registers -async_pins]
+}
