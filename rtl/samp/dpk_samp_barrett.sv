@@ -18,6 +18,22 @@ module dpk_samp_barrett
 
   assign flop_en = en_i || clear_i;
 
+  // Local copies of the job parameters cut their wide fan-out from the sequencer out of the
+  // multiplier stages. They follow every advance, and the first valid sample arrives many advances
+  // after a job has loaded its parameters.
+  logic [NW-1:0] n_q;
+  logic [  23:0] n_mu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      n_q    <= '0;
+      n_mu_q <= '0;
+    end else if (flop_en) begin
+      n_q    <= clear_i ? '0 : n_i;
+      n_mu_q <= clear_i ? '0 : n_mu_i;
+    end
+  end
+
   // quotient estimate, (value * n_mu) >> 24 over two stages
   logic [35:0] mu_low_q, mu_high_q;
   logic [SampleW-1:0] value_s1_q;
@@ -30,8 +46,8 @@ module dpk_samp_barrett
       value_s1_q <= '0;
       carry_s1_q <= 1'b0;
     end else if (flop_en) begin
-      mu_low_q   <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_i[11:0]);
-      mu_high_q  <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_i[23:12]);
+      mu_low_q   <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_q[11:0]);
+      mu_high_q  <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_q[23:12]);
       value_s1_q <= clear_i ? '0 : value_i;
       carry_s1_q <= !clear_i && carry_i;
     end
@@ -70,8 +86,8 @@ module dpk_samp_barrett
       value_s3_q <= '0;
       carry_s3_q <= 1'b0;
     end else if (flop_en) begin
-      qn_low_q   <= clear_i ? '0 : 26'(quotient_q) * 26'(n_i[7:0]);
-      qn_high_q  <= clear_i ? '0 : 26'(quotient_q) * 26'(n_i[15:8]);
+      qn_low_q   <= clear_i ? '0 : 26'(quotient_q) * 26'(n_q[7:0]);
+      qn_high_q  <= clear_i ? '0 : 26'(quotient_q) * 26'(n_q[15:8]);
       value_s3_q <= clear_i ? '0 : value_s2_q;
       carry_s3_q <= !clear_i && carry_s2_q;
     end
@@ -96,7 +112,7 @@ module dpk_samp_barrett
     end else if (flop_en) begin
       rem_s4_q <= clear_i ? '0 : rem_wide[ReduceW-1:0];
       carry_s4_q <= !clear_i && carry_s3_q;
-      rem_s5_q <= clear_i ? '0 : (rem_s4_q >= ReduceW'(n_i)) ? rem_s4_q - ReduceW'(n_i) : rem_s4_q;
+      rem_s5_q <= clear_i ? '0 : (rem_s4_q >= ReduceW'(n_q)) ? rem_s4_q - ReduceW'(n_q) : rem_s4_q;
       carry_s5_q <= !clear_i && carry_s4_q;
     end
   end
