@@ -51,7 +51,8 @@ elab:
 	$(call ELAB_CMD,$(TOP),rtl/dpk_syn.f)
 
 synth:
-	$(call SYNTH_CMD,$(TOP),rtl/dpk_syn.f,syn/dpk_top.sdc,$(BUILD)/syn) && python3 syn/timing_summary.py $(BUILD)/syn
+	$(call SYNTH_CMD,$(TOP),rtl/dpk_syn.f,syn/dpk_top.sdc,$(BUILD)/syn)
+	STA_TOP=$(TOP) STA_NETLIST=$(BUILD)/syn/$(TOP).v STA_SDC=syn/dpk_top.sdc sta -no_init -no_splash -exit syn/netlist_sta.tcl > $(BUILD)/syn/sta.log && python3 syn/timing_summary.py $(BUILD)/syn
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 

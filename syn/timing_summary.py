@@ -127,6 +127,54 @@ def parse_cells(folder):
     return modules
 
 
+def parse_sta(folder):
+    path, lines = read_lines(folder, "sta.log")
+    summary = re.compile(rf"(worst slack max|worst slack min|tns max) ({NUMBER})")
+    row = re.compile(rf"(\S+) \(\S+\)\s+{NUMBER}\s+{NUMBER}\s+({NUMBER}) \((MET|VIOLATED)\)")
+    skipped = re.compile(r"Warning 1212: .*timing group from output port\.|-+|\s*Required\s+Actual|"
+                         r"Endpoint\s+Delay\s+Delay\s+Slack|(max_delay/setup|min_delay/hold) group clk")
+    unconstrained = re.compile(r"Warning: There (?:is|are) ([0-9]+) unconstrained endpoints?\.")
+    figures = {}
+    rows = {"max": [], "min": []}
+    section = None
+    free_endpoints = []
+    expected_free = 0
+    for line in lines:
+        if not line:
+            continue
+        if line.startswith("max_delay/setup"):
+            section = "max"
+        elif line.startswith("min_delay/hold"):
+            section = "min"
+        match = summary.fullmatch(line)
+        if match:
+            figures[match.group(1)] = float(match.group(2))
+            continue
+        match = unconstrained.fullmatch(line)
+        if match:
+            expected_free = int(match.group(1))
+            continue
+        if skipped.fullmatch(line):
+            continue
+        match = row.fullmatch(line)
+        if match and section:
+            rows[section].append((float(match.group(2)), match.group(1)))
+            continue
+        if line.startswith("  ") and len(free_endpoints) < expected_free:
+            free_endpoints.append(line.strip())
+            continue
+        raise ReportError(f"{path}: unparsed line: {line}")
+    missing = {"worst slack max", "worst slack min", "tns max"} - set(figures)
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(sorted(missing))}")
+    if not rows["max"] or not rows["min"]:
+        raise ReportError(f"{path}: no setup or no hold paths")
+    if len(free_endpoints) != expected_free:
+        raise ReportError(f"{path}: {expected_free} unconstrained endpoints announced, "
+                          f"{len(free_endpoints)} listed")
+    return figures, rows, free_endpoints
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("folder", type=Path)
@@ -138,6 +186,7 @@ def main():
         paths = parse_paths(args.folder)
         estimate = parse_estimate(args.folder)
         modules = parse_cells(args.folder)
+        sta_figures, sta_rows, free_endpoints = parse_sta(args.folder)
     except ReportError as error:
         print(f"timing summary: {error}", file=sys.stderr)
         return 1
@@ -154,6 +203,10 @@ def main():
     print(f"worst slack, netlist:        {results['wns']:9.1f} ps")
     print(f"total negative slack:        {results['tns']:9.1f} ps")
     print(f"worst slack, layout estimate: {estimate[0]:8.1f} ps ({estimate[1]} -> {estimate[2]})")
+    print(f"static timing without wires: setup {sta_figures['worst slack max']:.1f} ps, "
+          f"hold {sta_figures['worst slack min']:.1f} ps, setup tns {sta_figures['tns max']:.1f} ps")
+    for endpoint in free_endpoints:
+        print(f"unconstrained endpoint: {endpoint}")
     print()
     print(f"{PATH_COUNT} worst endpoints")
     print(f"{'slack ps':>10}  start -> end")
