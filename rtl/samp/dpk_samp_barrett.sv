@@ -35,19 +35,31 @@ module dpk_samp_barrett
   end
 
   // quotient estimate, (value * n_mu) >> 24 over two stages
-  logic [35:0] mu_low_q, mu_high_q;
+  // Four 12 x 12 products keep the first stage short. Their sum is exactly value * n_mu.
+  localparam int unsigned HalfW = 12;
+  localparam int unsigned PartW = 2 * HalfW;
+
+  logic [HalfW-1:0] value_low, value_high;
+  logic [PartW-1:0] mu_ll_q, mu_lh_q, mu_hl_q, mu_hh_q;
   logic [SampleW-1:0] value_s1_q;
   logic carry_s1_q;
 
+  assign value_low  = value_i[HalfW-1:0];
+  assign value_high = value_i[SampleW-1:HalfW];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mu_low_q   <= '0;
-      mu_high_q  <= '0;
+      mu_ll_q    <= '0;
+      mu_lh_q    <= '0;
+      mu_hl_q    <= '0;
+      mu_hh_q    <= '0;
       value_s1_q <= '0;
       carry_s1_q <= 1'b0;
     end else if (flop_en) begin
-      mu_low_q   <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_q[11:0]);
-      mu_high_q  <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_q[23:12]);
+      mu_ll_q    <= clear_i ? '0 : PartW'(value_low) * PartW'(n_mu_q[HalfW-1:0]);
+      mu_lh_q    <= clear_i ? '0 : PartW'(value_low) * PartW'(n_mu_q[PartW-1:HalfW]);
+      mu_hl_q    <= clear_i ? '0 : PartW'(value_high) * PartW'(n_mu_q[HalfW-1:0]);
+      mu_hh_q    <= clear_i ? '0 : PartW'(value_high) * PartW'(n_mu_q[PartW-1:HalfW]);
       value_s1_q <= clear_i ? '0 : value_i;
       carry_s1_q <= !clear_i && carry_i;
     end
@@ -59,7 +71,8 @@ module dpk_samp_barrett
   logic carry_s2_q;
   logic unused_product;
 
-  assign mu_product = 48'(mu_low_q) + (48'(mu_high_q) << 12);
+  assign mu_product = 48'(mu_ll_q) + (48'(mu_lh_q) << HalfW) + (48'(mu_hl_q) << HalfW) +
+      (48'(mu_hh_q) << PartW);
   assign unused_product = ^{mu_product[23:0], mu_product[47:24+ReduceW]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
