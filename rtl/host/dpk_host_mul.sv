@@ -14,8 +14,10 @@ module dpk_host_mul #(
     output logic [PWidth-1:0] product_o
 );
 
-  logic [PWidth-1:0] addend_q, product_q;
+  logic [AWidth-1:0] a_q;
   logic [BWidth-1:0] bits_q;
+  logic [PWidth-1:0] product_q;
+  logic [  AWidth:0] sum;
   logic [CountW-1:0] count_q;
   logic busy_q, step;
 
@@ -24,21 +26,24 @@ module dpk_host_mul #(
   // one multiplier bit per cycle, lsb first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      addend_q <= '0;
-      bits_q   <= '0;
+      a_q    <= '0;
+      bits_q <= '0;
     end else if (start_i) begin
-      addend_q <= PWidth'(a_i);
-      bits_q   <= b_i;
+      a_q    <= a_i;
+      bits_q <= b_i;
     end else if (step) begin
-      addend_q <= addend_q << 1;
-      bits_q   <= bits_q >> 1;
+      bits_q <= bits_q >> 1;
     end
   end
+
+  // The partial product shifts right past a fixed multiplicand, so the adder is AWidth + 1 bits wide
+  // instead of PWidth.
+  assign sum = {1'b0, product_q[PWidth-1:BWidth]} + (bits_q[0] ? {1'b0, a_q} : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) product_q <= '0;
     else if (start_i) product_q <= '0;
-    else if (step && bits_q[0]) product_q <= product_q + addend_q;
+    else if (step) product_q <= {sum, product_q[BWidth-1:1]};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
