@@ -20,6 +20,10 @@ set macro_libs [list \
 # the platform's dont-use list
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [concat $cell_libs $macro_libs]
 
+# Equal registers stay apart, because the masked gadgets and the two share pipelines rely on their
+# registers as written and a joined register would feed both cones.
+set_keep_registers
+
 # units stay apart for their own figures
 set_keep_hierarchy {dpk_host dpk_seq dpk_route dpk_dma dpk_prng dpk_keccak dpk_mul dpk_conv dpk_samp}
 
