@@ -18,20 +18,48 @@ module dpk_samp_barrett
 
   assign flop_en = en_i || clear_i;
 
-  // quotient estimate, (value * n_mu) >> 24 over two stages
-  logic [35:0] mu_low_q, mu_high_q;
-  logic [SampleW-1:0] value_s1_q;
-  logic carry_s1_q;
+  // Local copies of the job parameters cut their wide fan-out from the sequencer out of the
+  // multiplier stages. They follow every advance, and the first valid sample arrives many advances
+  // after a job has loaded its parameters.
+  logic [NW-1:0] n_q;
+  logic [  23:0] n_mu_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mu_low_q   <= '0;
-      mu_high_q  <= '0;
+      n_q    <= '0;
+      n_mu_q <= '0;
+    end else if (flop_en) begin
+      n_q    <= clear_i ? '0 : n_i;
+      n_mu_q <= clear_i ? '0 : n_mu_i;
+    end
+  end
+
+  // quotient estimate, (value * n_mu) >> 24 over two stages
+  // Four 12 x 12 products keep the first stage short. Their sum is exactly value * n_mu.
+  localparam int unsigned HalfW = 12;
+  localparam int unsigned PartW = 2 * HalfW;
+
+  logic [HalfW-1:0] value_low, value_high;
+  logic [PartW-1:0] mu_ll_q, mu_lh_q, mu_hl_q, mu_hh_q;
+  logic [SampleW-1:0] value_s1_q;
+  logic carry_s1_q;
+
+  assign value_low  = value_i[HalfW-1:0];
+  assign value_high = value_i[SampleW-1:HalfW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mu_ll_q    <= '0;
+      mu_lh_q    <= '0;
+      mu_hl_q    <= '0;
+      mu_hh_q    <= '0;
       value_s1_q <= '0;
       carry_s1_q <= 1'b0;
     end else if (flop_en) begin
-      mu_low_q   <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_i[11:0]);
-      mu_high_q  <= clear_i ? '0 : 36'(value_i) * 36'(n_mu_i[23:12]);
+      mu_ll_q    <= clear_i ? '0 : PartW'(value_low) * PartW'(n_mu_q[HalfW-1:0]);
+      mu_lh_q    <= clear_i ? '0 : PartW'(value_low) * PartW'(n_mu_q[PartW-1:HalfW]);
+      mu_hl_q    <= clear_i ? '0 : PartW'(value_high) * PartW'(n_mu_q[HalfW-1:0]);
+      mu_hh_q    <= clear_i ? '0 : PartW'(value_high) * PartW'(n_mu_q[PartW-1:HalfW]);
       value_s1_q <= clear_i ? '0 : value_i;
       carry_s1_q <= !clear_i && carry_i;
     end
@@ -43,7 +71,8 @@ module dpk_samp_barrett
   logic carry_s2_q;
   logic unused_product;
 
-  assign mu_product = 48'(mu_low_q) + (48'(mu_high_q) << 12);
+  assign mu_product = 48'(mu_ll_q) + (48'(mu_lh_q) << HalfW) + (48'(mu_hl_q) << HalfW) +
+      (48'(mu_hh_q) << PartW);
   assign unused_product = ^{mu_product[23:0], mu_product[47:24+ReduceW]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,8 +99,8 @@ module dpk_samp_barrett
       value_s3_q <= '0;
       carry_s3_q <= 1'b0;
     end else if (flop_en) begin
-      qn_low_q   <= clear_i ? '0 : 26'(quotient_q) * 26'(n_i[7:0]);
-      qn_high_q  <= clear_i ? '0 : 26'(quotient_q) * 26'(n_i[15:8]);
+      qn_low_q   <= clear_i ? '0 : 26'(quotient_q) * 26'(n_q[7:0]);
+      qn_high_q  <= clear_i ? '0 : 26'(quotient_q) * 26'(n_q[15:8]);
       value_s3_q <= clear_i ? '0 : value_s2_q;
       carry_s3_q <= !clear_i && carry_s2_q;
     end
@@ -96,7 +125,7 @@ module dpk_samp_barrett
     end else if (flop_en) begin
       rem_s4_q <= clear_i ? '0 : rem_wide[ReduceW-1:0];
       carry_s4_q <= !clear_i && carry_s3_q;
-      rem_s5_q <= clear_i ? '0 : (rem_s4_q >= ReduceW'(n_i)) ? rem_s4_q - ReduceW'(n_i) : rem_s4_q;
+      rem_s5_q <= clear_i ? '0 : (rem_s4_q >= ReduceW'(n_q)) ? rem_s4_q - ReduceW'(n_q) : rem_s4_q;
       carry_s5_q <= !clear_i && carry_s4_q;
     end
   end
