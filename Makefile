@@ -52,7 +52,7 @@ elab:
 
 synth:
 	$(call SYNTH_CMD,$(TOP),rtl/dpk_syn.f,syn/dpk_top.sdc,$(BUILD)/syn)
-	STA_TOP=$(TOP) STA_NETLIST=$(BUILD)/syn/$(TOP).v STA_SDC=syn/dpk_top.sdc sta -no_init -no_splash -exit syn/netlist_sta.tcl > $(BUILD)/syn/sta.log && python3 syn/timing_summary.py $(BUILD)/syn
+	STA_TOP=$(TOP) STA_NETLIST=$(BUILD)/syn/$(TOP).v STA_SDC=syn/dpk_top.sdc sta -no_init -no_splash -exit syn/netlist_sta.tcl > $(BUILD)/syn/sta.log && $(call SYNTH_SUMMARY,$(BUILD)/syn)
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
