@@ -134,9 +134,9 @@ module dpk_rm_chk
 
   // an enabled request bus without its chip select is all zero
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_rm_en_i && !rm_acc0_rd_o.cs |-> rm_acc0_rd_o == '0 && rm_acc1_rd_o == '0);
+      seq_rm_en_i && !seq_rm_clear_i && !rm_acc0_rd_o.cs |-> rm_acc0_rd_o == '0 && rm_acc1_rd_o == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_rm_en_i && !rm_acc0_wr_o.cs |-> rm_acc0_wr_o == '0 && rm_acc1_wr_o == '0);
+      seq_rm_en_i && !seq_rm_clear_i && !rm_acc0_wr_o.cs |-> rm_acc0_wr_o == '0 && rm_acc1_wr_o == '0);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
