@@ -329,6 +329,15 @@ module dpk_host_job
     endcase
   end
 
+  // the window checks of the buffers are registered while the parameter check runs, which takes
+  // their adders off the path into the status
+  logic buffers_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) buffers_ok_q <= 1'b0;
+    else if (state_q == JobParamCheck) buffers_ok_q <= buffers_ok;
+  end
+
   // job status and next state
   logic cpl_phase;
   dpk_status_e status_q, status_d;
@@ -415,7 +424,7 @@ module dpk_host_job
         state_d   = JobCplWait;
         if (alarm_any) status_d = StAlarm;
         else if (abort_any) status_d = StAbort;
-        else if (!buffers_ok) status_d = StWindow;
+        else if (!buffers_ok_q) status_d = StWindow;
         else begin
           status_en = 1'b0;
           state_d   = JobStart;
