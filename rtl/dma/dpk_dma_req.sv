@@ -72,8 +72,10 @@ module dpk_dma_req
   assign chk_needs_split = chk_in_window && !chk_empty;
 
   assign chk_write = chk_cmd_q.write;
+  // a split command waits until its generator is free, one cycle after the last burst, so the
+  // burst arithmetic of one generator does not feed the load of the other in the same cycle
   assign chk_advance = chk_valid_q && !stop_i && track_req_ready_i && (!chk_needs_split ||
-      !gen_valid_q[chk_write] || (gen_issue[chk_write] && gen_burst_end[chk_write]));
+      !gen_valid_q[chk_write]);
 
   assign cmd_ready_o = en_i && !stop_i && (!chk_valid_q || chk_advance);
 
