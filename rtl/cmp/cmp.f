@@ -1,0 +1,3 @@
+rtl/cmp/dpk_cmp_pkg.sv
+rtl/cmp/dpk_cmp_zero.sv
+rtl/cmp/dpk_cmp.sv
