@@ -1,0 +1,318 @@
+// the checker takes whole ports and internal registers and reads only some of their fields
+/* verilator lint_off UNUSEDSIGNAL */
+module dpk_cmp_chk
+  import dpk_pkg::*;
+  import dpk_cmp_pkg::*;
+(
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        seq_cmp_en_i,
+    input logic                                        seq_cmp_clear_i,
+    input logic                                        seq_cmp_start_i,
+    input dpk_cmp_cmd_t                                seq_cmp_cmd_i,
+    input logic                                        cmp_seq_done_o,
+    input dpk_strm_t                                   acc_cmp_strm0_i,
+    input dpk_strm_t                                   acc_cmp_strm1_i,
+    input logic                                        cmp_acc_ready_o,
+    input dpk_strm_t                                   ct_cmp_strm_i,
+    input logic                                        cmp_ct_ready_o,
+    input dpk_strm_t                                   scratch_cmp_strm0_i,
+    input dpk_strm_t                                   scratch_cmp_strm1_i,
+    input logic                                        cmp_scratch_ready_o,
+    input dpk_strm_t                                   cmp_scratch_strm0_o,
+    input dpk_strm_t                                   cmp_scratch_strm1_o,
+    input logic                                        scratch_cmp_ready_i,
+    input logic           [       CtxW-1:0]            host_cmp_ctx_i,
+    input logic                                        key_valid_o,
+    input logic                                        key_ready_i,
+    input logic           [       KeyW-1:0]            key_data_o,
+    input logic           [       CtxW-1:0]            key_ctx_o,
+    input logic                                        key_share_o,
+    input logic                                        prng_cmp_valid_i,
+    input logic                                        cmp_prng_draw_o,
+    input dpk_cmp_state_e                              state_q,
+    input logic           [    KeyIdxW-1:0]            word_q,
+    input logic                                        run,
+    input logic                                        clear,
+    input logic                                        word_take,
+    input logic                                        acc_en,
+    input logic                                        scratch_take,
+    input logic           [      WordW-1:0]            x0_q,
+    input logic           [      WordW-1:0]            x1_q,
+    input logic           [DrainCycles-1:0]            vld_q,
+    input logic                                        eq0,
+    input logic                                        eq1,
+    input logic                                        acc0,
+    input logic                                        acc1,
+    input logic           [   KeyWords-1:0][WordW-1:0] hold0_q,
+    input logic           [   KeyWords-1:0][WordW-1:0] hold1_q,
+    input logic           [      WordW-1:0]            diff0_q,
+    input logic           [      WordW-1:0]            diff1_q,
+    input logic           [      WordW-1:0]            sel0,
+    input logic           [      WordW-1:0]            sel1,
+    input logic           [      WordW-1:0]            out0_q,
+    input logic           [      WordW-1:0]            out1_q,
+    input logic                                        out_valid_q,
+    input logic           [       KeyW-1:0]            key_data_q,
+    input logic                                        key_valid_q,
+    input logic                                        load0_q,
+    input logic                                        load1_q
+);
+
+  logic masked;
+  logic [WordW-1:0] fold0, fold1;
+
+  assign masked = (state_q == StInit) || (state_q == StWords) || (state_q == StDrain)
+      || (state_q == StSelMul);
+
+  // every secret register of the unit, folded per share domain
+  always_comb begin
+    fold0 = x0_q | diff0_q | sel0 | out0_q | WordW'(eq0) | WordW'(acc0);
+    fold1 = x1_q | diff1_q | sel1 | out1_q | WordW'(eq1) | WordW'(acc1);
+    for (int w = 0; w < int'(KeyWords); w++) begin
+      fold0 |= hold0_q[w] | key_data_q[WordW*w+:WordW];
+      fold1 |= hold1_q[w];
+    end
+  end
+
+  // the randomness slices of one draw never overlap and fit the field
+  if (RandTreeLsb + RandTreeW > RandAccLsb || RandAccLsb + RandAccW > RandSelLsb
+      || RandUsedW > RandSampW) begin : gen_rand_slices
+    $error("cmp: randomness slices overlap or exceed the field");
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // randomness
+  draw_needs_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_prng_draw_o |-> prng_cmp_valid_i);
+
+  draw_only_masked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_prng_draw_o |-> masked && run);
+
+  // no gadget register moves without a draw
+  gadgets_need_draw_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !cmp_prng_draw_o && !(seq_cmp_en_i && seq_cmp_clear_i) |=> $stable(
+      {x0_q, x1_q, eq0, eq1, acc0, acc1, sel0, sel1}
+  ));
+
+  // compared words: both streams together, shares in lockstep, same strobes and last
+  acc_lockstep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_cmp_strm0_i.valid == acc_cmp_strm1_i.valid);
+
+  readies_together_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_acc_ready_o == cmp_ct_ready_o);
+
+  take_needs_both_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_acc_ready_o |-> acc_cmp_strm0_i.valid && ct_cmp_strm_i.valid && state_q == StWords
+          && cmp_prng_draw_o);
+
+  take_fields_agree_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_take |-> acc_cmp_strm0_i.last == ct_cmp_strm_i.last
+          && acc_cmp_strm0_i.strb == ct_cmp_strm_i.strb);
+
+  acc_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_cmp_strm0_i.valid && !cmp_acc_ready_o && !clear |=> acc_cmp_strm0_i.valid && $stable(
+      acc_cmp_strm0_i
+  ) && $stable(
+      acc_cmp_strm1_i
+  ));
+
+  ct_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ct_cmp_strm_i.valid && !cmp_ct_ready_o && !clear |=> ct_cmp_strm_i.valid && $stable(
+      ct_cmp_strm_i
+  ));
+
+  // the accumulator takes exactly the words that went into the tree
+  acc_takes_words_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_en |-> state_q == StInit || vld_q[DrainCycles-1]);
+
+  // key words from the scratch
+  scratch_lockstep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scratch_cmp_strm0_i.valid == scratch_cmp_strm1_i.valid);
+
+  scratch_ready_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_scratch_ready_o |-> run && (state_q == StSelKeep || state_q == StSelTake
+          || state_q == StKeyIn));
+
+  scratch_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scratch_cmp_strm0_i.valid && !cmp_scratch_ready_o && !clear |=> scratch_cmp_strm0_i.valid && $stable(
+      scratch_cmp_strm0_i
+  ) && $stable(
+      scratch_cmp_strm1_i
+  ));
+
+  // selected words: lockstep, held under backpressure, zero while not valid
+  out_lockstep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_scratch_strm0_o.valid == cmp_scratch_strm1_o.valid
+          && cmp_scratch_strm0_o.last == cmp_scratch_strm1_o.last
+          && cmp_scratch_strm0_o.strb == cmp_scratch_strm1_o.strb);
+
+  out_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_scratch_strm0_o.valid && !scratch_cmp_ready_i |=> !run || ($stable(
+      cmp_scratch_strm0_o
+  ) && $stable(
+      cmp_scratch_strm1_o
+  )));
+
+  out_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !cmp_scratch_strm0_o.valid |-> cmp_scratch_strm0_o == '0 && cmp_scratch_strm1_o == '0);
+
+  out_last_on_word_3_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_scratch_strm0_o.valid |-> cmp_scratch_strm0_o.last == (word_q == KeyIdxW'(KeyWords - 1))
+          && cmp_scratch_strm0_o.strb == '1);
+
+  // key port: zero while not valid, held until taken, share 0 first, a zero cycle between shares
+  key_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !key_valid_o |-> key_data_o == '0 && key_ctx_o == '0 && !key_share_o);
+
+  key_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o && !key_ready_i |=> !run || (key_valid_o && $stable(
+      {key_data_o, key_ctx_o, key_share_o}
+  )));
+
+  key_gap_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o && !key_share_o |=> !(key_valid_o && key_share_o));
+
+  key_gap_register_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StKeyGap |-> key_data_q == '0 && !key_valid_q);
+
+  key_ctx_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o |-> key_ctx_o == host_cmp_ctx_i);
+
+  key_selects_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load0_q && load1_q));
+
+  // share 1 leaves only after share 0 of the same command was taken
+  logic share0_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) share0_taken_q <= 1'b0;
+    else if (seq_cmp_en_i && (seq_cmp_clear_i || seq_cmp_start_i)) share0_taken_q <= 1'b0;
+    else if (key_valid_o && key_ready_i && !key_share_o) share0_taken_q <= 1'b1;
+  end
+
+  key_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o && key_share_o |-> share0_taken_q);
+
+  // the port is low throughout reset
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      key_low_in_reset_a :
+      assert (!key_valid_o && key_data_o == '0 && key_ctx_o == '0 && !key_share_o)
+      else $error("cmp: key port not low in reset");
+    end
+  end
+
+  // nothing moves while disabled, and nothing is offered
+  disabled_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !seq_cmp_en_i |-> !cmp_acc_ready_o && !cmp_ct_ready_o && !cmp_scratch_ready_o
+          && !cmp_scratch_strm0_o.valid && !key_valid_o && !cmp_prng_draw_o && !cmp_seq_done_o);
+
+  disabled_holds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_cmp_en_i |=> $stable(
+      {state_q, word_q, vld_q, fold0, fold1, load0_q, load1_q, out_valid_q, key_valid_q}
+  ));
+
+  // a clear zeroizes every secret register and drops the port
+  zero_after_clear_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_cmp_en_i && seq_cmp_clear_i |=> fold0 == '0 && fold1 == '0 && state_q == StIdle
+          && !key_valid_q && !out_valid_q && vld_q == '0);
+
+  clear_drops_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_cmp_en_i && seq_cmp_clear_i |-> !key_valid_o && key_data_o == '0
+          && !cmp_scratch_strm0_o.valid);
+
+  start_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_cmp_en_i && seq_cmp_start_i && !seq_cmp_clear_i |-> state_q == StIdle
+          || state_q == StDone);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+  // moving cycles from start to done depend on the command and the word count only: a cycle
+  // counts unless the unit is disabled or waits for randomness, a stream or the consumer
+  logic wait_cycle, done_q;
+  int unsigned moves, words;
+  int unsigned seen_moves[logic [31:0]];
+  logic [31:0] count_key;
+  dpk_cmp_mode_e mode_q;
+
+  always_comb begin
+    wait_cycle = !run;
+    unique case (state_q)
+      StInit, StDrain, StSelMul: wait_cycle |= !prng_cmp_valid_i;
+      StWords: wait_cycle |= !word_take;
+      StSelKeep, StSelTake, StKeyIn: wait_cycle |= !scratch_take;
+      StSelOut: wait_cycle |= !scratch_cmp_ready_i;
+      StKeyOut0, StKeyOut1: wait_cycle |= !key_ready_i;
+      StIdle, StDone: wait_cycle = 1'b1;
+      default: ;
+    endcase
+  end
+
+  assign count_key = {mode_q, 30'(words)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moves  <= 0;
+      words  <= 0;
+      mode_q <= CmpInit;
+    end else if (seq_cmp_en_i && (seq_cmp_clear_i || seq_cmp_start_i)) begin
+      moves  <= 0;
+      words  <= 0;
+      mode_q <= seq_cmp_cmd_i.mode;
+    end else begin
+      if (!wait_cycle) moves <= moves + 1;
+      if (word_take) words <= words + 1;
+      if (cmp_seq_done_o && !done_q) begin
+        if (seen_moves.exists(count_key)) begin
+          constant_count_a :
+          assert (seen_moves[count_key] == moves)
+          else
+            $error(
+                "cmp: %0d moving cycles in mode %0d over %0d words, %0d before",
+                moves,
+                mode_q,
+                words,
+                seen_moves[count_key]
+            );
+        end else begin
+          seen_moves[count_key] = moves;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done_q <= 1'b0;
+    else done_q <= cmp_seq_done_o;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind dpk_cmp dpk_cmp_chk u_cmp_chk (.*);

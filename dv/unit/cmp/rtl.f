@@ -1,0 +1,3 @@
+rtl/lib/dpk_pkg.sv
+rtl/lib/dpk_hpc3_and.sv
+-f rtl/cmp/cmp.f
