@@ -53,9 +53,9 @@ module dpk_cmp_chk
     input logic           [      WordW-1:0]            out0_q,
     input logic           [      WordW-1:0]            out1_q,
     input logic                                        out_valid_q,
-    input logic           [       KeyW-1:0]            key_data_q,
+    input logic           [       KeyW-1:0]            key1_q,
     input logic                                        key_valid_q,
-    input logic                                        load0_q,
+    input logic                                        show0_q,
     input logic                                        load1_q
 );
 
@@ -70,8 +70,8 @@ module dpk_cmp_chk
     fold0 = x0_q | diff0_q | sel0 | out0_q | WordW'(eq0) | WordW'(acc0);
     fold1 = x1_q | diff1_q | sel1 | out1_q | WordW'(eq1) | WordW'(acc1);
     for (int w = 0; w < int'(KeyWords); w++) begin
-      fold0 |= hold0_q[w] | key_data_q[WordW*w+:WordW];
-      fold1 |= hold1_q[w];
+      fold0 |= hold0_q[w];
+      fold1 |= hold1_q[w] | key1_q[WordW*w+:WordW];
     end
   end
 
@@ -193,14 +193,15 @@ module dpk_cmp_chk
 
   key_gap_register_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StKeyGap |-> key_data_q == '0 && !key_valid_q);
+      state_q == StKeyGap |-> key1_q == '0 && !show0_q && hold0_q == '0 && !key_valid_q);
 
   key_ctx_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       key_valid_o |-> key_ctx_o == host_cmp_ctx_i);
 
-  key_selects_apart_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load0_q && load1_q));
+  // the bus merge never has both shares at its inputs
+  key_merge_one_share_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key1_q != '0 |-> hold0_q == '0);
 
   // share 1 leaves only after share 0 of the same command was taken
   logic share0_taken_q;
@@ -232,7 +233,7 @@ module dpk_cmp_chk
 
   disabled_holds_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_cmp_en_i |=> $stable(
-      {state_q, word_q, vld_q, fold0, fold1, load0_q, load1_q, out_valid_q, key_valid_q}
+      {state_q, word_q, vld_q, fold0, fold1, show0_q, load1_q, out_valid_q, key_valid_q}
   ));
 
   // a clear zeroizes every secret register and drops the port

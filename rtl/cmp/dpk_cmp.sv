@@ -101,8 +101,7 @@ module dpk_cmp
       StSelMul:  if (sel_adv) state_d = StSelXor;
       StSelXor:  state_d = StSelOut;
       StSelOut:  if (out_give) state_d = word_last ? StDone : StSelTake;
-      StKeyIn:   if (scratch_take && word_last) state_d = StKeyLoad;
-      StKeyLoad: state_d = StKeyOut0;
+      StKeyIn:   if (scratch_take && word_last) state_d = StKeyOut0;
       StKeyOut0: if (key_give) state_d = StKeyGap;
       StKeyGap:  state_d = StKeyOut1;
       StKeyOut1: if (key_give) state_d = StDone;
@@ -201,7 +200,7 @@ module dpk_cmp
   // key words, K' in the select and K on the way to the port
   logic [KeyWords-1:0][WordW-1:0] hold0_q, hold1_q;
   logic [KeyWords-1:0][WordW-1:0] hold0_d, hold1_d;
-  logic hold_en, load0_q, load1_q;
+  logic hold_en, hold0_out, load1_q;
 
   always_comb begin
     hold0_d = hold0_q;
@@ -214,12 +213,13 @@ module dpk_cmp
       hold0_d[word_q] = '0;
       hold1_d[word_q] = '0;
     end
-    if (load0_q) hold0_d = '0;
+    if (hold0_out) hold0_d = '0;
     if (load1_q) hold1_d = '0;
   end
 
+  assign hold0_out = (state_q == StKeyOut0) && key_give;
   assign hold_en = clear || (run && ((scratch_take && (state_q != StSelTake))
-      || (state_q == StSelXor) || load0_q || load1_q));
+      || (state_q == StSelXor) || hold0_out || load1_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,43 +289,40 @@ module dpk_cmp
     end
   end
 
-  // key port; the share selects are flops of their own so that the load mux never glitches
-  // between the two shares
-  logic [KeyW-1:0] key_data_q, key_data_d;
+  // key port: share 0 leaves from its hold register and share 1 from a register of its own,
+  // which stays zero until share 0 has been taken and cleared, so the merge onto the bus never
+  // sees both shares
+  logic [KeyW-1:0] key1_q;
   logic [CtxW-1:0] key_ctx_q;
-  logic key_valid_q, key_share_q, key_en, load_en;
+  logic key_valid_q, key_share_q, show0_q, key_load0, key_en, load_en;
 
+  assign key_load0 = (state_q == StKeyIn) && scratch_take && word_last;
   assign load_en = clear || run;
+  assign key_en = clear || key_load0 || (run && load1_q) || key_give;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load0_q <= 1'b0;
-      load1_q <= 1'b0;
-    end else if (load_en) begin
-      load0_q <= !clear && (state_q == StKeyIn) && scratch_take && word_last;
-      load1_q <= !clear && (state_q == StKeyOut0) && key_give;
-    end
+    if (!rst_ni) load1_q <= 1'b0;
+    else if (load_en) load1_q <= !clear && (state_q == StKeyOut0) && key_give;
   end
 
-  assign key_data_d = ({KeyW{load0_q}} & hold0_q) | ({KeyW{load1_q}} & hold1_q);
-  assign key_en = clear || (run && (load0_q || load1_q || key_give));
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      key_data_q  <= '0;
+      key1_q      <= '0;
       key_ctx_q   <= '0;
       key_valid_q <= 1'b0;
       key_share_q <= 1'b0;
+      show0_q     <= 1'b0;
     end else if (key_en) begin
-      key_data_q  <= clear ? '0 : key_data_d;
+      key1_q      <= (!clear && load1_q) ? hold1_q : '0;
       key_ctx_q   <= (clear || key_give) ? '0 : host_cmp_ctx_i;
       key_valid_q <= !clear && !key_give;
       key_share_q <= !clear && !key_give && load1_q;
+      show0_q     <= !clear && key_load0;
     end
   end
 
   assign key_valid_o = run && key_valid_q;
-  assign key_data_o  = run ? key_data_q : '0;
+  assign key_data_o  = run ? (({KeyW{show0_q}} & hold0_q) | key1_q) : '0;
   assign key_ctx_o   = run ? key_ctx_q : '0;
   assign key_share_o = run && key_share_q;
 

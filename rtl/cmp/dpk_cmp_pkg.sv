@@ -32,7 +32,6 @@ package dpk_cmp_pkg;
     StSelXor,
     StSelOut,
     StKeyIn,
-    StKeyLoad,
     StKeyOut0,
     StKeyGap,
     StKeyOut1,
