@@ -461,7 +461,8 @@ module tb_cmp;
       end
       k_port = beat_data[0] ^ beat_data[1];
       if (k_port != k_expect || beat_share[0] != 1'b0 || beat_share[1] != 1'b1
-          || beat_ctx[0] != job_ctx || beat_ctx[1] != job_ctx || gap_cycles < 1) begin
+          || beat_ctx[0] != job_ctx || beat_ctx[1] != job_ctx || gap_cycles < 1
+          || (gaps == 0 && gap_cycles != 1)) begin
         $error("key port: key %h expected %h, shares %0b %0b, ctx %0d %0d of %0d, gap %0d", k_port,
                k_expect, beat_share[0], beat_share[1], beat_ctx[0], beat_ctx[1], job_ctx,
                gap_cycles);
