@@ -1043,16 +1043,49 @@ before it and starts a new run, so the test never holds words of both share doma
 Key port
 --------
 
-With KEY_PORT set, K leaves in two beats after the memory writes of the job. Share 0 goes first with
-``key_share_o`` 0, then share 1 with ``key_share_o`` 1. ``key_ctx_o`` carries the context. Between the
-two beats ``key_valid_o`` is low and ``key_data_o`` is zero for at least one cycle. While
-``key_valid_o`` is low, ``key_data_o``, ``key_ctx_o`` and ``key_share_o`` are zero. Each beat is held
-until ``key_ready_i``. The job waits for the consumer, and a stalled consumer holds the engine.
+With KEY_PORT set, an encapsulation or a decapsulation sends K through the key port in two beats,
+after the writes of K to memory when KEY_MEM is also set. A beat is transferred at a rising edge of
+``clk_i`` at which ``key_valid_o`` and ``key_ready_i`` are both high. ``key_ready_i`` may be high before
+a beat is offered, and ``key_valid_o`` never waits for it.
 
-An abort or an alarm withdraws a beat that has not been taken. ``key_valid_o`` falls and
-``key_data_o`` goes to zero without a transfer. A consumer that has taken share 0 but sees no share 1
-of the same context before the next share 0 must discard it. The completion status tells firmware
-which keys were delivered.
+.. list-table:: Key beats
+   :header-rows: 1
+   :widths: 12 14 46 28
+
+   * - Beat
+     - ``key_share_o``
+     - ``key_data_o``
+     - ``key_ctx_o``
+   * - First
+     - 0
+     - Share 0 of K, byte i in bits [8i+7:8i]
+     - Context of the job
+   * - Second
+     - 1
+     - Share 1 of K, in the same layout
+     - Context of the job
+
+K is the XOR of the data of the two beats. An offered beat keeps ``key_valid_o``, ``key_data_o``,
+``key_ctx_o`` and ``key_share_o`` unchanged until it is transferred. After the first transfer,
+``key_valid_o`` is low and ``key_data_o`` is zero for at least one cycle before the second beat is
+offered. The block takes exactly one such cycle when nothing stalls it. While ``key_valid_o`` is low,
+``key_data_o``, ``key_ctx_o`` and ``key_share_o`` are zero, in reset and between jobs included. The
+job does not complete until the second beat has been transferred, so a stalled consumer holds the
+engine.
+
+Key generation and jobs without KEY_PORT send no beat, and neither does a job that stops before
+its key is formed. A second beat is only ever sent right after the first beat of the same job, so
+the consumer pairs each share-1 beat with the share-0 beat just before it.
+
+An abort or an alarm that stops the job withdraws a beat that has not been transferred.
+``key_valid_o`` falls and ``key_data_o`` goes to zero without a transfer, once the engine has stopped
+the job and before it zeroizes, and the job sends no further beat. Until then the offered beat can
+still be transferred. Assertion of ``rst_ni`` withdraws a beat at once. A share-0 beat followed by
+another share-0 beat belongs to a withdrawn key and must be discarded by the consumer.
+
+A job that completes with OK has transferred both beats. A job that completes with ABORT or ALARM
+may have transferred none, the first or both, because an abort or an alarm can still fix the status
+after the second transfer. Firmware must treat the key of such a job as not delivered.
 
 Interrupt
 ---------
