@@ -497,9 +497,12 @@ module tb_cmp;
     end
     if (after_share0 != 0) begin
       force key_ready = 1'b1;
-      @(negedge clk);
+      while (beats == 0 && t < 100) begin
+        @(negedge clk);
+        t++;
+      end
       force key_ready = 1'b0;
-      while (!key_valid && t < 100) begin
+      while (!(key_valid && key_share) && t < 100) begin
         @(negedge clk);
         t++;
       end
