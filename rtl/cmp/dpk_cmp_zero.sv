@@ -24,6 +24,11 @@ module dpk_cmp_zero
     localparam int unsigned RandLsb = 2 * (WordW - (WordW >> k));
     logic [Width-1:0] a0, a1, b0, b1, q0, q1;
 
+    // each level takes the bits right after the level before, and all fit the tree's slice
+    if (RandLsb + 2 * Width > RandTreeW) begin : gen_rand_fit
+      $error("zero test level %0d runs past the randomness slice", k);
+    end
+
     for (genvar i = 0; i < Width; i++) begin : gen_pair
       assign a0[i] = level0[k][2*i];
       assign a1[i] = level1[k][2*i];
