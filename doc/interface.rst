@@ -1069,9 +1069,9 @@ K is the XOR of the data of the two beats. An offered beat keeps ``key_valid_o``
 ``key_ctx_o`` and ``key_share_o`` unchanged until it is transferred. After the first transfer,
 ``key_valid_o`` is low and ``key_data_o`` is zero for at least one cycle before the second beat is
 offered. The block takes exactly one such cycle when nothing stalls it. While ``key_valid_o`` is low,
-``key_data_o``, ``key_ctx_o`` and ``key_share_o`` are zero, in reset and between jobs included. The
-job does not complete until the second beat has been transferred, so a stalled consumer holds the
-engine.
+``key_data_o``, ``key_ctx_o`` and ``key_share_o`` are zero, in reset and between jobs included. A
+job cannot complete with OK before its second beat has been transferred, so a stalled consumer holds
+the engine.
 
 Key generation and jobs without KEY_PORT send no beat, and neither does a job that stops before
 its key is formed. A second beat is only ever sent right after the first beat of the same job, so
