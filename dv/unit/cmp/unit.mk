@@ -1,19 +1,32 @@
+CMP_LIB := rtl/lib/dpk_pkg.sv rtl/lib/dpk_hpc3_and.sv
 CMP_SRC := -f dv/unit/cmp/rtl.f dv/chk/dpk_hpc3_chk.sv dv/chk/dpk_cmp_chk.sv
 CMP_OUT := $(BUILD)/cmp
 
 UNIT_TESTS += test-cmp
 
-.PHONY: test-cmp lint-cmp elab-cmp
+.PHONY: test-cmp lint-cmp elab-cmp check-cmp-domains
 
 # matching and tampered compares, both select outcomes, the key port with aborts and a reset;
 # the second run adds gaps on every stream, the randomness, the consumers and the enable
-test-cmp:
+test-cmp: check-cmp-domains
 	$(SIM) $(CMP_OUT) tb_cmp 1 $(CMP_SRC) dv/unit/cmp/tb_cmp.sv
 	$(SIM) $(CMP_OUT) tb_cmp 2 $(CMP_SRC) dv/unit/cmp/tb_cmp.sv +gaps=1
 
+# the unit stands alone until it is placed in the top level
 lint-cmp:
 	verilator --lint-only -Wall --top-module dpk_cmp dv/unit/cmp/lint.vlt -f dv/unit/cmp/rtl.f
 	slang --quiet --top dpk_cmp -f dv/unit/cmp/rtl.f
 
 elab-cmp:
 	$(call ELAB_CMD,dpk_cmp,dv/unit/cmp/rtl.f)
+
+# share domains of every register and output, from the elaborated netlist with the gadgets kept
+CMP_DOM := $(CMP_OUT)/domains
+
+check-cmp-domains: venv
+	mkdir -p $(CMP_DOM)
+	yosys -q -l $(CMP_DOM)/yosys.log -p "read_slang --keep-hierarchy --top dpk_cmp \
+	  $(CMP_LIB) $$(tr '\n' ' ' < rtl/cmp/cmp.f); \
+	  hierarchy -top dpk_cmp; proc; setattr -mod -set keep_hierarchy 1 dpk_hpc3_and\$$*; flatten; \
+	  opt_clean; write_json $(CMP_DOM)/netlist.json"
+	$(PYTHON) dv/unit/cmp/domains.py $(CMP_DOM)/netlist.json
