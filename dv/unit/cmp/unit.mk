@@ -30,3 +30,22 @@ check-cmp-domains: venv
 	  hierarchy -top dpk_cmp; proc; setattr -mod -set keep_hierarchy 1 dpk_hpc3_and\$$*; flatten; \
 	  opt_clean; write_json $(CMP_DOM)/netlist.json"
 	$(PYTHON) dv/unit/cmp/domains.py $(CMP_DOM)/netlist.json
+
+# line and toggle coverage of the same two runs, built in Verilator because the simulator counts none
+CMP_COVER := $(CMP_OUT)/cover
+
+.PHONY: cover-cmp
+
+cover-cmp:
+	rm -rf $(CMP_COVER)
+	mkdir -p $(CMP_COVER)/obj
+	verilator --binary --timing --assert --coverage-line --coverage-toggle -j 2 -Wno-fatal -Wno-lint \
+	  -Wno-style --top-module tb_cmp -Mdir $(CMP_COVER)/obj $(CMP_SRC) dv/unit/cmp/tb_cmp.sv
+	$(CMP_COVER)/obj/Vtb_cmp +verilator+seed+1 +verilator+coverage+file+$(CMP_COVER)/run1.dat \
+	  > $(CMP_COVER)/run1.log
+	grep -q '^PASS' $(CMP_COVER)/run1.log
+	$(CMP_COVER)/obj/Vtb_cmp +verilator+seed+2 +gaps=1 \
+	  +verilator+coverage+file+$(CMP_COVER)/run2.dat > $(CMP_COVER)/run2.log
+	grep -q '^PASS' $(CMP_COVER)/run2.log
+	verilator_coverage --annotate $(CMP_COVER)/annotated --annotate-min 1 \
+	  $(CMP_COVER)/run1.dat $(CMP_COVER)/run2.dat
