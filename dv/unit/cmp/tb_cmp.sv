@@ -651,7 +651,7 @@ module tb_cmp;
       int v_words, n_bits;
       tamper_e v_kind, u_kind;
       v_words = 2 * $urandom_range(1, 20);
-      n_bits  = $urandom_range(65, 2000);
+      n_bits  = (c % 5 == 0) ? $urandom_range(9, 63) : $urandom_range(65, 2000);
       if (n_bits % 8 == 0) n_bits++;
       v_kind = (c % 3 == 0) ? tamper_e'($urandom_range(0, 6)) : TamperNone;
       if (v_kind == TamperPadding) v_kind = TamperOneBit;
