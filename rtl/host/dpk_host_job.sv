@@ -307,7 +307,7 @@ module dpk_host_job
   assign dk_bytes = host_seq_param_o.layout.dk_bytes;
   assign ct_bytes = host_seq_param_o.layout.ct_bytes;
 
-  logic ek_ok, dk0_ok, dk1_ok, ct_ok, key0_ok, key1_ok, buffers_ok, key_ok;
+  logic ek_ok, dk0_ok, dk1_ok, ct_ok, key0_ok, key1_ok;
 
   assign ek_ok = in_window(SlotAddrW'(host_seq_desc_o.ek_addr), ek_bytes, win_base_q, win_end_q);
   assign dk0_ok = in_window(SlotAddrW'(host_seq_desc_o.dk0_addr), dk_bytes, win_base_q, win_end_q);
@@ -319,23 +319,33 @@ module dpk_host_job
   assign key1_ok = in_window(
       SlotAddrW'(host_seq_desc_o.key1_addr), ByteLenW'(KeyShareBytes), win_base_q, win_end_q
   );
-  assign key_ok = !host_seq_desc_o.key_mem || (key0_ok && key1_ok);
+
+  // each window check is registered while the parameter check runs, and the checks are combined
+  // per opcode only in the buffer check state, which keeps the adders off the path into the status
+  logic ek_ok_q, dk0_ok_q, dk1_ok_q, ct_ok_q, key_ok_q, buffers_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ek_ok_q  <= 1'b0;
+      dk0_ok_q <= 1'b0;
+      dk1_ok_q <= 1'b0;
+      ct_ok_q  <= 1'b0;
+      key_ok_q <= 1'b0;
+    end else if (state_q == JobParamCheck) begin
+      ek_ok_q  <= ek_ok;
+      dk0_ok_q <= dk0_ok;
+      dk1_ok_q <= dk1_ok;
+      ct_ok_q  <= ct_ok;
+      key_ok_q <= !host_seq_desc_o.key_mem || (key0_ok && key1_ok);
+    end
+  end
 
   always_comb begin
     unique case (opcode)
-      OpKeygen: buffers_ok = ek_ok && dk0_ok && dk1_ok;
-      OpEncaps: buffers_ok = ek_ok && ct_ok && key_ok;
-      default:  buffers_ok = ek_ok && dk0_ok && dk1_ok && ct_ok && key_ok;
+      OpKeygen: buffers_ok = ek_ok_q && dk0_ok_q && dk1_ok_q;
+      OpEncaps: buffers_ok = ek_ok_q && ct_ok_q && key_ok_q;
+      default:  buffers_ok = ek_ok_q && dk0_ok_q && dk1_ok_q && ct_ok_q && key_ok_q;
     endcase
-  end
-
-  // the window checks of the buffers are registered while the parameter check runs, which takes
-  // their adders off the path into the status
-  logic buffers_ok_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) buffers_ok_q <= 1'b0;
-    else if (state_q == JobParamCheck) buffers_ok_q <= buffers_ok;
   end
 
   // job status and next state
@@ -424,7 +434,7 @@ module dpk_host_job
         state_d   = JobCplWait;
         if (alarm_any) status_d = StAlarm;
         else if (abort_any) status_d = StAbort;
-        else if (!buffers_ok_q) status_d = StWindow;
+        else if (!buffers_ok) status_d = StWindow;
         else begin
           status_en = 1'b0;
           state_d   = JobStart;
