@@ -26,7 +26,9 @@ module dpk_samp_chk
     input logic            [BankSize-1:0] accept_q,
     input logic            [ CoefAddrW:0] step_q,
     input logic            [ CoefAddrW:0] wp_q,
-    input logic                           vect_take
+    input logic                           vect_take,
+    input logic                           word_mode_q,
+    input logic                           ctrl_en
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -78,17 +80,30 @@ module dpk_samp_chk
   // the opened threshold carry is the only write enable of a fresh sample
   fill_write_needs_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      samp_coef0_req_o.cs && samp_coef0_req_o.we && in_fill |-> store && accept_at_output);
+      samp_coef0_req_o.cs && samp_coef0_req_o.we && in_fill
+          |-> store && (word_mode_q || accept_at_output));
 
   // the opened accept bit is the only write enable of a final slot
   slot_write_needs_accept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      samp_coef0_req_o.cs && samp_coef0_req_o.we && (state_q == StWrite)
+      samp_coef0_req_o.cs && samp_coef0_req_o.we && (state_q == StWrite) && !word_mode_q
           |-> write_slot && accept_q[step_q[BankIdxW-1:0]]);
+
+  // word mode opens nothing: every slot of a bank is written back, replaced or not
+  word_writes_every_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_mode_q && ctrl_en && !seq_samp_clear_i && (state_q == StWrite)
+          |-> samp_coef0_req_o.cs && samp_coef0_req_o.we);
+
+  word_keeps_accept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_mode_q && !seq_samp_clear_i |=> $stable(
+      accept_q
+  ) || seq_samp_clear_i);
 
   slot_pointer_follows_accept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_samp_en_i && !seq_samp_clear_i && (state_q == StWrite)
+      seq_samp_en_i && !seq_samp_clear_i && (state_q == StWrite) && !word_mode_q
           |=> wp_q == $past(
       wp_q
   ) + (CoefAddrW + 1)'($past(

@@ -34,7 +34,6 @@ module dpk_samp
     input  dpk_conv_red_out_t                 conv_samp_red1_i
 );
 
-  localparam int unsigned PtrW = CoefAddrW + 1;
   localparam int unsigned SettleCycles = MatchLatency + 2;
   localparam int unsigned BlockSamples = 48;
 
@@ -47,7 +46,8 @@ module dpk_samp
   // the sample pipeline and the compares draw randomness only in their own states, and their
   // control waits with them
   assign in_pipe = (state_q == StFill) || (state_q == StDrain);
-  assign in_match = (state_q == StLoad) || (state_q == StPass) || (state_q == StSettle);
+  assign in_match = (state_q == StLoad) || (state_q == StPass) || (state_q == StSettle) ||
+      (state_q == StChain) || (state_q == StSelect);
   assign rand_en = seq_samp_en_i && !seq_samp_clear_i && prng_samp_valid_i;
   assign pipe_en = rand_en && in_pipe;
   assign match_en = rand_en && in_match;
@@ -61,6 +61,7 @@ module dpk_samp
   logic [1:0] vectors_q;
   logic [7:0] weight_q;
   logic [CoefAddrW-1:0] base_q;
+  logic word_mode_q;
   logic start;
 
   assign start = seq_samp_en_i && !seq_samp_clear_i && seq_samp_start_i && (state_q == StIdle);
@@ -70,23 +71,38 @@ module dpk_samp
       vectors_q <= '0;
       weight_q <= '0;
       base_q <= '0;
+      word_mode_q <= 1'b0;
     end else if (samp_clear || start) begin
       vectors_q <= samp_clear ? '0 : seq_samp_cmd_i.vectors;
       weight_q <= samp_clear ? '0 : seq_samp_cmd_i.weight;
       base_q <= samp_clear ? '0 : seq_samp_cmd_i.base;
+      word_mode_q <= !samp_clear && (seq_samp_cmd_i.mode == SampFixedWeight);
     end
   end
+
+  // word mode takes vectors * weight samples of four bytes in one fill
+  localparam int unsigned PtrW = CoefAddrW + 1;
+
+  logic [PtrW-1:0] word_total, word_needed, extract_count_q, word_count_q;
+
+  assign word_total  = PtrW'(vectors_q) * PtrW'(weight_q);
+  assign word_needed = (word_total + PtrW'(1)) >> 1;
 
   // squeeze bytes, one buffer per share
   logic [8*BufferBytes-1:0] bytes0_q, bytes1_q, bytes0_d, bytes1_d;
   logic [BufferCountW-1:0] byte_count_q, byte_count_d, byte_count_mid;
   logic [BlockCountW-1:0] block_words_q;
-  logic extract, take_word, word_room, block_open, bytes_en;
+  logic extract, take_word, word_room, block_open, bytes_en, sample_ready;
   logic vect_ready, vect_take;
+  logic [BufferCountW-1:0] sample_bytes;
 
-  assign block_open = (state_q == StFill) && (block_words_q != BlockCountW'(BlockWords));
-  assign extract = pipe_en && (state_q == StFill) && (byte_count_q >= BufferCountW'(SampleBytes));
-  assign byte_count_mid = extract ? byte_count_q - BufferCountW'(SampleBytes) : byte_count_q;
+  assign sample_bytes = word_mode_q ? BufferCountW'(WordSampleBytes) : BufferCountW'(SampleBytes);
+  assign block_open = (state_q == StFill) && (word_mode_q ? (word_count_q != word_needed)
+      : (block_words_q != BlockCountW'(BlockWords)));
+  assign sample_ready = (byte_count_q >= sample_bytes) &&
+      (!word_mode_q || (extract_count_q != word_total));
+  assign extract = pipe_en && (state_q == StFill) && sample_ready;
+  assign byte_count_mid = extract ? byte_count_q - sample_bytes : byte_count_q;
   assign word_room = (byte_count_mid <= BufferCountW'(BufferBytes - StrbW));
   assign vect_ready = seq_samp_en_i && !seq_samp_clear_i && (state_q == StVect);
   assign samp_keccak_ready_o = (pipe_en && block_open && word_room) || vect_ready;
@@ -94,8 +110,15 @@ module dpk_samp
   assign vect_take = vect_ready && keccak_samp_strm0_i.valid;
 
   always_comb begin
-    bytes0_d = extract ? bytes0_q >> (8 * SampleBytes) : bytes0_q;
-    bytes1_d = extract ? bytes1_q >> (8 * SampleBytes) : bytes1_q;
+    bytes0_d = bytes0_q;
+    bytes1_d = bytes1_q;
+    if (extract && word_mode_q) begin
+      bytes0_d = bytes0_q >> (8 * WordSampleBytes);
+      bytes1_d = bytes1_q >> (8 * WordSampleBytes);
+    end else if (extract) begin
+      bytes0_d = bytes0_q >> (8 * SampleBytes);
+      bytes1_d = bytes1_q >> (8 * SampleBytes);
+    end
     byte_count_d = byte_count_mid;
     if (take_word) begin
       bytes0_d = bytes0_d | ((8 * BufferBytes)'(keccak_samp_strm0_i.data) << (8 * byte_count_mid));
@@ -120,11 +143,14 @@ module dpk_samp
 
   // conversion to arithmetic shares
   logic [SampleW-1:0] sample0, sample1;
+  logic [B2AW-1:0] word0_in, word1_in;
 
-  assign sample0 = extract ? bytes0_q[SampleW-1:0] : '0;
-  assign sample1 = extract ? bytes1_q[SampleW-1:0] : '0;
-  assign samp_conv_b2a0_o = '{valid: extract, value: B2AW'(sample0)};
-  assign samp_conv_b2a1_o = '{valid: extract, value: B2AW'(sample1)};
+  assign sample0 = (extract && !word_mode_q) ? bytes0_q[SampleW-1:0] : '0;
+  assign sample1 = (extract && !word_mode_q) ? bytes1_q[SampleW-1:0] : '0;
+  assign word0_in = (extract && word_mode_q) ? bytes0_q[B2AW-1:0] : B2AW'(sample0);
+  assign word1_in = (extract && word_mode_q) ? bytes1_q[B2AW-1:0] : B2AW'(sample1);
+  assign samp_conv_b2a0_o = '{valid: extract, value: word0_in};
+  assign samp_conv_b2a1_o = '{valid: extract, value: word1_in};
 
   // threshold compare, whose carry alone is opened
   logic thr_cout0, thr_cout1;
@@ -196,9 +222,7 @@ module dpk_samp
   logic rem_carry0, rem_carry1, rem_valid;
   logic unused_b2a;
 
-  assign unused_b2a = ^{conv_samp_b2a0_i.arith[B2AW-1:SampleW], conv_samp_b2a1_i.arith[B2AW-1:SampleW],
-                        conv_samp_b2a0_i.carry_word, conv_samp_b2a1_i.carry_word,
-                        conv_samp_b2a1_i.valid};
+  assign unused_b2a = conv_samp_b2a1_i.valid;
 
   dpk_samp_barrett u_barrett0 (
       .clk_i,
@@ -238,42 +262,90 @@ module dpk_samp
       .data_o (rem_valid)
   );
 
-  assign samp_conv_red0_o = '{valid: rem_valid, arith: A2BW'(rem0), carry: rem_carry0};
-  assign samp_conv_red1_o = '{valid: rem_valid, arith: A2BW'(rem1), carry: rem_carry1};
+  assign samp_conv_red0_o = word_mode_q ? '0 : '{
+          valid: rem_valid,
+          arith: A2BW'(rem0),
+          carry: rem_carry0
+      };
+  assign samp_conv_red1_o = word_mode_q ? '0 : '{
+          valid: rem_valid,
+          arith: A2BW'(rem1),
+          carry: rem_carry1
+      };
+
+  // word mode: support[i] = i + ((r_i * (n - i)) >> 32) from the arithmetic shares
+  logic [NW-1:0] scale_index_q, scale_span;
+  logic scale_in, scale_valid;
+  logic [SupportW-1:0] support0, support1;
+
+  assign scale_in   = word_mode_q && conv_samp_b2a0_i.valid;
+  assign scale_span = seq_all_param_i.n - scale_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scale_index_q <= '0;
+    else if (samp_clear || start) scale_index_q <= '0;
+    else if (pipe_en && scale_in)
+      scale_index_q <= (scale_index_q == NW'(weight_q) - NW'(1)) ? '0 : scale_index_q + NW'(1);
+  end
+
+  dpk_samp_scale u_scale (
+      .clk_i,
+      .rst_ni,
+      .en_i       (pipe_en),
+      .clear_i    (samp_clear),
+      .in_valid_i (scale_in),
+      .in_arith0_i(scale_in ? conv_samp_b2a0_i.arith : '0),
+      .in_arith1_i(scale_in ? conv_samp_b2a1_i.arith : '0),
+      .in_carry0_i(scale_in && conv_samp_b2a0_i.carry_word),
+      .in_carry1_i(scale_in && conv_samp_b2a1_i.carry_word),
+      .index_i    (scale_index_q),
+      .span_i     (scale_span),
+      .rand_i     (prng_samp_rand_i[SampRandScaleLsb+:ScaleRandW]),
+      .out_valid_o(scale_valid),
+      .support0_o (support0),
+      .support1_o (support1)
+  );
 
   // samples in flight
   logic [InflightW-1:0] inflight_q;
-  logic sample_out, store;
+  logic sample_out, word_out, leave, store;
   logic unused_red;
 
   assign sample_out = pipe_en && conv_samp_red0_i.valid;
-  assign store = sample_out && accept_at_output;
+  assign word_out = pipe_en && scale_valid;
+  assign leave = sample_out || word_out;
+  assign store = word_mode_q ? word_out : sample_out && accept_at_output;
   assign unused_red = conv_samp_red1_i.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) inflight_q <= '0;
-    else if (samp_clear || extract || sample_out)
-      inflight_q <= samp_clear ? '0 : inflight_q + InflightW'(extract) - InflightW'(sample_out);
+    else if (samp_clear || extract || leave)
+      inflight_q <= samp_clear ? '0 : inflight_q + InflightW'(extract) - InflightW'(leave);
   end
 
   // slot pointers: next output slot, next stream sample, end of stored samples
-  logic [PtrW-1:0] wp_q, rp_q, sp_q, vec_start_q, vec_end_q;
+  logic [PtrW-1:0] wp_q, rp_q, sp_q, vec_start_q, vec_end_q, left_q;
   logic [1:0] vec_idx_q;
   logic [PtrW-1:0] avail, needed, vec_left, final_end, fill_limit;
   logic [BankCountW-1:0] bank_count_q, bank_count_d;
 
   assign avail = sp_q - rp_q;
-  assign final_end = PtrW'(base_q) + PtrW'(vectors_q) * PtrW'(weight_q);
+  assign final_end = PtrW'(base_q) + word_total;
   assign needed = final_end - wp_q;
 
   // a block is appended only while it stays inside the spare slots after the last vector
   assign fill_limit = final_end + PtrW'(SpareCoefs - BlockSamples);
   assign vec_left = vec_end_q - wp_q;
 
+  // word mode resolves each vector from its top slot down, left_q slots still open
   always_comb begin
     bank_count_d = BankCountW'(BankSize);
-    if (vec_left < PtrW'(bank_count_d)) bank_count_d = BankCountW'(vec_left);
-    if (avail < PtrW'(bank_count_d)) bank_count_d = BankCountW'(avail);
+    if (word_mode_q) begin
+      if (left_q < PtrW'(bank_count_d)) bank_count_d = BankCountW'(left_q);
+    end else begin
+      if (vec_left < PtrW'(bank_count_d)) bank_count_d = BankCountW'(vec_left);
+      if (avail < PtrW'(bank_count_d)) bank_count_d = BankCountW'(avail);
+    end
   end
 
   // bank of candidates, one register set per share
@@ -286,22 +358,32 @@ module dpk_samp
   logic [4:0] settle_q;
 
   // comparand of the pass, one cycle after its read
-  logic cmp_valid_q, cmp_from_ram_q;
+  logic cmp_valid_q, cmp_from_ram_q, cmp_index_q;
   logic [BankIdxW-1:0] cmp_bank_q;
-  logic [PtrW-1:0] pass_ram, pass_total;
-  logic pass_issue, pass_ram_read;
+  logic [PtrW-1:0] pass_ram, pass_members, pass_total, bank_top;
+  logic pass_issue, pass_ram_read, pass_index;
 
-  assign pass_ram = wp_q - vec_start_q;
-  assign pass_total = pass_ram + PtrW'(bank_count_q) - PtrW'(1);
+  // word mode passes the final slots above the bank, the members, then the members' indices
+  assign bank_top = left_q - PtrW'(1);
+  assign pass_ram = word_mode_q ? PtrW'(weight_q) - left_q : wp_q - vec_start_q;
+  assign pass_members = pass_ram + PtrW'(bank_count_q) - PtrW'(1);
+  assign pass_total = word_mode_q ? pass_members + PtrW'(bank_count_q) - PtrW'(1) : pass_members;
   assign pass_issue = (state_q == StPass) && (step_q < pass_total);
   assign pass_ram_read = pass_issue && (step_q < pass_ram);
+  assign pass_index = pass_issue && (step_q >= pass_members);
 
   // state machine
   logic done_q;
   logic vect_last;
   logic [WordCountW-1:0] vect_count_q;
+  logic word_fill_done, word_vector_done, chain_done;
+  logic [BankIdxW-1:0] chain_source_q;
+  logic [2:0] chain_phase_q;
 
   assign vect_last = (vect_count_q == seq_all_param_i.m - WordCountW'(1));
+  assign word_fill_done = (extract_count_q == word_total);
+  assign word_vector_done = (left_q == '0);
+  assign chain_done = (PtrW'(chain_source_q) + PtrW'(1) >= PtrW'(bank_count_q));
 
   always_comb begin
     state_d = state_q;
@@ -310,24 +392,34 @@ module dpk_samp
       if (start) begin
         if (seq_samp_cmd_i.mode == SampVect) state_d = StVect;
         else if (seq_samp_cmd_i.mode == SampFixedWeightRej) state_d = StFill;
+        else if (seq_samp_cmd_i.mode == SampFixedWeight) state_d = StFill;
       end
-      StVect:   if (vect_take && vect_last) state_d = StDone;
-      StFill:   if (!block_open && (byte_count_q < BufferCountW'(SampleBytes))) state_d = StDrain;
-      StDrain:  if (inflight_q == '0) state_d = StPlan;
-      StPlan: begin
+      StVect: if (vect_take && vect_last) state_d = StDone;
+      StFill:
+      if (word_mode_q ? word_fill_done
+          : (!block_open && (byte_count_q < BufferCountW'(SampleBytes))))
+        state_d = StDrain;
+      StDrain: if (inflight_q == '0) state_d = StPlan;
+      StPlan:
+      if (word_mode_q) begin
+        if (word_vector_done && (2'(vec_idx_q + 2'd1) >= vectors_q)) state_d = StDone;
+        else if (!word_vector_done) state_d = StLoad;
+      end else begin
         if (wp_q == final_end) state_d = StDone;
         else if (wp_q == vec_end_q) state_d = StPlan;
         else if ((avail < needed) && (sp_q <= fill_limit)) state_d = StFill;
         else if (avail == '0) state_d = StFill;
         else state_d = StLoad;
       end
-      StLoad:   if (step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
-      StPass:   if (!pass_issue) state_d = StSettle;
+      StLoad: if (step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
+      StPass: if (!pass_issue) state_d = StSettle;
       StSettle: if (settle_q == 5'(SettleCycles)) state_d = StDecide;
-      StDecide: state_d = StWrite;
-      StWrite:  if (step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPlan;
-      StDone:   state_d = StIdle;
-      default:  state_d = StIdle;
+      StDecide: state_d = word_mode_q ? StChain : StWrite;
+      StChain: if (chain_done) state_d = StSelect;
+      StSelect: if (settle_q == 5'(SelectLatency - 1)) state_d = StWrite;
+      StWrite: if (step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPlan;
+      StDone: state_d = StIdle;
+      default: state_d = StIdle;
     endcase
   end
 
@@ -337,9 +429,11 @@ module dpk_samp
   end
 
   // counters and pointers
-  logic write_slot;
+  logic write_slot, chain_update;
 
-  assign write_slot = (state_q == StWrite) && accept_q[step_q[BankIdxW-1:0]];
+  assign write_slot = (state_q == StWrite) && (word_mode_q || accept_q[step_q[BankIdxW-1:0]]);
+  assign chain_update = (state_q == StChain) && !chain_done &&
+      (chain_phase_q == 3'(ChainStepCycles - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,12 +442,17 @@ module dpk_samp
       sp_q <= '0;
       vec_start_q <= '0;
       vec_end_q <= '0;
+      left_q <= '0;
       vec_idx_q <= '0;
       block_words_q <= '0;
       bank_count_q <= '0;
       step_q <= '0;
       settle_q <= '0;
       vect_count_q <= '0;
+      extract_count_q <= '0;
+      word_count_q <= '0;
+      chain_source_q <= '0;
+      chain_phase_q <= '0;
     end else if (ctrl_en) begin
       if (samp_clear) begin
         wp_q <= '0;
@@ -361,12 +460,17 @@ module dpk_samp
         sp_q <= '0;
         vec_start_q <= '0;
         vec_end_q <= '0;
+        left_q <= '0;
         vec_idx_q <= '0;
         block_words_q <= '0;
         bank_count_q <= '0;
         step_q <= '0;
         settle_q <= '0;
         vect_count_q <= '0;
+        extract_count_q <= '0;
+        word_count_q <= '0;
+        chain_source_q <= '0;
+        chain_phase_q <= '0;
       end else begin
         unique case (state_q)
           StIdle: begin
@@ -375,18 +479,33 @@ module dpk_samp
             sp_q <= PtrW'(seq_samp_cmd_i.base);
             vec_start_q <= PtrW'(seq_samp_cmd_i.base);
             vec_end_q <= PtrW'(seq_samp_cmd_i.base) + PtrW'(seq_samp_cmd_i.weight);
+            left_q <= PtrW'(seq_samp_cmd_i.weight);
             vec_idx_q <= '0;
             block_words_q <= '0;
             vect_count_q <= '0;
+            extract_count_q <= '0;
+            word_count_q <= '0;
           end
           StVect:   if (vect_take) vect_count_q <= vect_count_q + WordCountW'(1);
-          StFill:   if (take_word) block_words_q <= block_words_q + BlockCountW'(1);
+          StFill: begin
+            if (take_word) block_words_q <= block_words_q + BlockCountW'(1);
+            if (take_word) word_count_q <= word_count_q + PtrW'(1);
+            if (extract) extract_count_q <= extract_count_q + PtrW'(1);
+          end
           StDrain:  if (store) sp_q <= sp_q + PtrW'(1);
           StPlan: begin
             step_q <= '0;
             bank_count_q <= bank_count_d;
             block_words_q <= '0;
-            if (wp_q == vec_end_q && wp_q != final_end) begin
+            chain_source_q <= '0;
+            chain_phase_q <= '0;
+            if (word_mode_q) begin
+              if (word_vector_done && state_d == StPlan) begin
+                vec_idx_q <= vec_idx_q + 2'd1;
+                vec_start_q <= vec_start_q + PtrW'(weight_q);
+                left_q <= PtrW'(weight_q);
+              end
+            end else if (wp_q == vec_end_q && wp_q != final_end) begin
               vec_idx_q   <= vec_idx_q + 2'd1;
               vec_start_q <= wp_q;
               vec_end_q   <= wp_q + PtrW'(weight_q);
@@ -399,10 +518,20 @@ module dpk_samp
           StLoad:   step_q <= (state_d == StPass) ? '0 : step_q + PtrW'(1);
           StPass:   step_q <= pass_issue ? step_q + PtrW'(1) : '0;
           StSettle: settle_q <= (state_d == StDecide) ? '0 : settle_q + 5'd1;
+          StChain: begin
+            if (chain_update) begin
+              chain_phase_q  <= '0;
+              chain_source_q <= chain_source_q + BankIdxW'(1);
+            end else if (!chain_done) begin
+              chain_phase_q <= chain_phase_q + 3'd1;
+            end
+          end
+          StSelect: settle_q <= (state_d == StWrite) ? '0 : settle_q + 5'd1;
           StWrite: begin
             step_q <= step_q + PtrW'(1);
-            if (write_slot) wp_q <= wp_q + PtrW'(1);
-            if (state_d == StPlan) rp_q <= rp_q + PtrW'(bank_count_q);
+            if (write_slot && !word_mode_q) wp_q <= wp_q + PtrW'(1);
+            if (state_d == StPlan && word_mode_q) left_q <= left_q - PtrW'(bank_count_q);
+            if (state_d == StPlan && !word_mode_q) rp_q <= rp_q + PtrW'(bank_count_q);
           end
           default:  ;
         endcase
@@ -442,21 +571,36 @@ module dpk_samp
     if (!rst_ni) begin
       cmp_valid_q <= 1'b0;
       cmp_from_ram_q <= 1'b0;
+      cmp_index_q <= 1'b0;
       cmp_bank_q <= '0;
     end else if (ctrl_en) begin
       cmp_valid_q <= !samp_clear && pass_issue;
       cmp_from_ram_q <= !samp_clear && pass_ram_read;
-      cmp_bank_q <= samp_clear ? '0 : BankIdxW'(step_q - pass_ram);
+      cmp_index_q <= !samp_clear && pass_index;
+      cmp_bank_q <= samp_clear ? '0 : pass_index ? BankIdxW'(step_q - pass_members)
+          : BankIdxW'(step_q - pass_ram);
     end
   end
 
   // masked compares against every final value of the vector and the bank members before
-  logic [CoefW-1:0] word0, word1;
-  logic [BankSize-1:0] seen0, seen1;
+  logic [CoefW-1:0] word0, word1, member_index;
+  logic [BankSize-1:0] seen0, seen1, equal0, equal1;
   logic match_restart;
 
-  assign word0 = cmp_from_ram_q ? coef0_samp_rdata_i : bank0_q[cmp_bank_q];
-  assign word1 = cmp_from_ram_q ? coef1_samp_rdata_i : bank1_q[cmp_bank_q];
+  assign member_index = CoefW'(bank_top - PtrW'(cmp_bank_q));
+
+  always_comb begin
+    word0 = bank0_q[cmp_bank_q];
+    word1 = bank1_q[cmp_bank_q];
+    if (cmp_from_ram_q) begin
+      word0 = coef0_samp_rdata_i;
+      word1 = coef1_samp_rdata_i;
+    end else if (cmp_index_q) begin
+      word0 = member_index;
+      word1 = '0;
+    end
+  end
+
   assign match_restart = (state_q == StLoad);
 
   logic [BankSize-1:0] live_mask, later_mask;
@@ -478,27 +622,95 @@ module dpk_samp
         .clear_i     (samp_clear),
         .restart_i   (match_restart),
         .word_valid_i(word_valid),
+        .accumulate_i(!cmp_index_q),
         .cand0_i     (bank0_q[k]),
         .cand1_i     (bank1_q[k]),
         .word0_i     (word0),
         .word1_i     (word1),
         .rand_i      (prng_samp_rand_i[SampRandMatchLsb+k*MatchRandW+:MatchRandW]),
         .seen0_o     (seen0[k]),
-        .seen1_o     (seen1[k])
+        .seen1_o     (seen1[k]),
+        .equal0_o    (equal0[k]),
+        .equal1_o    (equal1[k])
     );
   end
 
   // the accept bits are the only opened result of the duplicate check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) accept_q <= '0;
-    else if (samp_clear || (ctrl_en && state_q == StDecide))
+    else if (samp_clear || (ctrl_en && state_q == StDecide && !word_mode_q))
       accept_q <= samp_clear ? '0 : ~(seen0 ^ seen1);
   end
 
+  // word mode: each member's compare with the index of every member above, kept masked
+  logic hit_tag;
+  logic [BankIdxW-1:0] hit_source;
+  logic [BankSize-1:0] hit0_q[BankSize];
+  logic [BankSize-1:0] hit1_q[BankSize];
+
+  dpk_conv_delay #(
+      .Width(BankIdxW + 1),
+      .Depth(TreeLatency)
+  ) u_hit_tag (
+      .clk_i,
+      .rst_ni,
+      .en_i   (match_en),
+      .clear_i(samp_clear),
+      .data_i ({cmp_valid_q && cmp_index_q, cmp_bank_q}),
+      .data_o ({hit_tag, hit_source})
+  );
+
+  // only sources above the member are taken, the other flags stay zero
+  for (genvar k = 0; k < BankSize; k++) begin : g_hit
+    for (genvar j = 0; j < BankSize; j++) begin : g_source
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          hit0_q[k][j] <= 1'b0;
+          hit1_q[k][j] <= 1'b0;
+        end else if (samp_clear || (match_en && hit_tag && hit_source == BankIdxW'(j) && j < k)) begin
+          hit0_q[k][j] <= !samp_clear && equal0[k];
+          hit1_q[k][j] <= !samp_clear && equal1[k];
+        end
+      end
+    end
+  end
+
+  // word mode: collisions through replaced members, then the masked select of each final value
+  logic [CoefW-1:0] member_indices[BankSize];
+  logic [CoefW-1:0] final0[BankSize];
+  logic [CoefW-1:0] final1[BankSize];
+
+  for (genvar k = 0; k < BankSize; k++) begin : g_member_index
+    assign member_indices[k] = CoefW'(bank_top - PtrW'(k));
+  end
+
+  dpk_samp_resolve u_resolve (
+      .clk_i,
+      .rst_ni,
+      .en_i         (match_en),
+      .clear_i      (samp_clear),
+      .load_i       (ctrl_en && state_q == StDecide),
+      .update_i     (chain_update),
+      .source_i     (chain_source_q),
+      .seen0_i      (seen0),
+      .seen1_i      (seen1),
+      .hit0_i       (hit0_q),
+      .hit1_i       (hit1_q),
+      .cand0_i      (bank0_q),
+      .cand1_i      (bank1_q),
+      .index_i      (member_indices),
+      .chain_rand_i (prng_samp_rand_i[SampRandChainLsb+:ChainRandW]),
+      .select_rand_i(prng_samp_rand_i[SampRandSelectLsb+:SelectRandW]),
+      .final0_o     (final0),
+      .final1_o     (final1)
+  );
+
   // coefficient ram requests
   logic ram_read, ram_write;
-  logic [PtrW-1:0] ram_addr;
+  logic [PtrW-1:0] ram_addr, member_addr;
   logic [CoefW-1:0] ram_wdata0, ram_wdata1;
+
+  assign member_addr = vec_start_q + bank_top - step_q;
 
   always_comb begin
     ram_read   = 1'b0;
@@ -509,14 +721,19 @@ module dpk_samp
     if (store && (state_q == StFill || state_q == StDrain)) begin
       ram_write  = 1'b1;
       ram_addr   = sp_q;
-      ram_wdata0 = conv_samp_red0_i.index;
-      ram_wdata1 = conv_samp_red1_i.index;
+      ram_wdata0 = word_mode_q ? support0 : conv_samp_red0_i.index;
+      ram_wdata1 = word_mode_q ? support1 : conv_samp_red1_i.index;
     end else if (ctrl_en && load_read) begin
       ram_read = 1'b1;
-      ram_addr = rp_q + step_q;
+      ram_addr = word_mode_q ? member_addr : rp_q + step_q;
     end else if (ctrl_en && pass_ram_read) begin
       ram_read = 1'b1;
-      ram_addr = vec_start_q + step_q;
+      ram_addr = word_mode_q ? vec_start_q + left_q + step_q : vec_start_q + step_q;
+    end else if (ctrl_en && write_slot && word_mode_q) begin
+      ram_write  = 1'b1;
+      ram_addr   = member_addr;
+      ram_wdata0 = final0[step_q[BankIdxW-1:0]];
+      ram_wdata1 = final1[step_q[BankIdxW-1:0]];
     end else if (ctrl_en && write_slot) begin
       ram_write  = 1'b1;
       ram_addr   = wp_q;

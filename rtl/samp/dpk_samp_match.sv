@@ -8,13 +8,16 @@ module dpk_samp_match #(
     input  logic             clear_i,
     input  logic             restart_i,
     input  logic             word_valid_i,
+    input  logic             accumulate_i,
     input  logic [Width-1:0] cand0_i,
     input  logic [Width-1:0] cand1_i,
     input  logic [Width-1:0] word0_i,
     input  logic [Width-1:0] word1_i,
     input  logic [RandW-1:0] rand_i,
     output logic             seen0_o,
-    output logic             seen1_o
+    output logic             seen1_o,
+    output logic             equal0_o,
+    output logic             equal1_o
 );
 
   // bitwise equality, forced to a sharing of zero for an empty slot
@@ -67,6 +70,26 @@ module dpk_samp_match #(
     assign level1[l+1] = Width'(q1);
   end
 
+  // a word outside the running or reaches it as a sharing of no match
+  logic accumulate_out, miss0, miss1;
+
+  dpk_conv_delay #(
+      .Width(1),
+      .Depth(2 * Levels)
+  ) u_accumulate (
+      .clk_i,
+      .rst_ni,
+      .en_i,
+      .clear_i,
+      .data_i(accumulate_i),
+      .data_o(accumulate_out)
+  );
+
+  assign miss0 = accumulate_out ? ~level0[Levels][0] : 1'b1;
+  assign miss1 = accumulate_out ? level1[Levels][0] : 1'b0;
+  assign equal0_o = level0[Levels][0];
+  assign equal1_o = level1[Levels][0];
+
   // running or of every match, as not(not seen and not match)
   logic seen0, seen1, keep0, keep1;
 
@@ -82,8 +105,8 @@ module dpk_samp_match #(
       .clear_i,
       .a0_i  (keep0),
       .a1_i  (keep1),
-      .b0_i  (~level0[Levels][0]),
-      .b1_i  (level1[Levels][0]),
+      .b0_i  (miss0),
+      .b1_i  (miss1),
       .rand_i(rand_i[RandW-1]),
       .q0_o  (seen0),
       .q1_o  (seen1)

@@ -5,6 +5,7 @@ package dpk_samp_pkg;
 
   // squeeze stream
   localparam int unsigned SampleBytes = 3;
+  localparam int unsigned WordSampleBytes = 4;
   localparam int unsigned BlockWords = ShakeRateLanes;
   localparam int unsigned BufferBytes = 16;
   localparam int unsigned BufferCountW = 5;
@@ -16,13 +17,27 @@ package dpk_samp_pkg;
   localparam int unsigned BankCountW = 3;
   localparam int unsigned MatchRandW = CoefW;
   localparam int unsigned MatchLatency = 2 * 4 + 2;
+  localparam int unsigned TreeLatency = 2 * 4;
+  localparam int unsigned ChainStepCycles = 5;
+  localparam int unsigned SelectLatency = 2;
+
+  // scaling of a stream word by n - i
+  localparam int unsigned ProductW = 48;
+  localparam int unsigned SupportW = 16;
+  localparam int unsigned ScaleLatency = 3 + (ProductW + 2) + (SupportW + 2);
 
   // randomness field
   localparam int unsigned ThresholdRandW = SampleW;
   localparam int unsigned SampRandConvLsb = 0;
   localparam int unsigned SampRandThresholdLsb = ConvRandW;
   localparam int unsigned SampRandMatchLsb = SampRandThresholdLsb + ThresholdRandW;
-  localparam int unsigned SampRandUsedW = SampRandMatchLsb + BankSize * MatchRandW;
+  localparam int unsigned SampRandScaleLsb = SampRandMatchLsb + BankSize * MatchRandW;
+  localparam int unsigned ScaleRandW = 2 * ProductW + 2 * SupportW;
+  localparam int unsigned SampRandChainLsb = SampRandScaleLsb + ScaleRandW;
+  localparam int unsigned ChainRandW = 2 * BankSize;
+  localparam int unsigned SampRandSelectLsb = SampRandChainLsb + ChainRandW;
+  localparam int unsigned SelectRandW = BankSize * CoefW;
+  localparam int unsigned SampRandUsedW = SampRandSelectLsb + SelectRandW;
 
   // sample pipeline, in advancing cycles from extraction
   localparam int unsigned ThresholdLatency = SampleW + 3;
@@ -41,6 +56,8 @@ package dpk_samp_pkg;
     StPass,
     StSettle,
     StDecide,
+    StChain,
+    StSelect,
     StWrite,
     StDone
   } dpk_samp_state_e;

@@ -1,8 +1,12 @@
 """Stimulus and expected results for the sampler testbench.
 
-The expected vectors follow the key generation rule: 24-bit little-endian
-samples below the threshold, reduced mod n, y is the first omega distinct
-accepted samples and x the next omega distinct ones after y's last.
+The expected vectors follow the specification's Samplers section. In key
+generation mode, 24-bit little-endian samples below the threshold are
+reduced mod n, y is the first omega distinct accepted samples and x the next
+omega distinct ones after y's last. In word mode (r2, e, r1), each vector
+takes the next omega_r 32-bit little-endian words, support[i] = i +
+((r_i * (n - i)) >> 32), and then, from the top index down, a support equal to
+any later final support becomes its own index.
 """
 
 import hashlib
@@ -45,6 +49,62 @@ def fixed_weight(data, n, threshold, omega, vectors):
     return result, pos
 
 
+def word_for(n, index, target):
+    """Smallest 32-bit word whose scaled support at this index is target."""
+    span = n - index
+    word = -(-((target - index) << 32) // span)
+    assert word < 1 << 32 and index + ((word * span) >> 32) == target
+    return word
+
+
+def forced_supports(n, w):
+    """Collisions placed from the top slot t down, in banks of four."""
+    t = w - 1
+    x, y, z = n - 5, n - 100, n - 200
+    return {
+        t: x,
+        t - 1: x,           # equal to the member above in its bank
+        t - 2: t - 1,       # equal to the replaced member above, through its index
+        t - 3: t - 2,       # the same again one step further down the bank
+        t - 4: t - 3,       # a replaced index already final in the ram
+        t - 5: x,           # a value already final in the ram
+        t - 6: t - 6,       # a support equal to its own index
+        t - 7: t - 6,       # equal to that member, which kept its value
+        t - 8: t,           # an index whose slot kept another value, no collision
+        t - 9: y,
+        t - 10: y,          # three equal members in one bank
+        t - 11: y,
+        t - 12: z,
+        t - 13: t - 12,     # an index whose member kept another value, no collision
+        t - 14: t - 12,     # equal to the member above
+        t - 15: t - 14,     # equal to the replaced member above, through its index
+    }
+
+
+def place_collisions(data, n, w, vectors, start):
+    for v in range(vectors):
+        for index, target in forced_supports(n, w).items():
+            pos = start + 4 * (v * w + index)
+            data[pos:pos + 4] = word_for(n, index, target).to_bytes(4, "little")
+
+
+def word_weight(data, n, w, vectors):
+    result = []
+    pos = 0
+    for _ in range(vectors):
+        support = []
+        for i in range(w):
+            r = int.from_bytes(data[pos:pos + 4], "little")
+            pos += 4
+            support.append(i + ((r * (n - i)) >> 32))
+        for i in range(w - 1, -1, -1):
+            if support[i] in support[i + 1:]:
+                support[i] = i
+        assert len(set(support)) == w
+        result.append(support)
+    return result, pos
+
+
 def dense_words(data, n):
     m = (n + 63) // 64
     words = [int.from_bytes(data[8 * j:8 * j + 8], "little") for j in range(m)]
@@ -65,6 +125,10 @@ def main():
         n_mu = (1 << 24) // n
         threshold = n_mu * n
         data = stream_bytes(source, seed)
+        if source == "collide":
+            data = bytearray(data)
+            place_collisions(data, n, omega, vectors, 0)
+            data = bytes(data)
         case_dir = out_dir / name
         case_dir.mkdir(parents=True, exist_ok=True)
         if mode == "fixed":
@@ -74,6 +138,18 @@ def main():
                 assert first[0] == first[2] and len(set(first)) == 3, "bank twins not in place"
             expect = [value for vec in vecs for value in vec]
             mode_code = 0
+        elif mode == "word":
+            vecs, used = word_weight(data, n, omega, vectors)
+            if source == "collide":
+                for vec in vecs:
+                    top = omega - 1
+                    assert vec[top - 1] == top - 1 and vec[top - 2] == top - 2
+                    assert vec[top - 3] == top - 3 and vec[top - 8] == top
+                    assert vec[top - 13] == top - 12 and vec[top - 15] == top - 15
+            expect = [value for vec in vecs for value in vec]
+            replaced = sum(1 for vec in vecs for i, value in enumerate(vec) if value == i)
+            print(f"{name}: {replaced} slots hold their own index")
+            mode_code = 1
         else:
             expect = dense_words(data, n)
             used = 8 * len(expect)

@@ -119,6 +119,7 @@ module tb_samp;
 
   int draws;
   int unsigned rand_gap;
+  bit no_gaps;
   logic stream_restart;
   int unsigned region_lo, region_hi;
   int refills, compactions;
@@ -148,8 +149,8 @@ module tb_samp;
         compactions <= compactions + 1;
       if (stream_restart) stream_ptr <= 0;
       else if (strm0.valid && strm_ready) stream_ptr <= stream_ptr + 1;
-      if (!strm0.valid || strm_ready) gap <= ($urandom_range(0, 9) < 2);
-      prng_valid <= ($urandom_range(0, rand_gap - 1) != 0);
+      if (!strm0.valid || strm_ready) gap <= !no_gaps && ($urandom_range(0, 9) < 2);
+      prng_valid <= no_gaps || ($urandom_range(0, rand_gap - 1) != 0);
       for (int k = 0; k < int'(RandSampW); k += 32) prng_rand[k+:32] <= $urandom();
       if (prng_draw && !prng_valid) $fatal(1, "draw without valid randomness");
       if (prng_draw) draws <= draws + 1;
@@ -159,6 +160,9 @@ module tb_samp;
 
   // one case from the model's files
   int errors;
+  int key_cases;
+  int word_cycles  [string];
+  int timing_pairs;
 
   task automatic run_case(input string dir, input int abort_after, input bit with_clear);
     int fd, code;
@@ -202,7 +206,8 @@ module tb_samp;
     for (int j = 0; j < DenseDepth; j++) dense_mem[j] = {$urandom(), $urandom()};
     public_stream = (mode == 2'd2);
     region_lo = int'(base);
-    region_hi = int'(base) + int'(vectors) * int'(weight) + SpareCoefs;
+    // word mode has no spare slots
+    region_hi = int'(base) + int'(vectors) * int'(weight) + ((mode == 2'd1) ? 0 : SpareCoefs);
     param = '0;
     param.n = n;
     param.m = m;
@@ -210,6 +215,8 @@ module tb_samp;
     param.n_mu = n_mu;
     param.threshold = threshold;
     param.omega = weight;
+    param.omega_r = weight;
+    if (mode == 2'd0) key_cases++;
     @(negedge clk);
     stream_restart = 1'b1;
     @(negedge clk);
@@ -235,6 +242,9 @@ module tb_samp;
           || dut.u_barrett0.value_s1_q != '0 || dut.u_barrett1.rem_s5_q != '0
           || u_conv.u_b2a.arith0_q != '0 || u_conv.u_b2a.arith1_q != '0
           || dut.g_match[0].u_match.seen1_o != 1'b0
+          || dut.u_scale.product0_s3_q != '0 || dut.u_scale.product1_s3_q != '0
+          || dut.u_scale.low1_s1_q != '0 || dut.u_resolve.collide1_q != '0
+          || dut.hit1_q[1][0] != 1'b0 || dut.hit1_q[3][2] != 1'b0
           || coef0_req.cs || coef1_req.cs) begin
         errors++;
         $error("%s: state left after the clear", dir);
@@ -259,6 +269,18 @@ module tb_samp;
     end
     $display("case %s: %0d values checked, %0d mismatches, %0d cycles, %0d stream words", dir,
              count, case_errors, cycles, stream_ptr);
+    // without stalls a word mode command takes a cycle count set by its parameters alone
+    if (mode == 2'd1 && no_gaps) begin
+      string key;
+      key = $sformatf("n %0d, omega_r %0d, vectors %0d, base %0d", n, weight, vectors, base);
+      if (word_cycles.exists(key) && word_cycles[key] != cycles) begin
+        errors++;
+        $error("%s: %0d cycles, an earlier case with %s took %0d", dir, cycles, key,
+               word_cycles[key]);
+      end
+      if (word_cycles.exists(key)) timing_pairs++;
+      else word_cycles[key] = cycles;
+    end
     // zeroize after every other case; the stream source stops either way
     stream_on = 1'b0;
     if (with_clear) begin
@@ -285,6 +307,9 @@ module tb_samp;
     public_stream = 1'b0;
     if (!$value$plusargs("cases=%s", case_root)) $fatal(1, "FAIL samp: no +cases given");
     if (!$value$plusargs("rand_gap=%d", rand_gap)) rand_gap = 20;
+    no_gaps = $test$plusargs("no_gaps");
+    key_cases = 0;
+    timing_pairs = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -301,12 +326,13 @@ module tb_samp;
     end
     $fclose(fd);
     if (cases == 0) $fatal(1, "FAIL samp: empty case list");
-    if (refills == 0 || compactions == 0)
+    if (key_cases != 0 && (refills == 0 || compactions == 0))
       $fatal(
           1, "FAIL samp: refills %0d, compactions %0d, both paths must run", refills, compactions
       );
     $display("blocks squeezed after the check began %0d, of them at the first open slot %0d",
              refills, compactions);
+    if (no_gaps && timing_pairs == 0) $fatal(1, "FAIL samp: no two word mode cases to time");
     if (errors != 0) $fatal(1, "FAIL samp: %0d mismatches", errors);
     $display("PASS samp: %0d cases", cases);
     $finish;
