@@ -817,7 +817,7 @@ of these rules is broken:
 * 64 <= n <= 65535,
 * n_mu * n <= 2^24 < (n_mu + 1) * n, and threshold = n_mu * n,
 * 1 <= omega and 2 * omega + 64 <= 512,
-* 1 <= omega_r and 3 * omega_r + 64 <= 512,
+* 1 <= omega_r and 3 * omega_r <= 512,
 * 1 <= l <= n and l = n1 * 128 * rm_dup,
 * n1 <= 128, 1 <= delta <= 32, 1 <= k <= 32 and n1 - k = 2 * delta,
 * rm_dup >= 1,
@@ -831,6 +831,11 @@ of these rules is broken:
 * ct_bytes <= 16384,
 * in each of order_h, order_g and order_j the used positions hold every code of the hash exactly
   once and the unused positions are zero.
+
+The weight rules follow from the 512-word coefficient RAM of each share. y and x take 2 * omega
+words and their sampler keeps up to 64 spare samples after them. r2, e and r1 take 3 * omega_r
+words and need no spare samples, because their sampler replaces a collision by the index itself.
+They overwrite y, which is no longer needed when they are sampled.
 
 The products and the field ends are compared at full width, so no rule passes by wrapping. A power of two n can never
 pass, because its threshold n_mu * n is 2^24, which the 24-bit field cannot hold. Since n1 >= 3
@@ -1121,6 +1126,13 @@ becomes i. The vector has bit support[i] set for each i.
 Both samplers compare candidates in banks of four. Each candidate is resolved against the final
 values of the bank members handled before it (the members above it in SampleFixedWeightVect),
 including a member just replaced or accepted. The result is that of the sequential rules above.
+
+SampleFixedWeightVect takes ceil(3 * omega_r / 2) 64-bit words of the stream. When 3 * omega_r is
+odd, the upper four bytes of the last word are unused. The three
+vectors occupy 3 * omega_r consecutive coefficient RAM words from the command's base, r2 first, and
+support[i] of a vector is held at its word i. The sampler opens no comparison result and writes
+every word back, so its cycle count and its RAM address sequence depend only on n, omega_r, the base
+and the timing of the stream and of the randomness.
 
 Codes
 ~~~~~

@@ -155,7 +155,7 @@ module dpk_host_param_check
       (barrett_next <= (ProductW + 1)'(ThresholdLimit)) ||
       (barrett_product != ProductW'(threshold));
   assign bad_weights = (omega == '0) || (10'({omega, 1'b0}) + 10'(SpareCoefs) > 10'(CoefBudget)) ||
-      (omega_r == '0) || (11'(omega_r) * 11'd3 + 11'(SpareCoefs) > 11'(CoefBudget));
+      (omega_r == '0) || (11'(omega_r) * 11'd3 > 11'(CoefBudget));
   assign bad_lengths = (l == '0) || (l > n) || (23'(l) != code_length);
   assign bad_code = (n1 > 8'(N1Max)) || (delta == '0) || (delta > 8'(DeltaMax)) ||
       (10'(n1) != rs_length) || (k == '0) || (k > 8'(MessageMaxBytes)) || (rm_dup == '0);

@@ -318,9 +318,9 @@ task automatic test_param_errors();
         want_ok = 1'b1;
       end
       7:  p.omega_r = 0;
-      8:  p.omega_r = 150;
+      8:  p.omega_r = 171;
       9: begin
-        p.omega_r = 149;
+        p.omega_r = 170;
         want_ok   = 1'b1;
       end
       10: p.l = p.l - 128;
