@@ -1123,7 +1123,7 @@ of the stream. For i = 0 to omega_r - 1, support[i] = i + ((r_i * (n - i)) >> 32
 bits. Then for i = omega_r - 1 down to 0, if support[i] equals any support[j] with j > i, support[i]
 becomes i. The vector has bit support[i] set for each i.
 
-Both samplers compare candidates in banks of four. Each candidate is resolved against the final
+Both samplers compare candidates in banks of eight. Each candidate is resolved against the final
 values of the bank members handled before it (the members above it in SampleFixedWeightVect),
 including a member just replaced or accepted. The result is that of the sequential rules above.
 

@@ -65,7 +65,7 @@ module dpk_samp_chk
 
   ready_only_when_taking_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      samp_keccak_ready_o |-> (state_q == StFill) || (state_q == StVect));
+      samp_keccak_ready_o |-> (state_q == StFill) || (state_q == StVect) || word_mode_q);
 
   // coefficient rams move in step, and only while enabled
   coef_in_step_a :
@@ -88,6 +88,16 @@ module dpk_samp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       samp_coef0_req_o.cs && samp_coef0_req_o.we && (state_q == StWrite) && !word_mode_q
           |-> write_slot && accept_q[step_q[BankIdxW-1:0]]);
+
+  // word mode stores its samples while it checks, with the ram port going to the store first
+  word_store_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_coef0_req_o.cs && samp_coef0_req_o.we && word_mode_q && (state_q != StWrite)
+          |-> store);
+
+  word_store_wins_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_mode_q && store |-> samp_coef0_req_o.cs && samp_coef0_req_o.we);
 
   // word mode opens nothing: every slot of a bank is written back, replaced or not
   word_writes_every_slot_a :
@@ -112,7 +122,8 @@ module dpk_samp_chk
 
   no_write_elsewhere_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      samp_coef0_req_o.cs && samp_coef0_req_o.we |-> in_fill || (state_q == StWrite));
+      samp_coef0_req_o.cs && samp_coef0_req_o.we
+          |-> in_fill || (state_q == StWrite) || (word_mode_q && store));
 
   // dense writes only for SampleVect
   dense_only_in_vect_a :

@@ -40,12 +40,13 @@ module dpk_samp
   dpk_samp_state_e state_q, state_d;
   logic samp_clear, rand_en, ctrl_en, pipe_en, match_en;
   logic in_pipe, in_match;
+  logic word_fill_busy;
 
   assign samp_clear = seq_samp_en_i && seq_samp_clear_i;
 
   // the sample pipeline and the compares draw randomness only in their own states, and their
   // control waits with them
-  assign in_pipe = (state_q == StFill) || (state_q == StDrain);
+  assign in_pipe = (state_q == StFill) || (state_q == StDrain) || word_fill_busy;
   assign in_match = (state_q == StLoad) || (state_q == StPass) || (state_q == StSettle) ||
       (state_q == StChain) || (state_q == StSelect);
   assign rand_en = seq_samp_en_i && !seq_samp_clear_i && prng_samp_valid_i;
@@ -55,7 +56,6 @@ module dpk_samp
 
   assign samp_prng_draw_o = pipe_en || match_en;
   assign samp_conv_adv_o = pipe_en;
-  assign samp_conv_rand_o = prng_samp_rand_i[SampRandConvLsb+:ConvRandW];
 
   // command
   logic [1:0] vectors_q;
@@ -80,6 +80,16 @@ module dpk_samp
     end
   end
 
+  // in word mode the conversions after B2A run on zeros, and their randomness goes to the scaling
+  logic [ConvRandW-1:0] conv_rand;
+
+  assign conv_rand = prng_samp_rand_i[SampRandConvLsb+:ConvRandW];
+  assign samp_conv_rand_o = word_mode_q ? ConvRandW'(conv_rand[B2ARandW-1:0]) : conv_rand;
+
+  if (SampRandScaleLsb + ScaleRandW > ConvRandW) begin : g_scale_rand_check
+    $error("scaling randomness overlaps the threshold slice");
+  end
+
   // word mode takes vectors * weight samples of four bytes in one fill
   localparam int unsigned PtrW = CoefAddrW + 1;
 
@@ -97,11 +107,11 @@ module dpk_samp
   logic [BufferCountW-1:0] sample_bytes;
 
   assign sample_bytes = word_mode_q ? BufferCountW'(WordSampleBytes) : BufferCountW'(SampleBytes);
-  assign block_open = (state_q == StFill) && (word_mode_q ? (word_count_q != word_needed)
-      : (block_words_q != BlockCountW'(BlockWords)));
+  assign block_open = word_mode_q ? (word_fill_busy && (word_count_q != word_needed))
+      : ((state_q == StFill) && (block_words_q != BlockCountW'(BlockWords)));
   assign sample_ready = (byte_count_q >= sample_bytes) &&
       (!word_mode_q || (extract_count_q != word_total));
-  assign extract = pipe_en && (state_q == StFill) && sample_ready;
+  assign extract = pipe_en && ((state_q == StFill) || word_mode_q) && sample_ready;
   assign byte_count_mid = extract ? byte_count_q - sample_bytes : byte_count_q;
   assign word_room = (byte_count_mid <= BufferCountW'(BufferBytes - StrbW));
   assign vect_ready = seq_samp_en_i && !seq_samp_clear_i && (state_q == StVect);
@@ -323,6 +333,10 @@ module dpk_samp
       inflight_q <= samp_clear ? '0 : inflight_q + InflightW'(extract) - InflightW'(leave);
   end
 
+  // word mode fills in the background while the finished vectors are checked
+  assign word_fill_busy = word_mode_q && (state_q != StIdle) && (state_q != StDone) &&
+      !((extract_count_q == word_total) && (inflight_q == '0));
+
   // slot pointers: next output slot, next stream sample, end of stored samples
   logic [PtrW-1:0] wp_q, rp_q, sp_q, vec_start_q, vec_end_q, left_q;
   logic [1:0] vec_idx_q;
@@ -361,14 +375,18 @@ module dpk_samp
   logic cmp_valid_q, cmp_from_ram_q, cmp_index_q;
   logic [BankIdxW-1:0] cmp_bank_q;
   logic [PtrW-1:0] pass_ram, pass_members, pass_total, bank_top;
-  logic pass_issue, pass_ram_read, pass_index;
+  logic pass_more, pass_issue, pass_ram_read, pass_index, port_free, load_read;
 
   // word mode passes the final slots above the bank, the members, then the members' indices
   assign bank_top = left_q - PtrW'(1);
   assign pass_ram = word_mode_q ? PtrW'(weight_q) - left_q : wp_q - vec_start_q;
   assign pass_members = pass_ram + PtrW'(bank_count_q) - PtrW'(1);
   assign pass_total = word_mode_q ? pass_members + PtrW'(bank_count_q) - PtrW'(1) : pass_members;
-  assign pass_issue = (state_q == StPass) && (step_q < pass_total);
+
+  // a fresh sample takes the ram port first and holds the check for that cycle
+  assign port_free = !store;
+  assign pass_more = (state_q == StPass) && (step_q < pass_total);
+  assign pass_issue = pass_more && port_free;
   assign pass_ram_read = pass_issue && (step_q < pass_ram);
   assign pass_index = pass_issue && (step_q >= pass_members);
 
@@ -376,13 +394,14 @@ module dpk_samp
   logic done_q;
   logic vect_last;
   logic [WordCountW-1:0] vect_count_q;
-  logic word_fill_done, word_vector_done, chain_done;
+  logic word_fill_done, word_vector_done, word_vector_stored, chain_done;
   logic [BankIdxW-1:0] chain_source_q;
-  logic [2:0] chain_phase_q;
+  logic [1:0] chain_phase_q;
 
   assign vect_last = (vect_count_q == seq_all_param_i.m - WordCountW'(1));
   assign word_fill_done = (extract_count_q == word_total);
   assign word_vector_done = (left_q == '0);
+  assign word_vector_stored = (sp_q >= vec_start_q + PtrW'(weight_q));
   assign chain_done = (PtrW'(chain_source_q) + PtrW'(1) >= PtrW'(bank_count_q));
 
   always_comb begin
@@ -392,7 +411,7 @@ module dpk_samp
       if (start) begin
         if (seq_samp_cmd_i.mode == SampVect) state_d = StVect;
         else if (seq_samp_cmd_i.mode == SampFixedWeightRej) state_d = StFill;
-        else if (seq_samp_cmd_i.mode == SampFixedWeight) state_d = StFill;
+        else if (seq_samp_cmd_i.mode == SampFixedWeight) state_d = StPlan;
       end
       StVect: if (vect_take && vect_last) state_d = StDone;
       StFill:
@@ -403,7 +422,7 @@ module dpk_samp
       StPlan:
       if (word_mode_q) begin
         if (word_vector_done && (2'(vec_idx_q + 2'd1) >= vectors_q)) state_d = StDone;
-        else if (!word_vector_done) state_d = StLoad;
+        else if (!word_vector_done && word_vector_stored) state_d = StLoad;
       end else begin
         if (wp_q == final_end) state_d = StDone;
         else if (wp_q == vec_end_q) state_d = StPlan;
@@ -411,13 +430,13 @@ module dpk_samp
         else if (avail == '0) state_d = StFill;
         else state_d = StLoad;
       end
-      StLoad: if (step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
-      StPass: if (!pass_issue) state_d = StSettle;
+      StLoad: if (load_read && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
+      StPass: if (!pass_more) state_d = StSettle;
       StSettle: if (settle_q == 5'(SettleCycles)) state_d = StDecide;
       StDecide: state_d = word_mode_q ? StChain : StWrite;
       StChain: if (chain_done) state_d = StSelect;
       StSelect: if (settle_q == 5'(SelectLatency - 1)) state_d = StWrite;
-      StWrite: if (step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPlan;
+      StWrite: if (port_free && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPlan;
       StDone: state_d = StIdle;
       default: state_d = StIdle;
     endcase
@@ -431,9 +450,10 @@ module dpk_samp
   // counters and pointers
   logic write_slot, chain_update;
 
-  assign write_slot = (state_q == StWrite) && (word_mode_q || accept_q[step_q[BankIdxW-1:0]]);
+  assign write_slot = (state_q == StWrite) && port_free &&
+      (word_mode_q || accept_q[step_q[BankIdxW-1:0]]);
   assign chain_update = (state_q == StChain) && !chain_done &&
-      (chain_phase_q == 3'(ChainStepCycles - 1));
+      (chain_phase_q == 2'(ChainStepCycles - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,11 +507,7 @@ module dpk_samp
             word_count_q <= '0;
           end
           StVect:   if (vect_take) vect_count_q <= vect_count_q + WordCountW'(1);
-          StFill: begin
-            if (take_word) block_words_q <= block_words_q + BlockCountW'(1);
-            if (take_word) word_count_q <= word_count_q + PtrW'(1);
-            if (extract) extract_count_q <= extract_count_q + PtrW'(1);
-          end
+          StFill:   if (take_word) block_words_q <= block_words_q + BlockCountW'(1);
           StDrain:  if (store) sp_q <= sp_q + PtrW'(1);
           StPlan: begin
             step_q <= '0;
@@ -515,35 +531,38 @@ module dpk_samp
               sp_q <= wp_q;
             end
           end
-          StLoad:   step_q <= (state_d == StPass) ? '0 : step_q + PtrW'(1);
-          StPass:   step_q <= pass_issue ? step_q + PtrW'(1) : '0;
+          StLoad:   if (load_read) step_q <= (state_d == StPass) ? '0 : step_q + PtrW'(1);
+          StPass: begin
+            if (pass_issue) step_q <= step_q + PtrW'(1);
+            else if (!pass_more) step_q <= '0;
+          end
           StSettle: settle_q <= (state_d == StDecide) ? '0 : settle_q + 5'd1;
           StChain: begin
             if (chain_update) begin
               chain_phase_q  <= '0;
               chain_source_q <= chain_source_q + BankIdxW'(1);
             end else if (!chain_done) begin
-              chain_phase_q <= chain_phase_q + 3'd1;
+              chain_phase_q <= chain_phase_q + 2'd1;
             end
           end
           StSelect: settle_q <= (state_d == StWrite) ? '0 : settle_q + 5'd1;
           StWrite: begin
-            step_q <= step_q + PtrW'(1);
+            if (port_free) step_q <= step_q + PtrW'(1);
             if (write_slot && !word_mode_q) wp_q <= wp_q + PtrW'(1);
             if (state_d == StPlan && word_mode_q) left_q <= left_q - PtrW'(bank_count_q);
             if (state_d == StPlan && !word_mode_q) rp_q <= rp_q + PtrW'(bank_count_q);
           end
           default:  ;
         endcase
-        if (state_q == StFill && store) sp_q <= sp_q + PtrW'(1);
+        if ((state_q == StFill || word_mode_q) && store) sp_q <= sp_q + PtrW'(1);
+        if (word_mode_q && take_word) word_count_q <= word_count_q + PtrW'(1);
+        if (word_mode_q && extract) extract_count_q <= extract_count_q + PtrW'(1);
       end
     end
   end
 
   // bank loads land one cycle after their reads
-  logic load_read;
-
-  assign load_read = (state_q == StLoad);
+  assign load_read = (state_q == StLoad) && port_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -606,7 +625,7 @@ module dpk_samp
   logic [BankSize-1:0] live_mask, later_mask;
 
   assign live_mask  = ~({BankSize{1'b1}} << bank_count_q);
-  assign later_mask = {BankSize{1'b1}} << (cmp_bank_q + 3'd1);
+  assign later_mask = {BankSize{1'b1}} << ((BankIdxW + 1)'(cmp_bank_q) + (BankIdxW + 1)'(1));
 
   for (genvar k = 0; k < BankSize; k++) begin : g_match
     logic word_valid;
@@ -692,6 +711,7 @@ module dpk_samp
       .load_i       (ctrl_en && state_q == StDecide),
       .update_i     (chain_update),
       .source_i     (chain_source_q),
+      .next_i       (chain_update),
       .seen0_i      (seen0),
       .seen1_i      (seen1),
       .hit0_i       (hit0_q),
@@ -718,7 +738,7 @@ module dpk_samp
     ram_addr   = '0;
     ram_wdata0 = '0;
     ram_wdata1 = '0;
-    if (store && (state_q == StFill || state_q == StDrain)) begin
+    if (store) begin
       ram_write  = 1'b1;
       ram_addr   = sp_q;
       ram_wdata0 = word_mode_q ? support0 : conv_samp_red0_i.index;

@@ -12,13 +12,13 @@ package dpk_samp_pkg;
   localparam int unsigned BlockCountW = 5;
 
   // duplicate check
-  localparam int unsigned BankSize = 4;
-  localparam int unsigned BankIdxW = 2;
-  localparam int unsigned BankCountW = 3;
+  localparam int unsigned BankSize = 8;
+  localparam int unsigned BankIdxW = 3;
+  localparam int unsigned BankCountW = 4;
   localparam int unsigned MatchRandW = CoefW;
   localparam int unsigned MatchLatency = 2 * 4 + 2;
   localparam int unsigned TreeLatency = 2 * 4;
-  localparam int unsigned ChainStepCycles = 5;
+  localparam int unsigned ChainStepCycles = 4;
   localparam int unsigned SelectLatency = 2;
 
   // scaling of a stream word by n - i
@@ -31,9 +31,12 @@ package dpk_samp_pkg;
   localparam int unsigned SampRandConvLsb = 0;
   localparam int unsigned SampRandThresholdLsb = ConvRandW;
   localparam int unsigned SampRandMatchLsb = SampRandThresholdLsb + ThresholdRandW;
-  localparam int unsigned SampRandScaleLsb = SampRandMatchLsb + BankSize * MatchRandW;
+  localparam int unsigned SampRandMatchEnd = SampRandMatchLsb + BankSize * MatchRandW;
+
+  // word mode takes the conversion slices that only the key sampler uses
+  localparam int unsigned SampRandScaleLsb = B2ARandW;
   localparam int unsigned ScaleRandW = 2 * ProductW + 2 * SupportW;
-  localparam int unsigned SampRandChainLsb = SampRandScaleLsb + ScaleRandW;
+  localparam int unsigned SampRandChainLsb = SampRandMatchEnd;
   localparam int unsigned ChainRandW = 2 * BankSize;
   localparam int unsigned SampRandSelectLsb = SampRandChainLsb + ChainRandW;
   localparam int unsigned SelectRandW = BankSize * CoefW;

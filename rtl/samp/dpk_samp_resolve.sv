@@ -9,6 +9,7 @@ module dpk_samp_resolve
     input  logic                   load_i,
     input  logic                   update_i,
     input  logic [   BankIdxW-1:0] source_i,
+    input  logic                   next_i,
     input  logic [   BankSize-1:0] seen0_i,
     input  logic [   BankSize-1:0] seen1_i,
     input  logic [   BankSize-1:0] hit0_i       [BankSize],
@@ -46,7 +47,12 @@ module dpk_samp_resolve
   logic source0, source1;
   logic [BankSize-1:0] below_mask;
 
-  assign below_mask = {BankSize{1'b1}} << (source_i + 3'd1);
+  assign below_mask = {BankSize{1'b1}} << ((BankIdxW + 1)'(source_i) + (BankIdxW + 1)'(1));
+
+  // the hit flags lead the source flag by one cycle, so a step takes four cycles
+  logic [BankIdxW-1:0] lead;
+
+  assign lead = next_i ? source_i + BankIdxW'(1) : source_i;
   assign source0 = collide0_q[source_i];
   assign source1 = collide1_q[source_i];
 
@@ -62,8 +68,8 @@ module dpk_samp_resolve
         .clear_i,
         .a0_i  (source0),
         .a1_i  (source1),
-        .b0_i  (hit0_i[k][source_i]),
-        .b1_i  (hit1_i[k][source_i]),
+        .b0_i  (hit0_i[k][lead]),
+        .b1_i  (hit1_i[k][lead]),
         .rand_i(chain_rand_i[2*k]),
         .q0_o  (via0),
         .q1_o  (via1)

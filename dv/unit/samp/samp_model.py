@@ -58,7 +58,8 @@ def word_for(n, index, target):
 
 
 def forced_supports(n, w):
-    """Collisions placed from the top slot t down, in banks of four."""
+    """Collisions placed from the top slot t down, for banks of eight: t to t - 7 and t - 8 to
+    t - 15 collide inside their bank, t - 16 to t - 23 with final values already in the ram."""
     t = w - 1
     x, y, z = n - 5, n - 100, n - 200
     return {
@@ -78,12 +79,31 @@ def forced_supports(n, w):
         t - 13: t - 12,     # an index whose member kept another value, no collision
         t - 14: t - 12,     # equal to the member above
         t - 15: t - 14,     # equal to the replaced member above, through its index
+        t - 16: x,          # final values in the ram: a kept value,
+        t - 17: t - 1,      # a replaced index,
+        t - 18: t,          # a kept value equal to another slot's index,
+        t - 19: t - 6,      # a kept own index,
+        t - 20: t - 20,
+        t - 21: t - 20,     # and a collision inside the bank next to them
+        t - 22: y,
+        t - 23: t - 22,     # equal to the replaced member above, through its index
+        t - 24: t - 23,     # the same from the next bank, through the ram
     }
+
+
+def chained_supports(n, w):
+    """A replacement that runs through every member of the top bank and on into the next."""
+    t = w - 1
+    supports = {t: n - 7, t - 1: n - 7}
+    for k in range(2, 12):
+        supports[t - k] = t - k + 1
+    return supports
 
 
 def place_collisions(data, n, w, vectors, start):
     for v in range(vectors):
-        for index, target in forced_supports(n, w).items():
+        pattern = chained_supports(n, w) if v == 1 else forced_supports(n, w)
+        for index, target in pattern.items():
             pos = start + 4 * (v * w + index)
             data[pos:pos + 4] = word_for(n, index, target).to_bytes(4, "little")
 
@@ -141,14 +161,17 @@ def main():
         elif mode == "word":
             vecs, used = word_weight(data, n, omega, vectors)
             if source == "collide":
-                for vec in vecs:
+                assert len(vecs) < 2 or all(vecs[1][omega - 1 - k] == omega - 1 - k for k in range(1, 12))
+                for vec in vecs[:1] + vecs[2:]:
                     top = omega - 1
                     assert vec[top - 1] == top - 1 and vec[top - 2] == top - 2
                     assert vec[top - 3] == top - 3 and vec[top - 8] == top
                     assert vec[top - 13] == top - 12 and vec[top - 15] == top - 15
+                    for index in (16, 17, 18, 19, 21, 22, 23, 24):
+                        assert vec[top - index] == top - index
             expect = [value for vec in vecs for value in vec]
             replaced = sum(1 for vec in vecs for i, value in enumerate(vec) if value == i)
-            print(f"{name}: {replaced} slots hold their own index")
+            print(f"{name}: {replaced} slots end at their own index")
             mode_code = 1
         else:
             expect = dense_words(data, n)

@@ -120,6 +120,8 @@ module tb_samp;
   int draws;
   int unsigned rand_gap;
   bit no_gaps;
+  bit keccak_pace;
+  int unsigned block_taken, perm_wait;
   logic stream_restart;
   int unsigned region_lo, region_hi;
   int refills, compactions;
@@ -149,7 +151,25 @@ module tb_samp;
         compactions <= compactions + 1;
       if (stream_restart) stream_ptr <= 0;
       else if (strm0.valid && strm_ready) stream_ptr <= stream_ptr + 1;
-      if (!strm0.valid || strm_ready) gap <= !no_gaps && ($urandom_range(0, 9) < 2);
+      // paced like the keccak unit: 17 words, then a permutation of 121 cycles
+      if (keccak_pace) begin
+        if (stream_restart) begin
+          block_taken <= 0;
+          perm_wait   <= 0;
+          gap         <= 1'b0;
+        end else if (strm0.valid && strm_ready && block_taken == 16) begin
+          block_taken <= 0;
+          perm_wait   <= 121;
+          gap         <= 1'b1;
+        end else if (strm0.valid && strm_ready) begin
+          block_taken <= block_taken + 1;
+        end else if (perm_wait > 1) begin
+          perm_wait <= perm_wait - 1;
+        end else begin
+          perm_wait <= 0;
+          gap <= 1'b0;
+        end
+      end else if (!strm0.valid || strm_ready) gap <= !no_gaps && ($urandom_range(0, 9) < 2);
       prng_valid <= no_gaps || ($urandom_range(0, rand_gap - 1) != 0);
       for (int k = 0; k < int'(RandSampW); k += 32) prng_rand[k+:32] <= $urandom();
       if (prng_draw && !prng_valid) $fatal(1, "draw without valid randomness");
@@ -307,7 +327,10 @@ module tb_samp;
     public_stream = 1'b0;
     if (!$value$plusargs("cases=%s", case_root)) $fatal(1, "FAIL samp: no +cases given");
     if (!$value$plusargs("rand_gap=%d", rand_gap)) rand_gap = 20;
-    no_gaps = $test$plusargs("no_gaps");
+    keccak_pace = $test$plusargs("keccak_pace");
+    no_gaps = $test$plusargs("no_gaps") || keccak_pace;
+    block_taken = 0;
+    perm_wait = 0;
     key_cases = 0;
     timing_pairs = 0;
     rst_n = 1'b0;
