@@ -80,14 +80,15 @@ module dpk_samp
     end
   end
 
-  // in word mode the conversions after B2A run on zeros, and their randomness goes to the scaling
+  // in word mode the conversions after B2A and the threshold compare run on zeros, and their
+  // randomness goes to the scaling and the collision chain
   logic [ConvRandW-1:0] conv_rand;
 
   assign conv_rand = prng_samp_rand_i[SampRandConvLsb+:ConvRandW];
   assign samp_conv_rand_o = word_mode_q ? ConvRandW'(conv_rand[B2ARandW-1:0]) : conv_rand;
 
-  if (SampRandScaleLsb + ScaleRandW > ConvRandW) begin : g_scale_rand_check
-    $error("scaling randomness overlaps the threshold slice");
+  if (SampRandChainLsb + ChainRandW > SampRandMatchLsb) begin : g_word_rand_check
+    $error("word mode randomness overlaps the compare slices");
   end
 
   // word mode takes vectors * weight samples of four bytes in one fill
@@ -182,7 +183,7 @@ module dpk_samp
       .y1_i   ('0),
       .cin0_i (1'b1),
       .cin1_i (1'b0),
-      .rand_i (prng_samp_rand_i[SampRandThresholdLsb+:ThresholdRandW]),
+      .rand_i (word_mode_q ? '0 : prng_samp_rand_i[SampRandThresholdLsb+:ThresholdRandW]),
       .sum0_o (unused_thr_sum0),
       .sum1_o (unused_thr_sum1),
       .tap0_o (unused_thr[0]),

@@ -33,12 +33,12 @@ package dpk_samp_pkg;
   localparam int unsigned SampRandMatchLsb = SampRandThresholdLsb + ThresholdRandW;
   localparam int unsigned SampRandMatchEnd = SampRandMatchLsb + BankSize * MatchRandW;
 
-  // word mode takes the conversion slices that only the key sampler uses
+  // word mode takes the conversion and threshold slices that only the key sampler uses
   localparam int unsigned SampRandScaleLsb = B2ARandW;
   localparam int unsigned ScaleRandW = 2 * ProductW + 2 * SupportW;
-  localparam int unsigned SampRandChainLsb = SampRandMatchEnd;
+  localparam int unsigned SampRandChainLsb = SampRandScaleLsb + ScaleRandW;
   localparam int unsigned ChainRandW = 2 * BankSize;
-  localparam int unsigned SampRandSelectLsb = SampRandChainLsb + ChainRandW;
+  localparam int unsigned SampRandSelectLsb = SampRandMatchEnd;
   localparam int unsigned SelectRandW = BankSize * CoefW;
   localparam int unsigned SampRandUsedW = SampRandSelectLsb + SelectRandW;
 
