@@ -197,7 +197,7 @@ module dpk_conv
       .data_o (red_valid)
   );
 
-  assign unused_red = ^{samp_conv_red1_i.valid, a2b_share0[A2BW-1:ReduceW], a2b_share1[A2BW-1:ReduceW]};
+  assign unused_red = samp_conv_red1_i.valid;
 
   assign conv_samp_red0_o = '{valid: red_valid, index: index0};
   assign conv_samp_red1_o = '{valid: red_valid, index: index1};

@@ -16,8 +16,8 @@ package dpk_conv_pkg;
   // sampler conversions
   localparam int unsigned B2AW = 32;
   localparam int unsigned SampleW = 24;
-  localparam int unsigned A2BW = 48;
   localparam int unsigned ReduceW = 18;
+  localparam int unsigned A2BW = ReduceW;
 
   localparam int unsigned B2ARandW = 3 * B2AW;
   localparam int unsigned A2BRandW = 2 * A2BW;
