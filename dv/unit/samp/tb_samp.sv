@@ -125,6 +125,7 @@ module tb_samp;
   logic stream_restart;
   int unsigned region_lo, region_hi;
   int refills, compactions;
+  int port_holds;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,7 +136,12 @@ module tb_samp;
       draws <= 0;
       refills <= 0;
       compactions <= 0;
+      port_holds <= 0;
     end else begin
+      // a word mode sample stored while the check wants the ram port
+      if (dut.store && dut.word_mode_q && (dut.state_q == dpk_samp_pkg::StLoad
+          || dut.state_q == dpk_samp_pkg::StPass || dut.state_q == dpk_samp_pkg::StWrite))
+        port_holds <= port_holds + 1;
       // the sampler writes only its vectors and the spare slots after them
       if (coef0_req.cs && coef0_req.we
           && (int'(coef0_req.addr) < region_lo || int'(coef0_req.addr) >= region_hi))
@@ -180,7 +186,7 @@ module tb_samp;
 
   // one case from the model's files
   int errors;
-  int key_cases;
+  int key_cases, word_runs;
   int word_cycles  [string];
   int timing_pairs;
 
@@ -237,6 +243,7 @@ module tb_samp;
     param.omega = weight;
     param.omega_r = weight;
     if (mode == 2'd0) key_cases++;
+    if (mode == 2'd1) word_runs++;
     @(negedge clk);
     stream_restart = 1'b1;
     @(negedge clk);
@@ -332,6 +339,7 @@ module tb_samp;
     block_taken = 0;
     perm_wait = 0;
     key_cases = 0;
+    word_runs = 0;
     timing_pairs = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -356,6 +364,9 @@ module tb_samp;
     $display("blocks squeezed after the check began %0d, of them at the first open slot %0d",
              refills, compactions);
     if (no_gaps && timing_pairs == 0) $fatal(1, "FAIL samp: no two word mode cases to time");
+    if (word_runs != 0 && port_holds == 0)
+      $fatal(1, "FAIL samp: no word mode store met the check at the ram port");
+    $display("word mode stores that held the check %0d", port_holds);
     if (errors != 0) $fatal(1, "FAIL samp: %0d mismatches", errors);
     $display("PASS samp: %0d cases", cases);
     $finish;
