@@ -24,7 +24,6 @@ package dpk_samp_pkg;
   // scaling of a stream word by n - i
   localparam int unsigned ProductW = 48;
   localparam int unsigned SupportW = 16;
-  localparam int unsigned ScaleLatency = 3 + (ProductW + 2) + (SupportW + 2);
 
   // randomness field
   localparam int unsigned ThresholdRandW = SampleW;

@@ -22,7 +22,7 @@ module dpk_samp_scale
 
   localparam int unsigned HalfW = B2AW / 2;
   localparam int unsigned PartW = HalfW + NW;
-  localparam int unsigned AddLatency = ProductW + 2;
+  localparam int unsigned AddLatency = (B2AW + 2) + (ProductW - B2AW + 2);
   localparam int unsigned SubLatency = SupportW + 2;
 
   logic flop_en;
@@ -110,30 +110,85 @@ module dpk_samp_scale
     end
   end
 
-  // arithmetic to boolean over the product width
-  logic [ProductW-1:0] sum0, sum1;
-  logic [3:0] unused_add_carry;
+  // arithmetic to boolean: the low 32 bits give only their carry, which enters the top 16 bits
+  localparam int unsigned LowLatency = B2AW + 2;
+
+  logic low_cout0, low_cout1;
+  logic [B2AW-1:0] unused_low0, unused_low1;
+  logic [1:0] unused_low_tap;
 
   dpk_conv_adder #(
-      .Width(ProductW)
-  ) u_add (
+      .Width  (B2AW),
+      .KeepSum(1'b0)
+  ) u_low (
       .clk_i,
       .rst_ni,
       .en_i,
       .clear_i,
-      .x0_i   (product0_s3_q),
+      .x0_i   (product0_s3_q[B2AW-1:0]),
       .x1_i   ('0),
       .y0_i   ('0),
-      .y1_i   (product1_s3_q),
+      .y1_i   (product1_s3_q[B2AW-1:0]),
       .cin0_i (1'b0),
       .cin1_i (1'b0),
-      .rand_i (rand_i[2*ProductW-1:0]),
+      .rand_i (rand_i[2*B2AW-1:0]),
+      .sum0_o (unused_low0),
+      .sum1_o (unused_low1),
+      .tap0_o (unused_low_tap[0]),
+      .tap1_o (unused_low_tap[1]),
+      .cout0_o(low_cout0),
+      .cout1_o(low_cout1)
+  );
+
+  logic [TopW-1:0] top0_line, top1_line;
+
+  dpk_conv_delay #(
+      .Width(TopW),
+      .Depth(LowLatency)
+  ) u_top0 (
+      .clk_i,
+      .rst_ni,
+      .en_i,
+      .clear_i,
+      .data_i(product0_s3_q[ProductW-1:B2AW]),
+      .data_o(top0_line)
+  );
+
+  dpk_conv_delay #(
+      .Width(TopW),
+      .Depth(LowLatency)
+  ) u_top1 (
+      .clk_i,
+      .rst_ni,
+      .en_i,
+      .clear_i,
+      .data_i(product1_s3_q[ProductW-1:B2AW]),
+      .data_o(top1_line)
+  );
+
+  logic [TopW-1:0] sum0, sum1;
+  logic [3:0] unused_top_carry;
+
+  dpk_conv_adder #(
+      .Width(TopW)
+  ) u_top (
+      .clk_i,
+      .rst_ni,
+      .en_i,
+      .clear_i,
+      .x0_i   (top0_line),
+      .x1_i   ('0),
+      .y0_i   ('0),
+      .y1_i   (top1_line),
+      .cin0_i (low_cout0),
+      .cin1_i (low_cout1),
+      .rand_i (rand_i[2*B2AW+:2*TopW]),
       .sum0_o (sum0),
       .sum1_o (sum1),
-      .tap0_o (unused_add_carry[0]),
-      .tap1_o (unused_add_carry[1]),
-      .cout0_o(unused_add_carry[2]),
-      .cout1_o(unused_add_carry[3])
+      .tap0_o (unused_top_carry[0]),
+      .tap1_o (unused_top_carry[1]),
+      .cout0_o(unused_top_carry[2]),
+      .cout1_o(unused_top_carry[3])
   );
 
   logic carry0_line, carry1_line, valid_line;
@@ -178,11 +233,11 @@ module dpk_samp_scale
   // a carry of the arithmetic shares added n - i at bit 32, so it is taken off again
   logic [SupportW-1:0] error0, error1, support0, support1;
   logic [3:0] unused_sub_carry;
-  logic unused_sum;
+  logic unused_low;
 
   assign error0 = carry0_line ? SupportW'(span_line) : '0;
   assign error1 = carry1_line ? SupportW'(span_line) : '0;
-  assign unused_sum = ^{sum0[B2AW-1:0], sum1[B2AW-1:0]};
+  assign unused_low = ^{unused_low0, unused_low1, unused_low_tap};
 
   dpk_conv_adder #(
       .Width(SupportW)
@@ -191,8 +246,8 @@ module dpk_samp_scale
       .rst_ni,
       .en_i,
       .clear_i,
-      .x0_i   (sum0[ProductW-1:B2AW]),
-      .x1_i   (sum1[ProductW-1:B2AW]),
+      .x0_i   (sum0),
+      .x1_i   (sum1),
       .y0_i   (~error0),
       .y1_i   (error1),
       .cin0_i (1'b1),
