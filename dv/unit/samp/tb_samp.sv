@@ -138,6 +138,17 @@ module tb_samp;
       compactions <= 0;
       port_holds <= 0;
     end else begin
+      // ram requests folded with their cycle, to compare address sequences across data
+      if (stream_restart) begin
+        trace_q <= 0;
+        trace_cycle <= 0;
+      end else begin
+        trace_cycle <= trace_cycle + 1;
+        if (coef0_req.cs)
+          trace_q <= (trace_q * 64'd1099511628211) ^ {
+            32'(trace_cycle), 22'(0), coef0_req.we, coef0_req.addr
+          };
+      end
       // a word mode sample stored while the check wants the ram port
       if (dut.store && dut.word_mode_q && (dut.state_q == dpk_samp_pkg::StLoad
           || dut.state_q == dpk_samp_pkg::StPass || dut.state_q == dpk_samp_pkg::StWrite))
@@ -187,7 +198,10 @@ module tb_samp;
   // one case from the model's files
   int errors;
   int key_cases, word_runs;
-  int word_cycles  [string];
+  int word_cycles[string];
+  longint unsigned word_trace[string];
+  longint unsigned trace_q;
+  int unsigned trace_cycle;
   int timing_pairs;
 
   task automatic run_case(input string dir, input int abort_after, input bit with_clear);
@@ -305,8 +319,15 @@ module tb_samp;
         $error("%s: %0d cycles, an earlier case with %s took %0d", dir, cycles, key,
                word_cycles[key]);
       end
+      if (word_trace.exists(key) && word_trace[key] != trace_q) begin
+        errors++;
+        $error("%s: ram address sequence differs from an earlier case with %s", dir, key);
+      end
       if (word_cycles.exists(key)) timing_pairs++;
-      else word_cycles[key] = cycles;
+      else begin
+        word_cycles[key] = cycles;
+        word_trace[key]  = trace_q;
+      end
     end
     // zeroize after every other case; the stream source stops either way
     stream_on = 1'b0;
