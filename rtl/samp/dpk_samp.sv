@@ -100,66 +100,46 @@ module dpk_samp
   assign word_needed = (word_total + PtrW'(1)) >> 1;
 
   // squeeze bytes, one buffer per share
-  logic [8*BufferBytes-1:0] bytes0_q, bytes1_q, bytes0_d, bytes1_d;
-  logic [BufferCountW-1:0] byte_count_q, byte_count_d, byte_count_mid;
+  logic [BufferCountW-1:0] byte_count, sample_bytes;
   logic [BlockCountW-1:0] block_words_q;
-  logic extract, take_word, word_room, block_open, bytes_en, sample_ready;
+  logic [B2AW-1:0] head0, head1;
+  logic extract, take_word, word_room, block_open, sample_ready;
   logic vect_ready, vect_take;
-  logic [BufferCountW-1:0] sample_bytes;
 
   assign sample_bytes = word_mode_q ? BufferCountW'(WordSampleBytes) : BufferCountW'(SampleBytes);
   assign block_open = word_mode_q ? (word_fill_busy && (word_count_q != word_needed))
       : ((state_q == StFill) && (block_words_q != BlockCountW'(BlockWords)));
-  assign sample_ready = (byte_count_q >= sample_bytes) &&
+  assign sample_ready = (byte_count >= sample_bytes) &&
       (!word_mode_q || (extract_count_q != word_total));
   assign extract = pipe_en && ((state_q == StFill) || word_mode_q) && sample_ready;
-  assign byte_count_mid = extract ? byte_count_q - sample_bytes : byte_count_q;
-  assign word_room = (byte_count_mid <= BufferCountW'(BufferBytes - StrbW));
   assign vect_ready = seq_samp_en_i && !seq_samp_clear_i && (state_q == StVect);
   assign samp_keccak_ready_o = (pipe_en && block_open && word_room) || vect_ready;
   assign take_word = pipe_en && block_open && word_room && keccak_samp_strm0_i.valid;
   assign vect_take = vect_ready && keccak_samp_strm0_i.valid;
 
-  always_comb begin
-    bytes0_d = bytes0_q;
-    bytes1_d = bytes1_q;
-    if (extract && word_mode_q) begin
-      bytes0_d = bytes0_q >> (8 * WordSampleBytes);
-      bytes1_d = bytes1_q >> (8 * WordSampleBytes);
-    end else if (extract) begin
-      bytes0_d = bytes0_q >> (8 * SampleBytes);
-      bytes1_d = bytes1_q >> (8 * SampleBytes);
-    end
-    byte_count_d = byte_count_mid;
-    if (take_word) begin
-      bytes0_d = bytes0_d | ((8 * BufferBytes)'(keccak_samp_strm0_i.data) << (8 * byte_count_mid));
-      bytes1_d = bytes1_d | ((8 * BufferBytes)'(keccak_samp_strm1_i.data) << (8 * byte_count_mid));
-      byte_count_d = byte_count_mid + BufferCountW'(StrbW);
-    end
-  end
-
-  assign bytes_en = samp_clear || start || extract || take_word;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bytes0_q <= '0;
-      bytes1_q <= '0;
-      byte_count_q <= '0;
-    end else if (bytes_en) begin
-      bytes0_q <= (samp_clear || start) ? '0 : bytes0_d;
-      bytes1_q <= (samp_clear || start) ? '0 : bytes1_d;
-      byte_count_q <= (samp_clear || start) ? '0 : byte_count_d;
-    end
-  end
+  dpk_samp_bytes u_bytes (
+      .clk_i,
+      .rst_ni,
+      .clear_i    (samp_clear || start),
+      .word_mode_i(word_mode_q),
+      .extract_i  (extract),
+      .take_i     (take_word),
+      .data0_i    (keccak_samp_strm0_i.data),
+      .data1_i    (keccak_samp_strm1_i.data),
+      .count_o    (byte_count),
+      .room_o     (word_room),
+      .head0_o    (head0),
+      .head1_o    (head1)
+  );
 
   // conversion to arithmetic shares
   logic [SampleW-1:0] sample0, sample1;
   logic [B2AW-1:0] word0_in, word1_in;
 
-  assign sample0 = (extract && !word_mode_q) ? bytes0_q[SampleW-1:0] : '0;
-  assign sample1 = (extract && !word_mode_q) ? bytes1_q[SampleW-1:0] : '0;
-  assign word0_in = (extract && word_mode_q) ? bytes0_q[B2AW-1:0] : B2AW'(sample0);
-  assign word1_in = (extract && word_mode_q) ? bytes1_q[B2AW-1:0] : B2AW'(sample1);
+  assign sample0 = (extract && !word_mode_q) ? head0[SampleW-1:0] : '0;
+  assign sample1 = (extract && !word_mode_q) ? head1[SampleW-1:0] : '0;
+  assign word0_in = (extract && word_mode_q) ? head0 : B2AW'(sample0);
+  assign word1_in = (extract && word_mode_q) ? head1 : B2AW'(sample1);
   assign samp_conv_b2a0_o = '{valid: extract, value: word0_in};
   assign samp_conv_b2a1_o = '{valid: extract, value: word1_in};
 
@@ -416,8 +396,7 @@ module dpk_samp
       end
       StVect: if (vect_take && vect_last) state_d = StDone;
       StFill:
-      if (word_mode_q ? word_fill_done
-          : (!block_open && (byte_count_q < BufferCountW'(SampleBytes))))
+      if (word_mode_q ? word_fill_done : (!block_open && (byte_count < BufferCountW'(SampleBytes))))
         state_d = StDrain;
       StDrain: if (inflight_q == '0) state_d = StPlan;
       StPlan:
@@ -662,39 +641,6 @@ module dpk_samp
       accept_q <= samp_clear ? '0 : ~(seen0 ^ seen1);
   end
 
-  // word mode: each member's compare with the index of every member above, kept masked
-  logic hit_tag;
-  logic [BankIdxW-1:0] hit_source;
-  logic [BankSize-1:0] hit0_q[BankSize];
-  logic [BankSize-1:0] hit1_q[BankSize];
-
-  dpk_conv_delay #(
-      .Width(BankIdxW + 1),
-      .Depth(TreeLatency)
-  ) u_hit_tag (
-      .clk_i,
-      .rst_ni,
-      .en_i   (match_en),
-      .clear_i(samp_clear),
-      .data_i ({cmp_valid_q && cmp_index_q, cmp_bank_q}),
-      .data_o ({hit_tag, hit_source})
-  );
-
-  // only sources above the member are taken, the other flags stay zero
-  for (genvar k = 0; k < BankSize; k++) begin : g_hit
-    for (genvar j = 0; j < BankSize; j++) begin : g_source
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          hit0_q[k][j] <= 1'b0;
-          hit1_q[k][j] <= 1'b0;
-        end else if (samp_clear || (match_en && hit_tag && hit_source == BankIdxW'(j) && j < k)) begin
-          hit0_q[k][j] <= !samp_clear && equal0[k];
-          hit1_q[k][j] <= !samp_clear && equal1[k];
-        end
-      end
-    end
-  end
-
   // word mode: collisions through replaced members, then the masked select of each final value
   logic [CoefW-1:0] member_indices[BankSize];
   logic [CoefW-1:0] final0[BankSize];
@@ -713,10 +659,12 @@ module dpk_samp
       .update_i     (chain_update),
       .source_i     (chain_source_q),
       .next_i       (chain_update),
+      .hit_tag_i    (cmp_valid_q && cmp_index_q),
+      .hit_source_i (cmp_bank_q),
       .seen0_i      (seen0),
       .seen1_i      (seen1),
-      .hit0_i       (hit0_q),
-      .hit1_i       (hit1_q),
+      .equal0_i     (equal0),
+      .equal1_i     (equal1),
       .cand0_i      (bank0_q),
       .cand1_i      (bank1_q),
       .index_i      (member_indices),

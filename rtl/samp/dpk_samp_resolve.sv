@@ -10,10 +10,12 @@ module dpk_samp_resolve
     input  logic                   update_i,
     input  logic [   BankIdxW-1:0] source_i,
     input  logic                   next_i,
+    input  logic                   hit_tag_i,
+    input  logic [   BankIdxW-1:0] hit_source_i,
     input  logic [   BankSize-1:0] seen0_i,
     input  logic [   BankSize-1:0] seen1_i,
-    input  logic [   BankSize-1:0] hit0_i       [BankSize],
-    input  logic [   BankSize-1:0] hit1_i       [BankSize],
+    input  logic [   BankSize-1:0] equal0_i,
+    input  logic [   BankSize-1:0] equal1_i,
     input  logic [      CoefW-1:0] cand0_i      [BankSize],
     input  logic [      CoefW-1:0] cand1_i      [BankSize],
     input  logic [      CoefW-1:0] index_i      [BankSize],
@@ -22,6 +24,40 @@ module dpk_samp_resolve
     output logic [      CoefW-1:0] final0_o     [BankSize],
     output logic [      CoefW-1:0] final1_o     [BankSize]
 );
+
+  // each member's compare with the index of every member above, kept masked, taken when the
+  // compare leaves the equality trees
+  logic hit_tag;
+  logic [BankIdxW-1:0] hit_source;
+  logic [BankSize-1:0] hit0_q[BankSize];
+  logic [BankSize-1:0] hit1_q[BankSize];
+
+  dpk_conv_delay #(
+      .Width(BankIdxW + 1),
+      .Depth(TreeLatency)
+  ) u_hit_tag (
+      .clk_i,
+      .rst_ni,
+      .en_i,
+      .clear_i,
+      .data_i({hit_tag_i, hit_source_i}),
+      .data_o({hit_tag, hit_source})
+  );
+
+  // only sources above the member are taken, the other flags stay zero
+  for (genvar k = 0; k < BankSize; k++) begin : g_hit
+    for (genvar j = 0; j < BankSize; j++) begin : g_source
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          hit0_q[k][j] <= 1'b0;
+          hit1_q[k][j] <= 1'b0;
+        end else if (clear_i || (en_i && hit_tag && hit_source == BankIdxW'(j) && j < k)) begin
+          hit0_q[k][j] <= !clear_i && equal0_i[k];
+          hit1_q[k][j] <= !clear_i && equal1_i[k];
+        end
+      end
+    end
+  end
 
   // collision flags, seeded by the running or of the pass
   logic [BankSize-1:0] collide0_q, collide1_q;
@@ -68,8 +104,8 @@ module dpk_samp_resolve
         .clear_i,
         .a0_i  (source0),
         .a1_i  (source1),
-        .b0_i  (hit0_i[k][lead]),
-        .b1_i  (hit1_i[k][lead]),
+        .b0_i  (hit0_q[k][lead]),
+        .b1_i  (hit1_q[k][lead]),
         .rand_i(chain_rand_i[2*k]),
         .q0_o  (via0),
         .q1_o  (via1)

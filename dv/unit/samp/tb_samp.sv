@@ -278,14 +278,14 @@ module tb_samp;
       stream_on = 1'b0;
       @(negedge clk);
       clear = 1'b0;
-      if (dut.state_q != dpk_samp_pkg::StIdle || dut.bytes0_q != '0 || dut.bytes1_q != '0
+      if (dut.state_q != dpk_samp_pkg::StIdle || dut.u_bytes.bytes0_q != '0 || dut.u_bytes.bytes1_q != '0
           || dut.bank0_q[0] != '0 || dut.bank1_q[3] != '0 || dut.inflight_q != '0
           || dut.u_barrett0.value_s1_q != '0 || dut.u_barrett1.rem_s5_q != '0
           || u_conv.u_b2a.arith0_q != '0 || u_conv.u_b2a.arith1_q != '0
           || dut.g_match[0].u_match.seen1_o != 1'b0
           || dut.u_scale.product0_s3_q != '0 || dut.u_scale.product1_s3_q != '0
           || dut.u_scale.low1_s1_q != '0 || dut.u_resolve.collide1_q != '0
-          || dut.hit1_q[1][0] != 1'b0 || dut.hit1_q[3][2] != 1'b0
+          || dut.u_resolve.hit1_q[1][0] != 1'b0 || dut.u_resolve.hit1_q[3][2] != 1'b0
           || coef0_req.cs || coef1_req.cs) begin
         errors++;
         $error("%s: state left after the clear", dir);
