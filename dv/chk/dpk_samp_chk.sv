@@ -9,6 +9,7 @@ module dpk_samp_chk
     input logic                           seq_samp_en_i,
     input logic                           seq_samp_clear_i,
     input logic                           seq_samp_start_i,
+    input dpk_samp_cmd_t                  seq_samp_cmd_i,
     input logic                           samp_seq_done_o,
     input dpk_strm_t                      keccak_samp_strm0_i,
     input dpk_strm_t                      keccak_samp_strm1_i,
@@ -98,6 +99,13 @@ module dpk_samp_chk
   word_store_wins_port_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       word_mode_q && store |-> samp_coef0_req_o.cs && samp_coef0_req_o.we);
+
+  // the three vectors fit the coefficient ram without wrapping
+  word_command_fits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_samp_en_i && seq_samp_start_i && (seq_samp_cmd_i.mode == SampFixedWeight)
+          |-> (32'(seq_samp_cmd_i.base) + 32'(seq_samp_cmd_i.vectors) * 32'(seq_samp_cmd_i.weight)
+          <= CoefDepth) && (seq_samp_cmd_i.weight != '0) && (seq_samp_cmd_i.vectors != '0));
 
   // word mode opens nothing: every slot of a bank is written back, replaced or not
   word_writes_every_slot_a :
