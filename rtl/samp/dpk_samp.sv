@@ -371,6 +371,12 @@ module dpk_samp
   assign pass_ram_read = pass_issue && (step_q < pass_ram);
   assign pass_index = pass_issue && (step_q >= pass_members);
 
+  // word mode passes its last bank - 1 index compares after the last word that enters the
+  // running or, and waits that much less
+  logic [4:0] settle_last;
+
+  assign settle_last = word_mode_q ? 5'(SettleCycles + 1) - 5'(bank_count_q) : 5'(SettleCycles);
+
   // state machine
   logic done_q;
   logic vect_last;
@@ -412,7 +418,7 @@ module dpk_samp
       end
       StLoad: if (load_read && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
       StPass: if (!pass_more) state_d = StSettle;
-      StSettle: if (settle_q == 5'(SettleCycles)) state_d = StDecide;
+      StSettle: if (settle_q == settle_last) state_d = StDecide;
       StDecide: state_d = word_mode_q ? StChain : StWrite;
       StChain: if (chain_done) state_d = StSelect;
       StSelect: if (settle_q == 5'(SelectLatency - 1)) state_d = StWrite;
