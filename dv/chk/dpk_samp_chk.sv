@@ -94,7 +94,7 @@ module dpk_samp_chk
   word_store_first_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       samp_coef0_req_o.cs && samp_coef0_req_o.we && word_mode_q && (state_q != StWrite)
-          |-> store);
+          && (state_q != StChain) |-> store);
 
   word_store_wins_port_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -131,7 +131,7 @@ module dpk_samp_chk
   no_write_elsewhere_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       samp_coef0_req_o.cs && samp_coef0_req_o.we
-          |-> in_fill || (state_q == StWrite) || (word_mode_q && store));
+          |-> in_fill || (state_q == StWrite) || (word_mode_q && (store || state_q == StChain)));
 
   // dense writes only for SampleVect
   dense_only_in_vect_a :

@@ -434,10 +434,14 @@ module dpk_samp
   end
 
   // counters and pointers
-  logic write_slot, chain_update;
+  logic write_slot, chain_update, chain_write;
 
-  assign write_slot = (state_q == StWrite) && port_free &&
-      (word_mode_q || accept_q[step_q[BankIdxW-1:0]]);
+  // word mode writes a member back as soon as its flag is final, while the chain goes on below it
+  assign chain_write = (state_q == StChain) && port_free && (step_q < PtrW'(bank_count_q)) &&
+      ((step_q < PtrW'(chain_source_q)) ||
+       ((step_q == PtrW'(chain_source_q)) && (chain_phase_q != '0)));
+  assign write_slot = ((state_q == StWrite) && port_free &&
+      (word_mode_q || accept_q[step_q[BankIdxW-1:0]])) || chain_write;
   assign chain_update = (state_q == StChain) && !chain_done &&
       (chain_phase_q == 2'(ChainStepCycles - 1));
 
@@ -524,6 +528,7 @@ module dpk_samp
           end
           StSettle: settle_q <= (state_d == StDecide) ? '0 : settle_q + 5'd1;
           StChain: begin
+            if (chain_write) step_q <= step_q + PtrW'(1);
             if (chain_update) begin
               chain_phase_q  <= '0;
               chain_source_q <= chain_source_q + BankIdxW'(1);
