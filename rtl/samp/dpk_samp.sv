@@ -265,19 +265,36 @@ module dpk_samp
       };
 
   // word mode: support[i] = i + ((r_i * (n - i)) >> 32) from the arithmetic shares
-  logic [NW-1:0] scale_index_q, scale_span;
-  logic scale_in, scale_valid;
+  // n - i counts down beside i, so no subtraction sits in front of the multipliers
+  logic [NW-1:0] scale_index_q, scale_span_q;
+  logic scale_in, scale_valid, scale_wrap;
   logic [SupportW-1:0] support0, support1;
 
   assign scale_in   = word_mode_q && conv_samp_b2a0_i.valid;
-  assign scale_span = seq_all_param_i.n - scale_index_q;
+  assign scale_wrap = (scale_index_q == NW'(weight_q) - NW'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) scale_index_q <= '0;
-    else if (samp_clear || start) scale_index_q <= '0;
-    else if (pipe_en && scale_in)
-      scale_index_q <= (scale_index_q == NW'(weight_q) - NW'(1)) ? '0 : scale_index_q + NW'(1);
+    if (!rst_ni) begin
+      scale_index_q <= '0;
+      scale_span_q  <= '0;
+    end else if (samp_clear) begin
+      scale_index_q <= '0;
+      scale_span_q  <= '0;
+    end else if (start) begin
+      scale_index_q <= '0;
+      scale_span_q  <= seq_all_param_i.n;
+    end else if (pipe_en && scale_in) begin
+      scale_index_q <= scale_wrap ? '0 : scale_index_q + NW'(1);
+      scale_span_q  <= scale_wrap ? seq_all_param_i.n : scale_span_q - NW'(1);
+    end
   end
+
+  // the scaling and chain slices belong to the key sampler's conversions outside word mode
+  logic [ScaleRandW-1:0] scale_rand;
+  logic [ChainRandW-1:0] chain_rand;
+
+  assign scale_rand = word_mode_q ? prng_samp_rand_i[SampRandScaleLsb+:ScaleRandW] : '0;
+  assign chain_rand = word_mode_q ? prng_samp_rand_i[SampRandChainLsb+:ChainRandW] : '0;
 
   dpk_samp_scale u_scale (
       .clk_i,
@@ -290,8 +307,8 @@ module dpk_samp
       .in_carry0_i(scale_in && conv_samp_b2a0_i.carry_word),
       .in_carry1_i(scale_in && conv_samp_b2a1_i.carry_word),
       .index_i    (scale_index_q),
-      .span_i     (scale_span),
-      .rand_i     (prng_samp_rand_i[SampRandScaleLsb+:ScaleRandW]),
+      .span_i     (scale_span_q),
+      .rand_i     (scale_rand),
       .out_valid_o(scale_valid),
       .support0_o (support0),
       .support1_o (support1)
@@ -679,7 +696,7 @@ module dpk_samp
       .cand0_i      (bank0_q),
       .cand1_i      (bank1_q),
       .index_i      (member_indices),
-      .chain_rand_i (prng_samp_rand_i[SampRandChainLsb+:ChainRandW]),
+      .chain_rand_i (chain_rand),
       .select_rand_i(prng_samp_rand_i[SampRandSelectLsb+:SelectRandW]),
       .final0_o     (final0),
       .final1_o     (final1)
