@@ -1128,11 +1128,11 @@ values of the bank members handled before it (the members above it in SampleFixe
 including a member just replaced or accepted. The result is that of the sequential rules above.
 
 SampleFixedWeightVect takes ceil(3 * omega_r / 2) 64-bit words of the stream. When 3 * omega_r is
-odd, the upper four bytes of the last word are unused. The three
-vectors occupy 3 * omega_r consecutive coefficient RAM words from the command's base, r2 first, and
-support[i] of a vector is held at its word i. The sampler opens no comparison result and writes
-every word back, so its cycle count and its RAM address sequence depend only on n, omega_r, the base
-and the timing of the stream and of the randomness.
+odd, the upper four bytes of the last word are unused. The three vectors occupy 3 * omega_r
+consecutive coefficient RAM words from the command's base, r2 first, and support[i] of a vector is
+held at its word i. The sampler opens no comparison result and writes every word back, so its cycle
+count and its RAM address sequence depend only on n, omega_r, the base and the timing of the stream
+and of the randomness.
 
 Codes
 ~~~~~
