@@ -91,7 +91,7 @@ module dpk_samp
     $error("word mode randomness overlaps the compare slices");
   end
 
-  // word mode takes vectors * weight samples of four bytes in one fill
+  // word mode sample counts
   localparam int unsigned PtrW = CoefAddrW + 1;
 
   logic [PtrW-1:0] word_total, word_needed, extract_count_q, word_count_q;
@@ -264,7 +264,7 @@ module dpk_samp
           carry: rem_carry1
       };
 
-  // word mode: support[i] = i + ((r_i * (n - i)) >> 32) from the arithmetic shares
+  // word mode scaling
   // n - i counts down beside i, so no subtraction sits in front of the multipliers
   logic [NW-1:0] scale_index_q, scale_span_q;
   logic scale_in, scale_valid, scale_wrap;
@@ -349,7 +349,7 @@ module dpk_samp
   assign fill_limit = final_end + PtrW'(SpareCoefs - BlockSamples);
   assign vec_left = vec_end_q - wp_q;
 
-  // word mode resolves each vector from its top slot down, left_q slots still open
+  // bank size
   always_comb begin
     bank_count_d = BankCountW'(BankSize);
     if (word_mode_q) begin
@@ -375,7 +375,7 @@ module dpk_samp
   logic [PtrW-1:0] pass_ram, pass_members, pass_total, bank_top;
   logic pass_more, pass_issue, pass_ram_read, pass_index, port_free, load_read;
 
-  // word mode passes the final slots above the bank, the members, then the members' indices
+  // word mode pass: ram words above the bank, members, then member indices
   assign bank_top = left_q - PtrW'(1);
   assign pass_ram = word_mode_q ? PtrW'(weight_q) - left_q : wp_q - vec_start_q;
   assign pass_members = pass_ram + PtrW'(bank_count_q) - PtrW'(1);
@@ -669,7 +669,7 @@ module dpk_samp
       accept_q <= samp_clear ? '0 : ~(seen0 ^ seen1);
   end
 
-  // word mode: collisions through replaced members, then the masked select of each final value
+  // replaced-member chain and final select
   logic [CoefW-1:0] member_indices[BankSize];
   logic [CoefW-1:0] final0[BankSize];
   logic [CoefW-1:0] final1[BankSize];

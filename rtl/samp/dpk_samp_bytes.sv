@@ -23,7 +23,7 @@ module dpk_samp_bytes
   assign sample_bytes = word_mode_i ? BufferCountW'(WordSampleBytes) : BufferCountW'(SampleBytes);
   assign count_mid = extract_i ? count_q - sample_bytes : count_q;
 
-  // a new word is appended after the extracted sample leaves
+  // shift out, then append
   always_comb begin
     bytes0_d = bytes0_q;
     bytes1_d = bytes1_q;

@@ -21,7 +21,7 @@ package dpk_samp_pkg;
   localparam int unsigned ChainStepCycles = 4;
   localparam int unsigned SelectLatency = 2;
 
-  // scaling of a stream word by n - i
+  // word mode scaling
   localparam int unsigned ProductW = 48;
   localparam int unsigned SupportW = 16;
 

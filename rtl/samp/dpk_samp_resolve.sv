@@ -25,8 +25,7 @@ module dpk_samp_resolve
     output logic [      CoefW-1:0] final1_o     [BankSize]
 );
 
-  // each member's compare with the index of every member above, kept masked, taken when the
-  // compare leaves the equality trees
+  // index hit flags
   logic hit_tag;
   logic [BankIdxW-1:0] hit_source;
   logic [BankSize-1:0] hit0_q[BankSize];
@@ -44,7 +43,6 @@ module dpk_samp_resolve
       .data_o({hit_tag, hit_source})
   );
 
-  // only sources above the member are taken, the other flags stay zero
   for (genvar k = 0; k < BankSize; k++) begin : g_hit
     for (genvar j = 0; j < BankSize; j++) begin : g_source
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -59,7 +57,7 @@ module dpk_samp_resolve
     end
   end
 
-  // collision flags, seeded by the running or of the pass
+  // collision flags
   logic [BankSize-1:0] collide0_q, collide1_q;
   logic [BankSize-1:0] merged0, merged1;
 
@@ -127,11 +125,11 @@ module dpk_samp_resolve
         .q1_o  (keep1)
     );
 
-    // only members below the source take the update
+    // update below the source
     assign merged0[k] = below_mask[k] ? ~keep0 : collide0_q[k];
     assign merged1[k] = below_mask[k] ? keep1 : collide1_q[k];
 
-    // final value, the candidate or its own index under the masked flag
+    // masked final select
     logic [CoefW-1:0] flip0, flip1;
 
     dpk_hpc2_and #(

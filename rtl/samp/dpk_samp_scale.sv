@@ -29,7 +29,7 @@ module dpk_samp_scale
 
   assign flop_en = en_i || clear_i;
 
-  // partial products of each share by n - i
+  // partial products
   logic [PartW-1:0] low0_s1_q, high0_s1_q, low1_s1_q, high1_s1_q;
   logic [NW-1:0] index_s1_q, span_s1_q;
   logic valid_s1_q, carry0_s1_q, carry1_s1_q;
