@@ -8,6 +8,14 @@ module tb_samp;
 
   logic clk, rst_n;
   logic en, clear, start, done;
+  logic en_run, en_drop;
+  bit en_gap;
+  int en_low;
+  longint unsigned trace_q;
+  int unsigned trace_cycle;
+
+  // the unit enable drops at random with +en_gap, but never under a clear, a start or a done
+  assign en = en_run && (clear || start || done || !en_drop);
   dpk_samp_cmd_t cmd;
   dpk_param_t param;
   dpk_strm_t strm0, strm1;
@@ -137,7 +145,13 @@ module tb_samp;
       refills <= 0;
       compactions <= 0;
       port_holds <= 0;
+      en_drop <= 1'b0;
+      en_low <= 0;
+      block_taken <= 0;
+      perm_wait <= 0;
     end else begin
+      if (!en) en_low <= en_low + 1;
+      en_drop <= en_gap && ($urandom_range(0, 7) == 0);
       // ram requests folded with their cycle, to compare address sequences across data
       if (stream_restart) begin
         trace_q <= 0;
@@ -200,8 +214,6 @@ module tb_samp;
   int key_cases, word_runs;
   int word_cycles[string];
   longint unsigned word_trace[string];
-  longint unsigned trace_q;
-  int unsigned trace_cycle;
   int timing_pairs;
 
   task automatic run_case(input string dir, input int abort_after, input bit with_clear);
@@ -343,7 +355,7 @@ module tb_samp;
     int fd, cases;
     errors = 0;
     cases = 0;
-    en = 1'b0;
+    en_run = 1'b0;
     clear = 1'b0;
     start = 1'b0;
     cmd = '0;
@@ -356,16 +368,15 @@ module tb_samp;
     if (!$value$plusargs("cases=%s", case_root)) $fatal(1, "FAIL samp: no +cases given");
     if (!$value$plusargs("rand_gap=%d", rand_gap)) rand_gap = 20;
     keccak_pace = $test$plusargs("keccak_pace");
+    en_gap = $test$plusargs("en_gap");
     no_gaps = $test$plusargs("no_gaps") || keccak_pace;
-    block_taken = 0;
-    perm_wait = 0;
     key_cases = 0;
     word_runs = 0;
     timing_pairs = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
-    en = 1'b1;
+    en_run = 1'b1;
     fd = $fopen({case_root, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL samp: no case list in %s", case_root);
     while ($fscanf(
@@ -388,6 +399,7 @@ module tb_samp;
     if (word_runs != 0 && port_holds == 0)
       $fatal(1, "FAIL samp: no word mode store met the check at the ram port");
     $display("word mode stores that held the check %0d", port_holds);
+    if (en_gap && en_low == 0) $fatal(1, "FAIL samp: the unit enable never dropped");
     if (errors != 0) $fatal(1, "FAIL samp: %0d mismatches", errors);
     $display("PASS samp: %0d cases", cases);
     $finish;

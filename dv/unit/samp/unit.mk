@@ -7,9 +7,9 @@ UNIT_TESTS += test-samp
 
 .PHONY: test-samp
 
-# every mode against the model, with stream gaps and randomness stalls; the word mode cases
-# run twice more without stalls, once with the stream paced like the keccak unit, to compare
-# cycle counts across data
+# every mode against the model, with stream gaps and randomness stalls, then again with random
+# low cycles of the unit enable; the word mode cases run twice more without stalls, once with
+# the stream paced like the keccak unit, to compare cycle counts across data
 test-samp: venv
 	$(PYTHON) dv/unit/samp/samp_model.py dv/tests/cases/samp_cases.txt $(SAMP_OUT)/cases
 	$(PYTHON) dv/unit/samp/samp_model.py dv/tests/cases/samp_word_cases.txt $(SAMP_OUT)/word_cases
@@ -18,3 +18,5 @@ test-samp: venv
 	$(SIM) $(SAMP_OUT) tb_samp 3 $(SAMP_SRC) dv/unit/samp/tb_samp.sv +cases=$(SAMP_OUT)/word_cases +rand_gap=3
 	$(SIM) $(SAMP_OUT) tb_samp 4 $(SAMP_SRC) dv/unit/samp/tb_samp.sv +cases=$(SAMP_OUT)/word_cases +no_gaps
 	$(SIM) $(SAMP_OUT) tb_samp 5 $(SAMP_SRC) dv/unit/samp/tb_samp.sv +cases=$(SAMP_OUT)/word_cases +keccak_pace
+	$(SIM) $(SAMP_OUT) tb_samp 6 $(SAMP_SRC) dv/unit/samp/tb_samp.sv +cases=$(SAMP_OUT)/word_cases +rand_gap=3 +en_gap
+	$(SIM) $(SAMP_OUT) tb_samp 7 $(SAMP_SRC) dv/unit/samp/tb_samp.sv +cases=$(SAMP_OUT)/cases +rand_gap=3 +en_gap
