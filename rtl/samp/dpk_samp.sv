@@ -398,12 +398,11 @@ module dpk_samp
   logic done_q;
   logic vect_last;
   logic [WordCountW-1:0] vect_count_q;
-  logic word_fill_done, word_vector_done, word_vector_stored, chain_done;
+  logic word_vector_done, word_vector_stored, chain_done;
   logic [BankIdxW-1:0] chain_source_q;
   logic [1:0] chain_phase_q;
 
   assign vect_last = (vect_count_q == seq_all_param_i.m - WordCountW'(1));
-  assign word_fill_done = (extract_count_q == word_total);
   assign word_vector_done = (left_q == '0);
   assign word_vector_stored = (sp_q >= vec_start_q + PtrW'(weight_q));
   assign chain_done = (PtrW'(chain_source_q) + PtrW'(1) >= PtrW'(bank_count_q));
@@ -417,11 +416,9 @@ module dpk_samp
         else if (seq_samp_cmd_i.mode == SampFixedWeightRej) state_d = StFill;
         else if (seq_samp_cmd_i.mode == SampFixedWeight) state_d = StPlan;
       end
-      StVect: if (vect_take && vect_last) state_d = StDone;
-      StFill:
-      if (word_mode_q ? word_fill_done : (!block_open && (byte_count < BufferCountW'(SampleBytes))))
-        state_d = StDrain;
-      StDrain: if (inflight_q == '0) state_d = StPlan;
+      StVect:   if (vect_take && vect_last) state_d = StDone;
+      StFill:   if (!block_open && (byte_count < BufferCountW'(SampleBytes))) state_d = StDrain;
+      StDrain:  if (inflight_q == '0) state_d = StPlan;
       StPlan:
       if (word_mode_q) begin
         if (word_vector_done && (2'(vec_idx_q + 2'd1) >= vectors_q)) state_d = StDone;
@@ -433,15 +430,15 @@ module dpk_samp
         else if (avail == '0) state_d = StFill;
         else state_d = StLoad;
       end
-      StLoad: if (load_read && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
-      StPass: if (!pass_more) state_d = StSettle;
+      StLoad:   if (load_read && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
+      StPass:   if (!pass_more) state_d = StSettle;
       StSettle: if (settle_q == settle_last) state_d = StDecide;
       StDecide: state_d = word_mode_q ? StChain : StWrite;
-      StChain: if (chain_done) state_d = StSelect;
+      StChain:  if (chain_done) state_d = StSelect;
       StSelect: if (settle_q == 5'(SelectLatency - 1)) state_d = StWrite;
-      StWrite: if (port_free && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPlan;
-      StDone: state_d = StIdle;
-      default: state_d = StIdle;
+      StWrite:  if (port_free && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPlan;
+      StDone:   state_d = StIdle;
+      default:  state_d = StIdle;
     endcase
   end
 
