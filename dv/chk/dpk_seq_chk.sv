@@ -22,13 +22,15 @@ module dpk_seq_chk
   logic zeroizing;
   assign zeroizing = (state_q == 4'd7) || (state_q == 4'd8) || (state_q == 4'd11);
 
-  // one consumer of the sampling field at a time
-  logic [3:0] samp_field_users;
-  assign samp_field_users = {seq_all_en_o[UnitSamp], seq_all_en_o[UnitRm], seq_all_en_o[UnitRs],
-                             seq_all_en_o[UnitCmp]};
+  // one consumer of the sampling field at a time. The Reed-Muller and Reed-Solomon units run
+  // together as one decoder or encoder, and the clear states only clear.
+  logic [2:0] samp_field_users;
+  assign samp_field_users = {
+    seq_all_en_o[UnitSamp], seq_all_en_o[UnitRm] || seq_all_en_o[UnitRs], seq_all_en_o[UnitCmp]
+  };
 
   a_samp_field_one: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(samp_field_users));
+    !zeroizing |-> $onehot0(samp_field_users));
 
   // starts and clears reach enabled units only
   a_start_enabled: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -30,7 +30,8 @@ TOP_TESTS += test-top-param-layout
 # dk written
 TOP_TESTS_KNOWN_FAIL += test-top-keygen-hiding
 
-# encapsulation is not built yet, the job ends with DESC, no entropy drawn and no outputs
+# encapsulation runs up to r2, e and r1 and waits there, because the sampling unit has no
+# SampleFixedWeightVect yet; the key port needs the compare unit, which is not in the block yet
 TOP_TESTS_KNOWN_FAIL += test-top-encaps
 
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))

@@ -68,7 +68,8 @@ module dpk_seq
   localparam dpk_unit_vec_t BuiltUnits = (dpk_unit_vec_t'(1) << UnitDma)
       | (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitKeccak)
       | (dpk_unit_vec_t'(1) << UnitConv) | (dpk_unit_vec_t'(1) << UnitSamp)
-      | (dpk_unit_vec_t'(1) << UnitMul) | (dpk_unit_vec_t'(1) << UnitRoute);
+      | (dpk_unit_vec_t'(1) << UnitMul) | (dpk_unit_vec_t'(1) << UnitRm)
+      | (dpk_unit_vec_t'(1) << UnitRs) | (dpk_unit_vec_t'(1) << UnitRoute);
   localparam dpk_unit_vec_t KeepUnits = (dpk_unit_vec_t'(1) << UnitDma)
       | (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitRoute);
 
@@ -87,20 +88,88 @@ module dpk_seq
   logic alarm_seen_q;
   logic job_q;
 
-  dpk_step_t step;
+  dpk_step_t step_rom, step;
   logic step_valid;
 
   dpk_seq_rom u_rom (
       .opcode_i(desc_q.opcode),
       .pc_i    (pc_q),
       .valid_o (step_valid),
-      .step_o  (step)
+      .step_o  (step_rom)
   );
 
-  // encapsulation, decapsulation and the hiding mode have no program yet, so such a job ends with
-  // DESC at once, before any datapath activity
+  // decapsulation and the hiding mode have no program yet, so such a job ends with DESC at once,
+  // before any datapath activity
   logic job_unbuilt;
-  assign job_unbuilt = (host_seq_desc_i.opcode != OpKeygen) || host_seq_desc_i.hiding;
+  assign job_unbuilt = ((host_seq_desc_i.opcode != OpKeygen) && (host_seq_desc_i.opcode != OpEncaps))
+      || host_seq_desc_i.hiding;
+
+  // field of a hash input step, from the programmed order
+  logic [HashFieldW-1:0] order_code;
+  dpk_field_e order_field;
+
+  always_comb begin
+    unique case (step_rom.keccak_dom)
+      DomH: order_code = param_q.layout.hash_h.order[step_rom.field_position];
+      DomG: order_code = param_q.layout.hash_g.order[step_rom.field_position];
+      default: order_code = param_q.layout.hash_j.order[step_rom.field_position];
+    endcase
+  end
+
+  always_comb begin
+    order_field = FieldNone;
+    unique case (step_rom.keccak_dom)
+      DomH: order_field = (order_code == HFieldS) ? FieldS : FieldSeedEk;
+      DomG: begin
+        unique case (order_code)
+          GFieldHashEk: order_field = FieldHashEk;
+          GFieldMsg: order_field = FieldMsg;
+          default: order_field = FieldSalt;
+        endcase
+      end
+      default: begin
+        unique case (order_code)
+          JFieldHashEk: order_field = FieldHashEk;
+          JFieldSigma: order_field = FieldSigma;
+          JFieldU: order_field = FieldU;
+          JFieldV: order_field = FieldV;
+          default: order_field = FieldSalt;
+        endcase
+      end
+    endcase
+  end
+
+  // seed_ek has its own slot outside key generation
+  logic [ScratchAddrW-1:0] seed_ek_slot;
+  assign seed_ek_slot = (desc_q.opcode == OpEncaps) ? SlotSeedEk : SlotDecapsSeedEk;
+
+  // the step as run: the field taken from the order, the sinks of an ek field, and a key delivery
+  // that the descriptor did not ask for reduced to an empty step
+  logic step_skip;
+  assign step_skip = ((step_rom.key_cond == KeyToMem) && !desc_q.key_mem)
+      || ((step_rom.key_cond == KeyToPort) && !desc_q.key_port);
+
+  always_comb begin
+    step = step_rom;
+    if (step_rom.field_by_order) step.field = order_field;
+    if (step_rom.ek_read) begin
+      if (order_field == FieldS) begin
+        step.dense_from_dma = 1'b1;
+      end else begin
+        step.scratch_src = SrcDma;
+        step.scratch_wr_base = seed_ek_slot;
+      end
+    end
+    if (step_skip) begin
+      step.en = '0;
+      step.start = '0;
+      step.wait_done = '0;
+    end
+  end
+
+  // resolved above
+  logic unused_step;
+  assign unused_step = ^{step.key_cond, step.field_by_order, step.field_position, step.ek_read};
 
   // stop requests
   logic stop_alarm, stop_abort, stop_entropy, stop_dma;
@@ -311,17 +380,30 @@ module dpk_seq
   end
 
   // seed and salt lengths come from the layout
+  // packed vector lengths
+  logic [ByteLenW-1:0] n_bytes, l_bytes;
+  assign n_bytes = ByteLenW'((17'(param_q.n) + 17'd7) >> 3);
+  assign l_bytes = ByteLenW'(param_q.l >> 3);
+
   function automatic logic [ByteLenW-1:0] len_bytes(
       input dpk_len_e len, input logic [WordCountW-1:0] m, input logic [WordCountW-1:0] l_words,
       input logic [7:0] k);
+    logic [ByteLenW-1:0] seed, salt;
+    seed = ByteLenW'(param_q.layout.seed_bytes);
+    salt = ByteLenW'(param_q.layout.salt_bytes);
     unique case (len)
-      LenSeed: return ByteLenW'(param_q.layout.seed_bytes);
+      LenSeed: return seed;
       LenSeed2: return ByteLenW'({param_q.layout.seed_bytes, 1'b0});
       LenDense: return ByteLenW'({m, 3'b000});
       LenEk: return ByteLenW'(param_q.layout.ek_bytes);
       LenTrunc: return ByteLenW'({l_words, 3'b000});
-      LenSalt: return ByteLenW'(param_q.layout.salt_bytes);
+      LenSalt: return salt;
       LenMsg: return ByteLenW'(k);
+      LenHash: return ByteLenW'(HashBytes);
+      LenHash2: return ByteLenW'(2 * HashBytes);
+      LenInH: return seed + n_bytes;
+      LenInG: return ByteLenW'(HashBytes) + ByteLenW'(k) + salt;
+      LenInJ: return ByteLenW'(HashBytes) + seed + n_bytes + l_bytes + salt;
       default: return '0;
     endcase
   endfunction
@@ -343,6 +425,9 @@ module dpk_seq
   logic [ByteLenW-1:0] field_bytes, field_offset;
   logic field_in_scratch;
 
+  logic encaps;
+  assign encaps = desc_q.opcode == OpEncaps;
+
   always_comb begin
     field_src_byte = '0;
     field_bytes = ByteLenW'(param_q.layout.seed_bytes);
@@ -362,13 +447,46 @@ module dpk_seq
         field_offset   = param_q.layout.off_seed_dk;
       end
       FieldSeedEk: begin
-        field_src_byte = ByteSeedDk + 8'(param_q.layout.seed_bytes);
-        field_offset   = param_q.layout.off_seed_ek;
+        field_src_byte = (desc_q.opcode == OpKeygen) ? ByteSeedDk + 8'(param_q.layout.seed_bytes)
+                                                     : {seed_ek_slot, 3'b000};
+        field_offset = param_q.layout.off_seed_ek;
       end
       FieldS: begin
-        field_bytes = ByteLenW'((17'(param_q.n) + 17'd7) >> 3);
+        field_bytes = n_bytes;
         field_offset = param_q.layout.off_s;
         field_in_scratch = 1'b0;
+      end
+      FieldU: begin
+        field_bytes = n_bytes;
+        field_offset = param_q.layout.off_u;
+        field_in_scratch = 1'b0;
+      end
+      FieldV: begin
+        field_bytes = l_bytes;
+        field_offset = param_q.layout.off_v;
+        field_in_scratch = 1'b0;
+      end
+      FieldSalt: begin
+        field_src_byte = {SlotSalt, 3'b000};
+        field_bytes = ByteLenW'(param_q.layout.salt_bytes);
+        field_offset = param_q.layout.off_salt;
+        field_in_scratch = encaps;
+      end
+      FieldHashEk: begin
+        field_src_byte = {SlotHashEk, 3'b000};
+        field_bytes = ByteLenW'(HashBytes);
+      end
+      FieldMsg: begin
+        field_src_byte = {SlotMsg, 3'b000};
+        field_bytes = ByteLenW'(param_q.k);
+      end
+      FieldTheta: begin
+        field_src_byte = encaps ? {SlotEncapsTheta, 3'b000} : {SlotDecapsTheta, 3'b000};
+        field_bytes = ByteLenW'(HashBytes);
+      end
+      FieldKey: begin
+        field_src_byte = encaps ? {SlotEncapsKey, 3'b000} : {SlotKey, 3'b000};
+        field_bytes = ByteLenW'(HashBytes);
       end
       default: begin
         field_bytes = '0;
@@ -377,18 +495,25 @@ module dpk_seq
     endcase
   end
 
-  // the field lands at its byte offset only on a write
-  logic [2:0] field_out_offset;
-  logic [ByteLenW-4:0] field_out_words;
+  // a memory transfer covers the whole words that hold the field; the aligner takes the field from
+  // its byte offset on a read and puts it there on a write
+  logic dma_read;
+  logic [2:0] field_mem_offset;
+  logic [ByteLenW-4:0] field_mem_words;
   logic [3:0] field_scratch_words;
 
-  assign field_out_offset = step.dma_write ? field_offset[2:0] : 3'd0;
-  assign field_out_words  = words_of_span(field_out_offset, field_bytes);
+  assign dma_read = dma_step && !step.dma_write;
+  assign field_mem_offset = field_offset[2:0];
+  assign field_mem_words = words_of_span(field_mem_offset, field_bytes);
 
-  // scratch fields are seeds of at most 32 bytes
+  // the scratch reader runs only for a step that takes its field from the scratch; scratch fields
+  // are at most 32 bytes
+  logic scratch_source;
   logic [5:0] scratch_span;
+  assign scratch_source = (step.absorb_src == SrcScratch) || (step.dma_wr_src == SrcScratch)
+      || (step.en[UnitRs] && (step.rs_mode == RsEncode));
   assign scratch_span = 6'(field_src_byte[2:0]) + 6'(field_bytes) + 6'(StrbW - 1);
-  assign field_scratch_words = field_in_scratch ? 4'(scratch_span >> 3) : '0;
+  assign field_scratch_words = (field_in_scratch && scratch_source) ? 4'(scratch_span >> 3) : '0;
 
   logic dma_sent_en, dma_sent_d;
   always_comb begin
@@ -414,7 +539,7 @@ module dpk_seq
     seq_dma_cmd_o.write = step.dma_write;
     seq_dma_cmd_o.share = step.dma_share;
     seq_dma_cmd_o.addr = dma_base + AxiAddrW'({field_offset[ByteLenW-1:3], 3'b000});
-    seq_dma_cmd_o.bytes = {field_out_words, 3'b000};
+    seq_dma_cmd_o.bytes = {field_mem_words, 3'b000};
   end
 
   // dma commands accepted and not yet done
@@ -484,6 +609,7 @@ module dpk_seq
       StNext: begin
         seq_all_en_o = step.en;
         seq_all_clear_o = step.en & ~KeepUnits;
+        if (step.keccak_keep) seq_all_clear_o[UnitKeccak] = 1'b0;
       end
       StDrain: seq_all_en_o = dpk_unit_vec_t'(1) << UnitDma;
       StClear: begin
@@ -592,10 +718,10 @@ module dpk_seq
     seq_route_cfg_o.scratch_rd_pass = step.scratch_rd_pass;
     seq_route_cfg_o.scratch_wr_base = step.scratch_wr_base;
     seq_route_cfg_o.acc_rd_pass = step.acc_rd_pass;
-    seq_route_cfg_o.acc_rd_words = param_q.m;
+    seq_route_cfg_o.acc_rd_words = (step.field == FieldV) ? param_q.l_words : param_q.m;
     seq_route_cfg_o.lanes = lanes;
-    seq_route_cfg_o.align_in_offset = field_src_byte[2:0];
-    seq_route_cfg_o.align_out_offset = field_out_offset;
+    seq_route_cfg_o.align_in_offset = dma_read ? field_mem_offset : field_src_byte[2:0];
+    seq_route_cfg_o.align_out_offset = step.dma_write ? field_mem_offset : 3'd0;
     seq_route_cfg_o.align_bytes = field_bytes;
     seq_route_cfg_o.scratch_to_rs = step.en[UnitRs];
   end

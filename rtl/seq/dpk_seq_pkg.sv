@@ -7,6 +7,17 @@ package dpk_seq_pkg;
   localparam int unsigned ResetSweepWords = 2048;
   localparam int unsigned ClearCycles = 4;
 
+  // scratch slots that differ between the operations. Encapsulation puts the 64 bytes of G at the
+  // seed_KEM and sigma slots, which it never uses. Decapsulation keeps sigma for J, so seed_ek moves
+  // to the seed_KEM slot and G lands on seed_dk and the slot after it, which are dead once y is
+  // sampled; K_bar then takes the place of theta'.
+  localparam logic [ScratchAddrW-1:0] SlotEncapsKey = 5'd0;
+  localparam logic [ScratchAddrW-1:0] SlotEncapsTheta = 5'd4;
+  localparam logic [ScratchAddrW-1:0] SlotDecapsSeedEk = 5'd0;
+  localparam logic [ScratchAddrW-1:0] SlotDecapsKeyG = 5'd8;
+  localparam logic [ScratchAddrW-1:0] SlotDecapsTheta = 5'd12;
+  localparam logic [ScratchAddrW-1:0] SlotDecapsKeyBar = 5'd12;
+
   // stream sources named by a step
   typedef enum logic [2:0] {
     SrcNone    = 3'd0,
@@ -28,15 +39,20 @@ package dpk_seq_pkg;
   } dpk_pass_e;
 
   // byte lengths taken from the job
-  typedef enum logic [2:0] {
-    LenNone  = 3'd0,
-    LenSeed  = 3'd1,
-    LenSeed2 = 3'd2,
-    LenDense = 3'd3,
-    LenEk    = 3'd4,
-    LenTrunc = 3'd5,
-    LenSalt  = 3'd6,
-    LenMsg   = 3'd7
+  typedef enum logic [3:0] {
+    LenNone  = 4'd0,
+    LenSeed  = 4'd1,
+    LenSeed2 = 4'd2,
+    LenDense = 4'd3,
+    LenEk    = 4'd4,
+    LenTrunc = 4'd5,
+    LenSalt  = 4'd6,
+    LenMsg   = 4'd7,
+    LenHash  = 4'd8,
+    LenHash2 = 4'd9,
+    LenInH   = 4'd10,
+    LenInG   = 4'd11,
+    LenInJ   = 4'd12
   } dpk_len_e;
 
   typedef enum logic [2:0] {
@@ -58,14 +74,28 @@ package dpk_seq_pkg;
 
   // fields moved through the byte aligner, each with its scratch or accumulator position, its
   // length and its offset in a memory buffer
-  typedef enum logic [2:0] {
-    FieldNone    = 3'd0,
-    FieldSeedKem = 3'd1,
-    FieldSigma   = 3'd2,
-    FieldSeedDk  = 3'd3,
-    FieldSeedEk  = 3'd4,
-    FieldS       = 3'd5
+  typedef enum logic [3:0] {
+    FieldNone    = 4'd0,
+    FieldSeedKem = 4'd1,
+    FieldSigma   = 4'd2,
+    FieldSeedDk  = 4'd3,
+    FieldSeedEk  = 4'd4,
+    FieldS       = 4'd5,
+    FieldU       = 4'd6,
+    FieldV       = 4'd7,
+    FieldSalt    = 4'd8,
+    FieldHashEk  = 4'd9,
+    FieldMsg     = 4'd10,
+    FieldTheta   = 4'd11,
+    FieldKey     = 4'd12
   } dpk_field_e;
+
+  // a step runs for every job, or only when the descriptor asks for that key delivery
+  typedef enum logic [1:0] {
+    KeyAlways = 2'd0,
+    KeyToMem  = 2'd1,
+    KeyToPort = 2'd2
+  } dpk_key_cond_e;
 
   // coefficient ram region bases
   typedef enum logic [1:0] {
@@ -85,6 +115,7 @@ package dpk_seq_pkg;
     dpk_dom_e                keccak_dom;
     dpk_len_e                keccak_squeeze_len;
     logic                    keccak_public;
+    logic                    keccak_keep;
     // samplers
     dpk_samp_mode_e          samp_mode;
     // decoders and encoders
@@ -105,8 +136,12 @@ package dpk_seq_pkg;
     logic                    dma_write;
     logic                    dma_share;
     dpk_buf_e                dma_buf;
+    dpk_key_cond_e           key_cond;
     // routes
     dpk_field_e              field;
+    logic                    field_by_order;
+    logic [2:0]              field_position;
+    logic                    ek_read;
     dpk_src_e                absorb_src;
     dpk_src_e                scratch_src;
     dpk_src_e                dma_wr_src;

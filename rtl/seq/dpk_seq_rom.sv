@@ -13,6 +13,8 @@ module dpk_seq_rom
   localparam dpk_unit_vec_t EnConv = dpk_unit_vec_t'(1) << UnitConv;
   localparam dpk_unit_vec_t EnSamp = dpk_unit_vec_t'(1) << UnitSamp;
   localparam dpk_unit_vec_t EnMul = dpk_unit_vec_t'(1) << UnitMul;
+  localparam dpk_unit_vec_t EnRm = dpk_unit_vec_t'(1) << UnitRm;
+  localparam dpk_unit_vec_t EnRs = dpk_unit_vec_t'(1) << UnitRs;
   localparam dpk_unit_vec_t EnDma = dpk_unit_vec_t'(1) << UnitDma;
   localparam dpk_unit_vec_t EnRoute = dpk_unit_vec_t'(1) << UnitRoute;
 
@@ -28,14 +30,15 @@ module dpk_seq_rom
   endfunction
 
   // entropy into the scratch
-  function automatic dpk_step_t step_draw(input logic [ScratchAddrW-1:0] slot);
+  function automatic dpk_step_t step_draw(input logic [ScratchAddrW-1:0] slot, input dpk_len_e len,
+                                          input logic secret);
     dpk_step_t step;
     step = step_idle();
     step.en = EnPrng | EnRoute;
     step.start = EnPrng | EnRoute;
     step.wait_done = EnRoute;
-    step.draw_len = LenSeed;
-    step.draw_secret = 1'b1;
+    step.draw_len = len;
+    step.draw_secret = secret;
     step.scratch_src = SrcDraw;
     step.scratch_wr_base = slot;
     return step;
@@ -58,13 +61,110 @@ module dpk_seq_rom
     return step;
   endfunction
 
+  // a field of ek into H(ek) and its internal copy. The first field starts the hash over both
+  // fields, and the sponge is kept enabled and uncleared into the squeeze step.
+  function automatic dpk_step_t step_read_ek(input logic [2:0] position);
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnPrng | EnKeccak | EnDma | EnRoute;
+    step.start = (position == 3'd0) ? (EnKeccak | EnDma | EnRoute) : (EnDma | EnRoute);
+    step.wait_done = EnDma | EnRoute;
+    step.keccak_absorb_len = LenInH;
+    step.keccak_dom = DomH;
+    step.keccak_squeeze_len = LenHash;
+    step.keccak_public = 1'b1;
+    step.keccak_keep = 1'b1;
+    step.dma_buf = BufEk;
+    step.field_by_order = 1'b1;
+    step.field_position = position;
+    step.ek_read = 1'b1;
+    step.absorb_src = SrcDma;
+    return step;
+  endfunction
+
+  // one scratch field of G at its place in the programmed order
+  function automatic dpk_step_t step_absorb_g(input logic [2:0] position);
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnPrng | EnKeccak | EnRoute;
+    step.start = (position == 3'd0) ? (EnKeccak | EnRoute) : EnRoute;
+    step.wait_done = EnRoute;
+    step.keccak_absorb_len = LenInG;
+    step.keccak_dom = DomG;
+    step.keccak_squeeze_len = LenHash2;
+    step.keccak_keep = 1'b1;
+    step.field_by_order = 1'b1;
+    step.field_position = position;
+    step.absorb_src = SrcScratch;
+    return step;
+  endfunction
+
+  // squeeze of a hash started in earlier steps
+  function automatic dpk_step_t step_squeeze(input logic [ScratchAddrW-1:0] slot);
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnPrng | EnKeccak | EnRoute;
+    step.start = EnRoute;
+    step.wait_done = EnKeccak | EnRoute;
+    step.scratch_src = SrcKeccak;
+    step.scratch_wr_base = slot;
+    return step;
+  endfunction
+
+  // h from seed_ek into the dense rams
+  function automatic dpk_step_t step_sample_h();
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnPrng | EnKeccak | EnSamp | EnRoute;
+    step.start = EnKeccak | EnSamp | EnRoute;
+    step.wait_done = EnKeccak | EnSamp;
+    step.keccak_absorb_len = LenSeed;
+    step.keccak_dom = DomXof;
+    step.keccak_squeeze_len = LenDense;
+    step.keccak_public = 1'b1;
+    step.samp_mode = SampVect;
+    step.absorb_src = SrcScratch;
+    step.field = FieldSeedEk;
+    step.dense_from_samp = 1'b1;
+    return step;
+  endfunction
+
+  // sparse product with a second sparse vector inserted, over the weight omega_r
+  function automatic dpk_step_t step_product_r(input dpk_coef_base_e inserted);
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnPrng | EnConv | EnMul | EnRoute;
+    step.start = EnMul;
+    step.wait_done = EnMul;
+    step.mul_sparse1 = CoefZero;
+    step.mul_sparse2 = inserted;
+    step.mul_weight_r = 1'b1;
+    step.mul_insert = 1'b1;
+    return step;
+  endfunction
+
+  // a recombined accumulator field to the ciphertext
+  function automatic dpk_step_t step_write_acc(input dpk_field_e field);
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnDma | EnRoute;
+    step.start = EnDma | EnRoute;
+    step.wait_done = EnDma | EnRoute;
+    step.dma_write = 1'b1;
+    step.dma_buf = BufCt;
+    step.field = field;
+    step.dma_wr_src = SrcAcc;
+    step.acc_rd_pass = PassRecomb;
+    return step;
+  endfunction
+
   function automatic dpk_step_t keygen_step(input logic [PcW-1:0] pc);
     dpk_step_t step;
     step = step_idle();
     unique case (pc)
       // seed_KEM and sigma
-      6'd0: step = step_draw(SlotSeedKem);
-      6'd1: step = step_draw(SlotSigma);
+      6'd0: step = step_draw(SlotSeedKem, LenSeed, 1'b1);
+      6'd1: step = step_draw(SlotSigma, LenSeed, 1'b1);
 
       // seed_dk and seed_ek from seed_KEM
       6'd2: begin
@@ -96,19 +196,7 @@ module dpk_seq_rom
       end
 
       // h from seed_ek into the dense rams
-      6'd4: begin
-        step.en = EnPrng | EnKeccak | EnSamp | EnRoute;
-        step.start = EnKeccak | EnSamp | EnRoute;
-        step.wait_done = EnKeccak | EnSamp;
-        step.keccak_absorb_len = LenSeed;
-        step.keccak_dom = DomXof;
-        step.keccak_squeeze_len = LenDense;
-        step.keccak_public = 1'b1;
-        step.samp_mode = SampVect;
-        step.absorb_src = SrcScratch;
-        step.field = FieldSeedEk;
-        step.dense_from_samp = 1'b1;
-      end
+      6'd4: step = step_sample_h();
 
       // s = x + h*y
       6'd5: begin
@@ -148,6 +236,75 @@ module dpk_seq_rom
     return step;
   endfunction
 
+  function automatic dpk_step_t encaps_step(input logic [PcW-1:0] pc);
+    dpk_step_t step;
+    step = step_idle();
+    unique case (pc)
+      // m and the salt
+      6'd0: step = step_draw(SlotMsg, LenMsg, 1'b1);
+      6'd1: step = step_draw(SlotSalt, LenSalt, 1'b0);
+
+      // ek once, into H(ek), the dense rams and the scratch
+      6'd2: step = step_read_ek(3'd0);
+      6'd3: step = step_read_ek(3'd1);
+      6'd4: step = step_squeeze(SlotHashEk);
+
+      // K and theta
+      6'd5: step = step_absorb_g(3'd0);
+      6'd6: step = step_absorb_g(3'd1);
+      6'd7: step = step_absorb_g(3'd2);
+      6'd8: step = step_squeeze(SlotEncapsKey);
+
+      // r2, e and r1 from the theta stream
+      6'd9: begin
+        step.en = EnPrng | EnKeccak | EnConv | EnSamp | EnRoute;
+        step.start = EnKeccak | EnSamp | EnRoute;
+        step.wait_done = EnSamp;
+        step.keccak_absorb_len = LenHash;
+        step.keccak_dom = DomXof;
+        step.keccak_squeeze_len = LenNone;
+        step.samp_mode = SampFixedWeight;
+        step.samp_vectors = 2'd3;
+        step.samp_weight_r = 1'b1;
+        step.samp_base = CoefZero;
+        step.absorb_src = SrcScratch;
+        step.field = FieldTheta;
+      end
+
+      // v = Encode(m) + s*r2 + e, written before the accumulator takes u
+      6'd10: step = step_product_r(CoefOmegaR);
+      6'd11: begin
+        step.en = EnRm | EnRs | EnRoute;
+        step.start = EnRm | EnRs | EnRoute;
+        step.wait_done = EnRm | EnRs | EnRoute;
+        step.rm_mode = RmEncode;
+        step.rs_mode = RsEncode;
+        step.field = FieldMsg;
+        step.scratch_rd_pass = PassBoth;
+      end
+      6'd12: step = step_write_acc(FieldV);
+
+      // u = r1 + h*r2
+      6'd13: step = step_sample_h();
+      6'd14: step = step_product_r(CoefOmegaR2);
+      6'd15: step = step_write_acc(FieldU);
+      6'd16: step = step_write_scratch(BufCt, FieldSalt, PassRecomb);
+
+      // K shares
+      6'd17: begin
+        step = step_write_scratch(BufKey0, FieldKey, PassShare0);
+        step.key_cond = KeyToMem;
+      end
+      6'd18: begin
+        step = step_write_scratch(BufKey1, FieldKey, PassShare1);
+        step.key_cond = KeyToMem;
+        step.last = 1'b1;
+      end
+      default: step = step_idle();
+    endcase
+    return step;
+  endfunction
+
   // programs
   always_comb begin
     valid_o = 1'b0;
@@ -156,6 +313,10 @@ module dpk_seq_rom
       OpKeygen: begin
         valid_o = 1'b1;
         step_o  = keygen_step(pc_i);
+      end
+      OpEncaps: begin
+        valid_o = 1'b1;
+        step_o  = encaps_step(pc_i);
       end
       default: ;
     endcase
