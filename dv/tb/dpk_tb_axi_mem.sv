@@ -76,6 +76,39 @@ module dpk_tb_axi_mem
   int last_wdom;
   bit in_reset = 1'b0;
 
+  // rewrite hooks: each word of [lo, hi) takes its new value right after its read beat number
+  // need, so a later read of it sees the change
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned need[];
+    int unsigned seen[];
+    logic [63:0] words[];
+  } hook_t;
+
+  hook_t hooks[$];
+
+  function automatic void hook_add(longint unsigned lo, int unsigned need[], logic [63:0] words[]);
+    hook_t h;
+    h.lo = lo;
+    h.hi = lo + 8 * need.size();
+    h.need = need;
+    h.seen = new[need.size()];
+    foreach (h.seen[i]) h.seen[i] = 0;
+    h.words = words;
+    hooks.push_back(h);
+  endfunction
+
+  function automatic void hook_beat(longint unsigned addr);
+    foreach (hooks[h]) begin
+      int unsigned index;
+      if (addr < hooks[h].lo || addr >= hooks[h].hi) continue;
+      index = (addr - hooks[h].lo) / 8;
+      hooks[h].seen[index]++;
+      if (hooks[h].seen[index] == hooks[h].need[index]) store.write64(addr, hooks[h].words[index]);
+    end
+  endfunction
+
   // previous cycle, for the stability checks
   logic aw_wait_q, w_wait_q, ar_wait_q;
   logic [46:0] aw_payload_q;
@@ -213,6 +246,7 @@ module dpk_tb_axi_mem
       if (rvalid_o && rready_i) begin
         if (r_index < 0 || r_index >= read_q.size()) fail("read beat without a burst");
         else begin
+          hook_beat(read_q[r_index].addr + 8 * read_q[r_index].beat);
           if (read_q[r_index].beat == read_q[r_index].len) begin
             if (read_q[r_index].id < 2) read_end_cycle[read_q[r_index].id] = cycle;
             read_q.delete(r_index);
