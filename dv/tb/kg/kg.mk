@@ -46,3 +46,37 @@ kg-cases: venv
 tb-kg-verilator:
 	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
 	  --top-module tb_dpk_kg -Mdir $(KG_BUILD)/verilator -f $(RTL_LIST) -f dv/tb/kg/kg.f
+
+# encapsulation and decapsulation through the real ports, against the model over DPI and, from
+# the dump, against the Python recomputation
+KEM_CHECKED := basic basic-hqc5 basic-hqc5w reject once layout
+KEM_PLAIN := cycles
+KEM_JOBS_basic := 12
+KEM_JOBS_basic-hqc5 := 3
+KEM_JOBS_basic-hqc5w := 3
+KEM_JOBS_reject := 8
+KEM_JOBS_once := 6
+KEM_JOBS_layout := 6
+
+# encapsulation and decapsulation have no sequencer program yet: both end with DESC, so every
+# KEM target fails at its first encapsulation. basic-hqc5w also fails at key generation with PARAM,
+# because omega_r 150 breaks the specification's coefficient RAM limit (3 omega_r + 64 <= 512).
+TOP_TESTS_KNOWN_FAIL += $(addprefix test-kem-,$(KEM_CHECKED) $(KEM_PLAIN))
+
+.PHONY: test-kem $(addprefix test-kem-,$(KEM_CHECKED) $(KEM_PLAIN))
+
+# the long runs are basic-hqc5 and basic-hqc5w, outside this group
+test-kem: $(addprefix test-kem-,basic reject once layout cycles)
+
+$(addprefix test-kem-,$(KEM_PLAIN)): test-kem-%:
+	$(SIM) $(KG_BUILD)/kem-$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kem_$(subst -,_,$*)
+
+$(addprefix test-kem-,$(KEM_CHECKED)): test-kem-%: venv
+	rm -f $(KG_BUILD)/kem-$*/jobs.dump
+	status=0; \
+	$(SIM) $(KG_BUILD)/kem-$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kem_$(subst -,_,$*) \
+	  +dump=$(KG_BUILD)/kem-$*/jobs.dump || status=1; \
+	if [ -f $(KG_BUILD)/kem-$*/jobs.dump ]; then \
+	  $(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_JOBS_$*) $(KG_BUILD)/kem-$*/jobs.dump || status=1; \
+	else echo "FAIL no job dump"; status=1; fi; \
+	exit $$status

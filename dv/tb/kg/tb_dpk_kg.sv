@@ -69,6 +69,7 @@ module tb_dpk_kg;
   `include "kg_zero.svh"
   `include "kg_scoreboard.svh"
   `include "kg_tests.svh"
+  `include "kem_tests.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -76,7 +77,7 @@ module tb_dpk_kg;
     u_entropy.cfg.seed = {$urandom, $urandom};
     // the scripted source takes over in reset, because a switch while the model offers a word
     // would withdraw that word without a handshake
-    if (test_name == "kg_masks") kg_script_on = 1'b1;
+    if (test_name inside {"kg_masks", "kem_reject", "kem_cycles"}) kg_script_on = 1'b1;
     repeat (6) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
@@ -95,10 +96,18 @@ module tb_dpk_kg;
       "kg_alarm": test_kg_alarm();
       "kg_reset": test_kg_reset();
       "kg_masks": test_kg_masks();
+      "kem_basic": test_kem_basic(0);
+      "kem_basic_hqc5": test_kem_basic(1);
+      "kem_basic_hqc5w": test_kem_basic(2);
+      "kem_reject": test_kem_reject(1'b1);
+      "kem_cycles": test_kem_reject(1'b0);
+      "kem_once": test_kem_once();
+      "kem_layout": test_kem_layout();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 
-    kg_finish();
+    if (test_name.substr(0, 3) == "kem_") kem_finish();
+    else kg_finish();
   end
 
 endmodule

@@ -1,0 +1,841 @@
+  // buffers of the encapsulation and decapsulation jobs, beside the keygen buffers of a region
+  localparam longint unsigned KemOffCt = 64'h0400;
+  localparam longint unsigned KemOffKey0 = 64'h6000;
+  localparam longint unsigned KemOffKey1 = 64'h6100;
+  localparam int unsigned KemJobBudget = 600000;
+  localparam int unsigned KemDecapsLimit = 75000;
+  localparam int unsigned KemReseedWords = 24;
+
+  typedef struct {
+    int unsigned ctx;
+    int unsigned slot;
+    int unsigned opcode;
+    string set;
+    string label;
+    dpk_tb_block_t desc;
+    dpk_tb_block_t param;
+    longint unsigned ek;
+    longint unsigned dk0;
+    longint unsigned dk1;
+    longint unsigned ct;
+    longint unsigned key0;
+    longint unsigned key1;
+    int unsigned ek_len;
+    int unsigned dk_len;
+    int unsigned ct_len;
+    int unsigned ct_fill;
+    int unsigned key0_fill;
+    int unsigned key1_fill;
+    longint unsigned image_addr[$];
+    logic [63:0] image_data[$];
+    longint unsigned cpl_addr;
+    int unsigned record_mark;
+    int unsigned bus_mark;
+    longint unsigned doorbell;
+    longint unsigned mem_doorbell;
+  } kem_job_t;
+
+  // outcome of one job as the tests compare it
+  typedef struct {
+    logic [255:0] key;
+    longint unsigned cycles;
+    int unsigned record_cycles;
+    int unsigned entropy_words;
+  } kem_result_t;
+
+  // field offsets and lengths of a parameter block's layout
+  function automatic int unsigned kem_s_bytes(input dpk_tb_block_t p);
+    return (int'(p[0][15:0]) + 7) / 8;
+  endfunction
+
+  function automatic int unsigned kem_v_bytes(input dpk_tb_block_t p);
+    return int'(p[0][47:32]) / 8;
+  endfunction
+
+  // ram requests by the instance names of the top, one row per port
+  localparam int unsigned KemRamPorts = 13;
+  typedef logic [KemRamPorts-1:0][17:0] kem_ram_trace_t;
+
+  function automatic string kem_ram_port(int unsigned port);
+    string names[KemRamPorts] = '{"u_coef0", "u_coef1", "u_dense lane 0", "u_dense lane 1",
+                                  "u_dense lane 2", "u_dense lane 3", "u_acc0 read",
+                                  "u_acc0 write", "u_acc1 read", "u_acc1 write", "u_scratch0",
+                                  "u_scratch1", "u_ct"};
+    return names[port];
+  endfunction
+
+  function automatic kem_ram_trace_t kem_ram_requests();
+    kem_ram_trace_t t;
+    t[0] = {dut.u_coef0.cs_i, dut.u_coef0.we_i, 16'(dut.u_coef0.addr_i)};
+    t[1] = {dut.u_coef1.cs_i, dut.u_coef1.we_i, 16'(dut.u_coef1.addr_i)};
+    t[2] = {dut.g_dense[0].u_dense.cs_i, dut.g_dense[0].u_dense.we_i,
+            16'(dut.g_dense[0].u_dense.addr_i)};
+    t[3] = {dut.g_dense[1].u_dense.cs_i, dut.g_dense[1].u_dense.we_i,
+            16'(dut.g_dense[1].u_dense.addr_i)};
+    t[4] = {dut.g_dense[2].u_dense.cs_i, dut.g_dense[2].u_dense.we_i,
+            16'(dut.g_dense[2].u_dense.addr_i)};
+    t[5] = {dut.g_dense[3].u_dense.cs_i, dut.g_dense[3].u_dense.we_i,
+            16'(dut.g_dense[3].u_dense.addr_i)};
+    t[6] = {dut.u_acc0.rd_cs_i, 1'b0, 16'(dut.u_acc0.rd_addr_i)};
+    t[7] = {dut.u_acc0.wr_cs_i, 1'b1, 16'(dut.u_acc0.wr_addr_i)};
+    t[8] = {dut.u_acc1.rd_cs_i, 1'b0, 16'(dut.u_acc1.rd_addr_i)};
+    t[9] = {dut.u_acc1.wr_cs_i, 1'b1, 16'(dut.u_acc1.wr_addr_i)};
+    t[10] = {dut.u_scratch0.cs_i, dut.u_scratch0.we_i, 16'(dut.u_scratch0.addr_i)};
+    t[11] = {dut.u_scratch1.cs_i, dut.u_scratch1.we_i, 16'(dut.u_scratch1.addr_i)};
+    t[12] = {dut.u_ct.cs_i, dut.u_ct.we_i, 16'(dut.u_ct.addr_i)};
+    return t;
+  endfunction
+
+  // trace from the doorbell to the record's write address, both cycles included
+  bit kem_trace_on = 1'b0;
+  kem_ram_trace_t kem_trace[$];
+
+  always @(posedge clk) begin
+    if (kem_trace_on) begin
+      kem_trace.push_back(kem_ram_requests());
+      if (m_axi_awvalid && m_axi_awready && kg_is_cpl_slot(m_axi_awaddr)) kem_trace_on = 1'b0;
+    end
+  end
+
+  function automatic logic [63:0] kem_random_word();
+    return mix64({$urandom, $urandom});
+  endfunction
+
+  // whole words of a buffer into the model's image
+  function automatic void kem_image(inout kem_job_t job, input longint unsigned addr,
+                                    input int unsigned bytes);
+    for (int unsigned i = 0; i < span_of(bytes) / 8; i++) begin
+      job.image_addr.push_back(addr + 8 * i);
+      job.image_data.push_back(u_mem.store.read64(addr + 8 * i));
+    end
+  endfunction
+
+  // descriptor and buffers of an encapsulation or decapsulation on a keygen's ek and dk
+  function automatic kem_job_t kem_make(input kg_job_t keys, input int unsigned opcode,
+                                        input int unsigned lanes_log2, input bit key_mem,
+                                        input bit key_port, input string label);
+    kem_job_t job;
+    dpk_tb_desc_t d;
+    job.ctx = keys.ctx;
+    job.slot = fw_desc_tail[keys.ctx];
+    job.opcode = opcode;
+    job.set = keys.set;
+    job.label = label;
+    job.param = keys.param;
+    job.ek = keys.ek;
+    job.dk0 = opcode == OpDecaps ? keys.dk0 : 0;
+    job.dk1 = opcode == OpDecaps ? keys.dk1 : 0;
+    job.ct = region(keys.ctx) + KemOffCt;
+    job.key0 = key_mem ? region(keys.ctx) + KemOffKey0 : 0;
+    job.key1 = key_mem ? region(keys.ctx) + KemOffKey1 : 0;
+    job.ek_len = job.param[13][47:32];
+    job.dk_len = job.param[14][63:48];
+    job.ct_len = job.param[15][63:48];
+    d.opcode = opcode;
+    d.flags = desc_flags(lanes_log2, 1'b0, key_mem, key_port);
+    d.tag = 32'h4B00_0000 | (opcode << 24) | (keys.ctx << 16) | (job.slot << 8) | (kg_fill & 8'hFF);
+    d.addr[0] = region(keys.ctx) + OffParam + 128 * (job.slot % 32);
+    d.addr[1] = job.ek;
+    d.addr[2] = job.dk0;
+    d.addr[3] = job.dk1;
+    d.addr[4] = job.ct;
+    d.addr[5] = job.key0;
+    d.addr[6] = job.key1;
+    job.desc = desc_block(d);
+    return job;
+  endfunction
+
+  // outputs prefilled, inputs captured for the model, then the doorbell
+  task automatic kem_post(inout kem_job_t job);
+    int unsigned slot;
+    u_mem.store.write_block(job.desc[1], job.param);
+    kg_read_ranges.push_back('{job.desc[1], job.desc[1] + 128, 0});
+    kg_read_ranges.push_back('{job.ek, job.ek + span_of(job.ek_len), 0});
+    kem_image(job, job.ek, job.ek_len);
+    if (job.opcode == OpEncaps) begin
+      job.ct_fill = kg_prefill(job.ct, job.ct_len);
+      kg_write_ranges.push_back('{job.ct, job.ct + span_of(job.ct_len), 0});
+    end else begin
+      kem_image(job, job.dk0, job.dk_len);
+      kem_image(job, job.dk1, job.dk_len);
+      kem_image(job, job.ct, job.ct_len);
+      kg_read_ranges.push_back('{job.dk0, job.dk0 + span_of(job.dk_len), 0});
+      kg_read_ranges.push_back('{job.dk1, job.dk1 + span_of(job.dk_len), 1});
+      kg_read_ranges.push_back('{job.ct, job.ct + span_of(job.ct_len), 0});
+    end
+    if (job.key0 != 0) begin
+      job.key0_fill = kg_prefill(job.key0, KeyBytes);
+      job.key1_fill = kg_prefill(job.key1, KeyBytes);
+      kg_write_ranges.push_back('{job.key0, job.key0 + KeyBytes, 0});
+      kg_write_ranges.push_back('{job.key1, job.key1 + KeyBytes, 1});
+    end
+    u_key.cfg.beats.delete();
+    job.cpl_addr = fw_cpl_base[job.ctx] + 16 * fw_cpl_head[job.ctx];
+    job.record_mark = kg_records.size();
+    job.bus_mark = u_mem.store.bursts.size();
+    job.doorbell = cycle;
+    job.mem_doorbell = u_mem.cycle;
+    post(job.ctx, job.desc, slot, 1'b1);
+    if (slot != job.slot) fail("descriptor slot bookkeeping");
+  endtask
+
+  function automatic string kem_what(input kem_job_t job);
+    return $sformatf("%s %s %s on context %0d slot %0d", job.set,
+                     job.opcode == OpEncaps ? "encaps" : "decaps", job.label, job.ctx, job.slot);
+  endfunction
+
+  // record found on the bus first, so that no register poll runs while the job does
+  task automatic kem_collect(inout kem_job_t job, input int unsigned status,
+                             output kg_record_t rec, output kem_result_t result);
+    dpk_tb_cpl_t cpl;
+    int index;
+    index = -1;
+    result = '{default: 0};
+    rec = '{default: 0};
+    while (index < 0) begin
+      for (int i = job.record_mark; i < kg_records.size(); i++)
+        if (kg_records[i].addr == job.cpl_addr) index = i;
+      if (index >= 0) break;
+      if (cycle - job.doorbell > KemJobBudget) begin
+        fail($sformatf("%s: no record within %0d cycles", kem_what(job), KemJobBudget));
+        return;
+      end
+      @(posedge clk);
+    end
+    rec = kg_records[index];
+    wait_cpl(job.ctx, cpl, 20000);
+    expect_cpl(cpl, job.ctx, job.desc[0][63:32], status, job.opcode, job.slot, kem_what(job));
+    kg_expect_zero_checked(job.cpl_addr);
+    result.cycles = rec.cycle - job.doorbell;
+    result.record_cycles = cpl.cycles;
+    result.entropy_words = rec.entropy_end - rec.entropy_start;
+    $display("%s: status %s, %0d cycles from the doorbell, %0d in the record, %0d entropy words",
+             kem_what(job), status_name(cpl.status), result.cycles, cpl.cycles,
+             result.entropy_words);
+    if (cpl.status == StOk && status == StOk) begin
+      kem_score(job, cpl, rec, result.key);
+      kem_dump(job, rec, result.key);
+    end
+    kg_jobs_checked++;
+  endtask
+
+`ifdef DPK_MODEL
+  import "DPI-C" function int dpk_model_last_writes(
+    output longint unsigned write_addr[],
+    output longint unsigned write_data[],
+    output int unsigned     write_strb[],
+    output int unsigned     write_kind[],
+    output int unsigned     write_count
+  );
+`endif
+
+  // every byte of the output buffers against the model, the key recombined from memory or from
+  // the port
+  task automatic kem_score(input kem_job_t job, input dpk_tb_cpl_t cpl, input kg_record_t rec,
+                           output logic [255:0] key);
+`ifdef DPK_MODEL
+    longint unsigned desc_words[16];
+    longint unsigned param_words[16];
+    longint unsigned image_addr[];
+    longint unsigned image_data[];
+    longint unsigned entropy[];
+    longint unsigned write_addr[];
+    longint unsigned write_data[];
+    int unsigned write_strb[];
+    longint unsigned cpl_words[2];
+    longint unsigned key_words[8];
+    int unsigned write_count;
+    int unsigned key_count;
+    int unsigned ct_span;
+    int unsigned errors;
+    logic [7:0] ct_model[];
+    bit ct_set[];
+    logic [7:0] key_model[KeyBytes];
+    bit key_set[KeyBytes];
+    logic [255:0] port_key;
+    bit key_mem;
+    bit key_port;
+    int result;
+    key = '0;
+    key_mem = job.desc[0][8+FlagKeyMem];
+    key_port = job.desc[0][8+FlagKeyPort];
+    foreach (desc_words[i]) desc_words[i] = job.desc[i];
+    foreach (param_words[i]) param_words[i] = job.param[i];
+    image_addr = new[job.image_addr.size()];
+    image_data = new[job.image_data.size()];
+    foreach (image_addr[i]) begin
+      image_addr[i] = job.image_addr[i];
+      image_data[i] = job.image_data[i];
+    end
+    entropy = new[rec.entropy_end - rec.entropy_start];
+    foreach (entropy[i]) entropy[i] = kg_entropy[rec.entropy_start + i];
+    write_addr = new[8192];
+    write_data = new[8192];
+    write_strb = new[8192];
+    dpk_model_setup(job.slot, 32'(region(job.ctx)), 32'(region(job.ctx) + RegionBytes),
+                    kg_entropy_cutoff);
+    result = dpk_model_run_job(job.ctx, desc_words, param_words, image_addr, image_data, entropy,
+                               write_addr, write_data, write_strb, write_count, cpl_words,
+                               key_words, key_count);
+    if (result != 0) begin
+      fail($sformatf("%s: reference model returned %0d on %0d entropy words", kem_what(job),
+                     result, entropy.size()));
+      return;
+    end
+    if (cpl_words[0] != cpl.w0)
+      fail($sformatf("%s: record word 0 is 0x%016h, model 0x%016h", kem_what(job), cpl.w0,
+                     cpl_words[0]));
+    if (cpl_words[1][63:32] != cpl.w1[63:32])
+      fail($sformatf("%s: record word 1 is 0x%016h, model 0x%016h", kem_what(job), cpl.w1,
+                     cpl_words[1]));
+
+    ct_span = span_of(job.ct_len);
+    ct_model = new[ct_span];
+    ct_set = new[ct_span];
+    foreach (key_set[i]) key_set[i] = 1'b0;
+    for (int unsigned i = 0; i < write_count; i++) begin
+      for (int b = 0; b < 8; b++) begin
+        longint unsigned at;
+        if (!write_strb[i][b]) continue;
+        at = write_addr[i] + b;
+        if (job.opcode == OpEncaps && at >= job.ct && at < job.ct + ct_span) begin
+          ct_model[at-job.ct] = write_data[i][8*b+:8];
+          ct_set[at-job.ct] = 1'b1;
+        end else if (key_mem && at >= job.key0 && at < job.key0 + KeyBytes) begin
+          key_model[at-job.key0] = write_data[i][8*b+:8];
+          key_set[at-job.key0] = 1'b1;
+        end else begin
+          fail($sformatf("%s: model wrote 0x%08h outside the job's buffers", kem_what(job), at));
+        end
+      end
+    end
+
+    // ciphertext, the first few differing bytes reported
+    errors = 0;
+    if (job.opcode == OpEncaps) begin
+      for (int unsigned a = 0; a < ct_span; a++) begin
+        logic [7:0] got;
+        logic [7:0] want;
+        logic [63:0] fill;
+        fill = kg_fill_word(job.ct_fill + a / 8);
+        got = u_mem.store.read8(job.ct + a);
+        want = ct_set[a] ? ct_model[a] : fill[8*(a%8)+:8];
+        if (got !== want) begin
+          errors++;
+          if (errors <= 4)
+            fail($sformatf("%s: ciphertext byte %0d is 0x%02h, %s 0x%02h", kem_what(job), a, got,
+                           ct_set[a] ? "model" : "untouched fill", want));
+        end
+      end
+      if (errors > 4) fail($sformatf("%s: %0d ciphertext bytes differ in all", kem_what(job),
+                                     errors));
+    end
+
+    // K in memory, both shares written and masked
+    if (key_mem) begin
+      for (int unsigned a = 0; a < KeyBytes; a++) begin
+        logic [7:0] share0;
+        logic [7:0] share1;
+        share0 = u_mem.store.read8(job.key0 + a);
+        share1 = u_mem.store.read8(job.key1 + a);
+        key[8*a+:8] = share0 ^ share1;
+        if (!key_set[a]) fail($sformatf("%s: model left K byte %0d unwritten", kem_what(job), a));
+        else if ((share0 ^ share1) !== key_model[a]) begin
+          fail($sformatf("%s: K byte %0d shares 0x%02h 0x%02h, model 0x%02h recombined",
+                         kem_what(job), a, share0, share1, key_model[a]));
+          break;
+        end
+      end
+      for (int w = 0; w < KeyBytes / 8; w++) begin
+        logic [63:0] share0;
+        logic [63:0] share1;
+        share0 = u_mem.store.read64(job.key0 + 8 * w);
+        share1 = u_mem.store.read64(job.key1 + 8 * w);
+        if (share0 == share1 || share0 == (share0 ^ share1) || share1 == (share0 ^ share1))
+          fail($sformatf("%s: K word %0d written unmasked (0x%016h, 0x%016h)", kem_what(job), w,
+                         share0, share1));
+      end
+    end
+
+    // the key port, share 0 then share 1 of the job's context
+    if (key_port) begin
+      for (int w = 0; w < 4; w++) port_key[64*w+:64] = key_words[w] ^ key_words[4+w];
+      if (key_count != 2) fail($sformatf("%s: model gave %0d key beats", kem_what(job), key_count));
+      if (u_key.cfg.beats.size() != 2) begin
+        fail($sformatf("%s: %0d key port beats", kem_what(job), u_key.cfg.beats.size()));
+      end else begin
+        if (u_key.cfg.beats[0].share != 1'b0 || u_key.cfg.beats[1].share != 1'b1)
+          fail($sformatf("%s: key beats carry shares %0d then %0d", kem_what(job),
+                         u_key.cfg.beats[0].share, u_key.cfg.beats[1].share));
+        if (u_key.cfg.beats[0].ctx != job.ctx || u_key.cfg.beats[1].ctx != job.ctx)
+          fail($sformatf("%s: key beats tagged with another context", kem_what(job)));
+        if ((u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data) !== port_key)
+          fail($sformatf("%s: key port recombines to 0x%064h, model 0x%064h", kem_what(job),
+                         u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data, port_key));
+        if (u_key.cfg.beats[0].data == u_key.cfg.beats[1].data)
+          fail($sformatf("%s: key port shares are equal", kem_what(job)));
+        if (key_mem && (u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data) !== key)
+          fail($sformatf("%s: key port and K buffers recombine to different keys",
+                         kem_what(job)));
+        if (!key_mem) key = u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data;
+      end
+    end else if (u_key.cfg.beats.size() != 0) begin
+      fail($sformatf("%s: key port beats without KEY_PORT", kem_what(job)));
+    end
+`else
+    key = '0;
+    fail("built without the reference model, outputs cannot be checked");
+`endif
+  endtask
+
+  function automatic logic [63:0] kem_image_word(input kem_job_t job, input longint unsigned addr);
+    foreach (job.image_addr[i]) if (job.image_addr[i] == addr) return job.image_data[i];
+    return 'x;
+  endfunction
+
+  // job inputs as read and outputs as written, for the recomputation outside the simulator
+  int kem_dump_fd = 0;
+
+  task automatic kem_dump(input kem_job_t job, input kg_record_t rec, input logic [255:0] key);
+    string file;
+    // one file with the keygen jobs
+    if (kg_dump_fd == 0) begin
+      if (!$value$plusargs("dump=%s", file)) return;
+      kg_dump_fd = $fopen(file, "w");
+      if (kg_dump_fd == 0) $fatal(1, "cannot write %s", file);
+    end
+    kem_dump_fd = kg_dump_fd;
+    $fwrite(kem_dump_fd, "job %s %s %s %0d %0d\n", job.opcode == OpEncaps ? "encaps" : "decaps",
+            job.set, job.label, job.ctx, job.slot);
+    for (int i = 0; i < 16; i++) $fwrite(kem_dump_fd, "param %016h\n", job.param[i]);
+    for (int unsigned i = rec.entropy_start; i < rec.entropy_end; i++)
+      $fwrite(kem_dump_fd, "entropy %016h\n", kg_entropy[i]);
+    foreach (job.image_addr[i]) begin
+      longint unsigned a;
+      a = job.image_addr[i];
+      if (a >= job.ek && a < job.ek + span_of(job.ek_len))
+        $fwrite(kem_dump_fd, "ek %016h\n", job.image_data[i]);
+    end
+    if (job.opcode == OpDecaps) begin
+      for (int unsigned w = 0; w < span_of(job.dk_len) / 8; w++)
+        $fwrite(kem_dump_fd, "dk %016h\n", kem_image_word(job, job.dk0 + 8 * w)
+                ^ kem_image_word(job, job.dk1 + 8 * w));
+      for (int unsigned w = 0; w < span_of(job.ct_len) / 8; w++)
+        $fwrite(kem_dump_fd, "ct %016h\n", kem_image_word(job, job.ct + 8 * w));
+    end else begin
+      for (int unsigned w = 0; w < span_of(job.ct_len) / 8; w++)
+        $fwrite(kem_dump_fd, "ct %016h\n", u_mem.store.read64(job.ct + 8 * w));
+    end
+    for (int w = 0; w < 4; w++) $fwrite(kem_dump_fd, "key %016h\n", key[64*w+:64]);
+    $fflush(kem_dump_fd);
+  endtask
+
+
+  // key generation for the KEM jobs, checked as in the keygen tests
+  task automatic kem_keygen(input int unsigned ctx, input string set, output kg_job_t keys);
+    kg_record_t rec;
+    kg_post(ctx, set, keys);
+    kg_collect(keys, StOk, KgJobBudget, rec);
+  endtask
+
+  task automatic kem_run(input kg_job_t keys, input int unsigned opcode,
+                         input int unsigned lanes_log2, input bit key_mem, input bit key_port,
+                         input string label, output kem_job_t job, output kem_result_t result);
+    kg_record_t rec;
+    job = kem_make(keys, opcode, lanes_log2, key_mem, key_port, label);
+    kem_post(job);
+    kem_collect(job, StOk, rec, result);
+  endtask
+
+  // K from encapsulation equals K' from decapsulation
+  function automatic void kem_expect_same_key(input string what, input kem_result_t encaps,
+                                              input kem_result_t decaps);
+    if (encaps.key !== decaps.key)
+      fail($sformatf("%s: decapsulation gave 0x%064h, encapsulation 0x%064h", what, decaps.key,
+                     encaps.key));
+  endfunction
+
+  // keygen, encapsulation and decapsulation for each parameter set, lanes and key delivery
+  // varied over the sets
+  task automatic test_kem_basic(input int unsigned group);
+    string sets[$];
+    kg_job_t keys;
+    kem_job_t job;
+    kem_result_t encaps;
+    kem_result_t decaps;
+    int unsigned ctx;
+    kg_load_all();
+    case (group)
+      0: sets = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w"};
+      1: sets = '{"kg_param_hqc5"};
+      default: sets = '{"kg_param_hqc5w"};
+    endcase
+    cycle_budget = 100000 + $size(sets) * (KgJobBudget + 2 * KemJobBudget);
+    kg_jobs_expected = 3 * $size(sets);
+    foreach (sets[i]) begin
+      ctx = group == 0 ? 1 + 4 * i : 12 + group;
+      kg_open(ctx);
+      kem_keygen(ctx, sets[i], keys);
+      kem_run(keys, OpEncaps, i % 3, 1'b1, 1'b1, "valid", job, encaps);
+      kem_run(keys, OpDecaps, (i + 1) % 3, i % 3 != 2, i % 3 != 1, "valid", job, decaps);
+      kem_expect_same_key(sets[i], encaps, decaps);
+    end
+    kg_expect_idle(500, "after the last job");
+  endtask
+
+  // ciphertext changes of the rejection tests
+  localparam int unsigned KemTamperCases = 6;
+
+  function automatic string kem_tamper_name(int unsigned tamper);
+    string names[KemTamperCases] = '{"valid", "tamper_u_last_bit", "tamper_v_last_bit",
+                                     "tamper_salt", "tamper_u_padding", "tamper_v_beyond_radius"};
+    return names[tamper];
+  endfunction
+
+  function automatic void kem_flip(input longint unsigned addr, input int unsigned bit_index);
+    u_mem.store.bytes[addr] = u_mem.store.read8(addr) ^ (8'h1 << bit_index);
+  endfunction
+
+  // the ciphertext buffer changed in place, at the offsets of the layout
+  function automatic void kem_tamper(input kem_job_t job, input int unsigned tamper);
+    longint unsigned u;
+    longint unsigned v;
+    longint unsigned salt;
+    int unsigned n;
+    int unsigned l;
+    int unsigned radius_bytes;
+    n = job.param[0][15:0];
+    l = job.param[0][47:32];
+    u = job.ct + job.param[15][15:0];
+    v = job.ct + job.param[15][31:16];
+    salt = job.ct + job.param[15][47:32];
+    case (tamper)
+      1: kem_flip(u + (n - 1) / 8, (n - 1) % 8);
+      2: kem_flip(v + (l - 1) / 8, (l - 1) % 8);
+      3: kem_flip(salt, 0);
+      4: begin
+        if (n % 8 == 0) fail("u has no padding bit at this n");
+        kem_flip(u + n / 8, 7);
+      end
+      5: begin
+        // random bits over the Reed-Muller blocks of delta + 1 symbols, past the decoder's reach
+        radius_bytes = (int'(job.param[2][23:16]) + 1) * 16 * int'(job.param[2][31:24]);
+        for (int unsigned b = 0; b < radius_bytes; b++)
+          u_mem.store.bytes[v+b] = u_mem.store.read8(v + b) ^ 8'($urandom_range(255, 1));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // the first cycle in which two traces differ, -1 when they are the same
+  function automatic longint kem_trace_diff(ref kem_ram_trace_t a[$], ref kem_ram_trace_t b[$],
+                                            output int unsigned port);
+    port = 0;
+    for (int unsigned i = 0; i < a.size() && i < b.size(); i++) begin
+      if (a[i] !== b[i]) begin
+        for (int p = 0; p < KemRamPorts; p++)
+          if (a[i][p] !== b[i][p]) begin
+            port = p;
+            break;
+          end
+        return i;
+      end
+    end
+    if (a.size() != b.size()) return a.size() < b.size() ? a.size() : b.size();
+    return -1;
+  endfunction
+
+  typedef struct {
+    longint unsigned offset;
+    bit write;
+    int unsigned id;
+    longint unsigned addr;
+    int unsigned beats;
+  } kem_burst_t;
+
+  // the ring slots and the parameter-block slot move from job to job, so their accesses are
+  // listed at the base of their area
+  function automatic void kem_bursts(input kem_job_t job, output kem_burst_t list[$]);
+    list.delete();
+    for (int unsigned i = job.bus_mark; i < u_mem.store.bursts.size(); i++) begin
+      dpk_tb_bus_rec_t b;
+      longint unsigned addr;
+      b = u_mem.store.bursts[i];
+      addr = b.addr;
+      if (addr >= fw_desc_base[job.ctx] && addr < fw_desc_base[job.ctx] + 128 * fw_desc_size[job.ctx])
+        addr = fw_desc_base[job.ctx] + addr % 128;
+      if (addr >= fw_cpl_base[job.ctx] && addr < fw_cpl_base[job.ctx] + 16 * fw_cpl_size[job.ctx])
+        addr = fw_cpl_base[job.ctx] + addr % 16;
+      if (addr >= region(job.ctx) + OffParam && addr < region(job.ctx) + OffParam + 128 * 32)
+        addr = region(job.ctx) + OffParam + addr % 128;
+      list.push_back('{b.cycle - job.mem_doorbell, b.write, b.id, addr, b.beats});
+    end
+  endfunction
+
+  // decapsulation of a valid and of tampered ciphertexts on one dk with the same entropy words
+  // and port timing: the model's key each time, the rejection keys all different, and the same
+  // cycle count, RAM requests and AXI requests; with full clear only the valid ciphertext runs,
+  // for the cycle target
+  task automatic test_kem_reject(input bit full);
+    kg_job_t keys;
+    kem_job_t job;
+    kem_result_t encaps;
+    kem_result_t results[KemTamperCases];
+    kem_ram_trace_t traces[KemTamperCases][$];
+    kem_burst_t bursts[KemTamperCases][$];
+    logic [63:0] decaps_words[KemReseedWords];
+    logic [7:0] valid_ct[];
+    int unsigned cases;
+    int unsigned ctx;
+    cases = full ? KemTamperCases : 1;
+    kg_load_all();
+    cycle_budget = 100000 + KgJobBudget + (1 + cases) * KemJobBudget;
+    kg_jobs_expected = 2 + cases;
+    u_mem.cfg.zero_wait();
+    u_key.cfg.ready_pct = 100;
+    reg_write(RegReseedLimit, 32'd0);
+    ctx = 10;
+    kg_open(ctx);
+
+    for (int i = 0; i < 40; i++) kg_script.push_back(kem_random_word());
+    kem_keygen(ctx, "kg_param_hqc1", keys);
+    for (int i = 0; i < 30; i++) kg_script.push_back(kem_random_word());
+    kem_run(keys, OpEncaps, 2, 1'b1, 1'b1, "valid", job, encaps);
+    if (encaps.entropy_words != 30)
+      fail($sformatf("encapsulation took %0d entropy words, expected 30", encaps.entropy_words));
+    valid_ct = new[span_of(job.ct_len)];
+    foreach (valid_ct[a]) valid_ct[a] = u_mem.store.read8(job.ct + a);
+    foreach (decaps_words[i]) decaps_words[i] = kem_random_word();
+
+    for (int unsigned c = 0; c < cases; c++) begin
+      kg_record_t rec;
+      if (kg_script.size() != 0) fail("scripted entropy left over from the last job");
+      foreach (decaps_words[i]) kg_script.push_back(decaps_words[i]);
+      foreach (valid_ct[a]) u_mem.store.bytes[job.ct+a] = valid_ct[a];
+      job = kem_make(keys, OpDecaps, 2, 1'b1, 1'b1, kem_tamper_name(c));
+      kem_tamper(job, c);
+      kem_trace.delete();
+      kem_trace_on = 1'b1;
+      kem_post(job);
+      kem_collect(job, StOk, rec, results[c]);
+      kem_trace_on = 1'b0;
+      traces[c] = kem_trace;
+      kem_bursts(job, bursts[c]);
+      if (results[c].entropy_words != KemReseedWords)
+        fail($sformatf("%s: %0d entropy words, expected %0d", kem_what(job),
+                       results[c].entropy_words, KemReseedWords));
+    end
+
+    kem_expect_same_key("valid ciphertext", encaps, results[0]);
+    $display("decapsulation at n = 17669, four lanes, zero wait: %0d cycles from the doorbell to the record, limit %0d",
+             results[0].cycles, KemDecapsLimit);
+    if (results[0].cycles > KemDecapsLimit)
+      fail($sformatf("decapsulation took %0d cycles from the doorbell, the target is %0d",
+                     results[0].cycles, KemDecapsLimit));
+
+    for (int unsigned c = 1; c < cases; c++) begin
+      string what;
+      longint first;
+      int unsigned port;
+      what = kem_tamper_name(c);
+      if (results[c].key === encaps.key) fail($sformatf("%s: returned K", what));
+      for (int unsigned d = 1; d < c; d++)
+        if (results[c].key === results[d].key)
+          fail($sformatf("%s and %s gave the same rejection key", what, kem_tamper_name(d)));
+      if (results[c].cycles != results[0].cycles || results[c].record_cycles != results[0].record_cycles)
+        fail($sformatf("%s: %0d cycles from the doorbell (%0d in the record), valid %0d (%0d)",
+                       what, results[c].cycles, results[c].record_cycles, results[0].cycles,
+                       results[0].record_cycles));
+      first = kem_trace_diff(traces[0], traces[c], port);
+      if (first >= 0)
+        fail($sformatf("%s: RAM requests differ from the valid run %0d cycles after the doorbell, first at %s (%0d and %0d cycles traced)",
+                       what, first, kem_ram_port(port), traces[0].size(), traces[c].size()));
+      if (bursts[c].size() != bursts[0].size())
+        fail($sformatf("%s: %0d AXI requests, valid run %0d", what, bursts[c].size(),
+                       bursts[0].size()));
+      for (int i = 0; i < bursts[c].size() && i < bursts[0].size(); i++) begin
+        if (bursts[c][i].offset != bursts[0][i].offset || bursts[c][i].write != bursts[0][i].write
+            || bursts[c][i].id != bursts[0][i].id || bursts[c][i].addr != bursts[0][i].addr
+            || bursts[c][i].beats != bursts[0][i].beats) begin
+          fail($sformatf("%s: AXI request %0d is %s 0x%08h id %0d %0d beats at +%0d, valid run %s 0x%08h id %0d %0d beats at +%0d",
+                         what, i, bursts[c][i].write ? "write" : "read", bursts[c][i].addr,
+                         bursts[c][i].id, bursts[c][i].beats, bursts[c][i].offset,
+                         bursts[0][i].write ? "write" : "read", bursts[0][i].addr,
+                         bursts[0][i].id, bursts[0][i].beats, bursts[0][i].offset));
+          break;
+        end
+      end
+    end
+    if (full)
+      $display("%0d decapsulations compared: %0d cycles traced each, %0d AXI requests each",
+               cases, traces[0].size(), bursts[0].size());
+    kg_expect_idle(500, "after the last job");
+  endtask
+
+  // read beats per word of [addr, addr + bytes) since a bus mark
+  function automatic void kem_read_counts(input int unsigned mark, input longint unsigned addr,
+                                          input int unsigned bytes, output int unsigned counts[]);
+    counts = new[span_of(bytes) / 8];
+    foreach (counts[w]) counts[w] = 0;
+    for (int unsigned i = mark; i < u_mem.store.bursts.size(); i++) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      if (b.write) continue;
+      for (int unsigned beat = 0; beat < b.beats; beat++) begin
+        longint unsigned at;
+        at = b.addr + 8 * beat;
+        if (at >= addr && at < addr + 8 * counts.size()) counts[(at-addr)/8]++;
+      end
+    end
+  endfunction
+
+  // reads each word must get, one per field that holds a byte of it
+  function automatic void kem_field_words(inout int unsigned need[], input int unsigned offset,
+                                          input int unsigned length);
+    for (int unsigned w = offset / 8; w <= (offset + length - 1) / 8; w++) need[w]++;
+  endfunction
+
+  function automatic void kem_expect_reads(input string what, input int unsigned mark,
+                                           input longint unsigned addr, input int unsigned need[]);
+    int unsigned counts[];
+    int unsigned errors;
+    kem_read_counts(mark, addr, 8 * need.size(), counts);
+    errors = 0;
+    foreach (need[w]) begin
+      if (counts[w] != need[w]) begin
+        errors++;
+        if (errors <= 4)
+          fail($sformatf("%s word %0d read %0d times, expected %0d", what, w, counts[w], need[w]));
+      end
+    end
+    if (errors > 4) fail($sformatf("%s: %0d words read a wrong number of times", what, errors));
+  endfunction
+
+  // new words for a buffer, each written right after its last expected read
+  function automatic void kem_hook(input longint unsigned addr, input int unsigned need[]);
+    logic [63:0] words[];
+    words = new[need.size()];
+    foreach (words[w]) words[w] = kem_random_word();
+    u_mem.hook_add(addr, need, words);
+  endfunction
+
+  // reads expected of each input buffer at a parameter block's layout
+  function automatic void kem_need(input dpk_tb_block_t p, output int unsigned ek_need[],
+                                   output int unsigned dk_need[], output int unsigned ct_need[]);
+    int unsigned seed_bytes;
+    seed_bytes = p[13][53:48];
+    ek_need = new[span_of(p[13][47:32]) / 8];
+    dk_need = new[span_of(p[14][63:48]) / 8];
+    ct_need = new[span_of(p[15][63:48]) / 8];
+    foreach (ek_need[w]) ek_need[w] = 0;
+    foreach (dk_need[w]) dk_need[w] = 0;
+    foreach (ct_need[w]) ct_need[w] = 1;
+    kem_field_words(ek_need, p[13][15:0], seed_bytes);
+    kem_field_words(ek_need, p[13][31:16], kem_s_bytes(p));
+    kem_field_words(dk_need, p[14][15:0], seed_bytes);
+    kem_field_words(dk_need, p[14][31:16], seed_bytes);
+  endfunction
+
+  // ek, dk and the ciphertext rewritten in memory right after the block has read them: the
+  // results are those of the original buffers, and every word is read once per field it holds
+  task automatic test_kem_once();
+    string sets[2] = '{"kg_param_hqc1", "kg_param_hqc1_stress"};
+    kg_job_t keys;
+    kem_job_t job;
+    kem_result_t encaps;
+    kem_result_t decaps;
+    int unsigned ek_need[];
+    int unsigned dk_need[];
+    int unsigned ct_need[];
+    logic [63:0] ek_words[];
+    kg_load_all();
+    kg_add_layout("kg_param_hqc1", "kg_param_hqc1_stress");
+    cycle_budget = 100000 + $size(sets) * (KgJobBudget + 2 * KemJobBudget);
+    kg_jobs_expected = 3 * $size(sets);
+    u_mem.cfg.backpressure(70);
+    foreach (sets[i]) begin
+      int unsigned ctx;
+      ctx = 3 + i;
+      kg_open(ctx);
+      kem_keygen(ctx, sets[i], keys);
+      kem_need(keys.param, ek_need, dk_need, ct_need);
+      ek_words = new[ek_need.size()];
+      foreach (ek_words[w]) ek_words[w] = u_mem.store.read64(keys.ek + 8 * w);
+
+      u_mem.hooks.delete();
+      kem_hook(keys.ek, ek_need);
+      job = kem_make(keys, OpEncaps, i, 1'b1, 1'b1, "valid");
+      kem_post(job);
+      begin
+        kg_record_t rec;
+        kem_collect(job, StOk, rec, encaps);
+      end
+      kem_expect_reads({sets[i], " encaps ek"}, job.bus_mark, keys.ek, ek_need);
+
+      // the original ek again, then every input rewritten behind the reads
+      foreach (ek_words[w]) u_mem.store.write64(keys.ek + 8 * w, ek_words[w]);
+      u_mem.hooks.delete();
+      kem_hook(keys.ek, ek_need);
+      kem_hook(keys.dk0, dk_need);
+      kem_hook(keys.dk1, dk_need);
+      kem_hook(job.ct, ct_need);
+      job = kem_make(keys, OpDecaps, i, 1'b1, 1'b1, "valid");
+      kem_post(job);
+      begin
+        kg_record_t rec;
+        kem_collect(job, StOk, rec, decaps);
+      end
+      u_mem.hooks.delete();
+      kem_expect_reads({sets[i], " decaps ek"}, job.bus_mark, keys.ek, ek_need);
+      kem_expect_reads({sets[i], " decaps dk share 0"}, job.bus_mark, keys.dk0, dk_need);
+      kem_expect_reads({sets[i], " decaps dk share 1"}, job.bus_mark, keys.dk1, dk_need);
+      kem_expect_reads({sets[i], " decaps ciphertext"}, job.bus_mark, job.ct, ct_need);
+      kem_expect_same_key(sets[i], encaps, decaps);
+    end
+  endtask
+
+  // encapsulation and decapsulation at the default and the stress layout, on an ek whose bits
+  // at and above n in the last byte of s are set: H(ek) takes them as read and the products
+  // without them
+  task automatic test_kem_layout();
+    string sets[2] = '{"kg_param_hqc1", "kg_param_hqc1_stress"};
+    kg_job_t keys;
+    kem_job_t job;
+    kem_result_t encaps;
+    kem_result_t decaps;
+    kg_load_all();
+    kg_add_layout("kg_param_hqc1", "kg_param_hqc1_stress");
+    cycle_budget = 100000 + $size(sets) * (KgJobBudget + 2 * KemJobBudget);
+    kg_jobs_expected = 3 * $size(sets);
+    kg_check_gaps = 1'b1;
+    u_mem.cfg.backpressure(80);
+    foreach (sets[i]) begin
+      int unsigned ctx;
+      longint unsigned last;
+      int unsigned n;
+      ctx = 7 + i;
+      kg_open(ctx);
+      kem_keygen(ctx, sets[i], keys);
+      n = keys.param[0][15:0];
+      if (n % 8 == 0) fail({sets[i], ": s has no padding bits"});
+      last = keys.ek + keys.param[13][31:16] + n / 8;
+      u_mem.store.bytes[last] = u_mem.store.read8(last) | ~((8'h1 << (n % 8)) - 8'h1);
+      kem_run(keys, OpEncaps, 0, 1'b1, 1'b0, "padded_s", job, encaps);
+      kem_run(keys, OpDecaps, 0, 1'b1, 1'b0, "valid_padded_s", job, decaps);
+      kem_expect_same_key(sets[i], encaps, decaps);
+    end
+  endtask
+
+  // every burst inside the buffers of a job with its share ID, then the common end checks
+  task automatic kem_finish();
+    foreach (u_mem.store.bursts[i]) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      if (b.write ? !kg_inside(kg_write_ranges, b) : !kg_inside(kg_read_ranges, b))
+        fail($sformatf("%s burst of %0d beats at 0x%08h with ID %0d is outside the job buffers",
+                       b.write ? "write" : "read", b.beats, b.addr, b.id));
+    end
+    if (kg_jobs_checked < kg_jobs_expected || kg_jobs_expected == 0)
+      fail($sformatf("%0d of %0d jobs checked", kg_jobs_checked, kg_jobs_expected));
+    finish_test();
+  endtask
