@@ -2,7 +2,7 @@
   localparam longint unsigned KemOffCt = 64'h0400;
   localparam longint unsigned KemOffKey0 = 64'h6000;
   localparam longint unsigned KemOffKey1 = 64'h6100;
-  localparam int unsigned KemJobBudget = 600000;
+  localparam int unsigned KemJobBudget = 1000000;
   localparam int unsigned KemDecapsLimit = 75000;
   localparam int unsigned KemReseedWords = 24;
 
@@ -472,6 +472,7 @@
     endcase
     cycle_budget = 100000 + $size(sets) * (KgJobBudget + 2 * KemJobBudget);
     kg_jobs_expected = 3 * $size(sets);
+    u_key.cfg.ready_pct = 50;
     foreach (sets[i]) begin
       ctx = group == 0 ? 1 + 4 * i : 12 + group;
       kg_open(ctx);
@@ -633,6 +634,16 @@
       fail($sformatf("decapsulation took %0d cycles from the doorbell, the target is %0d",
                      results[0].cycles, KemDecapsLimit));
 
+    // the trace compare must see one flipped request bit
+    if (traces[0].size() != 0) begin
+      kem_ram_trace_t probe[$];
+      int unsigned port;
+      probe = traces[0];
+      probe[probe.size()/2][KemRamPorts-1][0] = ~probe[probe.size()/2][KemRamPorts-1][0];
+      if (kem_trace_diff(traces[0], probe, port) != probe.size() / 2 || port != KemRamPorts - 1)
+        fail("the trace compare missed a changed address bit");
+    end else fail("no RAM requests traced");
+
     for (int unsigned c = 1; c < cases; c++) begin
       string what;
       longint first;
@@ -753,6 +764,7 @@
     cycle_budget = 100000 + $size(sets) * (KgJobBudget + 2 * KemJobBudget);
     kg_jobs_expected = 3 * $size(sets);
     u_mem.cfg.backpressure(70);
+    u_key.cfg.ready_pct = 30;
     foreach (sets[i]) begin
       int unsigned ctx;
       ctx = 3 + i;
