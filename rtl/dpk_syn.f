@@ -8,6 +8,7 @@
 -f rtl/mul/mul.f
 -f rtl/rm/rm.f
 -f rtl/rs/rs.f
+-f rtl/cmp/cmp.f
 rtl/seq/dpk_seq_pkg.sv
 rtl/seq/dpk_seq_rom.sv
 rtl/seq/dpk_seq.sv

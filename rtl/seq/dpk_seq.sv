@@ -27,6 +27,7 @@ module dpk_seq
     output dpk_mul_cmd_t    seq_mul_cmd_o,
     output dpk_rm_cmd_t     seq_rm_cmd_o,
     output dpk_rs_cmd_t     seq_rs_cmd_o,
+    output dpk_cmp_cmd_t    seq_cmp_cmd_o,
     output dpk_draw_cmd_t   seq_prng_draw_cmd_o,
 
     // prng
@@ -69,9 +70,12 @@ module dpk_seq
       | (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitKeccak)
       | (dpk_unit_vec_t'(1) << UnitConv) | (dpk_unit_vec_t'(1) << UnitSamp)
       | (dpk_unit_vec_t'(1) << UnitMul) | (dpk_unit_vec_t'(1) << UnitRm)
-      | (dpk_unit_vec_t'(1) << UnitRs) | (dpk_unit_vec_t'(1) << UnitRoute);
+      | (dpk_unit_vec_t'(1) << UnitRs) | (dpk_unit_vec_t'(1) << UnitCmp)
+      | (dpk_unit_vec_t'(1) << UnitRoute);
+  // the compare unit holds its masked result from the first compare to the key select
   localparam dpk_unit_vec_t KeepUnits = (dpk_unit_vec_t'(1) << UnitDma)
-      | (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitRoute);
+      | (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitCmp)
+      | (dpk_unit_vec_t'(1) << UnitRoute);
 
   dpk_seq_state_e state_q, state_d;
   logic [PcW-1:0] pc_q;
@@ -98,11 +102,10 @@ module dpk_seq
       .step_o  (step_rom)
   );
 
-  // decapsulation and the hiding mode have no program yet, so such a job ends with DESC at once,
-  // before any datapath activity
+  // the hiding mode has no program yet, so such a job ends with DESC at once, before any
+  // datapath activity
   logic job_unbuilt;
-  assign job_unbuilt = ((host_seq_desc_i.opcode != OpKeygen) && (host_seq_desc_i.opcode != OpEncaps))
-      || host_seq_desc_i.hiding;
+  assign job_unbuilt = host_seq_desc_i.hiding;
 
   // field of a hash input step, from the programmed order
   logic [HashFieldW-1:0] order_code;
@@ -149,9 +152,18 @@ module dpk_seq
   assign step_skip = ((step_rom.key_cond == KeyToMem) && !desc_q.key_mem)
       || ((step_rom.key_cond == KeyToPort) && !desc_q.key_port);
 
+  // u, v and the salt of decapsulation come from the ciphertext ram
+  dpk_field_e step_field;
+  logic decaps, field_in_ct;
+  assign step_field = step_rom.field_by_order ? order_field : step_rom.field;
+  assign decaps = desc_q.opcode == OpDecaps;
+  assign field_in_ct = decaps && !step_rom.dma_write && ((step_field == FieldU)
+      || (step_field == FieldV) || (step_field == FieldSalt));
+
   always_comb begin
     step = step_rom;
-    if (step_rom.field_by_order) step.field = order_field;
+    step.field = step_field;
+    if (field_in_ct && (step_rom.absorb_src == SrcScratch)) step.absorb_src = SrcCt;
     if (step_rom.ek_read) begin
       if (order_field == FieldS) begin
         step.dense_from_dma = 1'b1;
@@ -488,6 +500,14 @@ module dpk_seq
         field_src_byte = encaps ? {SlotEncapsKey, 3'b000} : {SlotKey, 3'b000};
         field_bytes = ByteLenW'(HashBytes);
       end
+      FieldKeyPair: begin
+        field_src_byte = {SlotDecapsKeyG, 3'b000};
+        field_bytes = ByteLenW'(2 * HashBytes);
+      end
+      FieldCt: begin
+        field_bytes = param_q.layout.ct_bytes;
+        field_in_scratch = 1'b0;
+      end
       default: begin
         field_bytes = '0;
         field_in_scratch = 1'b0;
@@ -497,23 +517,28 @@ module dpk_seq
 
   // a memory transfer covers the whole words that hold the field; the aligner takes the field from
   // its byte offset on a read and puts it there on a write
-  logic dma_read;
+  logic buffer_read;
   logic [2:0] field_mem_offset;
   logic [ByteLenW-4:0] field_mem_words;
   logic [3:0] field_scratch_words;
 
-  assign dma_read = dma_step && !step.dma_write;
+  assign buffer_read = (dma_step && !step.dma_write) || field_in_ct;
   assign field_mem_offset = field_offset[2:0];
   assign field_mem_words = words_of_span(field_mem_offset, field_bytes);
 
   // the scratch reader runs only for a step that takes its field from the scratch; scratch fields
-  // are at most 32 bytes
+  // are at most 64 bytes
   logic scratch_source;
-  logic [5:0] scratch_span;
+  logic [6:0] scratch_span;
   assign scratch_source = (step.absorb_src == SrcScratch) || (step.dma_wr_src == SrcScratch)
-      || (step.en[UnitRs] && (step.rs_mode == RsEncode));
-  assign scratch_span = 6'(field_src_byte[2:0]) + 6'(field_bytes) + 6'(StrbW - 1);
+      || (step.en[UnitRs] && (step.rs_mode == RsEncode))
+      || (step.en[UnitCmp] && ((step.cmp_mode == CmpSelect) || (step.cmp_mode == CmpKeyOut)));
+  assign scratch_span = 7'(field_src_byte[2:0]) + 7'(field_bytes) + 7'(StrbW - 1);
   assign field_scratch_words = (field_in_scratch && scratch_source) ? 4'(scratch_span >> 3) : '0;
+
+  // the ciphertext ram reader takes the whole words that hold the field
+  logic [CtAddrW:0] field_ct_words;
+  assign field_ct_words = field_in_ct ? (CtAddrW + 1)'(field_mem_words) : '0;
 
   logic dma_sent_en, dma_sent_d;
   always_comb begin
@@ -686,6 +711,7 @@ module dpk_seq
     seq_mul_cmd_o.insert = step.mul_insert;
     seq_rm_cmd_o.mode = step.rm_mode;
     seq_rs_cmd_o.mode = step.rs_mode;
+    seq_cmp_cmd_o.mode = step.cmp_mode;
 
     seq_prng_draw_cmd_o.words =
         3'(words_of_span(3'd0, len_bytes(step.draw_len, param_q.m, param_q.l_words, param_q.k)));
@@ -708,6 +734,15 @@ module dpk_seq
     seq_route_cfg_o.dma_wr_src = step.dma_wr_src;
     seq_route_cfg_o.dense_from_samp = step.dense_from_samp;
     seq_route_cfg_o.dense_from_dma = step.dense_from_dma;
+    seq_route_cfg_o.dense_from_ct = step.dense_from_ct;
+    seq_route_cfg_o.ct_from_dma = buffer_read && (step.field == FieldCt);
+    seq_route_cfg_o.acc_xor = step.acc_xor;
+    seq_route_cfg_o.acc_to_cmp = step.en[UnitCmp] && (step.cmp_mode == CmpWords);
+    seq_route_cfg_o.ct_to_cmp = step.en[UnitCmp] && (step.cmp_mode == CmpWords);
+    seq_route_cfg_o.scratch_to_cmp = step.en[UnitCmp]
+        && ((step.cmp_mode == CmpSelect) || (step.cmp_mode == CmpKeyOut));
+    seq_route_cfg_o.ct_rd_base = CtAddrW'(field_offset >> 3);
+    seq_route_cfg_o.ct_rd_words = field_ct_words;
     seq_route_cfg_o.dense_tail = param_q.n_tail;
     seq_route_cfg_o.dma_rd_share = step.dma_share;
     seq_route_cfg_o.coef_to_mul = step.en[UnitMul];
@@ -720,7 +755,7 @@ module dpk_seq
     seq_route_cfg_o.acc_rd_pass = step.acc_rd_pass;
     seq_route_cfg_o.acc_rd_words = (step.field == FieldV) ? param_q.l_words : param_q.m;
     seq_route_cfg_o.lanes = lanes;
-    seq_route_cfg_o.align_in_offset = dma_read ? field_mem_offset : field_src_byte[2:0];
+    seq_route_cfg_o.align_in_offset = buffer_read ? field_mem_offset : field_src_byte[2:0];
     seq_route_cfg_o.align_out_offset = step.dma_write ? field_mem_offset : 3'd0;
     seq_route_cfg_o.align_bytes = field_bytes;
     seq_route_cfg_o.scratch_to_rs = step.en[UnitRs];

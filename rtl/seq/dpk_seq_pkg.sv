@@ -19,15 +19,16 @@ package dpk_seq_pkg;
   localparam logic [ScratchAddrW-1:0] SlotDecapsKeyBar = 5'd12;
 
   // stream sources named by a step
-  typedef enum logic [2:0] {
-    SrcNone    = 3'd0,
-    SrcScratch = 3'd1,
-    SrcDma     = 3'd2,
-    SrcKeccak  = 3'd3,
-    SrcDraw    = 3'd4,
-    SrcAcc     = 3'd5,
-    SrcCt      = 3'd6,
-    SrcRs      = 3'd7
+  typedef enum logic [3:0] {
+    SrcNone    = 4'd0,
+    SrcScratch = 4'd1,
+    SrcDma     = 4'd2,
+    SrcKeccak  = 4'd3,
+    SrcDraw    = 4'd4,
+    SrcAcc     = 4'd5,
+    SrcCt      = 4'd6,
+    SrcRs      = 4'd7,
+    SrcCmp     = 4'd8
   } dpk_src_e;
 
   // which share domains a ram reader passes on
@@ -87,7 +88,9 @@ package dpk_seq_pkg;
     FieldHashEk  = 4'd9,
     FieldMsg     = 4'd10,
     FieldTheta   = 4'd11,
-    FieldKey     = 4'd12
+    FieldKey     = 4'd12,
+    FieldKeyPair = 4'd13,
+    FieldCt      = 4'd14
   } dpk_field_e;
 
   // a step runs for every job, or only when the descriptor asks for that key delivery
@@ -121,6 +124,7 @@ package dpk_seq_pkg;
     // decoders and encoders
     dpk_rm_mode_e            rm_mode;
     dpk_rs_mode_e            rs_mode;
+    dpk_cmp_mode_e           cmp_mode;
     logic [1:0]              samp_vectors;
     logic                    samp_weight_r;
     dpk_coef_base_e          samp_base;
@@ -147,6 +151,8 @@ package dpk_seq_pkg;
     dpk_src_e                dma_wr_src;
     logic                    dense_from_samp;
     logic                    dense_from_dma;
+    logic                    dense_from_ct;
+    logic                    acc_xor;
     dpk_pass_e               scratch_rd_pass;
     logic [ScratchAddrW-1:0] scratch_wr_base;
     dpk_pass_e               acc_rd_pass;
@@ -159,6 +165,14 @@ package dpk_seq_pkg;
     dpk_src_e                dma_wr_src;
     logic                    dense_from_samp;
     logic                    dense_from_dma;
+    logic                    dense_from_ct;
+    logic                    ct_from_dma;
+    logic                    acc_xor;
+    logic                    acc_to_cmp;
+    logic                    ct_to_cmp;
+    logic                    scratch_to_cmp;
+    logic [CtAddrW-1:0]      ct_rd_base;
+    logic [CtAddrW:0]        ct_rd_words;
     logic [5:0]              dense_tail;
     logic                    dma_rd_share;
     logic                    coef_to_mul;

@@ -15,6 +15,7 @@ module dpk_seq_rom
   localparam dpk_unit_vec_t EnMul = dpk_unit_vec_t'(1) << UnitMul;
   localparam dpk_unit_vec_t EnRm = dpk_unit_vec_t'(1) << UnitRm;
   localparam dpk_unit_vec_t EnRs = dpk_unit_vec_t'(1) << UnitRs;
+  localparam dpk_unit_vec_t EnCmp = dpk_unit_vec_t'(1) << UnitCmp;
   localparam dpk_unit_vec_t EnDma = dpk_unit_vec_t'(1) << UnitDma;
   localparam dpk_unit_vec_t EnRoute = dpk_unit_vec_t'(1) << UnitRoute;
 
@@ -26,6 +27,7 @@ module dpk_seq_rom
     step.dma_wr_src = SrcNone;
     step.scratch_rd_pass = PassBoth;
     step.acc_rd_pass = PassBoth;
+    step.cmp_mode = CmpInit;
     return step;
   endfunction
 
@@ -82,23 +84,6 @@ module dpk_seq_rom
     return step;
   endfunction
 
-  // one scratch field of G at its place in the programmed order
-  function automatic dpk_step_t step_absorb_g(input logic [2:0] position);
-    dpk_step_t step;
-    step = step_idle();
-    step.en = EnPrng | EnKeccak | EnRoute;
-    step.start = (position == 3'd0) ? (EnKeccak | EnRoute) : EnRoute;
-    step.wait_done = EnRoute;
-    step.keccak_absorb_len = LenInG;
-    step.keccak_dom = DomG;
-    step.keccak_squeeze_len = LenHash2;
-    step.keccak_keep = 1'b1;
-    step.field_by_order = 1'b1;
-    step.field_position = position;
-    step.absorb_src = SrcScratch;
-    return step;
-  endfunction
-
   // squeeze of a hash started in earlier steps
   function automatic dpk_step_t step_squeeze(input logic [ScratchAddrW-1:0] slot);
     dpk_step_t step;
@@ -140,6 +125,88 @@ module dpk_seq_rom
     step.mul_sparse2 = inserted;
     step.mul_weight_r = 1'b1;
     step.mul_insert = 1'b1;
+    return step;
+  endfunction
+
+  // one hash input field, from the scratch or the ciphertext ram, at its place in the programmed
+  // order of G or J
+  function automatic dpk_step_t step_absorb(input dpk_dom_e hash, input logic [2:0] position);
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnPrng | EnKeccak | EnRoute;
+    step.start = (position == 3'd0) ? (EnKeccak | EnRoute) : EnRoute;
+    step.wait_done = EnRoute;
+    step.keccak_absorb_len = (hash == DomG) ? LenInG : LenInJ;
+    step.keccak_dom = hash;
+    step.keccak_squeeze_len = (hash == DomG) ? LenHash2 : LenHash;
+    step.keccak_keep = 1'b1;
+    step.field_by_order = 1'b1;
+    step.field_position = position;
+    step.absorb_src = SrcScratch;
+    return step;
+  endfunction
+
+  // r2, e and r1 from the theta stream
+  function automatic dpk_step_t step_sample_r();
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnPrng | EnKeccak | EnConv | EnSamp | EnRoute;
+    step.start = EnKeccak | EnSamp | EnRoute;
+    step.wait_done = EnSamp;
+    step.keccak_absorb_len = LenHash;
+    step.keccak_dom = DomXof;
+    step.keccak_squeeze_len = LenNone;
+    step.samp_mode = SampFixedWeight;
+    step.samp_vectors = 2'd3;
+    step.samp_weight_r = 1'b1;
+    step.samp_base = CoefZero;
+    step.absorb_src = SrcScratch;
+    step.field = FieldTheta;
+    return step;
+  endfunction
+
+  // Encode(m) added into the accumulator
+  function automatic dpk_step_t step_encode();
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnRm | EnRs | EnRoute;
+    step.start = EnRm | EnRs | EnRoute;
+    step.wait_done = EnRm | EnRs | EnRoute;
+    step.rm_mode = RmEncode;
+    step.rs_mode = RsEncode;
+    step.field = FieldMsg;
+    return step;
+  endfunction
+
+  // a compare unit command; the key select and the key port take their words from the scratch
+  function automatic dpk_step_t step_cmp(input dpk_cmp_mode_e mode, input dpk_field_e field);
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnPrng | EnCmp | EnRoute;
+    step.start = (field == FieldNone) ? EnCmp : (EnCmp | EnRoute);
+    step.wait_done = step.start;
+    step.cmp_mode = mode;
+    step.field = field;
+    if (mode == CmpSelect) begin
+      step.scratch_src = SrcCmp;
+      step.scratch_wr_base = SlotKey;
+    end
+    return step;
+  endfunction
+
+  // a share of a dk field into the scratch
+  function automatic dpk_step_t step_read_dk(input logic share, input dpk_field_e field,
+                                             input logic [ScratchAddrW-1:0] slot);
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnDma | EnRoute;
+    step.start = EnDma | EnRoute;
+    step.wait_done = EnDma | EnRoute;
+    step.dma_share = share;
+    step.dma_buf = share ? BufDk1 : BufDk0;
+    step.field = field;
+    step.scratch_src = SrcDma;
+    step.scratch_wr_base = slot;
     return step;
   endfunction
 
@@ -250,38 +317,17 @@ module dpk_seq_rom
       6'd4: step = step_squeeze(SlotHashEk);
 
       // K and theta
-      6'd5: step = step_absorb_g(3'd0);
-      6'd6: step = step_absorb_g(3'd1);
-      6'd7: step = step_absorb_g(3'd2);
+      6'd5: step = step_absorb(DomG, 3'd0);
+      6'd6: step = step_absorb(DomG, 3'd1);
+      6'd7: step = step_absorb(DomG, 3'd2);
       6'd8: step = step_squeeze(SlotEncapsKey);
 
       // r2, e and r1 from the theta stream
-      6'd9: begin
-        step.en = EnPrng | EnKeccak | EnConv | EnSamp | EnRoute;
-        step.start = EnKeccak | EnSamp | EnRoute;
-        step.wait_done = EnSamp;
-        step.keccak_absorb_len = LenHash;
-        step.keccak_dom = DomXof;
-        step.keccak_squeeze_len = LenNone;
-        step.samp_mode = SampFixedWeight;
-        step.samp_vectors = 2'd3;
-        step.samp_weight_r = 1'b1;
-        step.samp_base = CoefZero;
-        step.absorb_src = SrcScratch;
-        step.field = FieldTheta;
-      end
+      6'd9: step = step_sample_r();
 
       // v = Encode(m) + s*r2 + e, written before the accumulator takes u
       6'd10: step = step_product_r(CoefOmegaR);
-      6'd11: begin
-        step.en = EnRm | EnRs | EnRoute;
-        step.start = EnRm | EnRs | EnRoute;
-        step.wait_done = EnRm | EnRs | EnRoute;
-        step.rm_mode = RmEncode;
-        step.rs_mode = RsEncode;
-        step.field = FieldMsg;
-        step.scratch_rd_pass = PassBoth;
-      end
+      6'd11: step = step_encode();
       6'd12: step = step_write_acc(FieldV);
 
       // u = r1 + h*r2
@@ -298,6 +344,128 @@ module dpk_seq_rom
       6'd18: begin
         step = step_write_scratch(BufKey1, FieldKey, PassShare1);
         step.key_cond = KeyToMem;
+      end
+      6'd19: begin
+        step = step_cmp(CmpKeyOut, FieldKey);
+        step.key_cond = KeyToPort;
+        step.last = 1'b1;
+      end
+      default: step = step_idle();
+    endcase
+    return step;
+  endfunction
+
+  function automatic dpk_step_t decaps_step(input logic [PcW-1:0] pc);
+    dpk_step_t step;
+    step = step_idle();
+    unique case (pc)
+      // the ciphertext once, word for word
+      6'd0: begin
+        step.en = EnDma | EnRoute;
+        step.start = EnDma | EnRoute;
+        step.wait_done = EnDma | EnRoute;
+        step.dma_buf = BufCt;
+        step.field = FieldCt;
+      end
+
+      // seed_dk and sigma, share 0 then share 1
+      6'd1: step = step_read_dk(1'b0, FieldSeedDk, SlotSeedDk);
+      6'd2: step = step_read_dk(1'b0, FieldSigma, SlotSigma);
+      6'd3: step = step_read_dk(1'b1, FieldSeedDk, SlotSeedDk);
+      6'd4: step = step_read_dk(1'b1, FieldSigma, SlotSigma);
+
+      // y alone from the seed_dk stream
+      6'd5: begin
+        step.en = EnPrng | EnKeccak | EnConv | EnSamp | EnRoute;
+        step.start = EnKeccak | EnSamp | EnRoute;
+        step.wait_done = EnSamp;
+        step.keccak_absorb_len = LenSeed;
+        step.keccak_dom = DomXof;
+        step.keccak_squeeze_len = LenNone;
+        step.samp_mode = SampFixedWeightRej;
+        step.samp_vectors = 2'd1;
+        step.samp_base = CoefZero;
+        step.absorb_src = SrcScratch;
+        step.field = FieldSeedDk;
+      end
+
+      // u into the dense rams, then u*y without insertion
+      6'd6: begin
+        step.en = EnRoute;
+        step.start = EnRoute;
+        step.wait_done = EnRoute;
+        step.field = FieldU;
+        step.dense_from_ct = 1'b1;
+      end
+      6'd7: begin
+        step.en = EnPrng | EnConv | EnMul | EnRoute;
+        step.start = EnMul;
+        step.wait_done = EnMul;
+        step.mul_sparse1 = CoefZero;
+      end
+
+      // m' = Decode(v + Truncate(u*y, l))
+      6'd8: begin
+        step.en = EnRoute;
+        step.start = EnRoute;
+        step.wait_done = EnRoute;
+        step.field = FieldV;
+        step.acc_xor = 1'b1;
+      end
+      6'd9: begin
+        step.en = EnPrng | EnRm | EnRs | EnRoute;
+        step.start = EnRm | EnRs | EnRoute;
+        step.wait_done = EnRm | EnRs | EnRoute;
+        step.rm_mode = RmDecode;
+        step.rs_mode = RsDecode;
+        step.scratch_src = SrcRs;
+        step.scratch_wr_base = SlotMsg;
+      end
+
+      // ek once, as in encapsulation
+      6'd10: step = step_read_ek(3'd0);
+      6'd11: step = step_read_ek(3'd1);
+      6'd12: step = step_squeeze(SlotHashEk);
+
+      // K' and theta'
+      6'd13: step = step_absorb(DomG, 3'd0);
+      6'd14: step = step_absorb(DomG, 3'd1);
+      6'd15: step = step_absorb(DomG, 3'd2);
+      6'd16: step = step_squeeze(SlotDecapsKeyG);
+      6'd17: step = step_sample_r();
+
+      // v' compared with v, then the accumulator is free for u'
+      6'd18: step = step_product_r(CoefOmegaR);
+      6'd19: step = step_encode();
+      6'd20: step = step_cmp(CmpInit, FieldNone);
+      6'd21: step = step_cmp(CmpWords, FieldV);
+
+      // u' compared with u
+      6'd22: step = step_sample_h();
+      6'd23: step = step_product_r(CoefOmegaR2);
+      6'd24: step = step_cmp(CmpWords, FieldU);
+
+      // K_bar = J(H(ek) || sigma || u || v || salt)
+      6'd25: step = step_absorb(DomJ, 3'd0);
+      6'd26: step = step_absorb(DomJ, 3'd1);
+      6'd27: step = step_absorb(DomJ, 3'd2);
+      6'd28: step = step_absorb(DomJ, 3'd3);
+      6'd29: step = step_absorb(DomJ, 3'd4);
+      6'd30: step = step_squeeze(SlotDecapsKeyBar);
+
+      // K, then its shares
+      6'd31:   step = step_cmp(CmpSelect, FieldKeyPair);
+      6'd32: begin
+        step = step_write_scratch(BufKey0, FieldKey, PassShare0);
+        step.key_cond = KeyToMem;
+      end
+      6'd33: begin
+        step = step_write_scratch(BufKey1, FieldKey, PassShare1);
+        step.key_cond = KeyToMem;
+      end
+      6'd34: begin
+        step = step_cmp(CmpKeyOut, FieldKey);
+        step.key_cond = KeyToPort;
         step.last = 1'b1;
       end
       default: step = step_idle();
@@ -317,6 +485,10 @@ module dpk_seq_rom
       OpEncaps: begin
         valid_o = 1'b1;
         step_o  = encaps_step(pc_i);
+      end
+      OpDecaps: begin
+        valid_o = 1'b1;
+        step_o  = decaps_step(pc_i);
       end
       default: ;
     endcase

@@ -87,6 +87,19 @@ module dpk_route
     input  dpk_strm_t       rs_scratch_strm1_i,
     output logic            scratch_rs_ready_o,
 
+    // compare unit
+    output dpk_strm_t acc_cmp_strm0_o,
+    output dpk_strm_t acc_cmp_strm1_o,
+    input  logic      cmp_acc_ready_i,
+    output dpk_strm_t ct_cmp_strm_o,
+    input  logic      cmp_ct_ready_i,
+    output dpk_strm_t scratch_cmp_strm0_o,
+    output dpk_strm_t scratch_cmp_strm1_o,
+    input  logic      cmp_scratch_ready_i,
+    input  dpk_strm_t cmp_scratch_strm0_i,
+    input  dpk_strm_t cmp_scratch_strm1_i,
+    output logic      scratch_cmp_ready_o,
+
     // rams
     output dpk_coef_req_t                coef0_req_o,
     output dpk_coef_req_t                coef1_req_o,
@@ -101,7 +114,8 @@ module dpk_route
     output dpk_scratch_req_t             scratch1_req_o,
     input  logic             [WordW-1:0] scratch0_rdata_i,
     input  logic             [WordW-1:0] scratch1_rdata_i,
-    output dpk_ct_req_t                  ct_req_o
+    output dpk_ct_req_t                  ct_req_o,
+    input  logic             [WordW-1:0] ct_rdata_i
 );
 
   logic en;
@@ -135,8 +149,15 @@ module dpk_route
   logic scratch_wr_busy_q;
   dpk_strm_t scratch_wr_strm0, scratch_wr_strm1;
 
-  logic acc_reader_used;
-  assign acc_reader_used = (seq_route_cfg_i.dma_wr_src == SrcAcc);
+  logic acc_reader_used, ct_reader_used;
+  assign acc_reader_used = (seq_route_cfg_i.dma_wr_src == SrcAcc) || seq_route_cfg_i.acc_to_cmp;
+  assign ct_reader_used  = seq_route_cfg_i.ct_rd_words != '0;
+
+  logic ct_wr_valid;
+  logic ct_rd_done, ct_rd_cs;
+  logic [CtAddrW-1:0] ct_rd_addr;
+  dpk_strm_t ct_rd_strm0, ct_rd_strm1;
+  logic ct_rd_ready;
 
   dpk_route_reader #(
       .AddrW (ScratchAddrW),
@@ -186,27 +207,61 @@ module dpk_route
       .out_ready_i(acc_rd_ready)
   );
 
+  // ciphertext ram reader, public words on share 0
+  logic ct_rd_cs1;
+  logic unused_ct_rd;
+  assign unused_ct_rd = ^{ct_rd_strm1, ct_rd_cs1};
+
+  dpk_route_reader #(
+      .AddrW (CtAddrW),
+      .CountW(CtAddrW + 1)
+  ) u_ct_reader (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (en),
+      .clear_i    (seq_route_clear_i),
+      .start_i    (seq_route_start_i && ct_reader_used),
+      .base_i     (seq_route_cfg_i.ct_rd_base),
+      .words_i    (seq_route_cfg_i.ct_rd_words),
+      .pass_i     (PassShare0),
+      .grant_i    (!ct_wr_valid && !seq_route_zero_i),
+      .done_o     (ct_rd_done),
+      .rd_cs0_o   (ct_rd_cs),
+      .rd_cs1_o   (ct_rd_cs1),
+      .rd_addr_o  (ct_rd_addr),
+      .rd_data0_i (ct_rdata_i),
+      .rd_data1_i ('0),
+      .out_strm0_o(ct_rd_strm0),
+      .out_strm1_o(ct_rd_strm1),
+      .out_ready_i(ct_rd_ready)
+  );
+
   // byte aligner between a reader or the dma read data and its sinks; all sinks of a step take
   // the same source
   dpk_src_e align_src;
   logic align_used, align_done, align_in_ready, align_out_ready;
   dpk_strm_t align_in_strm0, align_in_strm1, align_out_strm0, align_out_strm1;
-  logic to_absorb, to_write, to_dense, to_scratch;
-  logic rs_from_scratch;
+  logic to_absorb, to_write, to_dense, to_scratch, to_ct, to_acc_xor, to_cmp;
+  logic rs_from_scratch, cmp_from_scratch;
 
   assign to_absorb  = seq_route_cfg_i.absorb_src != SrcNone;
   assign to_write   = seq_owns_dma && (seq_route_cfg_i.dma_wr_src != SrcNone);
-  assign to_dense   = seq_route_cfg_i.dense_from_dma;
+  assign to_dense   = seq_route_cfg_i.dense_from_dma || seq_route_cfg_i.dense_from_ct;
   assign to_scratch = seq_route_cfg_i.scratch_src == SrcDma;
+  assign to_ct      = seq_route_cfg_i.ct_from_dma;
+  assign to_acc_xor = seq_route_cfg_i.acc_xor;
+  assign to_cmp     = seq_route_cfg_i.ct_to_cmp;
 
   always_comb begin
     if (to_absorb) align_src = seq_route_cfg_i.absorb_src;
     else if (seq_route_cfg_i.dma_wr_src != SrcNone) align_src = seq_route_cfg_i.dma_wr_src;
-    else if (to_dense || to_scratch) align_src = SrcDma;
+    else if (ct_reader_used) align_src = SrcCt;
+    else if (to_dense || to_scratch || to_ct) align_src = SrcDma;
     else align_src = SrcNone;
   end
 
-  assign align_used = (align_src == SrcScratch) || (align_src == SrcAcc) || (align_src == SrcDma);
+  assign align_used = (align_src == SrcScratch) || (align_src == SrcAcc) || (align_src == SrcDma)
+      || (align_src == SrcCt);
 
   // a share-1 read drives the aligner's control from its own valid, with no data on share 0
   always_comb begin
@@ -216,6 +271,7 @@ module dpk_route
     acc_rd_ready = 1'b0;
     route_dma_rd_ready0_o = 1'b0;
     route_dma_rd_ready1_o = 1'b0;
+    ct_rd_ready = 1'b0;
     unique case (align_src)
       SrcScratch: begin
         align_in_strm0   = scratch_rd_strm0;
@@ -226,6 +282,10 @@ module dpk_route
         align_in_strm0 = acc_rd_strm0;
         align_in_strm1 = acc_rd_strm1;
         acc_rd_ready   = align_in_ready;
+      end
+      SrcCt: begin
+        align_in_strm0 = ct_rd_strm0;
+        ct_rd_ready = align_in_ready;
       end
       SrcDma: begin
         if (seq_owns_dma && seq_route_cfg_i.dma_rd_share) begin
@@ -241,12 +301,21 @@ module dpk_route
     endcase
     if (!seq_owns_dma) route_dma_rd_ready0_o = host_dma_ready_i;
     if (rs_from_scratch) scratch_rd_ready = rs_scratch_ready_i;
+    if (cmp_from_scratch) scratch_rd_ready = cmp_scratch_ready_i;
+    if (seq_route_cfg_i.acc_to_cmp) acc_rd_ready = cmp_acc_ready_i;
   end
 
   // message words into the reed-solomon encoder
   assign rs_from_scratch = seq_route_cfg_i.scratch_to_rs && (align_src != SrcScratch);
   assign scratch_rs_strm0_o = rs_from_scratch ? scratch_rd_strm0 : '0;
   assign scratch_rs_strm1_o = rs_from_scratch ? scratch_rd_strm1 : '0;
+
+  // key words into the compare unit, and the computed words of a compare
+  assign cmp_from_scratch = seq_route_cfg_i.scratch_to_cmp && (align_src != SrcScratch);
+  assign scratch_cmp_strm0_o = cmp_from_scratch ? scratch_rd_strm0 : '0;
+  assign scratch_cmp_strm1_o = cmp_from_scratch ? scratch_rd_strm1 : '0;
+  assign acc_cmp_strm0_o = seq_route_cfg_i.acc_to_cmp ? acc_rd_strm0 : '0;
+  assign acc_cmp_strm1_o = seq_route_cfg_i.acc_to_cmp ? acc_rd_strm1 : '0;
 
   dpk_route_align u_align (
       .clk_i       (clk_i),
@@ -267,23 +336,38 @@ module dpk_route
   );
 
   // with several sinks a word moves only when all take it, so each sees valid only while the
-  // others are ready
-  logic write_share1, absorb_ready, write_ready, dense_ready, scratch_ready;
-  logic absorb_others, write_others, dense_others, scratch_others;
+  // others are ready; the dense and ciphertext writers always take a word
+  logic write_share1, absorb_ready, write_ready, scratch_ready, xor_ready, cmp_ready;
+  logic absorb_others, write_others, dense_others, scratch_others, ct_others, xor_others;
+  logic cmp_others;
+  logic xor_phase_q;
 
   assign write_share1 = (seq_route_cfg_i.dma_wr_src == SrcScratch)
                       ? (seq_route_cfg_i.scratch_rd_pass == PassShare1)
                       : (seq_route_cfg_i.acc_rd_pass == PassShare1);
   assign absorb_ready = !to_absorb || keccak_abs_ready_i;
   assign write_ready = !to_write || (write_share1 ? dma_wr_ready1_i : dma_wr_ready0_i);
-  assign dense_ready = 1'b1;
   assign scratch_ready = !to_scratch || (scratch_wr_busy_q && !seq_route_zero_i);
+  assign xor_ready = !to_acc_xor || xor_phase_q;
+  assign cmp_ready = !to_cmp || cmp_ct_ready_i;
 
-  assign absorb_others = write_ready && dense_ready && scratch_ready;
-  assign write_others = absorb_ready && dense_ready && scratch_ready;
-  assign dense_others = absorb_ready && write_ready && scratch_ready;
-  assign scratch_others = absorb_ready && write_ready && dense_ready;
-  assign align_out_ready = absorb_ready && write_ready && dense_ready && scratch_ready;
+  assign absorb_others = write_ready && scratch_ready && xor_ready && cmp_ready;
+  assign write_others = absorb_ready && scratch_ready && xor_ready && cmp_ready;
+  assign dense_others = absorb_ready && write_ready && scratch_ready && xor_ready && cmp_ready;
+  assign scratch_others = absorb_ready && write_ready && xor_ready && cmp_ready;
+  assign ct_others = dense_others;
+  assign xor_others = absorb_ready && write_ready && scratch_ready && cmp_ready;
+  assign cmp_others = absorb_ready && write_ready && scratch_ready && xor_ready;
+  assign align_out_ready = absorb_ready && write_ready && scratch_ready && xor_ready && cmp_ready;
+
+  // received words of a compare
+  always_comb begin
+    ct_cmp_strm_o = '0;
+    if (to_cmp) begin
+      ct_cmp_strm_o = align_out_strm0;
+      ct_cmp_strm_o.valid = align_out_strm0.valid && cmp_others;
+    end
+  end
 
   // keccak absorb
   always_comb begin
@@ -338,6 +422,42 @@ module dpk_route
       dense_wr_addr_q <= (seq_route_start_i || seq_route_clear_i) ? '0 : dense_wr_addr_q + 1'b1;
   end
 
+  // ciphertext writer, the buffer word for word from address 0
+  logic [CtAddrW-1:0] ct_wr_addr_q;
+  logic ct_wr_en;
+
+  assign ct_wr_valid = en && to_ct && align_out_strm0.valid && ct_others;
+  assign ct_wr_en = en && (seq_route_start_i || seq_route_clear_i || ct_wr_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ct_wr_addr_q <= '0;
+    else if (ct_wr_en)
+      ct_wr_addr_q <= (seq_route_start_i || seq_route_clear_i) ? '0 : ct_wr_addr_q + 1'b1;
+  end
+
+  // public words added into accumulator share 0, a read then a write for each word
+  logic [AccAddrW-1:0] xor_addr_q;
+  logic xor_read, xor_write, xor_en;
+
+  assign xor_read = en && to_acc_xor && !xor_phase_q && align_out_strm0.valid && xor_others;
+  assign xor_write = en && to_acc_xor && xor_phase_q && align_out_strm0.valid && xor_others;
+  assign xor_en = en && (seq_route_start_i || seq_route_clear_i || xor_read || xor_write);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xor_phase_q <= 1'b0;
+      xor_addr_q  <= '0;
+    end else if (xor_en) begin
+      if (seq_route_start_i || seq_route_clear_i) begin
+        xor_phase_q <= 1'b0;
+        xor_addr_q  <= '0;
+      end else begin
+        xor_phase_q <= xor_read;
+        if (xor_write) xor_addr_q <= xor_addr_q + 1'b1;
+      end
+    end
+  end
+
   // squeeze and draw sinks
   always_comb begin
     scratch_wr_strm0 = '0;
@@ -347,6 +467,7 @@ module dpk_route
     sqz_ready_o = 1'b0;
     draw_prng_ready_o = 1'b0;
     scratch_rs_ready_o = 1'b0;
+    scratch_cmp_ready_o = 1'b0;
     unique case (seq_route_cfg_i.scratch_src)
       SrcKeccak: begin
         scratch_wr_strm0 = keccak_sqz_strm0_i;
@@ -362,6 +483,11 @@ module dpk_route
         scratch_wr_strm0   = rs_scratch_strm0_i;
         scratch_wr_strm1   = rs_scratch_strm1_i;
         scratch_rs_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
+      end
+      SrcCmp: begin
+        scratch_wr_strm0 = cmp_scratch_strm0_i;
+        scratch_wr_strm1 = cmp_scratch_strm1_i;
+        scratch_cmp_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
       end
       SrcDma: begin
         scratch_wr_strm0 = align_out_strm0;
@@ -404,10 +530,12 @@ module dpk_route
   assign scratch_wr_done = scratch_wr_valid && scratch_wr_strm0.last;
 
   // step completion of the agents
-  logic [3:0] agents_q;
+  logic [4:0] agents_q;
   logic agents_armed_q;
-  logic [3:0] agents_left;
-  assign agents_left = agents_q & ~{align_done, acc_rd_done, scratch_wr_done, scratch_rd_done};
+  logic [4:0] agents_left;
+  assign agents_left = agents_q & ~{
+    ct_rd_done, align_done, acc_rd_done, scratch_wr_done, scratch_rd_done
+  };
 
   logic agents_en;
   assign agents_en = en && (seq_route_start_i || seq_route_clear_i || agents_armed_q);
@@ -422,6 +550,7 @@ module dpk_route
         agents_armed_q <= 1'b0;
       end else if (seq_route_start_i) begin
         agents_q <= {
+          ct_reader_used,
           align_used,
           acc_reader_used,
           seq_route_cfg_i.scratch_src != SrcNone,
@@ -553,17 +682,27 @@ module dpk_route
       acc1_rd_o = rm_acc1_rd_i;
       acc0_wr_o = rm_acc0_wr_i;
       acc1_wr_o = rm_acc1_wr_i;
+    end else if (to_acc_xor) begin
+      acc0_rd_o = '{cs: xor_read, addr: xor_addr_q};
+      acc0_wr_o = '{
+          cs: xor_write,
+          addr: xor_addr_q,
+          wdata: xor_write ? acc0_rdata_i ^ align_out_strm0.data : '0
+      };
     end else begin
       acc0_rd_o = '{cs: acc_rd_cs0, addr: acc_rd_addr};
       acc1_rd_o = '{cs: acc_rd_cs1, addr: acc_rd_addr};
     end
   end
 
-  // ciphertext ram, zeroized after reset and alarm until decapsulation uses it
+  // ciphertext ram, public, zeroized after reset and alarm only
   always_comb begin
     ct_req_o = '0;
     if (seq_route_flush_i) ct_req_o = '{cs: 1'b1, we: 1'b0, addr: '0, wdata: '0};
     else if (zero_ct) ct_req_o = '{cs: 1'b1, we: 1'b1, addr: seq_route_zero_addr_i, wdata: '0};
+    else if (ct_wr_valid)
+      ct_req_o = '{cs: 1'b1, we: 1'b1, addr: ct_wr_addr_q, wdata: align_out_strm0.data};
+    else if (ct_rd_cs) ct_req_o = '{cs: 1'b1, we: 1'b0, addr: ct_rd_addr, wdata: '0};
   end
 
 endmodule

@@ -101,6 +101,7 @@ module dpk_top
   dpk_mul_cmd_t seq_mul_cmd;
   dpk_rm_cmd_t seq_rm_cmd;
   dpk_rs_cmd_t seq_rs_cmd;
+  dpk_cmp_cmd_t seq_cmp_cmd;
 
   // decoders and encoders
   dpk_acc_rd_req_t rm_acc0_rd, rm_acc1_rd;
@@ -110,6 +111,12 @@ module dpk_top
   dpk_strm_t scratch_rs_strm0, scratch_rs_strm1, rs_scratch_strm0, rs_scratch_strm1;
   logic rs_scratch_ready, scratch_rs_ready;
   logic rm_prng_draw, rs_prng_draw;
+
+  // compare unit
+  dpk_strm_t acc_cmp_strm0, acc_cmp_strm1, ct_cmp_strm;
+  dpk_strm_t scratch_cmp_strm0, scratch_cmp_strm1, cmp_scratch_strm0, cmp_scratch_strm1;
+  logic cmp_acc_ready, cmp_ct_ready, cmp_scratch_ready, scratch_cmp_ready;
+  logic cmp_prng_draw;
   dpk_draw_cmd_t seq_prng_draw_cmd;
   dpk_route_cfg_t seq_route_cfg;
   logic seq_route_zero;
@@ -255,6 +262,7 @@ module dpk_top
       .seq_mul_cmd_o        (seq_mul_cmd),
       .seq_rm_cmd_o         (seq_rm_cmd),
       .seq_rs_cmd_o         (seq_rs_cmd),
+      .seq_cmp_cmd_o        (seq_cmp_cmd),
       .seq_prng_draw_cmd_o  (seq_prng_draw_cmd),
       .seq_prng_reseed_o    (seq_prng_reseed),
       .prng_seq_ready_i     (prng_seq_ready),
@@ -343,6 +351,17 @@ module dpk_top
       .rs_scratch_strm0_i      (rs_scratch_strm0),
       .rs_scratch_strm1_i      (rs_scratch_strm1),
       .scratch_rs_ready_o      (scratch_rs_ready),
+      .acc_cmp_strm0_o         (acc_cmp_strm0),
+      .acc_cmp_strm1_o         (acc_cmp_strm1),
+      .cmp_acc_ready_i         (cmp_acc_ready),
+      .ct_cmp_strm_o           (ct_cmp_strm),
+      .cmp_ct_ready_i          (cmp_ct_ready),
+      .scratch_cmp_strm0_o     (scratch_cmp_strm0),
+      .scratch_cmp_strm1_o     (scratch_cmp_strm1),
+      .cmp_scratch_ready_i     (cmp_scratch_ready),
+      .cmp_scratch_strm0_i     (cmp_scratch_strm0),
+      .cmp_scratch_strm1_i     (cmp_scratch_strm1),
+      .scratch_cmp_ready_o     (scratch_cmp_ready),
       .coef0_req_o             (coef0_req),
       .coef1_req_o             (coef1_req),
       .dense_req_o             (dense_req),
@@ -356,7 +375,8 @@ module dpk_top
       .scratch1_req_o          (scratch1_req),
       .scratch0_rdata_i        (scratch0_rdata),
       .scratch1_rdata_i        (scratch1_rdata),
-      .ct_req_o                (ct_req)
+      .ct_req_o                (ct_req),
+      .ct_rdata_i              (ct_rdata)
   );
 
 
@@ -452,7 +472,7 @@ module dpk_top
       .keccak_prng_draw_i   (keccak_prng_draw),
       .prng_samp_rand_o     (prng_samp_rand),
       .prng_samp_valid_o    (prng_samp_valid),
-      .samp_prng_draw_i     (samp_prng_draw || rm_prng_draw || rs_prng_draw),
+      .samp_prng_draw_i     (samp_prng_draw || rm_prng_draw || rs_prng_draw || cmp_prng_draw),
       .prng_mul_rand_o      (prng_mul_rand),
       .prng_mul_valid_o     (prng_mul_valid),
       .mul_prng_draw_i      (mul_prng_draw),
@@ -586,7 +606,6 @@ module dpk_top
   );
 
 
-  // units still to come drive idle outputs
   // reed-muller decoder and encoder
   dpk_rm u_rm (
       .clk_i          (clk_i),
@@ -641,11 +660,37 @@ module dpk_top
       .rs_prng_draw_o    (rs_prng_draw)
   );
 
-  assign all_seq_done[UnitCmp] = 1'b0;
-  assign key_valid_o = 1'b0;
-  assign key_data_o = '0;
-  assign key_ctx_o = '0;
-  assign key_share_o = 1'b0;
+  // compare, key select and key port
+  dpk_cmp u_cmp (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .seq_cmp_en_i       (seq_all_unit_en[UnitCmp]),
+      .seq_cmp_clear_i    (seq_all_clear[UnitCmp]),
+      .seq_cmp_start_i    (seq_all_start[UnitCmp]),
+      .seq_cmp_cmd_i      (seq_cmp_cmd),
+      .seq_all_param_i    (seq_all_param),
+      .cmp_seq_done_o     (all_seq_done[UnitCmp]),
+      .acc_cmp_strm0_i    (acc_cmp_strm0),
+      .acc_cmp_strm1_i    (acc_cmp_strm1),
+      .cmp_acc_ready_o    (cmp_acc_ready),
+      .ct_cmp_strm_i      (ct_cmp_strm),
+      .cmp_ct_ready_o     (cmp_ct_ready),
+      .scratch_cmp_strm0_i(scratch_cmp_strm0),
+      .scratch_cmp_strm1_i(scratch_cmp_strm1),
+      .cmp_scratch_ready_o(cmp_scratch_ready),
+      .cmp_scratch_strm0_o(cmp_scratch_strm0),
+      .cmp_scratch_strm1_o(cmp_scratch_strm1),
+      .scratch_cmp_ready_i(scratch_cmp_ready),
+      .host_cmp_ctx_i     (host_seq_ctx),
+      .key_valid_o        (key_valid_o),
+      .key_ready_i        (key_ready_i),
+      .key_data_o         (key_data_o),
+      .key_ctx_o          (key_ctx_o),
+      .key_share_o        (key_share_o),
+      .prng_cmp_rand_i    (prng_samp_rand),
+      .prng_cmp_valid_i   (prng_samp_valid),
+      .cmp_prng_draw_o    (cmp_prng_draw)
+  );
 
   // shared rams
   dpk_ram_1p #(
