@@ -722,6 +722,67 @@
     if (errors > 4) fail($sformatf("%s: %0d words read a wrong number of times", what, errors));
   endfunction
 
+  // first and last read burst since a mark that touches [lo, hi), -1 when none does
+  function automatic void kem_read_span(input int unsigned mark, input longint unsigned lo,
+                                        input longint unsigned hi, output int first,
+                                        output int last);
+    first = -1;
+    last = -1;
+    for (int unsigned i = mark; i < u_mem.store.bursts.size(); i++) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      if (b.write || b.addr >= hi || b.addr + 8 * b.beats <= lo) continue;
+      if (first < 0) first = i;
+      last = i;
+    end
+  endfunction
+
+  // every read of one range ends before the first read of the next
+  function automatic void kem_expect_read_order(input string what, input int unsigned mark,
+                                                input longint unsigned lo[$],
+                                                input longint unsigned hi[$],
+                                                input string names[$]);
+    int first[$];
+    int last[$];
+    foreach (lo[i]) begin
+      int f;
+      int l;
+      kem_read_span(mark, lo[i], hi[i], f, l);
+      if (f < 0) fail($sformatf("%s: %s never read", what, names[i]));
+      first.push_back(f);
+      last.push_back(l);
+    end
+    for (int i = 1; i < lo.size(); i++)
+      if (first[i] >= 0 && last[i-1] >= first[i])
+        fail($sformatf("%s: %s read in burst %0d, %s still in burst %0d", what, names[i],
+                       first[i] - mark, names[i-1], last[i-1] - mark));
+  endfunction
+
+  // the words of the two ek fields in the order of H; a word shared by both fields counts for
+  // both, which none of the layouts used here has
+  function automatic void kem_expect_ek_order(input string what, input int unsigned mark,
+                                              input dpk_tb_block_t p, input longint unsigned ek);
+    longint unsigned lo[$];
+    longint unsigned hi[$];
+    string names[$];
+    for (int position = 0; position < 2; position++) begin
+      int unsigned offset;
+      int unsigned length;
+      if (p[12][3*position+:3] == 0) begin
+        offset = p[13][15:0];
+        length = p[13][53:48];
+        names.push_back("seed_ek");
+      end else begin
+        offset = p[13][31:16];
+        length = kem_s_bytes(p);
+        names.push_back("s");
+      end
+      lo.push_back(ek + offset / 8 * 8);
+      hi.push_back(ek + span_of(offset + length));
+    end
+    kem_expect_read_order(what, mark, lo, hi, names);
+  endfunction
+
   // new words for a buffer, each written right after its last expected read
   function automatic void kem_hook(input longint unsigned addr, input int unsigned need[]);
     logic [63:0] words[];
@@ -783,6 +844,7 @@
         kem_collect(job, StOk, rec, encaps);
       end
       kem_expect_reads({sets[i], " encaps ek"}, job.bus_mark, keys.ek, ek_need);
+      kem_expect_ek_order({sets[i], " encaps"}, job.bus_mark, keys.param, keys.ek);
 
       // the original ek again, then every input rewritten behind the reads
       foreach (ek_words[w]) u_mem.store.write64(keys.ek + 8 * w, ek_words[w]);
@@ -802,6 +864,12 @@
       kem_expect_reads({sets[i], " decaps dk share 0"}, job.bus_mark, keys.dk0, dk_need);
       kem_expect_reads({sets[i], " decaps dk share 1"}, job.bus_mark, keys.dk1, dk_need);
       kem_expect_reads({sets[i], " decaps ciphertext"}, job.bus_mark, job.ct, ct_need);
+      kem_expect_ek_order({sets[i], " decaps"}, job.bus_mark, keys.param, keys.ek);
+      kem_expect_read_order({sets[i], " decaps"}, job.bus_mark,
+                            '{job.ct, keys.dk0, keys.dk1, keys.ek},
+                            '{job.ct + span_of(job.ct_len), keys.dk0 + span_of(job.dk_len),
+                              keys.dk1 + span_of(job.dk_len), keys.ek + span_of(job.ek_len)},
+                            '{"the ciphertext", "dk share 0", "dk share 1", "ek"});
       kem_expect_same_key(sets[i], encaps, decaps);
     end
   endtask
