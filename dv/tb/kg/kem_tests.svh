@@ -31,6 +31,7 @@
     longint unsigned cpl_addr;
     int unsigned record_mark;
     int unsigned bus_mark;
+    int unsigned wbeat_mark;
     longint unsigned doorbell;
     longint unsigned mem_doorbell;
   } kem_job_t;
@@ -173,6 +174,7 @@
     job.cpl_addr = fw_cpl_base[job.ctx] + 16 * fw_cpl_head[job.ctx];
     job.record_mark = kg_records.size();
     job.bus_mark = u_mem.store.bursts.size();
+    job.wbeat_mark = u_mem.store.wbeats.size();
     job.doorbell = cycle;
     job.mem_doorbell = u_mem.cycle;
     post(job.ctx, job.desc, slot, 1'b1);
@@ -355,6 +357,37 @@
           fail($sformatf("%s: K word %0d written unmasked (0x%016h, 0x%016h)", kem_what(job), w,
                          share0, share1));
       end
+    end
+
+    // K share 0 written before share 1, and both before the key port's first beat
+    begin
+      longint unsigned share0_last;
+      longint unsigned share1_first;
+      longint unsigned share1_last;
+      share0_last = 0;
+      share1_first = 0;
+      share1_last = 0;
+      for (int unsigned i = job.wbeat_mark; i < u_mem.store.wbeats.size(); i++) begin
+        dpk_tb_wbeat_t w;
+        w = u_mem.store.wbeats[i];
+        if (!key_mem) break;
+        if (w.addr >= job.key0 && w.addr < job.key0 + KeyBytes) share0_last = w.cycle;
+        if (w.addr >= job.key1 && w.addr < job.key1 + KeyBytes) begin
+          if (share1_first == 0) share1_first = w.cycle;
+          share1_last = w.cycle;
+        end
+      end
+      if (key_mem && (share0_last == 0 || share1_first == 0))
+        fail($sformatf("%s: K share buffers not both written", kem_what(job)));
+      if (key_mem && share1_first != 0 && share1_first < share0_last)
+        fail($sformatf("%s: K share 1 written from cycle %0d, share 0 until cycle %0d",
+                       kem_what(job), share1_first, share0_last));
+      // the memory model and the key sink count the same cycles, both from the end of reset
+      if (u_key.cycle != u_mem.cycle) fail("key sink and memory model count different cycles");
+      if (key_mem && key_port && u_key.cfg.beats.size() != 0
+          && (u_key.cfg.beats[0].cycle <= share1_last || u_key.cfg.beats[0].cycle <= share0_last))
+        fail($sformatf("%s: key port beat in cycle %0d, K buffer writes until cycle %0d",
+                       kem_what(job), u_key.cfg.beats[0].cycle, share1_last));
     end
 
     // the key port, share 0 then share 1 of the job's context
