@@ -91,6 +91,22 @@
   bit kem_trace_on = 1'b0;
   kem_ram_trace_t kem_trace[$];
 
+  // write response of the last record, the first ID 0 response after its address because a
+  // record waits for the responses of all of its job's writes
+  bit kem_record_open = 1'b0;
+  longint unsigned kem_record_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && kem_record_open && m_axi_bvalid && m_axi_bready && m_axi_bid == 0) begin
+      kem_record_done = cycle;
+      kem_record_open = 1'b0;
+    end
+    if (rst_n && m_axi_awvalid && m_axi_awready && kg_is_cpl_slot(m_axi_awaddr)) begin
+      kem_record_open = 1'b1;
+      kem_record_done = 0;
+    end
+  end
+
   always @(posedge clk) begin
     if (kem_trace_on) begin
       kem_trace.push_back(kem_ram_requests());
@@ -205,13 +221,14 @@
       @(posedge clk);
     end
     rec = kg_records[index];
+    while (kem_record_done == 0) @(posedge clk);
+    result.cycles = kem_record_done - job.doorbell;
     wait_cpl(job.ctx, cpl, 20000);
     expect_cpl(cpl, job.ctx, job.desc[0][63:32], status, job.opcode, job.slot, kem_what(job));
     kg_expect_zero_checked(job.cpl_addr);
-    result.cycles = rec.cycle - job.doorbell;
     result.record_cycles = cpl.cycles;
     result.entropy_words = rec.entropy_end - rec.entropy_start;
-    $display("%s: status %s, %0d cycles from the doorbell, %0d in the record, %0d entropy words",
+    $display("%s: status %s, %0d cycles from the doorbell to the record's write response, %0d in the record, %0d entropy words",
              kem_what(job), status_name(cpl.status), result.cycles, cpl.cycles,
              result.entropy_words);
     if (cpl.status == StOk && status == StOk) begin
@@ -661,7 +678,7 @@
     end
 
     kem_expect_same_key("valid ciphertext", encaps, results[0]);
-    $display("decapsulation at n = 17669, four lanes, zero wait: %0d cycles from the doorbell to the record, limit %0d",
+    $display("decapsulation at n = 17669, four lanes, zero wait: %0d cycles from the doorbell to the record's write response, limit %0d",
              results[0].cycles, KemDecapsLimit);
     if (results[0].cycles > KemDecapsLimit)
       fail($sformatf("decapsulation took %0d cycles from the doorbell, the target is %0d",
