@@ -202,6 +202,30 @@
                      job.opcode == OpEncaps ? "encaps" : "decaps", job.label, job.ctx, job.slot);
   endfunction
 
+  // where a job stopped: its bursts by buffer, its entropy words and the unit enables
+  function automatic string kem_buffer_name(input kem_job_t job, input longint unsigned addr);
+    if (addr >= job.ek && addr < job.ek + span_of(job.ek_len)) return "ek";
+    if (job.dk0 != 0 && addr >= job.dk0 && addr < job.dk0 + span_of(job.dk_len)) return "dk0";
+    if (job.dk1 != 0 && addr >= job.dk1 && addr < job.dk1 + span_of(job.dk_len)) return "dk1";
+    if (addr >= job.ct && addr < job.ct + span_of(job.ct_len)) return "ct";
+    if (job.key0 != 0 && addr >= job.key0 && addr < job.key0 + KeyBytes) return "K0";
+    if (job.key1 != 0 && addr >= job.key1 && addr < job.key1 + KeyBytes) return "K1";
+    return "ring or parameters";
+  endfunction
+
+  function automatic void kem_stall_report(input kem_job_t job);
+    for (int unsigned i = job.bus_mark; i < u_mem.store.bursts.size(); i++) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      if (i < job.bus_mark + 24 || i + 8 >= u_mem.store.bursts.size())
+        $display("  +%0d %s %s 0x%08h id %0d %0d beats", b.cycle - job.mem_doorbell,
+                 b.write ? "write" : "read", kem_buffer_name(job, b.addr), b.addr, b.id, b.beats);
+    end
+    $display("  %0d bursts, %0d entropy words since the doorbell, unit enables %b, RAM chip select %b",
+             u_mem.store.bursts.size() - job.bus_mark, kg_entropy.size() - kg_entropy_mark,
+             dut.seq_all_unit_en, dut.ram_any_cs);
+  endfunction
+
   // record found on the bus first, so that no register poll runs while the job does
   task automatic kem_collect(inout kem_job_t job, input int unsigned status,
                              output kg_record_t rec, output kem_result_t result);
@@ -216,7 +240,9 @@
       if (index >= 0) break;
       if (cycle - job.doorbell > KemJobBudget) begin
         fail($sformatf("%s: no record within %0d cycles", kem_what(job), KemJobBudget));
-        return;
+        kem_stall_report(job);
+        // every later job would wait on the stuck one
+        kem_finish();
       end
       @(posedge clk);
     end

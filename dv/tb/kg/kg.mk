@@ -58,9 +58,10 @@ KEM_JOBS_reject := 8
 KEM_JOBS_once := 6
 KEM_JOBS_layout := 6
 
-# encapsulation and decapsulation have no sequencer program yet: both end with DESC, so every
-# KEM target fails at its first encapsulation. basic-hqc5w also fails at key generation with PARAM,
-# because omega_r 150 breaks the specification's coefficient RAM limit (3 omega_r + 64 <= 512).
+# every KEM target fails at its first encapsulation, which reads ek and then waits without end at
+# r2, e and r1 (the sampling unit has no SampleFixedWeightVect yet); decapsulation has no sequencer
+# program. basic-hqc5w also fails at key generation with PARAM, because omega_r 150 breaks the
+# specification's coefficient RAM limit (3 omega_r + 64 <= 512).
 TOP_TESTS_KNOWN_FAIL += $(addprefix test-kem-,$(KEM_CHECKED) $(KEM_PLAIN))
 
 .PHONY: test-kem $(addprefix test-kem-,$(KEM_CHECKED) $(KEM_PLAIN))
