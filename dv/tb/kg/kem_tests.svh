@@ -31,6 +31,7 @@
     longint unsigned cpl_addr;
     int unsigned record_mark;
     int unsigned bus_mark;
+    int unsigned wbeat_mark;
     longint unsigned doorbell;
     longint unsigned mem_doorbell;
   } kem_job_t;
@@ -89,6 +90,22 @@
   // trace from the doorbell to the record's write address, both cycles included
   bit kem_trace_on = 1'b0;
   kem_ram_trace_t kem_trace[$];
+
+  // write response of the last record, the first ID 0 response after its address because a
+  // record waits for the responses of all of its job's writes
+  bit kem_record_open = 1'b0;
+  longint unsigned kem_record_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && kem_record_open && m_axi_bvalid && m_axi_bready && m_axi_bid == 0) begin
+      kem_record_done = cycle;
+      kem_record_open = 1'b0;
+    end
+    if (rst_n && m_axi_awvalid && m_axi_awready && kg_is_cpl_slot(m_axi_awaddr)) begin
+      kem_record_open = 1'b1;
+      kem_record_done = 0;
+    end
+  end
 
   always @(posedge clk) begin
     if (kem_trace_on) begin
@@ -173,6 +190,7 @@
     job.cpl_addr = fw_cpl_base[job.ctx] + 16 * fw_cpl_head[job.ctx];
     job.record_mark = kg_records.size();
     job.bus_mark = u_mem.store.bursts.size();
+    job.wbeat_mark = u_mem.store.wbeats.size();
     job.doorbell = cycle;
     job.mem_doorbell = u_mem.cycle;
     post(job.ctx, job.desc, slot, 1'b1);
@@ -182,6 +200,30 @@
   function automatic string kem_what(input kem_job_t job);
     return $sformatf("%s %s %s on context %0d slot %0d", job.set,
                      job.opcode == OpEncaps ? "encaps" : "decaps", job.label, job.ctx, job.slot);
+  endfunction
+
+  // where a job stopped: its bursts by buffer, its entropy words and the unit enables
+  function automatic string kem_buffer_name(input kem_job_t job, input longint unsigned addr);
+    if (addr >= job.ek && addr < job.ek + span_of(job.ek_len)) return "ek";
+    if (job.dk0 != 0 && addr >= job.dk0 && addr < job.dk0 + span_of(job.dk_len)) return "dk0";
+    if (job.dk1 != 0 && addr >= job.dk1 && addr < job.dk1 + span_of(job.dk_len)) return "dk1";
+    if (addr >= job.ct && addr < job.ct + span_of(job.ct_len)) return "ct";
+    if (job.key0 != 0 && addr >= job.key0 && addr < job.key0 + KeyBytes) return "K0";
+    if (job.key1 != 0 && addr >= job.key1 && addr < job.key1 + KeyBytes) return "K1";
+    return "ring or parameters";
+  endfunction
+
+  function automatic void kem_stall_report(input kem_job_t job);
+    for (int unsigned i = job.bus_mark; i < u_mem.store.bursts.size(); i++) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      if (i < job.bus_mark + 24 || i + 8 >= u_mem.store.bursts.size())
+        $display("  +%0d %s %s 0x%08h id %0d %0d beats", b.cycle - job.mem_doorbell,
+                 b.write ? "write" : "read", kem_buffer_name(job, b.addr), b.addr, b.id, b.beats);
+    end
+    $display("  %0d bursts, %0d entropy words since the doorbell, unit enables %b, RAM chip select %b",
+             u_mem.store.bursts.size() - job.bus_mark, kg_entropy.size() - kg_entropy_mark,
+             dut.seq_all_unit_en, dut.ram_any_cs);
   endfunction
 
   // record found on the bus first, so that no register poll runs while the job does
@@ -198,18 +240,21 @@
       if (index >= 0) break;
       if (cycle - job.doorbell > KemJobBudget) begin
         fail($sformatf("%s: no record within %0d cycles", kem_what(job), KemJobBudget));
-        return;
+        kem_stall_report(job);
+        // every later job would wait on the stuck one
+        kem_finish();
       end
       @(posedge clk);
     end
     rec = kg_records[index];
+    while (kem_record_done == 0) @(posedge clk);
+    result.cycles = kem_record_done - job.doorbell;
     wait_cpl(job.ctx, cpl, 20000);
     expect_cpl(cpl, job.ctx, job.desc[0][63:32], status, job.opcode, job.slot, kem_what(job));
     kg_expect_zero_checked(job.cpl_addr);
-    result.cycles = rec.cycle - job.doorbell;
     result.record_cycles = cpl.cycles;
     result.entropy_words = rec.entropy_end - rec.entropy_start;
-    $display("%s: status %s, %0d cycles from the doorbell, %0d in the record, %0d entropy words",
+    $display("%s: status %s, %0d cycles from the doorbell to the record's write response, %0d in the record, %0d entropy words",
              kem_what(job), status_name(cpl.status), result.cycles, cpl.cycles,
              result.entropy_words);
     if (cpl.status == StOk && status == StOk) begin
@@ -355,6 +400,37 @@
           fail($sformatf("%s: K word %0d written unmasked (0x%016h, 0x%016h)", kem_what(job), w,
                          share0, share1));
       end
+    end
+
+    // K share 0 written before share 1, and both before the key port's first beat
+    begin
+      longint unsigned share0_last;
+      longint unsigned share1_first;
+      longint unsigned share1_last;
+      share0_last = 0;
+      share1_first = 0;
+      share1_last = 0;
+      for (int unsigned i = job.wbeat_mark; i < u_mem.store.wbeats.size(); i++) begin
+        dpk_tb_wbeat_t w;
+        w = u_mem.store.wbeats[i];
+        if (!key_mem) break;
+        if (w.addr >= job.key0 && w.addr < job.key0 + KeyBytes) share0_last = w.cycle;
+        if (w.addr >= job.key1 && w.addr < job.key1 + KeyBytes) begin
+          if (share1_first == 0) share1_first = w.cycle;
+          share1_last = w.cycle;
+        end
+      end
+      if (key_mem && (share0_last == 0 || share1_first == 0))
+        fail($sformatf("%s: K share buffers not both written", kem_what(job)));
+      if (key_mem && share1_first != 0 && share1_first < share0_last)
+        fail($sformatf("%s: K share 1 written from cycle %0d, share 0 until cycle %0d",
+                       kem_what(job), share1_first, share0_last));
+      // the memory model and the key sink count the same cycles, both from the end of reset
+      if (u_key.cycle != u_mem.cycle) fail("key sink and memory model count different cycles");
+      if (key_mem && key_port && u_key.cfg.beats.size() != 0
+          && (u_key.cfg.beats[0].cycle <= share1_last || u_key.cfg.beats[0].cycle <= share0_last))
+        fail($sformatf("%s: key port beat in cycle %0d, K buffer writes until cycle %0d",
+                       kem_what(job), u_key.cfg.beats[0].cycle, share1_last));
     end
 
     // the key port, share 0 then share 1 of the job's context
@@ -628,7 +704,7 @@
     end
 
     kem_expect_same_key("valid ciphertext", encaps, results[0]);
-    $display("decapsulation at n = 17669, four lanes, zero wait: %0d cycles from the doorbell to the record, limit %0d",
+    $display("decapsulation at n = 17669, four lanes, zero wait: %0d cycles from the doorbell to the record's write response, limit %0d",
              results[0].cycles, KemDecapsLimit);
     if (results[0].cycles > KemDecapsLimit)
       fail($sformatf("decapsulation took %0d cycles from the doorbell, the target is %0d",
@@ -722,6 +798,67 @@
     if (errors > 4) fail($sformatf("%s: %0d words read a wrong number of times", what, errors));
   endfunction
 
+  // first and last read burst since a mark that touches [lo, hi), -1 when none does
+  function automatic void kem_read_span(input int unsigned mark, input longint unsigned lo,
+                                        input longint unsigned hi, output int first,
+                                        output int last);
+    first = -1;
+    last = -1;
+    for (int unsigned i = mark; i < u_mem.store.bursts.size(); i++) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      if (b.write || b.addr >= hi || b.addr + 8 * b.beats <= lo) continue;
+      if (first < 0) first = i;
+      last = i;
+    end
+  endfunction
+
+  // every read of one range ends before the first read of the next
+  function automatic void kem_expect_read_order(input string what, input int unsigned mark,
+                                                input longint unsigned lo[$],
+                                                input longint unsigned hi[$],
+                                                input string names[$]);
+    int first[$];
+    int last[$];
+    foreach (lo[i]) begin
+      int f;
+      int l;
+      kem_read_span(mark, lo[i], hi[i], f, l);
+      if (f < 0) fail($sformatf("%s: %s never read", what, names[i]));
+      first.push_back(f);
+      last.push_back(l);
+    end
+    for (int i = 1; i < lo.size(); i++)
+      if (first[i] >= 0 && last[i-1] >= first[i])
+        fail($sformatf("%s: %s read in burst %0d, %s still in burst %0d", what, names[i],
+                       first[i] - mark, names[i-1], last[i-1] - mark));
+  endfunction
+
+  // the words of the two ek fields in the order of H; a word shared by both fields counts for
+  // both, which none of the layouts used here has
+  function automatic void kem_expect_ek_order(input string what, input int unsigned mark,
+                                              input dpk_tb_block_t p, input longint unsigned ek);
+    longint unsigned lo[$];
+    longint unsigned hi[$];
+    string names[$];
+    for (int position = 0; position < 2; position++) begin
+      int unsigned offset;
+      int unsigned length;
+      if (p[12][3*position+:3] == 0) begin
+        offset = p[13][15:0];
+        length = p[13][53:48];
+        names.push_back("seed_ek");
+      end else begin
+        offset = p[13][31:16];
+        length = kem_s_bytes(p);
+        names.push_back("s");
+      end
+      lo.push_back(ek + offset / 8 * 8);
+      hi.push_back(ek + span_of(offset + length));
+    end
+    kem_expect_read_order(what, mark, lo, hi, names);
+  endfunction
+
   // new words for a buffer, each written right after its last expected read
   function automatic void kem_hook(input longint unsigned addr, input int unsigned need[]);
     logic [63:0] words[];
@@ -783,6 +920,7 @@
         kem_collect(job, StOk, rec, encaps);
       end
       kem_expect_reads({sets[i], " encaps ek"}, job.bus_mark, keys.ek, ek_need);
+      kem_expect_ek_order({sets[i], " encaps"}, job.bus_mark, keys.param, keys.ek);
 
       // the original ek again, then every input rewritten behind the reads
       foreach (ek_words[w]) u_mem.store.write64(keys.ek + 8 * w, ek_words[w]);
@@ -802,6 +940,12 @@
       kem_expect_reads({sets[i], " decaps dk share 0"}, job.bus_mark, keys.dk0, dk_need);
       kem_expect_reads({sets[i], " decaps dk share 1"}, job.bus_mark, keys.dk1, dk_need);
       kem_expect_reads({sets[i], " decaps ciphertext"}, job.bus_mark, job.ct, ct_need);
+      kem_expect_ek_order({sets[i], " decaps"}, job.bus_mark, keys.param, keys.ek);
+      kem_expect_read_order({sets[i], " decaps"}, job.bus_mark,
+                            '{job.ct, keys.dk0, keys.dk1, keys.ek},
+                            '{job.ct + span_of(job.ct_len), keys.dk0 + span_of(job.dk_len),
+                              keys.dk1 + span_of(job.dk_len), keys.ek + span_of(job.ek_len)},
+                            '{"the ciphertext", "dk share 0", "dk share 1", "ek"});
       kem_expect_same_key(sets[i], encaps, decaps);
     end
   endtask
