@@ -111,11 +111,23 @@ module dpk_seq
   logic [HashFieldW-1:0] order_code;
   dpk_field_e order_field;
 
+  // positions come from the programs, which use 0 to 4 only
+  function automatic logic [HashFieldW-1:0] order_at(
+      input logic [HashFieldsMax-1:0][HashFieldW-1:0] order, input logic [2:0] position);
+    unique case (position)
+      3'd1: return order[1];
+      3'd2: return order[2];
+      3'd3: return order[3];
+      3'd4: return order[4];
+      default: return order[0];
+    endcase
+  endfunction
+
   always_comb begin
     unique case (step_rom.keccak_dom)
-      DomH: order_code = param_q.layout.hash_h.order[step_rom.field_position];
-      DomG: order_code = param_q.layout.hash_g.order[step_rom.field_position];
-      default: order_code = param_q.layout.hash_j.order[step_rom.field_position];
+      DomH: order_code = order_at(param_q.layout.hash_h.order, step_rom.field_position);
+      DomG: order_code = order_at(param_q.layout.hash_g.order, step_rom.field_position);
+      default: order_code = order_at(param_q.layout.hash_j.order, step_rom.field_position);
     endcase
   end
 
