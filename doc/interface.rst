@@ -1234,16 +1234,18 @@ therefore changes nothing. The bits at and above n of the last byte of s enter H
 cleared when s is written into the dense RAMs. A memory word that holds bytes of both fields is
 fetched once for each field.
 
-1. m (k bytes, secret) and the salt (salt_bytes bytes) are drawn from entropy.
+1. m (k bytes, secret) and the salt (salt_bytes bytes) are drawn from entropy, m first.
 2. ek is read and H(ek) is computed.
 3. (K, theta) = G(H(ek) || m || salt).
 4. (r2, e, r1) = SampleFixedWeightVect(theta).
-5. h = SampleVect(seed_ek).
-6. u = r1 + h * r2 is written to the u field of the ciphertext.
-7. v = Encode(m) + Truncate(s * r2 + e, l) is written to the v field.
+5. v = Encode(m) + Truncate(s * r2 + e, l) is written to the v field of the ciphertext.
+6. h = SampleVect(seed_ek), which replaces s in the dense RAMs.
+7. u = r1 + h * r2 is written to the u field.
 8. The salt is written to the salt field.
 9. K leaves as two shares, to the K buffers with KEY_MEM (share 0 buffer first) and then through the
    key port with KEY_PORT.
+
+The accumulator holds one product at a time, so v is written out before h * r2 is computed.
 
 Decapsulation
 ~~~~~~~~~~~~~
@@ -1254,23 +1256,97 @@ word for word into an internal ciphertext RAM, from which u, v and the salt are 
 in encapsulation. u enters the product u * y with its bits at and above n cleared, while the compare
 and J see all bits as read.
 
-1. H(ek) is computed while ek is read.
-2. y by SampleFixedWeightVect$ from XOF(seed_dk), as in key generation.
+1. The ciphertext and the dk shares are read.
+2. y by SampleFixedWeightVect$ from XOF(seed_dk), as in key generation, without x.
 3. m' = Decode(v + Truncate(u * y, l)).
-4. (K', theta') = G(H(ek) || m' || salt).
-5. (r2', e', r1') = SampleFixedWeightVect(theta').
-6. h = SampleVect(seed_ek).
-7. u' = r1' + h * r2' is compared with u over its ceil(n/8) bytes, so a set bit at or above n in u
+4. ek is read and H(ek) is computed, with s going into the dense RAMs in place of u.
+5. (K', theta') = G(H(ek) || m' || salt).
+6. (r2', e', r1') = SampleFixedWeightVect(theta').
+7. v' = Encode(m') + Truncate(s * r2' + e', l) is compared with v over its l/8 bytes.
+8. h = SampleVect(seed_ek).
+9. u' = r1' + h * r2' is compared with u over its ceil(n/8) bytes, so a set bit at or above n in u
    is a mismatch.
-8. v' = Encode(m') + Truncate(s * r2' + e', l) is compared with v over its l/8 bytes.
-9. K_bar = J(H(ek) || sigma || u || v || salt), with u, v and the salt taken from the ciphertext
-   RAM exactly as read.
-10. K is K' when both compares match and K_bar otherwise. It leaves as in encapsulation.
+10. K_bar = J(H(ek) || sigma || u || v || salt), with u, v and the salt taken from the ciphertext
+    RAM exactly as read.
+11. K is K' when both compares match and K_bar otherwise. It leaves as in encapsulation.
 
-The rejection key depends on the ciphertext, not on theta', and a tampered ciphertext gives a key
-unrelated to the valid one. A mismatch is not reported, and the status is OK either way. For the same
-ek, dk, entropy words and port timing, decapsulation takes the same number of cycles and the same RAM
-address sequence for a valid ciphertext and for any tampered one.
+Each compare folds its words into one masked AND accumulator as soon as the product is complete, so
+the accumulator is free for the next product. The result of the compares exists only as two shares
+and selects the key inside the masked select.
+
+K_bar departs from Algorithm 1 of "Sparse Secrets, Dense Problems: Efficiently Masking HQC in
+Hardware", which hashes theta' in place of the ciphertext. With theta', every tampered ciphertext
+that decodes to the same m' under the same salt gets the same rejection key, so an attacker who adds
+errors one at a time and watches when the key changes has a decoding oracle. Hashing the ciphertext
+makes the rejection key of every distinct ciphertext unrelated to the others and to the valid key.
+
+A mismatch is not reported, and the status is OK either way. For the same ek, dk, entropy words and
+port timing, decapsulation takes the same number of cycles and the same RAM address sequence for a
+valid ciphertext and for any tampered one.
+
+Internal storage
+~~~~~~~~~~~~~~~~
+
+The scratch holds every short value of a job in 8-byte slots, one scratch per share. A slot is reused
+only once its value has been read for the last time. Public values sit in share 0 with share 1 zero.
+
+.. list-table:: Scratch words
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Words
+     - Key generation
+     - Encapsulation
+     - Decapsulation
+   * - 0 to 3
+     - seed_KEM
+     - K
+     - seed_ek
+   * - 4 to 7
+     - sigma
+     - theta
+     - sigma
+   * - 8 to 11
+     - seed_dk, then seed_ek from byte seed_bytes
+     - unused
+     - seed_dk, then K'
+   * - 12 to 15
+     - seed_ek (continued)
+     - seed_ek
+     - theta', then K_bar
+   * - 16 to 19
+     - unused
+     - m
+     - m'
+   * - 20 to 21
+     - unused
+     - salt
+     - unused
+   * - 22 to 25
+     - unused
+     - H(ek)
+     - H(ek)
+   * - 26 to 29
+     - unused
+     - unused
+     - K
+
+.. list-table:: RAM contents
+   :header-rows: 1
+   :widths: 22 78
+
+   * - RAM
+     - Contents
+   * - Coefficient RAMs
+     - y at word 0 and x at word omega in key generation. y at word 0 for u * y in decapsulation.
+       r2, e and r1 at words 0, omega_r and 2 * omega_r in encapsulation and decapsulation.
+   * - Dense RAMs
+     - h in key generation. s, then h in encapsulation. u, then s, then h in decapsulation.
+   * - Accumulator RAMs
+     - One product at a time: s in key generation, v then u in encapsulation, v + u * y, then v',
+       then u' in decapsulation.
+   * - Ciphertext RAM
+     - The ciphertext buffer of a decapsulation, from word 0
 
 Byte layouts
 ------------
@@ -1491,8 +1567,11 @@ and ciphertext RAMs hold public data and are cleared only after reset and after 
 Known issues
 ------------
 
-* Encapsulation, decapsulation and the hiding mode are not built. A descriptor with opcode 2 or 3, or
-  with HIDING set, that passes the admission checks completes with DESC, without datapath activity and
-  without taking entropy. The key port stays idle.
+* The hiding mode is not built. A descriptor with HIDING set that passes the admission checks
+  completes with DESC, without datapath activity and without taking entropy.
+* A tampered ciphertext that changes theta' (for example a changed salt) changes the dense and
+  accumulator RAM addresses of the multiplier from s * r2' + e' on, because those addresses follow
+  share 0 of the supports of r2', e' and r1'. The cycle count stays the same. Ciphertexts that decode
+  to the same m' give the same address sequence.
 * For k <= 8 the message is drawn as W = 1 word, and its two shares come from adjacent entropy words.
   The HQC parameter sets use k of 16 or more.
