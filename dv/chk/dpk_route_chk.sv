@@ -1,23 +1,33 @@
 module dpk_route_chk
   import dpk_pkg::*;
 (
-    input logic      clk_i,
-    input logic      rst_ni,
-    input logic      to_absorb,
-    input logic      to_write,
-    input logic      to_dense,
-    input logic      to_scratch,
-    input logic      dense_wr_valid,
-    input logic      scratch_wr_valid,
-    input logic      write_share1,
-    input dpk_strm_t align_out_strm0,
-    input logic      align_out_ready,
-    input dpk_strm_t route_keccak_abs_strm0_o,
-    input logic      keccak_abs_ready_i,
-    input dpk_strm_t route_dma_wr_strm0_o,
-    input dpk_strm_t route_dma_wr_strm1_o,
-    input logic      dma_wr_ready0_i,
-    input logic      dma_wr_ready1_i
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            to_absorb,
+    input logic            to_write,
+    input logic            to_dense,
+    input logic            to_scratch,
+    input logic            dense_wr_valid,
+    input logic            scratch_wr_valid,
+    input logic            write_share1,
+    input dpk_strm_t       align_out_strm0,
+    input logic            align_out_ready,
+    input dpk_strm_t       route_keccak_abs_strm0_o,
+    input logic            keccak_abs_ready_i,
+    input dpk_strm_t       route_dma_wr_strm0_o,
+    input dpk_strm_t       route_dma_wr_strm1_o,
+    input logic            dma_wr_ready0_i,
+    input logic            dma_wr_ready1_i,
+    input logic            to_ct,
+    input logic            to_acc_xor,
+    input logic            to_cmp,
+    input logic            ct_wr_valid,
+    input logic            xor_write,
+    input dpk_strm_t       ct_cmp_strm_o,
+    input logic            cmp_ct_ready_i,
+    input dpk_ct_req_t     ct_req_o,
+    input dpk_acc_wr_req_t acc1_wr_o,
+    input logic            seq_route_zero_i
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -46,6 +56,32 @@ module dpk_route_chk
   no_absorb_unrouted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !to_absorb |->
       !route_keccak_abs_strm0_o.valid);
+
+  ct_with_aligner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) to_ct |-> ct_wr_valid == align_take);
+
+  xor_with_aligner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) to_acc_xor |-> xor_write == align_take);
+
+  cmp_with_aligner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) to_cmp |->
+      (ct_cmp_strm_o.valid && cmp_ct_ready_i) == align_take);
+
+  no_cmp_unrouted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !to_cmp |-> !ct_cmp_strm_o.valid);
+
+  // public words go into accumulator share 0 only
+  xor_share0_only_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) to_acc_xor |-> !acc1_wr_o.cs);
+
+  // the ciphertext ram is written by the ciphertext read and the sweep only
+  ct_write_source_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ct_req_o.cs && ct_req_o.we |-> seq_route_zero_i || ct_wr_valid);
+
+  ct_write_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ct_req_o.cs && ct_req_o.we && seq_route_zero_i |-> ct_req_o.wdata == '0);
 
   // a share-1 write leaves the share-0 write stream at zero and the other way round
   write_one_domain_a :
