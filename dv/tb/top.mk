@@ -30,8 +30,8 @@ TOP_TESTS += test-top-param-layout
 # dk written
 TOP_TESTS_KNOWN_FAIL += test-top-keygen-hiding
 
-# encapsulation runs up to r2, e and r1 and waits there, because the sampling unit has no
-# SampleFixedWeightVect yet; the key port needs the compare unit, which is not in the block yet
+# the ciphertext, the K buffers and the key beats match the model, but the record check compares
+# the descriptor index with the model's 0 while the encapsulation is the ring's second descriptor
 TOP_TESTS_KNOWN_FAIL += test-top-encaps
 
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
