@@ -264,16 +264,6 @@
     kg_jobs_checked++;
   endtask
 
-`ifdef DPK_MODEL
-  import "DPI-C" function int dpk_model_last_writes(
-    output longint unsigned write_addr[],
-    output longint unsigned write_data[],
-    output int unsigned     write_strb[],
-    output int unsigned     write_kind[],
-    output int unsigned     write_count
-  );
-`endif
-
   // every byte of the output buffers against the model, the key recombined from memory or from
   // the port
   task automatic kem_score(input kem_job_t job, input dpk_tb_cpl_t cpl, input kg_record_t rec,
