@@ -292,7 +292,7 @@ uint32_t dpk_model_check_param(const uint64_t param[16], const uint64_t desc[16]
     return ST_PARAM;
   if (p.omega < 1 || 2 * p.omega + 64 > 512)
     return ST_PARAM;
-  if (p.omega_r < 1 || 3 * p.omega_r + 64 > 512)
+  if (p.omega_r < 1 || 3 * p.omega_r > 512)
     return ST_PARAM;
   if (p.l < 1 || p.l > p.n || p.l != p.code.n1 * 128 * p.code.rm_dup)
     return ST_PARAM;
