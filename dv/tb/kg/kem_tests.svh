@@ -585,9 +585,11 @@
         kem_flip(u + n / 8, 7);
       end
       5: begin
-        // random bits over the Reed-Muller blocks of delta + 1 symbols, past the decoder's reach
-        radius_bytes = (int'(job.param[2][23:16]) + 1) * 16 * int'(job.param[2][31:24]);
-        for (int unsigned b = 0; b < radius_bytes; b++)
+        // random bits over the Reed-Muller blocks of the last delta + 4 symbols, message symbols
+        // among them so that m' changes as well; a random block still decodes to its own symbol
+        // one time in 256, so the margin of three keeps the pattern past the decoder's reach
+        radius_bytes = (int'(job.param[2][23:16]) + 4) * 16 * int'(job.param[2][31:24]);
+        for (int unsigned b = l / 8 - radius_bytes; b < l / 8; b++)
           u_mem.store.bytes[v+b] = u_mem.store.read8(v + b) ^ 8'($urandom_range(255, 1));
       end
       default: ;
@@ -724,9 +726,25 @@
                        what, results[c].cycles, results[c].record_cycles, results[0].cycles,
                        results[0].record_cycles));
       first = kem_trace_diff(traces[0], traces[c], port);
-      if (first >= 0)
+      if (first >= 0) begin
+        int unsigned differ[KemRamPorts];
+        string counts;
         fail($sformatf("%s: RAM requests differ from the valid run %0d cycles after the doorbell, first at %s (%0d and %0d cycles traced)",
                        what, first, kem_ram_port(port), traces[0].size(), traces[c].size()));
+        if (first < traces[0].size() && first < traces[c].size())
+          $display("  cycle %0d at %s: valid cs %b we %b address %0d, %s cs %b we %b address %0d",
+                   first, kem_ram_port(port), traces[0][first][port][17],
+                   traces[0][first][port][16], traces[0][first][port][15:0], what,
+                   traces[c][first][port][17], traces[c][first][port][16],
+                   traces[c][first][port][15:0]);
+        foreach (differ[p]) differ[p] = 0;
+        for (int i = 0; i < traces[0].size() && i < traces[c].size(); i++)
+          for (int p = 0; p < KemRamPorts; p++) if (traces[0][i][p] !== traces[c][i][p]) differ[p]++;
+        counts = "";
+        for (int p = 0; p < KemRamPorts; p++)
+          if (differ[p] != 0) counts = {counts, $sformatf(" %s %0d", kem_ram_port(p), differ[p])};
+        $display("  cycles that differ by port:%s", counts);
+      end
       if (bursts[c].size() != bursts[0].size())
         fail($sformatf("%s: %0d AXI requests, valid run %0d", what, bursts[c].size(),
                        bursts[0].size()));
@@ -850,11 +868,40 @@
   endfunction
 
   // new words for a buffer, each written right after its last expected read
+  longint unsigned kem_hook_addr[$];
+  int unsigned kem_hook_need[$][];
+  logic [63:0] kem_hook_words[$][];
+
   function automatic void kem_hook(input longint unsigned addr, input int unsigned need[]);
     logic [63:0] words[];
     words = new[need.size()];
     foreach (words[w]) words[w] = kem_random_word();
     u_mem.hook_add(addr, need, words);
+    kem_hook_addr.push_back(addr);
+    kem_hook_need.push_back(need);
+    kem_hook_words.push_back(words);
+  endfunction
+
+  // every word that the job reads holds its new value afterwards, so the rewrites took place
+  function automatic void kem_expect_rewritten(input string what);
+    foreach (kem_hook_addr[h]) begin
+      int unsigned missing;
+      int unsigned rewritten;
+      missing = 0;
+      rewritten = 0;
+      foreach (kem_hook_need[h][w]) begin
+        if (kem_hook_need[h][w] == 0) continue;
+        if (u_mem.store.read64(kem_hook_addr[h] + 8 * w) !== kem_hook_words[h][w]) missing++;
+        else rewritten++;
+      end
+      if (missing != 0 || rewritten == 0)
+        fail($sformatf("%s: buffer at 0x%08h has %0d words rewritten, %0d not", what,
+                       kem_hook_addr[h], rewritten, missing));
+    end
+    kem_hook_addr.delete();
+    kem_hook_need.delete();
+    kem_hook_words.delete();
+    u_mem.hooks.delete();
   endfunction
 
   // reads expected of each input buffer at a parameter block's layout
@@ -901,7 +948,6 @@
       ek_words = new[ek_need.size()];
       foreach (ek_words[w]) ek_words[w] = u_mem.store.read64(keys.ek + 8 * w);
 
-      u_mem.hooks.delete();
       kem_hook(keys.ek, ek_need);
       job = kem_make(keys, OpEncaps, i, 1'b1, 1'b1, "valid");
       kem_post(job);
@@ -909,12 +955,12 @@
         kg_record_t rec;
         kem_collect(job, StOk, rec, encaps);
       end
+      kem_expect_rewritten({sets[i], " encaps"});
       kem_expect_reads({sets[i], " encaps ek"}, job.bus_mark, keys.ek, ek_need);
       kem_expect_ek_order({sets[i], " encaps"}, job.bus_mark, keys.param, keys.ek);
 
       // the original ek again, then every input rewritten behind the reads
       foreach (ek_words[w]) u_mem.store.write64(keys.ek + 8 * w, ek_words[w]);
-      u_mem.hooks.delete();
       kem_hook(keys.ek, ek_need);
       kem_hook(keys.dk0, dk_need);
       kem_hook(keys.dk1, dk_need);
@@ -925,7 +971,7 @@
         kg_record_t rec;
         kem_collect(job, StOk, rec, decaps);
       end
-      u_mem.hooks.delete();
+      kem_expect_rewritten({sets[i], " decaps"});
       kem_expect_reads({sets[i], " decaps ek"}, job.bus_mark, keys.ek, ek_need);
       kem_expect_reads({sets[i], " decaps dk share 0"}, job.bus_mark, keys.dk0, dk_need);
       kem_expect_reads({sets[i], " decaps dk share 1"}, job.bus_mark, keys.dk1, dk_need);
