@@ -58,16 +58,22 @@ KEM_JOBS_reject := 8
 KEM_JOBS_once := 6
 KEM_JOBS_layout := 6
 
-# every KEM target fails at its first encapsulation, which reads ek and then waits without end at
-# r2, e and r1 (the sampling unit has no SampleFixedWeightVect yet); decapsulation has no sequencer
-# program. basic-hqc5w also fails at key generation with PARAM, because omega_r 150 breaks the
-# specification's coefficient RAM limit (3 omega_r + 64 <= 512).
-TOP_TESTS_KNOWN_FAIL += $(addprefix test-kem-,$(KEM_CHECKED) $(KEM_PLAIN))
+KEM_PASSING := basic basic-hqc5 basic-hqc5w once layout cycles
+
+# decapsulations of a valid ciphertext and of one whose salt, or whose message symbols, are
+# changed take the same cycle count and AXI requests, but from the re-encryption on the dense RAMs
+# are read at other addresses: the read addresses follow the masked support indices, which change
+# with theta' under the same mask words, while the specification asks for the same RAM address
+# sequence for any tampered ciphertext
+KEM_FAILING := reject
+
+TOP_TESTS += $(addprefix test-kem-,$(KEM_PASSING))
+TOP_TESTS_KNOWN_FAIL += $(addprefix test-kem-,$(KEM_FAILING))
 
 .PHONY: test-kem $(addprefix test-kem-,$(KEM_CHECKED) $(KEM_PLAIN))
 
 # the long runs are basic-hqc5 and basic-hqc5w, outside this group
-test-kem: $(addprefix test-kem-,basic reject once layout cycles)
+test-kem: $(addprefix test-kem-,basic once layout cycles)
 
 $(addprefix test-kem-,$(KEM_PLAIN)): test-kem-%:
 	$(SIM) $(KG_BUILD)/kem-$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kem_$(subst -,_,$*)
