@@ -986,17 +986,18 @@
     end
   endtask
 
-  // encapsulation and decapsulation at the default and the stress layout, on an ek whose bits
-  // at and above n in the last byte of s are set: H(ek) takes them as read and the products
-  // without them
+  // encapsulation and decapsulation at the default, the stress and a random layout, on an ek
+  // whose bits at and above n in the last byte of s are set: H(ek) takes them as read and the
+  // products without them
   task automatic test_kem_layout();
-    string sets[2] = '{"kg_param_hqc1", "kg_param_hqc1_stress"};
+    string sets[3] = '{"kg_param_hqc1", "kg_param_hqc1_stress", "kg_param_hqc1w_random"};
     kg_job_t keys;
     kem_job_t job;
     kem_result_t encaps;
     kem_result_t decaps;
     kg_load_all();
     kg_add_layout("kg_param_hqc1", "kg_param_hqc1_stress");
+    kg_add_layout("kg_param_hqc1w", "kg_param_hqc1w_random", $urandom_range(32, 1));
     cycle_budget = 100000 + $size(sets) * (KgJobBudget + 2 * KemJobBudget);
     kg_jobs_expected = 3 * $size(sets);
     kg_check_gaps = 1'b1;
