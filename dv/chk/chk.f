@@ -16,6 +16,7 @@ dv/chk/dpk_prng_chk.sv
 dv/chk/dpk_rm_chk.sv
 dv/chk/dpk_rm_b2a_chk.sv
 dv/chk/dpk_rm_cmp_chk.sv
+dv/chk/dpk_cmp_chk.sv
 dv/chk/dpk_rm_fht_chk.sv
 dv/chk/dpk_rs_chk.sv
 dv/chk/dpk_samp_chk.sv

@@ -314,8 +314,23 @@ module dpk_route
   assign cmp_from_scratch = seq_route_cfg_i.scratch_to_cmp && (align_src != SrcScratch);
   assign scratch_cmp_strm0_o = cmp_from_scratch ? scratch_rd_strm0 : '0;
   assign scratch_cmp_strm1_o = cmp_from_scratch ? scratch_rd_strm1 : '0;
-  assign acc_cmp_strm0_o = seq_route_cfg_i.acc_to_cmp ? acc_rd_strm0 : '0;
-  assign acc_cmp_strm1_o = seq_route_cfg_i.acc_to_cmp ? acc_rd_strm1 : '0;
+  // the computed words carry the received field's strobes, which end with its last byte
+  logic [StrbW-1:0] cmp_last_strb;
+  assign cmp_last_strb = (seq_route_cfg_i.align_bytes[2:0] == '0) ? '1
+      : ~({StrbW{1'b1}} << seq_route_cfg_i.align_bytes[2:0]);
+
+  always_comb begin
+    acc_cmp_strm0_o = '0;
+    acc_cmp_strm1_o = '0;
+    if (seq_route_cfg_i.acc_to_cmp) begin
+      acc_cmp_strm0_o = acc_rd_strm0;
+      acc_cmp_strm1_o = acc_rd_strm1;
+      if (acc_rd_strm0.last) begin
+        acc_cmp_strm0_o.strb = acc_rd_strm0.strb & cmp_last_strb;
+        acc_cmp_strm1_o.strb = acc_rd_strm1.strb & cmp_last_strb;
+      end
+    end
+  end
 
   dpk_route_align u_align (
       .clk_i       (clk_i),
