@@ -15,7 +15,8 @@ module dpk_seq_chk
   input dpk_dma_cmd_t  seq_dma_cmd_o,
   input dpk_desc_t     desc_q,
   input dpk_param_t    param_q,
-  input dpk_seq_pkg::dpk_step_t step
+  input dpk_seq_pkg::dpk_step_t step,
+  input dpk_cmp_cmd_t  seq_cmp_cmd_o
 );
 
   // clear and sweep states of the sequencer
@@ -97,6 +98,29 @@ module dpk_seq_chk
     seq_dma_cmd_valid_o |-> (seq_dma_cmd_o.addr >= buffer_base) &&
         (longint'(seq_dma_cmd_o.addr) - longint'(buffer_base) + longint'(seq_dma_cmd_o.bytes)
          <= buffer_bytes));
+
+  // memory traffic of each operation: encapsulation reads only ek and writes the ciphertext and
+  // K, decapsulation writes only K and reads the ciphertext as one whole-buffer command
+  a_encaps_reads_ek: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o && (desc_q.opcode == OpEncaps) && !seq_dma_cmd_o.write
+        |-> step.dma_buf == dpk_seq_pkg::BufEk);
+  a_encaps_writes: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o && (desc_q.opcode == OpEncaps) && seq_dma_cmd_o.write
+        |-> step.dma_buf inside {dpk_seq_pkg::BufCt, dpk_seq_pkg::BufKey0, dpk_seq_pkg::BufKey1});
+  a_decaps_writes_key: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o && (desc_q.opcode == OpDecaps) && seq_dma_cmd_o.write
+        |-> step.dma_buf inside {dpk_seq_pkg::BufKey0, dpk_seq_pkg::BufKey1});
+  a_decaps_ct_whole: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o && (desc_q.opcode == OpDecaps) && (step.dma_buf == dpk_seq_pkg::BufCt)
+        |-> !seq_dma_cmd_o.write && (seq_dma_cmd_o.addr == desc_q.ct_addr)
+            && (longint'(seq_dma_cmd_o.bytes) == extent(param_q.layout.ct_bytes)));
+
+  // key shares go out only when the descriptor asks for them
+  a_key_mem_asked: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o && (step.dma_buf inside {dpk_seq_pkg::BufKey0, dpk_seq_pkg::BufKey1})
+        |-> desc_q.key_mem);
+  a_key_port_asked: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_start_o[UnitCmp] && (seq_cmp_cmd_o.mode == CmpKeyOut) |-> desc_q.key_port);
 
 endmodule
 
