@@ -999,7 +999,7 @@
     kg_add_layout("kg_param_hqc1", "kg_param_hqc1_stress");
     kg_add_layout("kg_param_hqc1w", "kg_param_hqc1w_random", $urandom_range(32, 1));
     cycle_budget = 100000 + $size(sets) * (KgJobBudget + 2 * KemJobBudget);
-    kg_jobs_expected = 3 * $size(sets);
+    kg_jobs_expected = 4 * $size(sets);
     kg_check_gaps = 1'b1;
     u_mem.cfg.backpressure(80);
     foreach (sets[i]) begin
@@ -1016,6 +1016,16 @@
       kem_run(keys, OpEncaps, 0, 1'b1, 1'b0, "padded_s", job, encaps);
       kem_run(keys, OpDecaps, 0, 1'b1, 1'b0, "valid_padded_s", job, decaps);
       kem_expect_same_key(sets[i], encaps, decaps);
+
+      // a rejected ciphertext, for J at this layout
+      job = kem_make(keys, OpDecaps, 0, 1'b1, 1'b0, "tamper_salt");
+      kem_tamper(job, 3);
+      kem_post(job);
+      begin
+        kg_record_t rec;
+        kem_collect(job, StOk, rec, decaps);
+      end
+      if (decaps.key === encaps.key) fail({sets[i], ": a changed salt returned K"});
     end
   endtask
 

@@ -56,7 +56,7 @@ KEM_JOBS_basic-hqc5 := 3
 KEM_JOBS_basic-hqc5w := 3
 KEM_JOBS_reject := 8
 KEM_JOBS_once := 6
-KEM_JOBS_layout := 9
+KEM_JOBS_layout := 12
 
 KEM_PASSING := basic basic-hqc5 basic-hqc5w once layout cycles
 
