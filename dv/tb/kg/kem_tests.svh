@@ -5,6 +5,7 @@
   localparam int unsigned KemJobBudget = 1000000;
   localparam int unsigned KemDecapsLimit = 75000;
   localparam int unsigned KemReseedWords = 24;
+  localparam int unsigned KemDecapsWords = 4096;
 
   typedef struct {
     int unsigned ctx;
@@ -641,10 +642,26 @@
     end
   endfunction
 
-  // decapsulation of a valid and of tampered ciphertexts on one dk with the same entropy words
-  // and port timing: the model's key each time, the rejection keys all different, and the same
-  // cycle count, RAM requests and AXI requests; with full clear only the valid ciphertext runs,
-  // for the cycle target
+  // reset in the idle time between jobs, the scripted entropy source taking over while the block
+  // is in reset, then the same context opened again at ring slot 0
+  task automatic kem_restart(input int unsigned ctx, input logic [63:0] words[$]);
+    @(negedge clk);
+    #2;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    kg_script_on = 1'b1;
+    kg_script = words;
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    reg_poll(RegStatus, 32'h8, 32'h0, 100000, "zeroization after reset");
+    u_mem.cfg.zero_wait();
+    kg_open(ctx);
+  endtask
+
+  // decapsulation of a valid and of tampered ciphertexts on one dk, each after a reset with the
+  // same entropy words and port timing, at the reset value of RESEED_LIMIT: the model's key each
+  // time, the rejection keys all different, and the same cycle count, RAM requests and AXI
+  // requests; with full clear only the valid ciphertext runs, for the cycle target
   task automatic test_kem_reject(input bit full);
     kg_job_t keys;
     kem_job_t job;
@@ -652,34 +669,28 @@
     kem_result_t results[KemTamperCases];
     kem_ram_trace_t traces[KemTamperCases][$];
     kem_burst_t bursts[KemTamperCases][$];
-    logic [63:0] decaps_words[KemReseedWords];
+    logic [63:0] decaps_words[$];
     logic [7:0] valid_ct[];
     int unsigned cases;
     int unsigned ctx;
     cases = full ? KemTamperCases : 1;
     kg_load_all();
-    cycle_budget = 100000 + KgJobBudget + (1 + cases) * KemJobBudget;
+    cycle_budget = 100000 + KgJobBudget + (1 + cases) * (KemJobBudget + 100000);
     kg_jobs_expected = 2 + cases;
     u_mem.cfg.zero_wait();
     u_key.cfg.ready_pct = 100;
-    reg_write(RegReseedLimit, 32'd0);
     ctx = 10;
     kg_open(ctx);
 
-    for (int i = 0; i < 40; i++) kg_script.push_back(kem_random_word());
     kem_keygen(ctx, "kg_param_hqc1", keys);
-    for (int i = 0; i < 30; i++) kg_script.push_back(kem_random_word());
     kem_run(keys, OpEncaps, 2, 1'b1, 1'b1, "valid", job, encaps);
-    if (encaps.entropy_words != 30)
-      fail($sformatf("encapsulation took %0d entropy words, expected 30", encaps.entropy_words));
     valid_ct = new[span_of(job.ct_len)];
     foreach (valid_ct[a]) valid_ct[a] = u_mem.store.read8(job.ct + a);
-    foreach (decaps_words[i]) decaps_words[i] = kem_random_word();
+    for (int i = 0; i < KemDecapsWords; i++) decaps_words.push_back(kem_random_word());
 
     for (int unsigned c = 0; c < cases; c++) begin
       kg_record_t rec;
-      if (kg_script.size() != 0) fail("scripted entropy left over from the last job");
-      foreach (decaps_words[i]) kg_script.push_back(decaps_words[i]);
+      kem_restart(ctx, decaps_words);
       foreach (valid_ct[a]) u_mem.store.bytes[job.ct+a] = valid_ct[a];
       job = kem_make(keys, OpDecaps, 2, 1'b1, 1'b1, kem_tamper_name(c));
       kem_tamper(job, c);
@@ -690,10 +701,16 @@
       kem_trace_on = 1'b0;
       traces[c] = kem_trace;
       kem_bursts(job, bursts[c]);
-      if (results[c].entropy_words != KemReseedWords)
-        fail($sformatf("%s: %0d entropy words, expected %0d", kem_what(job),
-                       results[c].entropy_words, KemReseedWords));
+      if (results[c].entropy_words >= KemDecapsWords)
+        fail($sformatf("%s: the %0d scripted entropy words ran out", kem_what(job),
+                       KemDecapsWords));
+      if (results[c].entropy_words != results[0].entropy_words)
+        fail($sformatf("%s: %0d entropy words, valid run %0d", kem_what(job),
+                       results[c].entropy_words, results[0].entropy_words));
     end
+    if (results[0].entropy_words < 2 * KemReseedWords)
+      fail($sformatf("%0d entropy words, so no reseed fell inside the decapsulation",
+                     results[0].entropy_words));
 
     kem_expect_same_key("valid ciphertext", encaps, results[0]);
     $display("decapsulation at n = 17669, four lanes, zero wait: %0d cycles from the doorbell to the record's write response, limit %0d",

@@ -77,7 +77,7 @@ module tb_dpk_kg;
     u_entropy.cfg.seed = {$urandom, $urandom};
     // the scripted source takes over in reset, because a switch while the model offers a word
     // would withdraw that word without a handshake
-    if (test_name inside {"kg_masks", "kem_reject", "kem_cycles"}) kg_script_on = 1'b1;
+    if (test_name == "kg_masks") kg_script_on = 1'b1;
     repeat (6) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
