@@ -403,11 +403,12 @@ module dpk_seq
     endcase
   end
 
-  // seed and salt lengths come from the layout
   // packed vector lengths
   logic [ByteLenW-1:0] n_bytes, l_bytes;
   assign n_bytes = ByteLenW'((17'(param_q.n) + 17'd7) >> 3);
   assign l_bytes = ByteLenW'(param_q.l >> 3);
+
+  // seed and salt lengths come from the layout
 
   function automatic logic [ByteLenW-1:0] len_bytes(
       input dpk_len_e len, input logic [WordCountW-1:0] m, input logic [WordCountW-1:0] l_words,
