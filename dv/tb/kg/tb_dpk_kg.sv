@@ -69,6 +69,7 @@ module tb_dpk_kg;
   `include "kg_zero.svh"
   `include "kg_scoreboard.svh"
   `include "kg_tests.svh"
+  `include "kem_tests.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -95,10 +96,18 @@ module tb_dpk_kg;
       "kg_alarm": test_kg_alarm();
       "kg_reset": test_kg_reset();
       "kg_masks": test_kg_masks();
+      "kem_basic": test_kem_basic(0);
+      "kem_basic_hqc5": test_kem_basic(1);
+      "kem_basic_hqc5w": test_kem_basic(2);
+      "kem_reject": test_kem_reject(1'b1);
+      "kem_cycles": test_kem_reject(1'b0);
+      "kem_once": test_kem_once();
+      "kem_layout": test_kem_layout();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 
-    kg_finish();
+    if (test_name.substr(0, 3) == "kem_") kem_finish();
+    else kg_finish();
   end
 
 endmodule
