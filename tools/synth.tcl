@@ -25,7 +25,7 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [concat $cell_libs $
 set_keep_registers
 
 # units stay apart for their own figures
-set_keep_hierarchy {dpk_host dpk_seq dpk_route dpk_dma dpk_prng dpk_keccak dpk_mul dpk_conv dpk_samp dpk_rm dpk_rs}
+set_keep_hierarchy {dpk_host dpk_seq dpk_route dpk_dma dpk_prng dpk_keccak dpk_mul dpk_conv dpk_samp dpk_rm dpk_rs dpk_cmp}
 
 # file lists name their files from the repository root
 proc list_files {path} {
