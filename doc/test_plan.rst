@@ -103,7 +103,7 @@ Admission and errors
    * - ``top_param_err``
      - Each PARAM rule broken alone gives PARAM, with each limit passed and failed at its boundary.
        Hiding with m = 15 fails and with m = 16 passes (R5).
-     - each rule, n = 64 and 65535, 2 * omega + 64 = 512, 3 * omega_r + 64 = 512, delta = 32, k = 32
+     - each rule, n = 64 and 65535, 2 * omega + 64 = 512, 3 * omega_r = 510 and 513, delta = 32, k = 32
    * - ``top_window``
      - The parameter block and each used buffer, one byte outside the window at each end, give
        WINDOW. Unused address words outside the window pass. K buffers are checked only with KEY_MEM.

@@ -195,8 +195,8 @@
     c.name = "omega_r 0";
     cases.push_back(c);
     c.p = param_hqc1;
-    c.p.omega_r = 150;
-    c.name = "omega_r 150";
+    c.p.omega_r = 171;
+    c.name = "omega_r 171";
     cases.push_back(c);
 
     // truncation and code sizes
