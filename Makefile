@@ -61,3 +61,6 @@ mutants: venv
 
 clean:
 	rm -rf $(BUILD)
+
+# every list is complete only once all includes are read
+test-known-fail: $(TOP_TESTS_KNOWN_FAIL)

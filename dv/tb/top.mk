@@ -30,13 +30,10 @@ TOP_TESTS += test-top-param-layout
 # dk written
 TOP_TESTS_KNOWN_FAIL += test-top-keygen-hiding
 
-# the ciphertext, the K buffers and the key beats match the model, but the record check compares
-# the descriptor index with the model's 0 while the encapsulation is the ring's second descriptor
-TOP_TESTS_KNOWN_FAIL += test-top-encaps
+TOP_TESTS += test-top-encaps
 
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
 
-test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
 
 $(filter-out test-top-keygen test-top-keygen-model test-top-encaps,$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
 	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_$(subst -,_,$*)

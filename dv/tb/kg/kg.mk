@@ -3,13 +3,11 @@ KG_SEED := 1
 KG_MODEL := dv/model/dpk_model_code.c dv/model/dpk_model_dpi.c dv/model/dpk_model_job.c \
 	dv/model/dpk_model_keccak.c dv/model/dpk_model_ring.c dv/model/dpk_model_samp.c
 KG_SOURCES := -f $(RTL_LIST) -f dv/tb/kg/kg.f $(KG_MODEL) +define+DPK_MODEL
-KG_CHECKED := basic basic-hqc5 layout
+KG_CHECKED := basic basic-hqc5 basic-hqc5w layout
 KG_PLAIN := back-to-back backpressure reseed bus-err bus-drain abort alarm reset masks
 KG_PASSING := $(KG_CHECKED) $(KG_PLAIN)
 
-# the requirements' hqc5 weights raised by one give omega_r 150, which the specification's
-# coefficient RAM limit (3 omega_r + 64 <= 512) rejects with PARAM
-KG_FAILING := basic-hqc5w
+KG_FAILING :=
 
 TOP_TESTS += $(addprefix test-kg-,$(KG_PASSING))
 TOP_TESTS_KNOWN_FAIL += $(addprefix test-kg-,$(KG_FAILING))

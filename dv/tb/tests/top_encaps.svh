@@ -68,6 +68,6 @@
 
 `ifdef DPK_MODEL
     check_against_model(ctx, desc_block(d), param_block(param_hqc1), entropy_mark, cpl, d.addr[1],
-                        span_of(ek_bytes(param_hqc1.n)) / 8);
+                        span_of(ek_bytes(param_hqc1.n)) / 8, slot);
 `endif
   endtask
