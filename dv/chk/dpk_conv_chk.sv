@@ -24,20 +24,40 @@ module dpk_conv_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam int unsigned Pass2Offset = 2 * SubModNW + 1;
-
-  // requests by age in unstalled cycles
+  // requests by age in unstalled cycles, and the conversions started from them. A request taken
+  // an odd number of cycles after one in flight waits one cycle, so that no adder serves two
+  // conversions at once.
   logic submodn_adv;
   logic [SubModNLatency:1] request_age_q;
+  logic [SubModNLatency:1] start_age_q;
+  logic held_q;
+  logic odd_in_flight;
+  logic start_now;
 
   assign submodn_adv = seq_conv_en_i && !mul_conv_stall_i;
 
+  always_comb begin
+    odd_in_flight = 1'b0;
+    for (int k = 1; k <= SubModNLatency - 2; k += 2) odd_in_flight |= start_age_q[k];
+  end
+
+  assign start_now = held_q || (mul_conv_submodn_i.valid && !odd_in_flight);
+
   // a clear empties the pipeline, so it empties the record of requests too
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) request_age_q <= '0;
-    else if (seq_conv_en_i && seq_conv_clear_i) request_age_q <= '0;
-    else if (submodn_adv)
+    if (!rst_ni) begin
+      request_age_q <= '0;
+      start_age_q <= '0;
+      held_q <= 1'b0;
+    end else if (seq_conv_en_i && seq_conv_clear_i) begin
+      request_age_q <= '0;
+      start_age_q <= '0;
+      held_q <= 1'b0;
+    end else if (submodn_adv) begin
       request_age_q <= {request_age_q[SubModNLatency-1:1], mul_conv_submodn_i.valid};
+      start_age_q <= {start_age_q[SubModNLatency-1:1], start_now};
+      held_q <= mul_conv_submodn_i.valid && odd_in_flight;
+    end
   end
 
   // at most one request every second cycle
@@ -45,15 +65,16 @@ module dpk_conv_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       submodn_adv && mul_conv_submodn_i.valid |-> !request_age_q[1]);
 
-  // the second pass of a request in flight would meet the first pass of this one
-  submodn_pass_clash_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      submodn_adv && mul_conv_submodn_i.valid |-> !request_age_q[Pass2Offset]);
-
-  // results come exactly the stated latency after their requests
+  // results come exactly the stated latency after their conversions start
   submodn_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      submodn_adv && !seq_conv_clear_i |=> conv_mul_submodn_o.valid == request_age_q[SubModNLatency]);
+      submodn_adv && !seq_conv_clear_i |=> conv_mul_submodn_o.valid == start_age_q[SubModNLatency]);
+
+  // a request waits at most one cycle
+  submodn_wait_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      submodn_adv && !seq_conv_clear_i && mul_conv_submodn_i.valid |=>
+      (start_age_q[1] || held_q));
 
   // both share domains move in step
   b2a_in_step_a :

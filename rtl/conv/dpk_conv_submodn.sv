@@ -26,25 +26,74 @@ module dpk_conv_submodn #(
   // the pipeline only moves while a conversion is in flight
   logic busy, step_en;
   logic result_valid_q, sa0_valid_q;
+  logic hold_valid_q;
 
-  assign busy = req_valid_i || (valid_age_q != '0) || result_valid_q || sa0_valid_q;
+  assign busy = req_valid_i || hold_valid_q || (valid_age_q != '0) || result_valid_q || sa0_valid_q;
   assign step_en = en_i && busy;
 
+  // admission. Each adder is used at age 2i by the first pass and at age Pass2Start + 2i by the
+  // second, so a request taken at an odd distance from one in flight could meet its second pass.
+  // Such a request waits one cycle in the hold register, which keeps every pair in flight an even
+  // number of cycles apart.
+  logic [Latency-2:1] odd_ages;
+  logic clash;
+  logic take_new, take_held, hold_load;
+  logic [Width-1:0] hold_share0_q, hold_share1_q, hold_sa1_q;
+  logic hold_en;
+
+  for (genvar k = 1; k <= Latency - 2; k++) begin : g_odd
+    assign odd_ages[k] = (k % 2 == 1) && valid_age_q[k];
+  end
+
+  assign clash     = (odd_ages != '0);
+  assign take_held = hold_valid_q;
+  assign hold_load = req_valid_i && (clash || hold_valid_q);
+  assign take_new  = req_valid_i && !hold_load;
+  assign hold_en   = step_en || clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q  <= 1'b0;
+      hold_share0_q <= '0;
+      hold_share1_q <= '0;
+      hold_sa1_q    <= '0;
+    end else if (hold_en) begin
+      hold_valid_q  <= !clear_i && hold_load;
+      hold_share0_q <= (clear_i || !hold_load) ? '0 : req_share0_i;
+      hold_share1_q <= (clear_i || !hold_load) ? '0 : req_share1_i;
+      hold_sa1_q    <= (clear_i || !hold_load) ? '0 : req_sa1_i;
+    end
+  end
+
   logic [Latency-1:0] valid_age;
+  logic start;
+
+  assign start = take_new || take_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_age_q <= '0;
     else if (step_en || clear_i) valid_age_q <= clear_i ? '0 : valid_age[Latency-2:0];
   end
 
-  assign valid_age = {valid_age_q, req_valid_i};
+  assign valid_age = {valid_age_q, start};
 
   // gated request
   logic [Width-1:0] in_share0, in_share1, in_sub;
 
-  assign in_share0 = req_valid_i ? req_share0_i : '0;
-  assign in_share1 = req_valid_i ? req_share1_i : '0;
-  assign in_sub    = req_valid_i ? ~req_sa1_i : '0;
+  always_comb begin
+    in_share0 = '0;
+    in_share1 = '0;
+    in_sub    = '0;
+    if (take_held) begin
+      in_share0 = hold_share0_q;
+      in_share1 = hold_share1_q;
+      in_sub    = ~hold_sa1_q;
+    end else if (take_new) begin
+      in_share0 = req_share0_i;
+      in_share1 = req_share1_i;
+      in_sub    = ~req_sa1_i;
+    end
+  end
 
   // borrow of the subtraction, delayed to each bit of the second pass
   logic borrow0, borrow1;

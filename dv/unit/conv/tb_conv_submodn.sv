@@ -100,6 +100,7 @@ module tb_conv_submodn;
   initial begin
     build_debruijn();
     if (!$value$plusargs("n=%d", modulus)) $fatal(1, "FAIL submodn: no +n given");
+    if ($test$plusargs("spacing")) modulus = 0;
     for (int unsigned s = 0; s < modulus; s++)
     for (int unsigned share0 = 0; share0 < Values; share0++)
     for (int unsigned sa1 = 0; sa1 < modulus; sa1++) begin
@@ -202,12 +203,173 @@ module tb_conv_submodn;
     end
   end
 
+  // full-width instance for request spacing, with 33 unstalled cycles as the case of interest
+  localparam int unsigned WideW = 16;
+  localparam int unsigned Pass2Gap = 2 * WideW + 1;
+
+  logic wide_mode;
+  logic wide_en;
+  logic wide_req_valid;
+  logic [WideW-1:0] wide_share0, wide_share1, wide_sa1, wide_n;
+  logic [WideW:0] wide_rand;
+  logic wide_rsp_valid;
+  logic [WideW-1:0] wide_rsp_sa0;
+
+  // the whole unit, so that its bound checker sees the requests
+  dpk_pkg::dpk_param_t wide_param;
+  dpk_pkg::dpk_submodn_req_t wide_req;
+  dpk_pkg::dpk_submodn_rsp_t wide_rsp;
+  dpk_conv_pkg::dpk_conv_b2a_out_t wide_b2a0, wide_b2a1;
+  dpk_conv_pkg::dpk_conv_red_out_t wide_red0, wide_red1;
+  logic unused_wide;
+
+  always_comb begin
+    wide_param   = '0;
+    wide_param.n = wide_n;
+  end
+
+  assign wide_req = '{valid: wide_req_valid, share0: wide_share0, share1: wide_share1, sa1: wide_sa1};
+
+  dpk_conv dut_wide (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .seq_conv_en_i          (1'b1),
+      .seq_conv_clear_i       (1'b0),
+      .seq_all_param_i        (wide_param),
+      .mul_conv_submodn_i     (wide_req),
+      .mul_conv_submodn_rand_i(wide_rand),
+      .mul_conv_stall_i       (!wide_en),
+      .conv_mul_submodn_o     (wide_rsp),
+      .samp_conv_adv_i        (1'b0),
+      .samp_conv_rand_i       ('0),
+      .samp_conv_b2a0_i       ('0),
+      .samp_conv_b2a1_i       ('0),
+      .conv_samp_b2a0_o       (wide_b2a0),
+      .conv_samp_b2a1_o       (wide_b2a1),
+      .samp_conv_red0_i       ('0),
+      .samp_conv_red1_i       ('0),
+      .conv_samp_red0_o       (wide_red0),
+      .conv_samp_red1_o       (wide_red1)
+  );
+
+  assign wide_rsp_valid = wide_rsp.valid;
+  assign wide_rsp_sa0 = wide_rsp.sa0;
+  assign unused_wide = ^{wide_b2a0, wide_b2a1, wide_red0, wide_red1};
+
+  int unsigned wide_expect[$];
+  int unsigned wide_sent, wide_got, wide_pass2_gaps, wide_errors;
+  int unsigned wide_gap_count[int unsigned];
+  logic wide_rsp_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wide_got <= 0;
+      wide_errors <= 0;
+      wide_rsp_valid_q <= 1'b0;
+    end else if (wide_en) begin
+      wide_rsp_valid_q <= wide_rsp_valid;
+      if (wide_rsp_valid && wide_rsp_valid_q) begin
+        wide_errors <= wide_errors + 1;
+        $error("wide: back-to-back unmasked results");
+      end
+      if (wide_rsp_valid) begin
+        if (wide_expect.size() == 0) begin
+          wide_errors <= wide_errors + 1;
+          $error("wide: result with no request");
+        end else begin
+          int unsigned expect_value;
+          expect_value = wide_expect.pop_front();
+          if (32'(wide_rsp_sa0) != expect_value) begin
+            wide_errors <= wide_errors + 1;
+            if (wide_errors < 10)
+              $error("wide conversion %0d: got %0d expected %0d", wide_got, wide_rsp_sa0,
+                     expect_value);
+          end
+        end
+        wide_got <= wide_got + 1;
+      end
+    end
+  end
+
+  // requests at a drawn number of unstalled cycles apart, stalls in between
+  task automatic wide_request(input int unsigned gap);
+    int unsigned s, sa1, share0;
+    int unsigned unstalled;
+    unstalled = 0;
+    while (unstalled < gap) begin
+      @(negedge clk);
+      wide_req_valid = 1'b0;
+      wide_share0 = '0;
+      wide_share1 = '0;
+      wide_sa1 = '0;
+      wide_en = ($urandom() % 5) != 0;
+      wide_rand = (WideW + 1)'({$urandom(), $urandom()});
+      if (wide_en) unstalled++;
+    end
+    s = $urandom() % 32'(wide_n);
+    sa1 = $urandom() % 32'(wide_n);
+    share0 = $urandom() % (1 << WideW);
+    wide_req_valid = 1'b1;
+    wide_share0 = WideW'(share0);
+    wide_share1 = WideW'(share0 ^ s);
+    wide_sa1 = WideW'(sa1);
+    wide_expect.push_back((s + 32'(wide_n) - sa1) % 32'(wide_n));
+    wide_sent++;
+    if (gap == Pass2Gap) wide_pass2_gaps++;
+    if (wide_gap_count.exists(gap)) wide_gap_count[gap]++;
+    else wide_gap_count[gap] = 1;
+  endtask
+
+  task automatic run_wide(input int unsigned count);
+    int unsigned gap;
+    wide_sent = 0;
+    wide_pass2_gaps = 0;
+    for (int unsigned k = 0; k < count; k++) begin
+      unique case ($urandom() % 4)
+        0: gap = Pass2Gap;
+        1: gap = 2 + $urandom() % 80;
+        2: gap = 2 + 2 * ($urandom() % 40);
+        default: gap = Pass2Gap + 2 * ($urandom() % 3) - 2;
+      endcase
+      if (k == 0) gap = 2;
+      wide_request(gap);
+    end
+    wide_request(2);
+    @(negedge clk);
+    wide_req_valid = 1'b0;
+    wide_share0 = '0;
+    wide_share1 = '0;
+    wide_sa1 = '0;
+    wide_en = 1'b1;
+    repeat (4 * (4 * WideW + 2)) @(negedge clk);
+  endtask
+
   initial begin
     phase_run = 1'b0;
+    wide_mode = $test$plusargs("spacing");
+    wide_en = 1'b0;
+    wide_req_valid = 1'b0;
+    wide_share0 = '0;
+    wide_share1 = '0;
+    wide_sa1 = '0;
+    wide_rand = '0;
+    if (!$value$plusargs("n=%d", wide_n)) wide_n = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
     @(posedge clk);
+    if (wide_mode) begin
+      run_wide(4000);
+      if (wide_got != wide_sent || wide_expect.size() != 0)
+        $fatal(1, "FAIL submodn spacing: %0d requests, %0d results", wide_sent, wide_got);
+      if (wide_pass2_gaps < 100)
+        $fatal(1, "FAIL submodn spacing: only %0d requests %0d cycles apart", wide_pass2_gaps,
+               Pass2Gap);
+      if (wide_errors != 0) $fatal(1, "FAIL submodn spacing: %0d errors", wide_errors);
+      $display("PASS submodn spacing: n %0d, %0d conversions, %0d of them %0d cycles apart, %0d gaps",
+               wide_n, wide_got, wide_pass2_gaps, Pass2Gap, wide_gap_count.num());
+      $finish;
+    end
     #0.5 phase_run = 1'b1;
     wait (checked == total_conv);
     repeat (4) @(posedge clk);

@@ -8,10 +8,13 @@ UNIT_TESTS += test-conv
 
 test-conv: test-conv-submodn test-conv-paths
 
-# every input sharing, every s_A^(1) and every randomness value of a 4-bit instance, at odd and even n
+# every input sharing, every s_A^(1) and every randomness value of a 4-bit instance, at odd and even n,
+# then the full width with requests 33 unstalled cycles apart and at random spacings
 test-conv-submodn:
 	$(SIM) $(CONV_OUT) tb_conv_submodn 1 $(CONV_SRC) dv/unit/conv/tb_conv_submodn.sv +n=5
 	$(SIM) $(CONV_OUT) tb_conv_submodn 2 $(CONV_SRC) dv/unit/conv/tb_conv_submodn.sv +n=6
+	$(SIM) $(CONV_OUT) tb_conv_submodn 3 $(CONV_SRC) dv/unit/conv/tb_conv_submodn.sv +spacing +n=17669
+	$(SIM) $(CONV_OUT) tb_conv_submodn 4 $(CONV_SRC) dv/unit/conv/tb_conv_submodn.sv +spacing +n=57637
 
 # full-width conversions and the sampler's reduction with random sharings and stalls
 test-conv-paths:
