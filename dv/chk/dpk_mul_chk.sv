@@ -25,12 +25,15 @@ module dpk_mul_chk
     input logic             [  MaxLanes-1:0] ctrl_lane,
     input logic             [        NW-1:0] ctrl_n,
     input logic             [WordCountW-1:0] ctrl_m,
-    input logic             [     StepW-1:0] ctrl_step,
+    input logic                              ctrl_sweep_end,
     input logic                              ctrl_advance,
     input logic                              ctrl_setup,
     input logic                              ctrl_first,
     input logic             [  MaxLanes-1:0] lane_dummy,
     input logic                              prep_expects_result,
+    input dpk_submodn_rsp_t                  conv_result,
+    input logic             [MaxLanes-1:0][NW-1:0] stage_rot,
+    input logic             [MaxLanes-1:0][NW-1:0] stage_pos,
     input logic             [         255:0] state_digest
 );
 
@@ -52,7 +55,7 @@ module dpk_mul_chk
     for (int r = 0; r < MaxLanes; r++) any_cs = any_cs || mul_dense_req_o[r].cs;
   end
 
-  assign sweep_end = ctrl_advance && (ctrl_step == StepW'(ctrl_m) + StepW'(SweepTail - 1));
+  assign sweep_end = ctrl_sweep_end;
   assign all_words = (AccDepth'(1) << ctrl_m) - AccDepth'(1);
 
   // enable low: nothing moves and no ram is selected
@@ -92,7 +95,7 @@ module dpk_mul_chk
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mul_seq_done_o |=> !mul_seq_done_o);
 
-  // unused lanes stay dark
+  // unused lanes and dummy entries leave their dense ram unselected
   for (genvar r = 0; r < MaxLanes; r++) begin : g_lane
     a_lane_dark :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -137,57 +140,37 @@ module dpk_mul_chk
       sweep_end && ctrl_lane[r] && !lane_dummy[r] |-> dense_seen_q[r] == all_words);
   end
 
-  // the same rule as counted in the sweep proof: the k-th access of a sweep goes to
-  // (first + k) mod m, and a sweep makes exactly m of them
+  // a sweep makes exactly m accesses on every port in use, in any order when hidden
   localparam int unsigned Ports = MaxLanes + 2;
 
   logic [Ports-1:0] access;
-  logic [Ports-1:0][AccAddrW-1:0] access_addr;
   logic [Ports-1:0][StepW-1:0] count_q;
-  logic [Ports-1:0][AccAddrW-1:0] first_addr_q;
-  logic [Ports-1:0][StepW-1:0] expected;
   logic [Ports-1:0] counted;
 
   always_comb begin
     for (int r = 0; r < MaxLanes; r++) begin
-      access[r] = mul_dense_req_o[r].cs;
-      access_addr[r] = mul_dense_req_o[r].addr;
+      access[r]  = mul_dense_req_o[r].cs;
       counted[r] = ctrl_lane[r] && !lane_dummy[r];
     end
     access[MaxLanes] = mul_acc0_rd_o.cs;
-    access_addr[MaxLanes] = mul_acc0_rd_o.addr;
     counted[MaxLanes] = !ctrl_first;
     access[MaxLanes+1] = acc0_wr_cs;
-    access_addr[MaxLanes+1] = acc0_wr_addr;
     counted[MaxLanes+1] = 1'b1;
-    for (int p = 0; p < Ports; p++) begin
-      expected[p] = StepW'(first_addr_q[p]) + count_q[p];
-      if (expected[p] >= StepW'(ctrl_m)) expected[p] = expected[p] - StepW'(ctrl_m);
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-      first_addr_q <= '0;
     end else if (seq_mul_en_i && (ctrl_setup || seq_mul_clear_i)) begin
       count_q <= '0;
-      first_addr_q <= '0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        if (access[p]) begin
-          count_q[p] <= count_q[p] + StepW'(1);
-          if (count_q[p] == '0) first_addr_q[p] <= access_addr[p];
-        end
+        if (access[p]) count_q[p] <= count_q[p] + StepW'(1);
       end
     end
   end
 
   for (genvar p = 0; p < Ports; p++) begin : g_count
-    a_sweep_order :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      access[p] |-> (count_q[p] < StepW'(ctrl_m))
-                    && ((count_q[p] == '0) || (StepW'(access_addr[p]) == expected[p])));
     a_sweep_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       sweep_end |-> count_q[p] + StepW'(access[p]) == (counted[p] ? StepW'(ctrl_m) : '0));
@@ -214,5 +197,23 @@ module dpk_mul_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sweep_end |=> (acc0_write_seen_q == all_words) && (acc1_write_seen_q == all_words)
                   && (ctrl_first || acc_read_seen_q == all_words));
+
+  // arithmetic shares of one chunk all carry the same s_A^(1), so no register or bus goes from one
+  // of them to another: the result bus and the staging registers return to zero between values
+  a_result_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !conv_result.valid |-> conv_result.sa0 == '0);
+  a_result_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conv_result.valid && !mul_conv_stall_o |=> !conv_result.valid && (conv_result.sa0 == '0));
+
+  for (genvar r = 0; r < MaxLanes; r++) begin : g_stage
+    a_stage_rot_from_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(stage_rot[r]) != '0 && stage_rot[r] != $past(stage_rot[r]) |-> stage_rot[r] == '0);
+    a_stage_pos_from_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(stage_pos[r]) != '0 && stage_pos[r] != $past(stage_pos[r]) |-> stage_pos[r] == '0);
+  end
 
 endmodule

@@ -11,6 +11,8 @@ module dpk_mul_rand_chk
     input logic                   ctrl_advance,
     input logic                   sampler_take,
     input logic                   conv_window,
+    input logic                   hiding_take,
+    input logic                   select_take,
     input logic [RandMulAuxW-1:0] mul_conv_submodn_rand_o,
     input logic                   mask_take
 );
@@ -24,7 +26,8 @@ module dpk_mul_rand_chk
   int unsigned peak;
 
   assign mask_bits = mask_take ? RandMulMaskW : 0;
-  assign aux_bits  = (sampler_take ? CandW : 0) + (conv_window ? RandMulAuxW : 0);
+  assign aux_bits  = (sampler_take ? CandW : 0) + (conv_window ? RandMulAuxW : 0)
+                   + (hiding_take ? StepW + JitterW : 0) + (select_take ? RandMulAuxW : 0);
 
   // bits taken per cycle
   a_bits_per_cycle :
@@ -36,7 +39,11 @@ module dpk_mul_rand_chk
 
   // auxiliary bits go to one consumer at a time
   a_aux_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sampler_take && conv_window));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({sampler_take, conv_window, hiding_take, select_take}));
+  a_hiding_drawn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hiding_take || select_take) && !seq_mul_clear_i |-> mul_prng_draw_o && seq_mul_en_i);
   a_aux_gated :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !conv_window |-> mul_conv_submodn_rand_o == '0);

@@ -8,7 +8,8 @@ module dpk_p5_chk
     input logic             seq_mul_clear_i,
     input logic             ctrl_branch_lane_i,
     input logic             ctrl_branch_advance_i,
-    input logic [StepW-1:0] ctrl_branch_step_i,
+    input logic             ctrl_branch_insert_i,
+    input logic [ PosW-1:0] ctrl_branch_insert_pos_i,
     input logic [   NW-1:0] entry_pos,
     input logic             entry_insert,
     input logic             entry_dummy,
@@ -17,7 +18,8 @@ module dpk_p5_chk
     input logic [WordW-1:0] mask_branch_word_i,
     input logic [WordW-1:0] insert_q,
     input logic [WordW-1:0] extract_word,
-    input logic [WordW-1:0] out_q
+    input logic [WordW-1:0] out_q,
+    input logic             lane_enable
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -43,6 +45,11 @@ module dpk_p5_chk
       extract_word ^ insert_q
   ));
 
+  // an unused lane has no register enabled but by a clear
+  a_lane_no_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !ctrl_branch_lane_i && !seq_mul_clear_i |-> !lane_enable);
+
   // one bit at most, at the word and bit of pos, never for a dummy entry
   a_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(onehot));
@@ -50,6 +57,6 @@ module dpk_p5_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     onehot != '0 |-> entry_insert && !entry_dummy
                      && (onehot == (WordW'(1) << entry_pos[BitW-1:0]))
-                     && (ctrl_branch_step_i == StepW'(entry_pos[NW-1:BitW]) + StepW'(ReadInsStep)));
+                     && ctrl_branch_insert_i && (ctrl_branch_insert_pos_i == entry_pos[NW-1:BitW]));
 
 endmodule

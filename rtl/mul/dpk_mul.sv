@@ -46,6 +46,11 @@ module dpk_mul
   logic ctrl_load;
   logic ctrl_setup;
   logic ctrl_first;
+  logic [1:0][PosW-1:0] ctrl_seg_start;
+  logic [1:0][PosW-1:0] ctrl_wr_start;
+  dpk_mul_rd_ctl_t ctrl_rd;
+  dpk_mul_wr_ctl_t ctrl_wr;
+  logic ctrl_sweep_end;
   logic ctrl_prep_restart;
   logic ctrl_prep_start;
 
@@ -61,12 +66,16 @@ module dpk_mul
   logic [MaxLanes-1:0][WordW-1:0] branch_wr_word;
   logic [WordW-1:0] branch_wr_sum;
 
-  // only n and the lane count are taken from the job parameters
+  // only n, the lane count and the hiding flag are taken from the job parameters
   logic unused_param;
-  assign unused_param   = ^seq_all_param_i;
+  assign unused_param = ^seq_all_param_i;
+
+  // the step count and the sweep end are seen only by the checkers
+  logic unused_ctrl;
+  assign unused_ctrl = ^{ctrl_step, ctrl_sweep_end};
 
   assign prng_mask_word = prng_mul_rand_i[RandMaskLsb+:RandMulMaskW];
-  assign prng_aux_word  = prng_mul_rand_i[RandAuxLsb+:RandMulAuxW];
+  assign prng_aux_word = prng_mul_rand_i[RandAuxLsb+:RandMulAuxW];
 
   dpk_mul_ctrl u_ctrl (
       .clk_i               (clk_i),
@@ -77,7 +86,9 @@ module dpk_mul
       .seq_mul_cmd_i       (seq_mul_cmd_i),
       .ctrl_n_i            (seq_all_param_i.n),
       .ctrl_lanes_log2_i   (seq_all_param_i.lanes_log2),
+      .ctrl_hiding_i       (seq_all_param_i.hiding),
       .prng_mul_valid_i    (prng_mul_valid_i),
+      .prng_aux_word_i     (prng_aux_word),
       .prep_ctrl_ready_i   (prep_ctrl_ready),
       .prep_ctrl_aux_busy_i(prep_ctrl_aux_busy),
       .ctrl_prep_cmd_o     (ctrl_prep_cmd),
@@ -94,6 +105,11 @@ module dpk_mul
       .ctrl_load_o         (ctrl_load),
       .ctrl_setup_o        (ctrl_setup),
       .ctrl_first_o        (ctrl_first),
+      .ctrl_seg_start_o    (ctrl_seg_start),
+      .ctrl_wr_start_o     (ctrl_wr_start),
+      .ctrl_rd_o           (ctrl_rd),
+      .ctrl_wr_o           (ctrl_wr),
+      .ctrl_sweep_end_o    (ctrl_sweep_end),
       .ctrl_prep_restart_o (ctrl_prep_restart),
       .ctrl_prep_start_o   (ctrl_prep_start),
       .mul_seq_done_o      (mul_seq_done_o),
@@ -145,23 +161,23 @@ module dpk_mul
   // read branches, one per lane
   for (genvar r = 0; r < MaxLanes; r++) begin : g_lane
     dpk_mul_branch u_branch (
-        .clk_i                (clk_i),
-        .rst_ni               (rst_ni),
-        .seq_mul_en_i         (seq_mul_en_i),
-        .seq_mul_clear_i      (seq_mul_clear_i),
-        .ctrl_branch_lane_i   (ctrl_lane[r]),
-        .ctrl_branch_load_i   (ctrl_load),
-        .ctrl_branch_setup_i  (ctrl_setup),
-        .ctrl_branch_advance_i(ctrl_advance),
-        .ctrl_branch_step_i   (ctrl_step),
-        .ctrl_branch_n_i      (ctrl_n),
-        .ctrl_branch_m_i      (ctrl_m),
-        .ctrl_branch_gap_i    (ctrl_gap),
-        .prep_branch_entry_i  (prep_branch_entry[r]),
-        .mask_branch_word_i   (mask_branch_word[r]),
-        .mul_dense_req_o      (mul_dense_req_o[r]),
-        .dense_mul_rdata_i    (dense_mul_rdata_i[r]),
-        .branch_wr_word_o     (branch_wr_word[r])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .seq_mul_en_i       (seq_mul_en_i),
+        .seq_mul_clear_i    (seq_mul_clear_i),
+        .ctrl_branch_lane_i (ctrl_lane[r]),
+        .ctrl_branch_load_i (ctrl_load),
+        .ctrl_branch_setup_i(ctrl_setup),
+        .ctrl_branch_rd_i   (ctrl_rd),
+        .ctrl_branch_start_i(ctrl_seg_start),
+        .ctrl_branch_n_i    (ctrl_n),
+        .ctrl_branch_m_i    (ctrl_m),
+        .ctrl_branch_gap_i  (ctrl_gap),
+        .prep_branch_entry_i(prep_branch_entry[r]),
+        .mask_branch_word_i (mask_branch_word[r]),
+        .mul_dense_req_o    (mul_dense_req_o[r]),
+        .dense_mul_rdata_i  (dense_mul_rdata_i[r]),
+        .branch_wr_word_o   (branch_wr_word[r])
     );
   end
 
@@ -175,41 +191,41 @@ module dpk_mul
   end
 
   dpk_mul_wr u_wr0 (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .seq_mul_en_i     (seq_mul_en_i),
-      .seq_mul_clear_i  (seq_mul_clear_i),
-      .ctrl_wr_load_i   (ctrl_load),
-      .ctrl_wr_setup_i  (ctrl_setup),
-      .ctrl_wr_advance_i(ctrl_advance),
-      .ctrl_wr_step_i   (ctrl_step),
-      .ctrl_wr_first_i  (ctrl_first),
-      .ctrl_wr_m_i      (ctrl_m),
-      .ctrl_wr_gap_i    (ctrl_gap),
-      .prep_wr_rot_i    (prep_wr_rot),
-      .branch_wr_word_i (branch_wr_sum),
-      .mul_acc_rd_o     (mul_acc0_rd_o),
-      .mul_acc_wr_o     (mul_acc0_wr_o),
-      .acc_mul_rdata_i  (acc0_mul_rdata_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .seq_mul_en_i    (seq_mul_en_i),
+      .seq_mul_clear_i (seq_mul_clear_i),
+      .ctrl_wr_load_i  (ctrl_load),
+      .ctrl_wr_setup_i (ctrl_setup),
+      .ctrl_wr_i       (ctrl_wr),
+      .ctrl_wr_start_i (ctrl_wr_start),
+      .ctrl_wr_first_i (ctrl_first),
+      .ctrl_wr_m_i     (ctrl_m),
+      .ctrl_wr_gap_i   (ctrl_gap),
+      .prep_wr_rot_i   (prep_wr_rot),
+      .branch_wr_word_i(branch_wr_sum),
+      .mul_acc_rd_o    (mul_acc0_rd_o),
+      .mul_acc_wr_o    (mul_acc0_wr_o),
+      .acc_mul_rdata_i (acc0_mul_rdata_i)
   );
 
   dpk_mul_wr u_wr1 (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .seq_mul_en_i     (seq_mul_en_i),
-      .seq_mul_clear_i  (seq_mul_clear_i),
-      .ctrl_wr_load_i   (ctrl_load),
-      .ctrl_wr_setup_i  (ctrl_setup),
-      .ctrl_wr_advance_i(ctrl_advance),
-      .ctrl_wr_step_i   (ctrl_step),
-      .ctrl_wr_first_i  (ctrl_first),
-      .ctrl_wr_m_i      (ctrl_m),
-      .ctrl_wr_gap_i    (ctrl_gap),
-      .prep_wr_rot_i    (prep_wr_rot),
-      .branch_wr_word_i (mask_wr_word),
-      .mul_acc_rd_o     (mul_acc1_rd_o),
-      .mul_acc_wr_o     (mul_acc1_wr_o),
-      .acc_mul_rdata_i  (acc1_mul_rdata_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .seq_mul_en_i    (seq_mul_en_i),
+      .seq_mul_clear_i (seq_mul_clear_i),
+      .ctrl_wr_load_i  (ctrl_load),
+      .ctrl_wr_setup_i (ctrl_setup),
+      .ctrl_wr_i       (ctrl_wr),
+      .ctrl_wr_start_i (ctrl_wr_start),
+      .ctrl_wr_first_i (ctrl_first),
+      .ctrl_wr_m_i     (ctrl_m),
+      .ctrl_wr_gap_i   (ctrl_gap),
+      .prep_wr_rot_i   (prep_wr_rot),
+      .branch_wr_word_i(mask_wr_word),
+      .mul_acc_rd_o    (mul_acc1_rd_o),
+      .mul_acc_wr_o    (mul_acc1_wr_o),
+      .acc_mul_rdata_i (acc1_mul_rdata_i)
   );
 
 endmodule

@@ -2,37 +2,44 @@ module dpk_mul_ctrl
   import dpk_pkg::*;
   import dpk_mul_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          seq_mul_en_i,
-    input  logic                          seq_mul_clear_i,
-    input  logic                          seq_mul_start_i,
-    input  dpk_mul_cmd_t                  seq_mul_cmd_i,
-    input  logic         [        NW-1:0] ctrl_n_i,
-    input  logic         [     LaneW-1:0] ctrl_lanes_log2_i,
-    input  logic                          prng_mul_valid_i,
-    input  logic                          prep_ctrl_ready_i,
-    input  logic                          prep_ctrl_aux_busy_i,
-    output dpk_mul_cmd_t                  ctrl_prep_cmd_o,
-    output logic         [       LaneW:0] ctrl_prep_lanes_o,
-    output logic         [  MaxLanes-1:0] ctrl_lane_o,
-    output logic         [        NW-1:0] ctrl_n_o,
-    output logic         [WordCountW-1:0] ctrl_m_o,
-    output logic         [      BitW-1:0] ctrl_gap_o,
-    output logic         [        NW-1:0] ctrl_cand_mask_o,
-    output logic                          ctrl_go_o,
-    output logic                          ctrl_advance_o,
-    output logic                          ctrl_mask_shift_o,
-    output logic         [     StepW-1:0] ctrl_step_o,
-    output logic                          ctrl_load_o,
-    output logic                          ctrl_setup_o,
-    output logic                          ctrl_first_o,
-    output logic                          ctrl_prep_restart_o,
-    output logic                          ctrl_prep_start_o,
-    output logic                          mul_seq_done_o,
-    output logic                          mul_prng_draw_o,
-    output logic                          mul_prng_boundary_o,
-    output logic                          mul_conv_stall_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        seq_mul_en_i,
+    input  logic                                        seq_mul_clear_i,
+    input  logic                                        seq_mul_start_i,
+    input  dpk_mul_cmd_t                                seq_mul_cmd_i,
+    input  logic            [         NW-1:0]           ctrl_n_i,
+    input  logic            [      LaneW-1:0]           ctrl_lanes_log2_i,
+    input  logic                                        ctrl_hiding_i,
+    input  logic                                        prng_mul_valid_i,
+    input  logic            [RandMulAuxW-1:0]           prng_aux_word_i,
+    input  logic                                        prep_ctrl_ready_i,
+    input  logic                                        prep_ctrl_aux_busy_i,
+    output dpk_mul_cmd_t                                ctrl_prep_cmd_o,
+    output logic            [        LaneW:0]           ctrl_prep_lanes_o,
+    output logic            [   MaxLanes-1:0]           ctrl_lane_o,
+    output logic            [         NW-1:0]           ctrl_n_o,
+    output logic            [ WordCountW-1:0]           ctrl_m_o,
+    output logic            [       BitW-1:0]           ctrl_gap_o,
+    output logic            [         NW-1:0]           ctrl_cand_mask_o,
+    output logic                                        ctrl_go_o,
+    output logic                                        ctrl_advance_o,
+    output logic                                        ctrl_mask_shift_o,
+    output logic            [      StepW-1:0]           ctrl_step_o,
+    output logic                                        ctrl_load_o,
+    output logic                                        ctrl_setup_o,
+    output logic                                        ctrl_first_o,
+    output logic            [            1:0][PosW-1:0] ctrl_seg_start_o,
+    output logic            [            1:0][PosW-1:0] ctrl_wr_start_o,
+    output dpk_mul_rd_ctl_t                             ctrl_rd_o,
+    output dpk_mul_wr_ctl_t                             ctrl_wr_o,
+    output logic                                        ctrl_sweep_end_o,
+    output logic                                        ctrl_prep_restart_o,
+    output logic                                        ctrl_prep_start_o,
+    output logic                                        mul_seq_done_o,
+    output logic                                        mul_prng_draw_o,
+    output logic                                        mul_prng_boundary_o,
+    output logic                                        mul_conv_stall_o
 );
 
   typedef enum logic [2:0] {
@@ -52,7 +59,9 @@ module dpk_mul_ctrl
   logic [WordCountW-1:0] m_q;
   logic [BitW-1:0] gap_q;
   logic [NW-1:0] cand_mask_q;
+  logic [StepW-1:0] pos_mask_q;
   logic [LaneW-1:0] lanes_log2_q;
+  logic hide_q;
   logic [8:0] chunks_q;
   logic [8:0] chunk_q;
   logic first_q;
@@ -73,18 +82,19 @@ module dpk_mul_ctrl
   logic last_chunk;
 
   logic [NW-1:0] n_in;
+  logic [WordCountW-1:0] m_in;
   logic [NW-1:0] smear;
+  logic [StepW-1:0] pos_smear;
   logic [LaneW-1:0] lanes_log2_in;
   logic [8:0] chunks_in;
 
   assign start = seq_mul_start_i && (state_q == CtrlIdle);
   assign go = seq_mul_en_i && prng_mul_valid_i && (state_q != CtrlIdle);
-  assign advance = go && (state_q == CtrlSweep);
-  assign sweep_end = advance && (step_q == StepW'(m_q) + StepW'(SweepTail - 1));
   assign last_chunk = (chunk_q + 9'd1 == chunks_q);
 
   // job constants
   assign n_in = ctrl_n_i;
+  assign m_in = words_of_bits(n_in);
   assign lanes_log2_in = (ctrl_lanes_log2_i > LaneW'(2)) ? LaneW'(2) : ctrl_lanes_log2_i;
   assign chunks_in = (9'(seq_mul_cmd_i.weight) + (9'd1 << lanes_log2_in) - 9'd1) >> lanes_log2_in;
 
@@ -92,6 +102,10 @@ module dpk_mul_ctrl
     smear = n_in - NW'(1);
     for (int s = 1; s < NW; s = s * 2) begin
       smear = smear | (smear >> s);
+    end
+    pos_smear = StepW'(m_in) - StepW'(1);
+    for (int s = 1; s < StepW; s = s * 2) begin
+      pos_smear = pos_smear | (pos_smear >> s);
     end
   end
 
@@ -104,7 +118,9 @@ module dpk_mul_ctrl
       m_q <= '0;
       gap_q <= '0;
       cand_mask_q <= '0;
+      pos_mask_q <= '0;
       lanes_log2_q <= '0;
+      hide_q <= 1'b0;
       chunks_q <= '0;
     end else if (job_en) begin
       if (seq_mul_clear_i) begin
@@ -113,30 +129,112 @@ module dpk_mul_ctrl
         m_q <= '0;
         gap_q <= '0;
         cand_mask_q <= '0;
+        pos_mask_q <= '0;
         lanes_log2_q <= '0;
+        hide_q <= 1'b0;
         chunks_q <= '0;
       end else begin
         cmd_q <= seq_mul_cmd_i;
         n_q <= n_in;
-        m_q <= words_of_bits(n_in);
+        m_q <= m_in;
         gap_q <= BitW'(-n_in);
         cand_mask_q <= smear;
+        pos_mask_q <= pos_smear;
         lanes_log2_q <= lanes_log2_in;
+        hide_q <= ctrl_hiding_i && (m_in >= WordCountW'(HidingMinM));
         chunks_q <= chunks_in;
       end
     end
   end
+
+  // hiding start and jitter of the next chunk, by rejection from the auxiliary bits
+  logic tj_wanted;
+  logic tj_take;
+  logic tj_ok;
+  logic tj_en;
+  logic tj_valid_q;
+  logic [StepW-1:0] t1_cand;
+  logic [JitterW-1:0] jitter_cand;
+  logic [PosW-1:0] t1_q;
+  logic [StepW-1:0] len_a_q;
+  logic aux_free;
+
+  assign aux_free = !prep_ctrl_aux_busy_i;
+  assign tj_wanted = (state_q == CtrlWait) || (((state_q == CtrlLoad) || (state_q == CtrlSetup)
+                   || (state_q == CtrlSweep) || (state_q == CtrlBound)) && !last_chunk);
+  assign t1_cand = prng_aux_word_i[StepW-1:0] & pos_mask_q;
+  assign jitter_cand = prng_aux_word_i[StepW+:JitterW];
+  assign tj_ok = (t1_cand != '0) && (t1_cand < StepW'(m_q));
+  assign tj_take = go && hide_q && aux_free && tj_wanted && !tj_valid_q;
+  assign tj_en = seq_mul_en_i && (seq_mul_clear_i || start || (tj_take && tj_ok)
+               || (state_q == CtrlLoad));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tj_valid_q <= 1'b0;
+      t1_q <= '0;
+      len_a_q <= '0;
+    end else if (tj_en) begin
+      if (seq_mul_clear_i || start || (state_q == CtrlLoad)) begin
+        tj_valid_q <= 1'b0;
+        t1_q <= '0;
+        len_a_q <= '0;
+      end else begin
+        tj_valid_q <= 1'b1;
+        t1_q <= PosW'(t1_cand);
+        len_a_q <= (StepW'(m_q) >> 1) + StepW'(jitter_cand);
+      end
+    end
+  end
+
+  // buffer of segment select bits, refilled from the auxiliary bits when nothing else takes them
+  logic [SelBufW-1:0] sel_q;
+  logic [SelCountW-1:0] sel_count_q;
+  logic [SelBufW-1:0] sel_shifted;
+  logic [SelCountW-1:0] sel_count_shifted;
+  logic sel_refill;
+  logic sel_take;
+  logic sel_en;
+  logic sel_full;
+
+  assign sel_full = (sel_count_q > SelCountW'(SelBufW - RandMulAuxW));
+  assign sel_refill = go && hide_q && aux_free && !tj_take && !sel_full && (state_q != CtrlDone);
+  assign sel_en = seq_mul_en_i && (seq_mul_clear_i || start || sel_refill || sel_take);
+  assign sel_shifted = sel_take ? (sel_q >> 1) : sel_q;
+  assign sel_count_shifted = sel_take ? sel_count_q - SelCountW'(1) : sel_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+      sel_count_q <= '0;
+    end else if (sel_en) begin
+      if (seq_mul_clear_i || start) begin
+        sel_q <= '0;
+        sel_count_q <= '0;
+      end else if (sel_refill) begin
+        sel_q <= sel_shifted | (SelBufW'(prng_aux_word_i) << sel_count_shifted);
+        sel_count_q <= sel_count_shifted + SelCountW'(RandMulAuxW);
+      end else begin
+        sel_q <= sel_shifted;
+        sel_count_q <= sel_count_shifted;
+      end
+    end
+  end
+
+  logic hide_ready;
+
+  assign hide_ready = !hide_q || (tj_valid_q && sel_full);
 
   // chunk sequence
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       CtrlIdle:  if (start) state_d = CtrlWait;
-      CtrlWait:  if (prep_ctrl_ready_i && primed) state_d = CtrlLoad;
+      CtrlWait:  if (prep_ctrl_ready_i && primed && hide_ready) state_d = CtrlLoad;
       CtrlLoad:  state_d = CtrlSetup;
       CtrlSetup: state_d = CtrlSweep;
       CtrlSweep: if (sweep_end) state_d = last_chunk ? CtrlDone : CtrlBound;
-      CtrlBound: state_d = prep_ctrl_ready_i ? CtrlLoad : CtrlWait;
+      CtrlBound: state_d = (prep_ctrl_ready_i && hide_ready) ? CtrlLoad : CtrlWait;
       CtrlDone:  state_d = CtrlIdle;
       default:   state_d = CtrlIdle;
     endcase
@@ -192,7 +290,157 @@ module dpk_mul_ctrl
     end
   end
 
-  // sweep step
+  // segments of this chunk: A alone from position 0, or A from t1 and B from t2 when hiding
+  logic seg_en;
+  logic [1:0][PosW-1:0] seg_start_q;
+  logic [1:0][StepW-1:0] seg_len_q;
+  logic [1:0][StepW-1:0] seg_total_q;
+  logic [1:0][1:0][PosW-1:0] cap_pos_q;
+  logic [StepW-1:0] t2_sum;
+  logic [PosW-1:0] t2;
+
+  assign t2_sum = StepW'(t1_q) + len_a_q;
+  assign t2 = (t2_sum >= StepW'(m_q)) ? PosW'(t2_sum - StepW'(m_q)) : PosW'(t2_sum);
+  assign seg_en = seq_mul_en_i && (seq_mul_clear_i || (state_q == CtrlLoad)
+                || (state_q == CtrlSetup));
+
+  function automatic logic [PosW-1:0] pos_next(input logic [PosW-1:0] pos,
+                                               input logic [WordCountW-1:0] m);
+    return (StepW'(pos) + StepW'(1) == StepW'(m)) ? '0 : pos + PosW'(1);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_start_q <= '0;
+      seg_len_q   <= '0;
+      seg_total_q <= '0;
+      cap_pos_q   <= '0;
+    end else if (seg_en) begin
+      if (seq_mul_clear_i) begin
+        seg_start_q <= '0;
+        seg_len_q   <= '0;
+        seg_total_q <= '0;
+        cap_pos_q   <= '0;
+      end else if (state_q == CtrlLoad) begin
+        if (hide_q) begin
+          seg_start_q <= {t2, t1_q};
+          seg_len_q <= {StepW'(m_q) - len_a_q, len_a_q};
+          seg_total_q <= {StepW'(m_q) - len_a_q + StepW'(HeadTokens), len_a_q + StepW'(HeadTokens)};
+        end else begin
+          seg_start_q <= '0;
+          seg_len_q   <= {StepW'(0), StepW'(m_q)};
+          seg_total_q <= {StepW'(0), StepW'(m_q) + StepW'(HeadTokens)};
+        end
+      end else begin
+        // each segment's head words are the first two words of the other one
+        cap_pos_q[SegA] <= {pos_next(seg_start_q[SegB], m_q), seg_start_q[SegB]};
+        cap_pos_q[SegB] <= {pos_next(seg_start_q[SegA], m_q), seg_start_q[SegA]};
+      end
+    end
+  end
+
+  // token issue
+  logic [1:0][StepW-1:0] issued_q;
+  logic [1:0][PosW-1:0] pos_q;
+  logic [1:0] seg_left;
+  logic [1:0] seg_ready;
+  logic [1:0] seg_eligible;
+  logic both;
+  dpk_mul_seg_e pick;
+  logic issue;
+  logic all_issued;
+  logic [2:0] drain_q;
+  logic sweep_en;
+  dpk_mul_tok_t tok;
+  dpk_mul_tok_t [SweepDrain:1] tok_q;
+
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      logic [StepW-1:0] index;
+      logic [StepW-1:0] head;
+      logic [StepW-1:0] other_len;
+      logic [StepW-1:0] other_issued;
+      index = issued_q[x];
+      head = '0;
+      other_len = seg_len_q[1-x];
+      other_issued = issued_q[1-x];
+      seg_left[x] = (index < seg_total_q[x]);
+      seg_ready[x] = 1'b1;
+      if (index >= seg_len_q[x] + StepW'(2)) begin
+        head = index - seg_len_q[x] - StepW'(2);
+        seg_ready[x] = (head >= other_len) || (other_issued > head + StepW'(2));
+      end else if (index >= seg_len_q[x]) begin
+        head = index - seg_len_q[x];
+        seg_ready[x] = (head >= other_len) || (other_issued > head);
+      end
+      seg_eligible[x] = seg_left[x] && seg_ready[x];
+    end
+  end
+
+  assign both = seg_eligible[SegA] && seg_eligible[SegB];
+  assign pick = both ? dpk_mul_seg_e'(sel_q[0]) : seg_eligible[SegA] ? SegA : SegB;
+  assign all_issued = !seg_left[SegA] && !seg_left[SegB];
+  assign advance = go && (state_q == CtrlSweep) && !(both && (sel_count_q == '0));
+  assign issue = advance && (seg_eligible != '0);
+  assign sel_take = advance && both;
+  assign sweep_end = advance && all_issued && (drain_q == 3'(SweepDrain - 1));
+
+  always_comb begin
+    logic [StepW-1:0] index;
+    logic [StepW-1:0] len;
+    logic [ PosW-1:0] rpos;
+    index = issued_q[pick];
+    len   = seg_len_q[pick];
+    rpos  = pos_q[pick];
+    tok   = '0;
+    if (issue) begin
+      tok.kind = (index < len) ? TokRead : (index < len + StepW'(2)) ? TokRHead : TokWHead;
+      tok.seg = pick;
+      tok.head = index[0] ^ len[0];
+      tok.extract = (index >= StepW'(2)) && (index < len + StepW'(2));
+      tok.write = (index >= StepW'(4));
+      tok.rpos = rpos;
+      if (m_q == WordCountW'(1)) begin
+        tok.bpos = '0;
+      end else if (rpos >= PosW'(2)) begin
+        tok.bpos = rpos - PosW'(2);
+      end else begin
+        tok.bpos = PosW'(StepW'(rpos) + StepW'(m_q) - StepW'(2));
+      end
+    end
+  end
+
+  assign sweep_en = seq_mul_en_i && (seq_mul_clear_i || (state_q == CtrlSetup) || advance);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+      pos_q <= '0;
+      drain_q <= '0;
+      tok_q <= '0;
+    end else if (sweep_en) begin
+      if (seq_mul_clear_i) begin
+        issued_q <= '0;
+        pos_q <= '0;
+        drain_q <= '0;
+        tok_q <= '0;
+      end else if (state_q == CtrlSetup) begin
+        issued_q <= '0;
+        pos_q <= seg_start_q;
+        drain_q <= '0;
+        tok_q <= '0;
+      end else begin
+        if (issue) begin
+          issued_q[pick] <= issued_q[pick] + StepW'(1);
+          pos_q[pick] <= pos_next(pos_q[pick], m_q);
+        end
+        if (all_issued) drain_q <= drain_q + 3'd1;
+        tok_q <= {tok_q[SweepDrain-1:1], tok};
+      end
+    end
+  end
+
+  // sweep step, counted for the checkers
   assign step_en = seq_mul_en_i && (seq_mul_clear_i || (state_q == CtrlSetup) || advance);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,6 +455,69 @@ module dpk_mul_ctrl
     end
   end
 
+  // stage controls
+  logic [PosW-1:0] last_pos;
+
+  assign last_pos = PosW'(StepW'(m_q) - StepW'(1));
+
+  always_comb begin
+    ctrl_rd_o = '0;
+    ctrl_rd_o.advance = advance;
+    ctrl_rd_o.read = advance && (tok.kind == TokRead);
+    ctrl_rd_o.read_seg = tok.seg;
+    ctrl_rd_o.read_pos_last = (tok.rpos == last_pos);
+    ctrl_rd_o.shift = advance && ((tok_q[1].kind == TokRead) || (tok_q[1].kind == TokRHead));
+    ctrl_rd_o.shift_seg = tok_q[1].seg;
+    ctrl_rd_o.shift_head = (tok_q[1].kind == TokRHead);
+    ctrl_rd_o.shift_index = tok_q[1].head;
+    for (int x = 0; x < 2; x++) begin
+      for (int h = 0; h < 2; h++) begin
+        ctrl_rd_o.capture[x][h] = advance && (tok_q[1].kind == TokRead)
+                                && (tok_q[1].rpos == cap_pos_q[x][h]) && ((x == 0) || hide_q);
+      end
+    end
+    ctrl_rd_o.insert = advance && tok_q[1].extract;
+    ctrl_rd_o.insert_pos = tok_q[1].bpos;
+    ctrl_rd_o.extract_seg = tok_q[2].seg;
+
+    ctrl_wr_o = '0;
+    ctrl_wr_o.advance = advance;
+    ctrl_wr_o.shift = advance && (tok_q[3].extract || (tok_q[3].kind == TokWHead));
+    ctrl_wr_o.shift_seg = tok_q[3].seg;
+    ctrl_wr_o.shift_head = (tok_q[3].kind == TokWHead);
+    ctrl_wr_o.shift_index = tok_q[3].head;
+    ctrl_wr_o.shift_partial = (tok_q[3].bpos == last_pos);
+    for (int x = 0; x < 2; x++) begin
+      for (int h = 0; h < 2; h++) begin
+        ctrl_wr_o.capture[x][h] = advance && tok_q[3].extract
+                                && (tok_q[3].bpos == cap_pos_q[x][h]) && ((x == 0) || hide_q);
+      end
+    end
+    ctrl_wr_o.extract = advance && tok_q[4].write;
+    ctrl_wr_o.extract_seg = tok_q[4].seg;
+    ctrl_wr_o.extract_last = (tok_q[4].bpos == '0);
+    ctrl_wr_o.write = advance && tok_q[5].write;
+  end
+
+  // the write stages start one position after each segment
+  logic [1:0][PosW-1:0] wr_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_start_q <= '0;
+    end else if (seg_en) begin
+      if (seq_mul_clear_i) begin
+        wr_start_q <= '0;
+      end else if (state_q == CtrlLoad) begin
+        wr_start_q[SegA] <= pos_next(hide_q ? t1_q : '0, m_q);
+        wr_start_q[SegB] <= hide_q ? pos_next(t2, m_q) : '0;
+      end
+    end
+  end
+
+  assign ctrl_wr_start_o   = wr_start_q;
+
+  assign ctrl_seg_start_o  = seg_start_q;
   assign ctrl_prep_cmd_o   = cmd_q;
   assign ctrl_prep_lanes_o = (LaneW + 1)'(1) << lanes_log2_q;
   for (genvar r = 0; r < MaxLanes; r++) begin : g_lane
@@ -222,12 +533,13 @@ module dpk_mul_ctrl
   assign ctrl_load_o = seq_mul_en_i && (state_q == CtrlLoad);
   assign ctrl_setup_o = seq_mul_en_i && (state_q == CtrlSetup);
   assign ctrl_first_o = first_q;
+  assign ctrl_sweep_end_o = sweep_end;
   assign ctrl_prep_restart_o = start;
   assign ctrl_prep_start_o = seq_mul_en_i && kick_q;
 
   assign mul_seq_done_o = seq_mul_en_i && (state_q == CtrlDone);
-  assign draw = go && ((state_q == CtrlSweep) || prep_ctrl_aux_busy_i
-                      || ((state_q == CtrlWait) && !primed));
+  assign draw = advance || (go && (prep_ctrl_aux_busy_i || ((state_q == CtrlWait) && !primed)
+                                   || tj_take || sel_refill));
   assign mul_prng_draw_o = draw;
 
   // the mask register moves on the first draws of a job and then on advances only, so two

@@ -5,7 +5,10 @@ module dpk_mul_fv
     parameter int unsigned ConvLatency = 2,
     parameter int unsigned N = 300,
     parameter int unsigned WeightMax = 3,
-    parameter int unsigned LanesLog2Max = 2
+    parameter int unsigned LanesLog2Max = 2,
+    parameter int unsigned Hiding = 0,
+    parameter int unsigned T1 = 0,
+    parameter int unsigned Jitter = 0
 ) (
     input logic                        clk_i,
     input logic                        en_in,
@@ -42,6 +45,14 @@ module dpk_mul_fv
     end
   end
 
+  // a nonzero T1 fixes the hiding start and jitter of every chunk
+  always @(*) begin
+    if (T1 != 0 && u_dut.u_ctrl.tj_take) begin
+      assume (rand_in[RandMulMaskW+:StepW] == StepW'(T1));
+      assume (rand_in[RandMulMaskW+StepW+:JitterW] == JitterW'(Jitter));
+    end
+  end
+
   always @(*) begin
     assume (lanes_q <= LaneW'(LanesLog2Max));
     assume (cmd_in.weight >= 8'd1 && cmd_in.weight <= 8'(WeightMax));
@@ -53,6 +64,7 @@ module dpk_mul_fv
     param = '0;
     param.n = NW'(N);
     param.lanes_log2 = lanes_q;
+    param.hiding = (Hiding != 0);
   end
 
   // conversion stand-in with a short fixed latency and any result below n
@@ -131,27 +143,16 @@ module dpk_mul_fv
       .acc1_wr_addr(acc1_wr.addr),
       .ctrl_lane(u_dut.ctrl_lane),
       .ctrl_m(u_dut.ctrl_m),
-      .ctrl_step(u_dut.ctrl_step),
-      .ctrl_advance(u_dut.ctrl_advance),
       .ctrl_setup(u_dut.ctrl_setup),
       .ctrl_first(u_dut.ctrl_first),
+      .ctrl_sweep_end(u_dut.ctrl_sweep_end),
+      .hidden(u_dut.u_ctrl.hide_q),
       .lane_dummy({
         u_dut.g_lane[3].u_branch.entry_q.dummy,
         u_dut.g_lane[2].u_branch.entry_q.dummy,
         u_dut.g_lane[1].u_branch.entry_q.dummy,
         u_dut.g_lane[0].u_branch.entry_q.dummy
-      }),
-      // the sweep state by its encoding, because the proof front end cannot name enum members
-      // through the hierarchy
-      .sweeping(u_dut.u_ctrl.state_q == 3'd4),
-      .lane_next_addr({
-        u_dut.g_lane[3].u_branch.read_addr_q,
-        u_dut.g_lane[2].u_branch.read_addr_q,
-        u_dut.g_lane[1].u_branch.read_addr_q,
-        u_dut.g_lane[0].u_branch.read_addr_q
-      }),
-      .acc_next_addr(u_dut.u_wr0.addr_q),
-      .acc_write_addr(u_dut.u_wr0.write_addr_q)
+      })
   );
 
   // the read port of share 1 follows share 0

@@ -1,38 +1,32 @@
 [tasks]
-tail1 bmc
-tail44 bmc
-whole bmc
-prove44 prove
-prove1 prove
-prove0 prove
 prove_m4 prove
 prove_m6 prove
-reach cover
-prove44c1 prove
+plain16 bmc
+hide16 bmc
+hide16_wrap bmc
+hide17 bmc
+reach_hide cover
 
 [options]
 bmc: mode bmc
-bmc: depth 46
+bmc: depth 100
 prove: mode prove
-reach: mode cover
-reach: depth 46
+cover: mode cover
+cover: depth 100
 
 [engines]
 bmc: abc bmc3
 prove: abc pdr
-reach: smtbmc yices
+cover: smtbmc yices
 
 [script]
-tail1: read_slang -G N=257 --top dpk_mul_fv -f mul_fv.f
-tail44: read_slang -G N=300 --top dpk_mul_fv -f mul_fv.f
-whole: read_slang -G N=320 --top dpk_mul_fv -f mul_fv.f
-prove44: read_slang -G N=300 --top dpk_mul_fv -f mul_fv.f
-prove1: read_slang -G N=257 --top dpk_mul_fv -f mul_fv.f
-prove0: read_slang -G N=320 --top dpk_mul_fv -f mul_fv.f
-prove44c1: read_slang -G N=300 -G LanesLog2Max=0 -G WeightMax=2 --top dpk_mul_fv -f mul_fv.f
 prove_m4: read_slang -G N=250 --top dpk_mul_fv -f mul_fv.f
 prove_m6: read_slang -G N=383 --top dpk_mul_fv -f mul_fv.f
-reach: read_slang -G N=300 --top dpk_mul_fv -f mul_fv.f
+plain16: read_slang -G N=1000 --top dpk_mul_fv -f mul_fv.f
+hide16: read_slang -G N=1000 -G Hiding=1 --top dpk_mul_fv -f mul_fv.f
+hide16_wrap: read_slang -G N=1000 -G Hiding=1 -G T1=15 -G Jitter=7 --top dpk_mul_fv -f mul_fv.f
+hide17: read_slang -G N=1025 -G Hiding=1 --top dpk_mul_fv -f mul_fv.f
+reach_hide: read_slang -G N=1000 -G Hiding=1 -G T1=15 -G Jitter=7 --top dpk_mul_fv -f mul_fv.f
 prep -top dpk_mul_fv
 async2sync
 

@@ -22,7 +22,7 @@ bind dpk_mul dpk_mul_chk u_mul_chk (
     .ctrl_lane(ctrl_lane),
     .ctrl_n(ctrl_n),
     .ctrl_m(ctrl_m),
-    .ctrl_step(ctrl_step),
+    .ctrl_sweep_end(ctrl_sweep_end),
     .ctrl_advance(ctrl_advance),
     .ctrl_setup(ctrl_setup),
     .ctrl_first(ctrl_first),
@@ -33,10 +33,19 @@ bind dpk_mul dpk_mul_chk u_mul_chk (
       g_lane[0].u_branch.entry_q.dummy
     }),
     .prep_expects_result((u_prep.state_q == u_prep.PrepIssue) || (u_prep.state_q == u_prep.PrepWait)),
+    .conv_result(conv_mul_submodn_i),
+    .stage_rot({
+      u_prep.entry_q[3].rot, u_prep.entry_q[2].rot, u_prep.entry_q[1].rot, u_prep.entry_q[0].rot
+    }),
+    .stage_pos({
+      u_prep.entry_q[3].pos, u_prep.entry_q[2].pos, u_prep.entry_q[1].pos, u_prep.entry_q[0].pos
+    }),
     .state_digest(256'({
       u_ctrl.state_q,
       u_ctrl.step_q,
       u_ctrl.chunk_q,
+      u_ctrl.sel_count_q,
+      u_ctrl.issued_q,
       u_prep.state_q,
       u_prep.req_count_q,
       u_prep.rsp_count_q,
@@ -73,6 +82,8 @@ bind dpk_mul dpk_mul_rand_chk u_rand_chk (
     .ctrl_advance(ctrl_advance),
     .sampler_take(ctrl_go && (u_prep.state_q == u_prep.PrepSample)),
     .conv_window((u_prep.state_q == u_prep.PrepIssue) || (u_prep.state_q == u_prep.PrepWait)),
+    .hiding_take(u_ctrl.tj_take),
+    .select_take(u_ctrl.sel_refill),
     .mul_conv_submodn_rand_o(mul_conv_submodn_rand_o),
     .mask_take(u_mask.shift_en[0] && !seq_mul_clear_i)
 );
@@ -83,8 +94,9 @@ bind dpk_mul_branch dpk_p5_chk u_p5_chk (
     .seq_mul_en_i         (seq_mul_en_i),
     .seq_mul_clear_i      (seq_mul_clear_i),
     .ctrl_branch_lane_i   (ctrl_branch_lane_i),
-    .ctrl_branch_advance_i(ctrl_branch_advance_i),
-    .ctrl_branch_step_i   (ctrl_branch_step_i),
+    .ctrl_branch_advance_i(ctrl_branch_rd_i.advance),
+    .ctrl_branch_insert_i(ctrl_branch_rd_i.insert),
+    .ctrl_branch_insert_pos_i(ctrl_branch_rd_i.insert_pos),
     .entry_pos            (entry_q.pos),
     .entry_insert         (entry_q.insert),
     .entry_dummy          (entry_q.dummy),
@@ -93,5 +105,8 @@ bind dpk_mul_branch dpk_p5_chk u_p5_chk (
     .mask_branch_word_i   (mask_branch_word_i),
     .insert_q             (insert_q),
     .extract_word         (extract_word),
-    .out_q                (out_q)
+    .out_q                (out_q),
+    .lane_enable(entry_en || (read_en != '0) || tag_en || g_win[0].win_en || g_win[1].win_en
+                 || g_head_seg[0].g_head[0].head_en || g_head_seg[0].g_head[1].head_en
+                 || g_head_seg[1].g_head[0].head_en || g_head_seg[1].g_head[1].head_en || stage_en)
 );

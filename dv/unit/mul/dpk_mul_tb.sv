@@ -34,6 +34,7 @@ module dpk_mul_tb;
   logic mul_conv_stall;
   dpk_submodn_rsp_t conv_mul_submodn;
   logic [RandMulW-1:0] prng_mul_rand;
+
   logic prng_mul_valid;
   logic mul_prng_draw;
   logic mul_prng_boundary;
@@ -163,6 +164,11 @@ module dpk_mul_tb;
   logic relane;
   logic aux_forced;
   logic [RandMulAuxW-1:0] aux_value;
+  logic hiding;
+  logic hide_compare;
+  logic t1_forced;
+  int unsigned t1_value;
+  int unsigned jitter_value;
   int unsigned n;
   int unsigned omega;
   int unsigned insert;
@@ -183,19 +189,29 @@ module dpk_mul_tb;
   logic run_en;
 
   function automatic logic [RandMulW-1:0] fresh_rand();
-    logic [RandMulW-1:0] value;
-    value = RandMulW'({$urandom(), $urandom(), $urandom()});
-    if (aux_forced) value[RandMulMaskW+:RandMulAuxW] = aux_value;
-    return value;
+    return RandMulW'({$urandom(), $urandom(), $urandom()});
   endfunction
+
+  // forced auxiliary bits reach only the rotation share sampler and the hiding start sampler
+  logic [RandMulW-1:0] rand_word;
+
+  always_comb begin
+    prng_mul_rand = rand_word;
+    if (aux_forced && (u_dut.u_prep.state_q == u_dut.u_prep.PrepSample)) begin
+      prng_mul_rand[RandMulMaskW+:RandMulAuxW] = aux_value;
+    end
+    if (t1_forced && u_dut.u_ctrl.tj_take) begin
+      prng_mul_rand[RandMulMaskW+:RandMulAuxW] = RandMulAuxW'((jitter_value << 11) | t1_value);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prng_mul_rand <= '0;
+      rand_word <= '0;
       prng_mul_valid <= 1'b0;
       en_drop <= 1'b0;
     end else begin
-      if (mul_prng_draw || !prng_mul_valid) prng_mul_rand <= fresh_rand();
+      if (mul_prng_draw || !prng_mul_valid) rand_word <= fresh_rand();
       prng_mul_valid <= stall_long ? 1'b0 : (stall_mode == 0) ? 1'b1 : (($urandom() % 8) != 0);
       en_drop <= (stall_mode >= 2) && (($urandom() % 16) == 0);
     end
@@ -335,6 +351,22 @@ module dpk_mul_tb;
 
   assign conv_mul_submodn = use_conv_rtl ? conv_rtl_rsp : conv_pipe[SubModNLatency-1];
 
+  // reads of the second segment and changes of segment, to see that hiding took effect
+  longint unsigned seg_b_reads;
+  longint unsigned seg_changes;
+  logic last_seg;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_b_reads <= 0;
+      seg_changes <= 0;
+      last_seg <= 1'b0;
+    end else if (u_dut.ctrl_rd.read) begin
+      last_seg <= u_dut.ctrl_rd.read_seg;
+      if (u_dut.ctrl_rd.read_seg == dpk_mul_pkg::SegB) seg_b_reads <= seg_b_reads + 1;
+      if (u_dut.ctrl_rd.read_seg != last_seg) seg_changes <= seg_changes + 1;
+    end
+  end
+
   // chunk boundaries of the running job
   int unsigned boundaries;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -450,7 +482,10 @@ module dpk_mul_tb;
       errors++;
     end
     if (u_dut.g_lane[0].u_branch.entry_q != '0 || u_dut.g_lane[0].u_branch.win_q != '0
-        || u_dut.u_prep.rot_q != '0 || u_dut.u_wr0.out_q != '0 || u_dut.u_mask.sigma_q != '0) begin
+        || u_dut.u_prep.rot_q != '0 || u_dut.u_wr0.out_q != '0 || u_dut.u_mask.sigma_q != '0
+        || u_dut.g_lane[0].u_branch.head_q != '0 || u_dut.g_lane[0].u_branch.start_bit_q != '0
+        || u_dut.u_wr0.win_q != '0 || u_dut.u_wr0.head_q != '0 || u_dut.u_wr1.win_q != '0
+        || u_dut.u_ctrl.sel_q != '0 || u_dut.u_ctrl.t1_q != '0) begin
       $error("clear left secret registers set");
       errors++;
     end
@@ -459,6 +494,7 @@ module dpk_mul_tb;
   endtask
 
   int unsigned target;
+  int unsigned chunks;
   longint unsigned total_cycles;
   int unsigned cycles;
   int file;
@@ -472,6 +508,10 @@ module dpk_mul_tb;
     use_conv_rtl = $test$plusargs("conv_rtl");
     relane = $value$plusargs("then_lanes=%d", then_lanes);
     aux_forced = $value$plusargs("aux=%d", aux_value);
+    hiding = $test$plusargs("hiding");
+    hide_compare = $test$plusargs("hide_compare");
+    t1_forced = $value$plusargs("t1=%d", t1_value);
+    if (!$value$plusargs("jitter=%d", jitter_value)) jitter_value = 0;
 
     file = $fopen({case_dir, "/params.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/params.txt", case_dir);
@@ -495,6 +535,8 @@ module dpk_mul_tb;
     seq_all_param.m = WordCountW'(m);
     seq_all_param.omega = 8'(omega);
     seq_all_param.lanes_log2 = LaneW'(lanes_log2);
+    seq_all_param.hiding = hiding;
+    if (t1_forced && (t1_value == 0 || t1_value >= m)) $fatal(1, "+t1 must lie in [1, m - 1]");
 
     rst_ni = 1'b0;
     tb_owns = 1'b1;
@@ -525,9 +567,36 @@ module dpk_mul_tb;
       $display("LATENCY job %0d cycles %0d", job, cycles);
     end
 
-    target = ((omega + (1 << lanes_log2) - 1) >> lanes_log2) * (m + 11) + 4 * (1 << lanes_log2) + 40;
-    $display("LATENCY n %0d omega %0d lanes %0d average %0d target %0d", n, omega, 1 << lanes_log2,
-             total_cycles / 64'(jobs), target);
+    chunks = (omega + (1 << lanes_log2) - 1) >> lanes_log2;
+    target = chunks * (m + 11) + 4 * (1 << lanes_log2) + 40;
+    $display("LATENCY%s n %0d omega %0d lanes %0d average %0d target %0d", hiding ? "_HIDDEN" : "",
+             n, omega, 1 << lanes_log2, total_cycles / 64'(jobs), target);
+
+    // the same jobs again with hiding, against at most 5 added cycles per chunk
+    if (hide_compare) begin
+      longint unsigned plain_cycles;
+      real extra;
+      plain_cycles = total_cycles;
+      total_cycles = 0;
+      seq_all_param.hiding = 1'b1;
+      for (int unsigned job = 0; job < jobs; job++) begin
+        load_rams();
+        run_job(job, cycles);
+        check_product(job);
+        total_cycles += 64'(cycles);
+        $display("LATENCY hidden job %0d cycles %0d", job, cycles);
+      end
+      extra = (real'(total_cycles) - real'(plain_cycles)) / real'(jobs * chunks);
+      $display(
+          "HIDING n %0d omega %0d lanes %0d plain %0d hidden %0d chunks %0d extra %.2f per chunk",
+          n, omega, 1 << lanes_log2, plain_cycles / 64'(jobs), total_cycles / 64'(jobs), chunks,
+          extra);
+      if (extra > 5.0) begin
+        $error("hiding adds %.2f cycles per chunk, more than 5", extra);
+        errors++;
+      end
+      seq_all_param.hiding = hiding;
+    end
 
     // one more job at another lane count, with no clear in between
     if (relane) begin
@@ -539,10 +608,24 @@ module dpk_mul_tb;
       $display("LATENCY job %0d cycles %0d at %0d lanes", jobs, cycles, 1 << lanes_log2);
     end
 
+    // a hidden sweep reads part of the vector in its second segment in every chunk
+    if ((hiding || hide_compare) && m >= 16
+        && (seg_b_reads < 64'(chunks) || seg_changes < 64'(2 * chunks))) begin
+      $error("hiding took no effect: %0d second-segment reads, %0d segment changes in %0d chunks",
+             seg_b_reads, seg_changes, chunks);
+      errors++;
+    end
+    if ((!(hiding || hide_compare) || m < 16) && seg_b_reads != 0) begin
+      $error("%0d second-segment reads without hiding", seg_b_reads);
+      errors++;
+    end
+    $display("SEGMENTS second-segment reads %0d, segment changes %0d", seg_b_reads, seg_changes);
+
     errors += conv_errors + conv_mismatches;
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
-    $display("PASS dpk_mul n %0d omega %0d lanes %0d insert %0d stall %0d jobs %0d conversion %s",
-             n, omega, 1 << lanes_log2, insert, stall_mode, jobs, use_conv_rtl ? "unit" : "model");
+    $display("PASS dpk_mul n %0d omega %0d lanes %0d insert %0d stall %0d jobs %0d conversion %s%s",
+             n, omega, 1 << lanes_log2, insert, stall_mode, jobs, use_conv_rtl ? "unit" : "model",
+             hiding ? " hiding" : "");
     $finish;
   end
 
