@@ -18,15 +18,13 @@ TOP_TESTS += test-top-abort-run
 TOP_TESTS += test-top-alarm-run
 TOP_TESTS += test-top-entropy
 TOP_TESTS += test-top-keygen-equiv
+TOP_TESTS += test-top-keygen-hiding
 TOP_TESTS += test-top-bus-job
 TOP_TESTS += test-top-keygen
 TOP_TESTS += test-top-snapshot
 TOP_TESTS += test-top-keygen-model
 TOP_TESTS += test-top-alarm-record
 TOP_TESTS += test-top-alarm-response
-
-# a keygen with HIDING ends OK at once with no entropy drawn and neither ek nor dk written
-TOP_TESTS_KNOWN_FAIL += test-top-keygen-hiding
 
 # encapsulation is not built yet, the job ends OK with no entropy drawn and no outputs
 TOP_TESTS_KNOWN_FAIL += test-top-encaps

@@ -98,7 +98,7 @@ module dpk_seq
   // encapsulation, decapsulation and the hiding mode have no program yet, so such a job ends with
   // DESC at once, before any datapath activity
   logic job_unbuilt;
-  assign job_unbuilt = (host_seq_desc_i.opcode != OpKeygen) || host_seq_desc_i.hiding;
+  assign job_unbuilt = (host_seq_desc_i.opcode != OpKeygen);
 
   // stop requests
   logic stop_alarm, stop_abort, stop_entropy, stop_dma;
