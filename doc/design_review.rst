@@ -48,7 +48,9 @@ First review
      - A due reseed waits for the next step or chunk boundary. P4 is stated over the multiplier's
        advance enable.
      - ``make test-prng`` (due reseed held to a boundary), ``make test-kg-reseed`` and
-       ``make test-kg-backpressure`` (reseeds and entropy stalls in the sweep, P4 checker on)
+       ``make test-kg-backpressure`` (reseeds and entropy stalls in the sweep, P4 checker on),
+       ``make test-mul`` (a long entropy stall in the middle of a sweep and stalls at chunk
+       boundaries, with and without hiding, P4 checker on)
    * - R4
      - ``rst_ni`` pulses after 7 of 16 W beats of a burst, with reads outstanding, while the
        interconnect keeps running. Stale R beats and the missing W beats of the old burst corrupt the
@@ -64,8 +66,9 @@ First review
        empty or each word is swept twice. Such a case exists for each m up to 14.
      - medium
      - A job that asks for hiding with m below 16 fails with PARAM.
-     - ``make test-host`` and ``make test-top-param-err`` for the PARAM case. The hiding sweep and
-       its proof at m = 16 with t1 = m - 1 and j = 7 are planned.
+     - ``make test-host`` and ``make test-top-param-err`` for the PARAM case. ``make formal`` for the
+       sweep at m = 16 and 17, and at m = 16 with t1 = 15 and j = 7, where the second segment
+       holds one word. ``make test-mul`` runs the same start and jitter at 1 and 4 lanes.
    * - R6
      - With one compare per coefficient RAM read, the duplicate checks of r2, e and r1 alone need
        8,325 compares against a budget row of 3,500 cycles.
@@ -94,8 +97,8 @@ First review
      - The 17 auxiliary bits are shared in time between SubModN, the s_A^(1) sampler, the t1 and j
        sampler and a buffer of hiding select bits. The multiplier draws at most 81 bits per cycle
        with and without hiding.
-     - ``make test-mul`` (randomness checker at 1, 2 and 4 lanes) and ``make test-top-keygen``
-       (peak bits per cycle printed). Hiding is planned.
+     - ``make test-mul`` (randomness checker at 1, 2 and 4 lanes, with and without hiding, peak bits
+       per cycle printed), ``make test-top-keygen`` and ``make test-top-keygen-hiding``
    * - R10
      - Read literally, "every random bit is used once" fails on the stride-two taps (mask word rho_c
        feeds four branches over seven cycles and the combined word sigma) and on the blinding bits
@@ -103,7 +106,8 @@ First review
      - medium
      - The rule is that every mask word, as the masked HQC paper defines it, is used once. The two
        reuses above are listed and no other is allowed.
-     - P4 checker and randomness-use checker in ``make test-mul`` and ``make test-kg``
+     - P4 checker and randomness-use checker in ``make test-mul`` (with and without hiding at 1, 2
+       and 4 lanes) and ``make test-kg``
    * - R11
      - Key generation's first step (entropy into the scratch), the load of c in decapsulation and
        Encode(m) have no route, and a squeeze into SampleFixedWeightVect$ needs three units in one

@@ -1131,6 +1131,37 @@ A descriptor asks for 1, 2 or 4 multiplier lanes and may ask for the hiding mode
 result, only the cycle count. LANES = 3 fails with DESC, and HIDING with m below 16 fails with PARAM,
 because the sweep's jitter could then bring its second segment back to the start of the first.
 
+The lane count holds for every multiplication of the job, with or without the inserted second sparse
+vector. Each chunk takes one support pair per lane, and the last chunk fills the lanes it has no
+pair for with dummy entries that read nothing. A lane that the job does not use is never enabled, and
+its dense RAM copy is never selected.
+
+Without hiding, the sweep of a chunk visits the m words of the rotated dense vector in order from
+word 0. With hiding, each chunk draws a start t1 in [1, m - 1] and a jitter j in [0, 7] and splits its
+sweep into two segments, one from word t1 up to word t2 - 1 and one from word t2 around to word
+t1 - 1, where t2 = (t1 + floor(m/2) + j) mod m. In every cycle in which both segments can move, a
+fresh random bit picks the one that moves. A segment that has finished leaves the other to move
+alone. In both modes each dense word is read once, and each accumulator word is read and written
+once, per sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Mode
+     - Cycles per chunk
+   * - Without hiding
+     - m + 12
+   * - With hiding
+     - m + 16, and any cycles spent waiting for select bits
+
+The multiplier takes at most 81 random bits per cycle with or without hiding: 64 mask bits and 17
+auxiliary bits. The auxiliary bits serve one consumer at a time, in this order of priority: SubModN
+while conversions are in flight, the rejection sampling of s_A^(1), the rejection sampling of t1 and j
+for the next chunk, and the refill of a 136-bit buffer of select bits, 17 bits at a time. With
+hiding, a chunk starts only when its t1 and j are drawn and the buffer is full. Like the mask words,
+these bits feed no result, so hiding changes only the cycle count.
+
 Alarm
 -----
 
@@ -1238,9 +1269,9 @@ and ciphertext RAMs hold public data and are cleared only after reset and after 
 Known issues
 ------------
 
-* Encapsulation, decapsulation and the hiding mode are not built. A descriptor with opcode 2 or 3, or
-  with HIDING set, that passes the admission checks completes with DESC, without datapath activity and
-  without taking entropy. The key port stays idle.
+* Encapsulation and decapsulation are not built. A descriptor with opcode 2 or 3 that passes the
+  admission checks completes with DESC, without datapath activity and without taking entropy. The key
+  port stays idle.
 * Byte layouts are fixed as described under Byte layouts. Programmable layouts are not yet provided.
 * For k <= 8 the message is drawn as W = 1 word, and its two shares come from adjacent entropy words.
   The HQC parameter sets use k of 16 or more.
