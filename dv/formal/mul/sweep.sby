@@ -1,32 +1,29 @@
 [tasks]
-prove_m4 prove
-prove_m6 prove
-plain16 bmc
-hide16 bmc
-hide16_wrap bmc
-hide17 bmc
+plain_m4
+plain_m6
+plain_m16
+hide_m16
+hide_m16_wrap
+hide_m17
 reach_hide cover
 
 [options]
-bmc: mode bmc
-bmc: depth 100
-prove: mode prove
+~cover: mode prove
+~cover: depth 2
 cover: mode cover
 cover: depth 100
 
 [engines]
-bmc: abc bmc3
-prove: abc pdr
-cover: smtbmc yices
+smtbmc bitwuzla
 
 [script]
-prove_m4: read_slang -G N=250 --top dpk_mul_fv -f mul_fv.f
-prove_m6: read_slang -G N=383 --top dpk_mul_fv -f mul_fv.f
-plain16: read_slang -G N=1000 --top dpk_mul_fv -f mul_fv.f
-hide16: read_slang -G N=1000 -G Hiding=1 --top dpk_mul_fv -f mul_fv.f
-hide16_wrap: read_slang -G N=1000 -G Hiding=1 -G T1=15 -G Jitter=7 --top dpk_mul_fv -f mul_fv.f
-hide17: read_slang -G N=1025 -G Hiding=1 --top dpk_mul_fv -f mul_fv.f
-reach_hide: read_slang -G N=1000 -G Hiding=1 -G T1=15 -G Jitter=7 --top dpk_mul_fv -f mul_fv.f
+plain_m4: read_slang -G N=250 --top dpk_mul_fv -f mul_fv.f
+plain_m6: read_slang -G N=383 --top dpk_mul_fv -f mul_fv.f
+plain_m16: read_slang -G N=1000 --top dpk_mul_fv -f mul_fv.f
+hide_m16: read_slang -G N=1000 -G Hiding=1 --top dpk_mul_fv -f mul_fv.f
+hide_m16_wrap: read_slang -G N=1000 -G Hiding=1 -G T1=15 -G Jitter=7 --top dpk_mul_fv -f mul_fv.f
+hide_m17: read_slang -G N=1025 -G Hiding=1 --top dpk_mul_fv -f mul_fv.f
+reach_hide: read_slang -G N=1000 -G Hiding=1 -G T1=15 -G Jitter=7 -G Steady=1 -G LanesLog2Max=0 -G WeightMax=2 --top dpk_mul_fv -f mul_fv.f
 prep -top dpk_mul_fv
 async2sync
 

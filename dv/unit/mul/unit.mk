@@ -1,7 +1,7 @@
 MUL_OUT := $(BUILD)/mul
 MUL_DIR := dv/unit/mul
 MUL_LATENCY_SEEDS := 1 2 3 4 5 7 32 33 34
-MUL_FORMAL_TASKS := reach prove1 prove44 prove0 prove_m4 prove_m6
+MUL_FORMAL_TASKS := plain_m4 plain_m6 plain_m16 hide_m16 hide_m16_wrap hide_m17 reach_hide
 
 .PHONY: test-mul formal-mul
 UNIT_TESTS += test-mul
@@ -23,14 +23,16 @@ test-mul: venv $(MUL_OUT)/cases/.done
 	  $(foreach seed,$(MUL_LATENCY_SEEDS),$(MUL_OUT)/sim/dpk_mul_tb.$(seed).log) || fail=1; \
 	exit $$fail
 
+# k-induction, so each proof holds for sweeps of any length; two tasks at a time
 formal-mul:
 	mkdir -p $(MUL_OUT)/formal
-	@pids=""; \
-	for task in $(MUL_FORMAL_TASKS); do \
-	  sby -f -d $(MUL_OUT)/formal/$$task dv/formal/mul/sweep.sby $$task \
-	    > $(MUL_OUT)/formal/$$task.log 2>&1 & pids="$$pids $$!"; \
-	done; \
+	rm -f $(MUL_OUT)/formal/*.rc
+	@echo $(MUL_FORMAL_TASKS) | tr ' ' '\n' | xargs -P 2 -I{} sh -c \
+	  'sby -f -d $(MUL_OUT)/formal/{} dv/formal/mul/sweep.sby {} > $(MUL_OUT)/formal/{}.log 2>&1; \
+	   echo "{}: exit $$?" > $(MUL_OUT)/formal/{}.rc'; \
 	fail=0; \
-	for pid in $$pids; do wait $$pid || fail=1; done; \
-	for task in $(MUL_FORMAL_TASKS); do grep -h "DONE" $(MUL_OUT)/formal/$$task.log; done; \
+	for task in $(MUL_FORMAL_TASKS); do \
+	  grep -h "DONE" $(MUL_OUT)/formal/$$task.log || echo "$$task: no result"; \
+	  grep -q "exit 0" $(MUL_OUT)/formal/$$task.rc || fail=1; \
+	done; \
 	exit $$fail
