@@ -9,7 +9,11 @@ module dpk_p2_chk #(
     input logic [Width-1:0] result0_q,
     input logic [Width-1:0] result1_q,
     input logic             sa0_valid_q,
-    input logic [Width-1:0] sa0_q
+    input logic [Width-1:0] sa0_q,
+    input logic             hold_valid_q,
+    input logic [Width-1:0] hold_share0_q,
+    input logic [Width-1:0] hold_share1_q,
+    input logic [Width-1:0] hold_sa1_q
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -31,6 +35,15 @@ module dpk_p2_chk #(
   sa0_returns_to_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sa0_valid_q && en_i |=> !sa0_valid_q && (sa0_q == '0));
+
+  // the request hold register carries one request or zero, and each request for one cycle only
+  hold_zero_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !hold_valid_q |-> (hold_share0_q == '0) && (hold_share1_q == '0) && (hold_sa1_q == '0));
+
+  hold_one_cycle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_valid_q && en_i && !clear_i |=> !hold_valid_q);
 
   // a held conversion stays the same conversion
   result_held_a :

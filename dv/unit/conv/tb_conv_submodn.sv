@@ -228,7 +228,12 @@ module tb_conv_submodn;
     wide_param.n = wide_n;
   end
 
-  assign wide_req = '{valid: wide_req_valid, share0: wide_share0, share1: wide_share1, sa1: wide_sa1};
+  assign wide_req = '{
+          valid: wide_req_valid,
+          share0: wide_share0,
+          share1: wide_share1,
+          sa1: wide_sa1
+      };
 
   dpk_conv dut_wide (
       .clk_i                  (clk),
@@ -257,16 +262,18 @@ module tb_conv_submodn;
   assign unused_wide = ^{wide_b2a0, wide_b2a1, wide_red0, wide_red1};
 
   int unsigned wide_expect[$];
-  int unsigned wide_sent, wide_got, wide_pass2_gaps, wide_errors;
+  int unsigned wide_sent, wide_got, wide_pass2_gaps, wide_errors, wide_held;
   int unsigned wide_gap_count[int unsigned];
   logic wide_rsp_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wide_held <= 0;
       wide_got <= 0;
       wide_errors <= 0;
       wide_rsp_valid_q <= 1'b0;
     end else if (wide_en) begin
+      if (dut_wide.u_submodn.hold_valid_q) wide_held <= wide_held + 1;
       wide_rsp_valid_q <= wide_rsp_valid;
       if (wide_rsp_valid && wide_rsp_valid_q) begin
         wide_errors <= wide_errors + 1;
@@ -282,8 +289,9 @@ module tb_conv_submodn;
           if (32'(wide_rsp_sa0) != expect_value) begin
             wide_errors <= wide_errors + 1;
             if (wide_errors < 10)
-              $error("wide conversion %0d: got %0d expected %0d", wide_got, wide_rsp_sa0,
-                     expect_value);
+              $error(
+                  "wide conversion %0d: got %0d expected %0d", wide_got, wide_rsp_sa0, expect_value
+              );
           end
         end
         wide_got <= wide_got + 1;
@@ -363,11 +371,14 @@ module tb_conv_submodn;
       if (wide_got != wide_sent || wide_expect.size() != 0)
         $fatal(1, "FAIL submodn spacing: %0d requests, %0d results", wide_sent, wide_got);
       if (wide_pass2_gaps < 100)
-        $fatal(1, "FAIL submodn spacing: only %0d requests %0d cycles apart", wide_pass2_gaps,
-               Pass2Gap);
+        $fatal(
+            1, "FAIL submodn spacing: only %0d requests %0d cycles apart", wide_pass2_gaps, Pass2Gap
+        );
+      if (wide_held == 0) $fatal(1, "FAIL submodn spacing: no request had to wait");
       if (wide_errors != 0) $fatal(1, "FAIL submodn spacing: %0d errors", wide_errors);
-      $display("PASS submodn spacing: n %0d, %0d conversions, %0d of them %0d cycles apart, %0d gaps",
-               wide_n, wide_got, wide_pass2_gaps, Pass2Gap, wide_gap_count.num());
+      $display(
+          "PASS submodn spacing: n %0d, %0d conversions, %0d of them %0d cycles apart, %0d gaps, %0d waited",
+          wide_n, wide_got, wide_pass2_gaps, Pass2Gap, wide_gap_count.num(), wide_held);
       $finish;
     end
     #0.5 phase_run = 1'b1;
