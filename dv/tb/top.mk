@@ -18,6 +18,7 @@ TOP_TESTS += test-top-abort-run
 TOP_TESTS += test-top-alarm-run
 TOP_TESTS += test-top-entropy
 TOP_TESTS += test-top-keygen-equiv
+TOP_TESTS += test-top-keygen-hiding
 TOP_TESTS += test-top-bus-job
 TOP_TESTS += test-top-keygen
 TOP_TESTS += test-top-snapshot
@@ -25,10 +26,6 @@ TOP_TESTS += test-top-keygen-model
 TOP_TESTS += test-top-alarm-record
 TOP_TESTS += test-top-alarm-response
 TOP_TESTS += test-top-param-layout
-
-# hiding is not built yet, a keygen with HIDING ends with DESC, no entropy drawn and neither ek nor
-# dk written
-TOP_TESTS_KNOWN_FAIL += test-top-keygen-hiding
 
 TOP_TESTS += test-top-encaps
 

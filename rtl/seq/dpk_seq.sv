@@ -102,11 +102,6 @@ module dpk_seq
       .step_o  (step_rom)
   );
 
-  // the hiding mode has no program yet, so such a job ends with DESC at once, before any
-  // datapath activity
-  logic job_unbuilt;
-  assign job_unbuilt = host_seq_desc_i.hiding;
-
   // field of a hash input step, from the programmed order
   logic [HashFieldW-1:0] order_code;
   dpk_field_e order_field;
@@ -235,7 +230,7 @@ module dpk_seq
       StReset:  state_d = StClear;
       StIdle: begin
         if (alarm_i && !alarm_seen_q) state_d = StClear;
-        else if (host_seq_start_i) state_d = job_unbuilt ? StReport : StSeed;
+        else if (host_seq_start_i) state_d = StSeed;
       end
       StSeed:   state_d = stop_now ? StDrain : StReseed;
       StReseed: begin
@@ -305,7 +300,7 @@ module dpk_seq
     status_d  = status_q;
     if (job_load) begin
       status_en = 1'b1;
-      status_d  = job_unbuilt ? StDesc : StOk;
+      status_d  = StOk;
     end else if (stop_now) begin
       status_en = 1'b1;
       status_d  = stop_status;

@@ -2,62 +2,80 @@ module dpk_mul_sweep_fv
   import dpk_pkg::*;
   import dpk_mul_pkg::*;
 (
-    input logic                                            clk_i,
-    input logic                                            rst_ni,
-    input logic                                            seq_mul_en_i,
-    input logic                                            seq_mul_clear_i,
-    input dpk_dense_req_t                                  mul_dense_req_o[MaxLanes],
-    input logic                                            acc_rd_cs,
-    input logic           [  AccAddrW-1:0]                 acc_rd_addr,
-    input logic                                            acc0_wr_cs,
-    input logic           [  AccAddrW-1:0]                 acc0_wr_addr,
-    input logic                                            acc1_wr_cs,
-    input logic           [  AccAddrW-1:0]                 acc1_wr_addr,
-    input logic           [  MaxLanes-1:0]                 ctrl_lane,
-    input logic           [WordCountW-1:0]                 ctrl_m,
-    input logic           [     StepW-1:0]                 ctrl_step,
-    input logic                                            ctrl_advance,
-    input logic                                            ctrl_setup,
-    input logic                                            ctrl_first,
-    input logic           [  MaxLanes-1:0]                 lane_dummy,
-    input logic                                            sweeping,
-    input logic           [  MaxLanes-1:0][DenseAddrW-1:0] lane_next_addr,
-    input logic           [  AccAddrW-1:0]                 acc_next_addr,
-    input logic           [  AccAddrW-1:0]                 acc_write_addr
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       seq_mul_en_i,
+    input logic                                       seq_mul_clear_i,
+    input dpk_dense_req_t                             mul_dense_req_o[MaxLanes],
+    input logic                                       acc_rd_cs,
+    input logic           [  AccAddrW-1:0]            acc_rd_addr,
+    input logic                                       acc0_wr_cs,
+    input logic           [  AccAddrW-1:0]            acc0_wr_addr,
+    input logic                                       acc1_wr_cs,
+    input logic           [  AccAddrW-1:0]            acc1_wr_addr,
+    input logic           [  MaxLanes-1:0]            ctrl_lane,
+    input logic           [WordCountW-1:0]            ctrl_m,
+    input logic                                       ctrl_setup,
+    input logic                                       ctrl_first,
+    input logic                                       ctrl_sweep_end,
+    input logic                                       hidden,
+    input logic           [  MaxLanes-1:0]            lane_dummy,
+    input logic           [           1:0][StepW-1:0] seg_len,
+    input logic                                       read_seg,
+    input logic                                       acc_rd_seg,
+    input logic                                       acc_wr_seg
 );
 
-  // a sweep visits each word exactly once when its k-th access goes to (first + k) mod m
-  // and it makes exactly m accesses
+  // A sweep visits each word exactly once when, on every port in use, the accesses of each segment
+  // go to consecutive words mod m from the segment's first one, segment A makes L_A of them and
+  // segment B makes L_B, with L_A + L_B = m, and B starts L_A words after A. The two runs then
+  // cover the m words once between them. Without hiding, B is empty.
   localparam int unsigned Ports = MaxLanes + 2;
 
-  logic sweep_end;
   logic restart;
   logic [Ports-1:0] access;
+  logic [Ports-1:0] seg;
   logic [Ports-1:0][AccAddrW-1:0] addr;
-  logic [Ports-1:0][StepW-1:0] count_q;
-  logic [Ports-1:0][AccAddrW-1:0] first_q;
-  logic [Ports-1:0][StepW-1:0] expected;
-  logic [Ports-1:0] expected_count_end;
+  logic [Ports-1:0] in_use;
+  logic [Ports-1:0][1:0][StepW-1:0] count_q;
+  logic [Ports-1:0][1:0][AccAddrW-1:0] first_q;
 
-  assign sweep_end = ctrl_advance && (ctrl_step == StepW'(ctrl_m) + StepW'(SweepTail - 1));
-  assign restart   = seq_mul_en_i && (ctrl_setup || seq_mul_clear_i);
+  function automatic logic [StepW-1:0] add_mod(input logic [StepW-1:0] a, input logic [StepW-1:0] b,
+                                               input logic [WordCountW-1:0] m);
+    logic [StepW:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum >= (StepW + 1)'(m)) ? StepW'(sum - (StepW + 1)'(m)) : StepW'(sum);
+  endfunction
+
+  assign restart = seq_mul_en_i && (ctrl_setup || seq_mul_clear_i);
+
+  // first word of each segment, counting an access made in this cycle
+  logic [Ports-1:0][1:0][AccAddrW-1:0] first_now;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int x = 0; x < 2; x++) begin
+        first_now[p][x] = (count_q[p][x] == '0 && access[p] && (seg[p] == x)) ? addr[p]
+                        : first_q[p][x];
+      end
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < MaxLanes; r++) begin
       access[r] = mul_dense_req_o[r].cs;
-      addr[r] = mul_dense_req_o[r].addr;
-      expected_count_end[r] = ctrl_lane[r] && !lane_dummy[r];
+      addr[r] = AccAddrW'(mul_dense_req_o[r].addr);
+      in_use[r] = ctrl_lane[r] && !lane_dummy[r];
+      seg[r] = read_seg;
     end
     access[MaxLanes] = acc_rd_cs;
     addr[MaxLanes] = acc_rd_addr;
-    expected_count_end[MaxLanes] = !ctrl_first;
+    in_use[MaxLanes] = !ctrl_first;
+    seg[MaxLanes] = acc_rd_seg;
     access[MaxLanes+1] = acc0_wr_cs;
     addr[MaxLanes+1] = acc0_wr_addr;
-    expected_count_end[MaxLanes+1] = 1'b1;
-    for (int p = 0; p < Ports; p++) begin
-      expected[p] = StepW'(first_q[p]) + count_q[p];
-      if (expected[p] >= StepW'(ctrl_m)) expected[p] = expected[p] - StepW'(ctrl_m);
-    end
+    in_use[MaxLanes+1] = 1'b1;
+    seg[MaxLanes+1] = acc_wr_seg;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,8 +88,8 @@ module dpk_mul_sweep_fv
     end else begin
       for (int p = 0; p < Ports; p++) begin
         if (access[p]) begin
-          count_q[p] <= count_q[p] + StepW'(1);
-          if (count_q[p] == '0) first_q[p] <= addr[p];
+          count_q[p][seg[p]] <= count_q[p][seg[p]] + StepW'(1);
+          if (count_q[p][seg[p]] == '0) first_q[p][seg[p]] <= addr[p];
         end
       end
     end
@@ -79,64 +97,34 @@ module dpk_mul_sweep_fv
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      assert (hidden || seg_len[1] == '0);
+      assert ((StepW + 1)'(seg_len[0]) + (StepW + 1)'(seg_len[1]) == (StepW + 1)'(ctrl_m)
+              || seg_len == '0);
       for (int p = 0; p < Ports; p++) begin
         if (access[p]) begin
-          assert (count_q[p] < StepW'(ctrl_m));
+          assert (in_use[p]);
           assert (StepW'(addr[p]) < StepW'(ctrl_m));
-          assert ((count_q[p] == '0) || (StepW'(addr[p]) == expected[p]));
+          assert (count_q[p][seg[p]] < seg_len[seg[p]]);
+          if (count_q[p][seg[p]] != '0) begin
+            assert (StepW'(addr[p]) ==
+                    add_mod(StepW'(first_q[p][seg[p]]), count_q[p][seg[p]], ctrl_m));
+          end
         end
-        if (sweep_end) begin
-          assert (count_q[p] + StepW'(access[p]) == (expected_count_end[p] ? StepW'(ctrl_m) : '0));
+        if (ctrl_sweep_end) begin
+          for (int x = 0; x < 2; x++) begin
+            assert (count_q[p][x] + StepW'(access[p] && (seg[p] == x))
+                    == (in_use[p] ? seg_len[x] : '0));
+          end
+          if (in_use[p] && seg_len[1] != '0) begin
+            assert (StepW'(first_now[p][1]) ==
+                    add_mod(StepW'(first_now[p][0]), seg_len[0], ctrl_m));
+          end
         end
       end
 
-      // share 1 writes with share 0, and a write follows the read of its own word
+      // share 1 writes with share 0
       assert ((acc1_wr_cs == acc0_wr_cs) && (!acc0_wr_cs || (acc1_wr_addr == acc0_wr_addr)));
-      assert (!acc_rd_cs || !ctrl_first);
 
-      // step-by-step form of the same rule, which makes it inductive
-      for (int p = 0; p < Ports; p++) begin
-        if (count_q[p] != '0) assert (StepW'(first_q[p]) < StepW'(ctrl_m));
-      end
-      if (sweeping) begin
-        for (int r = 0; r < MaxLanes; r++) begin
-          if (expected_count_end[r]) begin
-            assert (count_q[r] == ((ctrl_step < StepW'(ctrl_m)) ? ctrl_step : StepW'(ctrl_m)));
-            assert (StepW'(lane_next_addr[r]) < StepW'(ctrl_m));
-            if (count_q[r] != '0 && count_q[r] < StepW'(ctrl_m)) begin
-              assert (StepW'(lane_next_addr[r]) == expected[r]);
-            end
-          end else begin
-            assert (count_q[r] == '0);
-          end
-        end
-        assert (ctrl_step <= StepW'(ctrl_m) + StepW'(SweepTail - 1));
-        assert (StepW'(acc_next_addr) < StepW'(ctrl_m));
-        if (ctrl_step > StepW'(WriteOutStep)) begin
-          assert (StepW'(acc_next_addr) == ((StepW'(acc_write_addr) + StepW'(1) == StepW'(ctrl_m))
-                  ? '0 : StepW'(acc_write_addr) + StepW'(1)));
-        end
-        assert (StepW'(acc_write_addr) < StepW'(ctrl_m));
-        if (expected_count_end[MaxLanes]) begin
-          assert (count_q[MaxLanes] == ((ctrl_step <= StepW'(WriteOutStep)) ? '0
-                  : (ctrl_step - StepW'(WriteOutStep) < StepW'(ctrl_m))
-                  ? ctrl_step - StepW'(WriteOutStep) : StepW'(ctrl_m)));
-          if (count_q[MaxLanes] != '0 && count_q[MaxLanes] < StepW'(ctrl_m)) begin
-            assert (StepW'(acc_next_addr) == expected[MaxLanes]);
-          end
-        end else begin
-          assert (count_q[MaxLanes] == '0);
-        end
-        assert (count_q[MaxLanes+1] == ((ctrl_step <= StepW'(WriteOutStep + 1)) ? '0
-                : (ctrl_step - StepW'(WriteOutStep + 1) < StepW'(ctrl_m))
-                ? ctrl_step - StepW'(WriteOutStep + 1) : StepW'(ctrl_m)));
-        if (count_q[MaxLanes+1] != '0 && count_q[MaxLanes+1] < StepW'(ctrl_m)) begin
-          assert (StepW'(acc_write_addr) == expected[MaxLanes+1]);
-        end
-      end
-
-      cover (sweep_end && ctrl_first);
-      cover (sweep_end && !ctrl_first);
     end
   end
 

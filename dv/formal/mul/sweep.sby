@@ -1,38 +1,29 @@
 [tasks]
-tail1 bmc
-tail44 bmc
-whole bmc
-prove44 prove
-prove1 prove
-prove0 prove
-prove_m4 prove
-prove_m6 prove
-reach cover
-prove44c1 prove
+plain_m4
+plain_m6
+plain_m16
+hide_m16
+hide_m16_wrap
+hide_m17
+reach_hide cover
 
 [options]
-bmc: mode bmc
-bmc: depth 46
-prove: mode prove
-reach: mode cover
-reach: depth 46
+~cover: mode prove
+~cover: depth 2
+cover: mode cover
+cover: depth 100
 
 [engines]
-bmc: abc bmc3
-prove: abc pdr
-reach: smtbmc yices
+smtbmc bitwuzla
 
 [script]
-tail1: read_slang -G N=257 --top dpk_mul_fv -f mul_fv.f
-tail44: read_slang -G N=300 --top dpk_mul_fv -f mul_fv.f
-whole: read_slang -G N=320 --top dpk_mul_fv -f mul_fv.f
-prove44: read_slang -G N=300 --top dpk_mul_fv -f mul_fv.f
-prove1: read_slang -G N=257 --top dpk_mul_fv -f mul_fv.f
-prove0: read_slang -G N=320 --top dpk_mul_fv -f mul_fv.f
-prove44c1: read_slang -G N=300 -G LanesLog2Max=0 -G WeightMax=2 --top dpk_mul_fv -f mul_fv.f
-prove_m4: read_slang -G N=250 --top dpk_mul_fv -f mul_fv.f
-prove_m6: read_slang -G N=383 --top dpk_mul_fv -f mul_fv.f
-reach: read_slang -G N=300 --top dpk_mul_fv -f mul_fv.f
+plain_m4: read_slang -G N=250 --top dpk_mul_fv -f mul_fv.f
+plain_m6: read_slang -G N=383 --top dpk_mul_fv -f mul_fv.f
+plain_m16: read_slang -G N=1000 --top dpk_mul_fv -f mul_fv.f
+hide_m16: read_slang -G N=1000 -G Hiding=1 --top dpk_mul_fv -f mul_fv.f
+hide_m16_wrap: read_slang -G N=1000 -G Hiding=1 -G T1=15 -G Jitter=7 --top dpk_mul_fv -f mul_fv.f
+hide_m17: read_slang -G N=1025 -G Hiding=1 --top dpk_mul_fv -f mul_fv.f
+reach_hide: read_slang -G N=1000 -G Hiding=1 -G T1=15 -G Jitter=7 -G Steady=1 -G LanesLog2Max=0 -G WeightMax=2 --top dpk_mul_fv -f mul_fv.f
 prep -top dpk_mul_fv
 async2sync
 
