@@ -56,6 +56,12 @@ module dpk_tb_axi_mem
   longint unsigned cycle = 0;
   int unsigned max_reads_seen = 0;
 
+  // cycles from a read's address handshake to its first beat, cfg.latency while zero
+  int unsigned read_latency = 0;
+
+  // read bursts accepted whose last beat has not been taken
+  int unsigned reads_outstanding = 0;
+
   typedef struct {
     logic [63:0] data;
     logic [7:0] strb;
@@ -137,6 +143,7 @@ module dpk_tb_axi_mem
       if (in_reset && (awvalid_i || wvalid_i || arvalid_i)) fail("request valid while in reset");
       in_reset = 1'b1;
       read_q.delete();
+      reads_outstanding = 0;
       write_q.delete();
       wbeat_q.delete();
       resp_q.delete();
@@ -193,7 +200,7 @@ module dpk_tb_axi_mem
         b.addr = araddr_i;
         b.len = arlen_i;
         b.beat = 0;
-        b.ready_at = cycle + cfg.latency;
+        b.ready_at = cycle + (read_latency != 0 ? read_latency : cfg.latency);
         b.resp = resp_of(araddr_i, arlen_i);
         read_q.push_back(b);
         if (read_q.size() > max_reads_seen) max_reads_seen = read_q.size();
@@ -235,6 +242,7 @@ module dpk_tb_axi_mem
         end
       end
       arready_o <= !cfg.ar_hold && coin(cfg.ar_ready_pct);
+      reads_outstanding = read_q.size();
 
       // write address
       if (awvalid_i && awready_o) begin
