@@ -87,6 +87,7 @@ module tb_dpk_top;
   `include "tests/top_reset.svh"
   `include "tests/top_keygen.svh"
   `include "tests/top_encaps.svh"
+  `include "tests/top_mul.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -119,6 +120,14 @@ module tb_dpk_top;
       "top_encaps": test_encaps();
       "top_alarm_record": test_alarm_record(1'b0);
       "top_alarm_response": test_alarm_record(1'b1);
+      "top_mul_lanes": test_mul_lanes(1'b0);
+      "top_mul_lanes_hiding": test_mul_lanes(1'b1);
+      "top_mul_latency": test_mul_latency(MulResetReseedLimit);
+      "top_mul_latency_noreseed": test_mul_latency(0);
+      "top_mul_sweep": test_mul_sweep();
+      "top_mul_stall": test_mul_stall(1'b0);
+      "top_mul_stall_hiding": test_mul_stall(1'b1);
+      "top_mul_param": test_mul_param();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

@@ -60,3 +60,27 @@ top-cases: venv
 tb-verilator:
 	verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
 	  --top-module tb_dpk_top -Mdir $(TB_OUT)/verilator $(TB_SOURCES)
+
+# multiplier at the top level, every job checked against the reference model over DPI and
+# recomputed outside the simulator with hashlib
+MUL_TOP_TESTS := test-top-mul-lanes test-top-mul-latency-noreseed test-top-mul-stall
+TOP_TESTS += $(MUL_TOP_TESTS)
+
+# at the reset value of RESEED_LIMIT a reseed opens the sweep and another falls inside it at n =
+# 17669, about 53 cycles each, and the average at four lanes is 5,087 cycles, 2.7% over 4,952
+MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
+
+# hiding is not built, so every job with HIDING ends with DESC
+MUL_TOP_TESTS_KNOWN_FAIL += test-top-mul-lanes-hiding test-top-mul-sweep test-top-mul-stall-hiding
+MUL_TOP_TESTS_KNOWN_FAIL += test-top-mul-param
+TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
+
+.PHONY: $(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL)
+
+$(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL): test-top-mul-%:
+	rm -f $(TB_OUT)/mul-$*/jobs.dump
+	status=0; \
+	$(SIM) $(TB_OUT)/mul-$* tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	  +test=top_mul_$(subst -,_,$*) +dump=$(TB_OUT)/mul-$*/jobs.dump || status=1; \
+	python3 dv/tb/kg/kg_check.py $(TB_OUT)/mul-$*/jobs.dump || status=1; \
+	exit $$status

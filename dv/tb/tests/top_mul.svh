@@ -1,0 +1,562 @@
+`ifdef DPK_MODEL
+  import "DPI-C" function void dpk_model_setup(
+    input int unsigned desc_index,
+    input int unsigned win_base,
+    input int unsigned win_end,
+    input int unsigned entropy_cutoff
+  );
+`endif
+
+  // buffers of the multiplier tests, large enough for the largest parameter set
+  localparam longint unsigned MulOffEk = 64'h8000;
+  localparam longint unsigned MulOffDk0 = 64'hC000;
+  localparam longint unsigned MulOffDk1 = 64'hC100;
+  localparam int unsigned MulCtx = 9;
+  localparam int unsigned MulHidingChunkCycles = 5;
+  localparam real MulLatencyTolerance = 0.02;
+  localparam int unsigned MulResetReseedLimit = 4096;
+
+  // one multiplier run, from a start with the unit enabled to its done or its clear
+  typedef struct {
+    longint unsigned start;
+    longint unsigned stop;
+    bit done;
+    longint unsigned enabled;
+    longint unsigned field_idle;
+    longint unsigned draws;
+    longint unsigned port_bits;
+    int unsigned port_peak;
+    longint unsigned taken_bits;
+    int unsigned taken_peak;
+    longint unsigned other_draws;
+    int unsigned boundaries;
+    int unsigned entropy_words;
+    int unsigned reseeds;
+    int unsigned reseeds_unaligned;
+    longint unsigned taps[MaxLanes];
+    longint unsigned stages[MaxLanes];
+    longint unsigned conversions;
+  } mul_run_t;
+
+  mul_run_t mul_runs[$];
+  mul_run_t mul_now;
+  bit mul_active = 1'b0;
+  bit mul_boundary_seen = 1'b0;
+  bit mul_reseeding = 1'b0;
+
+  // sampled on the clock edge, so every figure belongs to the cycle that ends there
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mul_active = 1'b0;
+    end else begin
+      logic enabled;
+      logic handshake;
+      logic entropy_word;
+      int unsigned taken;
+      enabled = dut.seq_all_unit_en[UnitMul];
+      handshake = dut.mul_prng_draw && dut.prng_mul_valid;
+      entropy_word = entropy_valid && entropy_ready;
+
+      // a step start is a boundary too, so a reseed may open the run
+      if (!mul_active && enabled && dut.seq_all_start[UnitMul]) begin
+        mul_now = '{default: 0};
+        mul_now.start = cycle;
+        mul_active = 1'b1;
+        mul_boundary_seen = 1'b1;
+        mul_reseeding = 1'b0;
+      end
+
+      if (mul_active) begin
+        if (enabled) mul_now.enabled++;
+        if (enabled && !dut.prng_mul_valid) mul_now.field_idle++;
+
+        // bits of the multiplier's field handed over, and bits its datapath takes of them
+        if (handshake) begin
+          mul_now.draws++;
+          mul_now.port_bits += $bits(dut.prng_mul_rand);
+          if ($bits(dut.prng_mul_rand) > mul_now.port_peak)
+            mul_now.port_peak = $bits(dut.prng_mul_rand);
+        end
+        if (dut.mul_prng_draw) begin
+          taken = dut.u_mul.u_rand_chk.mask_bits + dut.u_mul.u_rand_chk.aux_bits;
+          mul_now.taken_bits += taken;
+          if (taken > mul_now.taken_peak) mul_now.taken_peak = taken;
+        end
+        if ((dut.keccak_prng_draw && dut.prng_keccak_valid)
+            || (dut.samp_prng_draw && dut.prng_samp_valid))
+          mul_now.other_draws++;
+
+        // a reseed is the run of entropy words between two draws, opened at a boundary
+        if (dut.mul_prng_boundary) begin
+          mul_now.boundaries++;
+          mul_boundary_seen = 1'b1;
+        end
+        if (entropy_word) begin
+          mul_now.entropy_words++;
+          if (!mul_reseeding) begin
+            mul_now.reseeds++;
+            if (!mul_boundary_seen) mul_now.reseeds_unaligned++;
+          end
+          mul_reseeding = 1'b1;
+        end
+        if (handshake) begin
+          mul_boundary_seen = 1'b0;
+          mul_reseeding = 1'b0;
+        end
+
+        // antecedents of the bound P2, P4 and P5 checkers
+        for (int r = 0; r < MaxLanes; r++)
+          if (dut.u_mul.u_p4_chk.ctrl_advance && dut.u_mul.u_p4_chk.ctrl_lane[r]) mul_now.taps[r]++;
+        if (dut.u_mul.g_lane[0].u_branch.u_p5_chk.update) mul_now.stages[0]++;
+        if (dut.u_mul.g_lane[1].u_branch.u_p5_chk.update) mul_now.stages[1]++;
+        if (dut.u_mul.g_lane[2].u_branch.u_p5_chk.update) mul_now.stages[2]++;
+        if (dut.u_mul.g_lane[3].u_branch.u_p5_chk.update) mul_now.stages[3]++;
+        if (dut.u_conv.u_submodn.u_p2_chk.result_valid_q && dut.u_conv.u_submodn.u_p2_chk.en_i)
+          mul_now.conversions++;
+
+        if (dut.all_seq_done[UnitMul] || (enabled && dut.seq_all_clear[UnitMul])) begin
+          mul_now.stop = cycle;
+          mul_now.done = dut.all_seq_done[UnitMul];
+          mul_runs.push_back(mul_now);
+          mul_active = 1'b0;
+        end
+      end
+    end
+  end
+
+  // parameter sets from the case files, each checked for the values it must hold
+  dpk_tb_param_t mul_param[string];
+  dpk_tb_block_t mul_block[string];
+
+  task automatic mul_load(input string set, input int unsigned n, input int unsigned omega,
+                          input int unsigned omega_r);
+    dpk_tb_param_t p;
+    dpk_tb_block_t block;
+    load_param({set, ".hex"}, p, block);
+    if (p.n != n || p.omega != omega || p.omega_r != omega_r || p.n_mu != (1 << 24) / n
+        || p.threshold != p.n_mu * n)
+      fail({set, ".hex does not hold the expected parameter set"});
+    mul_param[set] = p;
+    mul_block[set] = block;
+  endtask
+
+  task automatic mul_load_all();
+    mul_load("kg_param_hqc1", 17669, 66, 75);
+    mul_load("kg_param_hqc1w", 17669, 67, 75);
+    mul_load("kg_param_hqc3", 35851, 100, 114);
+    mul_load("kg_param_hqc3w", 35851, 101, 114);
+    mul_load("kg_param_hqc5", 57637, 131, 149);
+    mul_load("kg_param_hqc5w", 57637, 132, 149);
+  endtask
+
+  function automatic int unsigned mul_chunks(input int unsigned omega, input int unsigned lanes);
+    return (omega + lanes - 1) / lanes;
+  endfunction
+
+  function automatic int unsigned mul_target(input int unsigned n, input int unsigned omega,
+                                             input int unsigned lanes);
+    return mul_chunks(omega, lanes) * (words_of(n) + 11) + 4 * lanes + 40;
+  endfunction
+
+  // a keygen job and what the multiplier did in it
+  typedef struct {
+    string set;
+    dpk_tb_block_t block;
+    int unsigned n;
+    int unsigned omega;
+    int unsigned lanes;
+    bit hiding;
+    longint unsigned seed;
+    dpk_tb_desc_t desc;
+    int unsigned slot;
+    int unsigned entropy_mark;
+    int unsigned run_mark;
+    int unsigned status;
+    int unsigned cycles;
+    int unsigned latency;
+    int unsigned runs;
+    mul_run_t run;
+  } mul_job_t;
+
+  int unsigned mul_job_count = 0;
+  int mul_dump_fd = 0;
+
+  // the independent recomputation reads this dump outside the simulator
+  task automatic mul_dump(input mul_job_t job);
+    string file;
+    longint unsigned base;
+    if (mul_dump_fd == 0) begin
+      if (!$value$plusargs("dump=%s", file)) return;
+      mul_dump_fd = $fopen(file, "w");
+      if (mul_dump_fd == 0) $fatal(1, "cannot write %s", file);
+    end
+    base = region(MulCtx);
+    $fwrite(mul_dump_fd, "job %s lanes %0d hiding %0d seed %016h\n", job.set, job.lanes,
+            job.hiding, job.seed);
+    for (int i = 0; i < 16; i++) $fwrite(mul_dump_fd, "param %016h\n", job.block[i]);
+    for (int unsigned i = job.entropy_mark; i < u_entropy.cfg.taken.size(); i++)
+      $fwrite(mul_dump_fd, "entropy %016h\n", u_entropy.cfg.taken[i]);
+    for (int unsigned i = 0; i < ek_bytes(job.n) / 8; i++)
+      $fwrite(mul_dump_fd, "ek %016h\n", u_mem.store.read64(base + MulOffEk + 8 * i));
+    for (int unsigned i = 0; i < DkBytes / 8; i++)
+      $fwrite(mul_dump_fd, "dk %016h %016h\n", u_mem.store.read64(base + MulOffDk0 + 8 * i),
+              u_mem.store.read64(base + MulOffDk1 + 8 * i));
+    $fflush(mul_dump_fd);
+  endtask
+
+  // place the parameter block and the descriptor with a restarted entropy sequence, then ring
+  task automatic mul_post(input string set, input dpk_tb_block_t block,
+                          input int unsigned lanes_log2, input bit hiding,
+                          input longint unsigned seed, output mul_job_t job);
+    longint unsigned base;
+    base = region(MulCtx);
+    job = '{default: 0};
+    job.set = set;
+    job.block = block;
+    job.n = block[0][15:0];
+    job.omega = block[0][23:16];
+    job.lanes = 1 << lanes_log2;
+    job.hiding = hiding;
+    job.seed = seed;
+
+    job.desc = job_desc(MulCtx, OpKeygen, 32'h3000_0000 + mul_job_count, 0);
+    job.desc.flags = desc_flags(lanes_log2, hiding, 1'b0, 1'b0);
+    job.desc.addr[1] = base + MulOffEk;
+    job.desc.addr[2] = base + MulOffDk0;
+    job.desc.addr[3] = base + MulOffDk1;
+    mul_job_count++;
+    u_mem.store.write_block(job.desc.addr[0], block);
+    u_mem.store.forget(job.desc.addr[1], MulOffDk0 - MulOffEk);
+    u_mem.store.forget(job.desc.addr[2], DkBytes);
+    u_mem.store.forget(job.desc.addr[3], DkBytes);
+
+    u_entropy.cfg.seed = seed;
+    u_entropy.cfg.restart = 1'b1;
+    wait_cycles(3);
+    job.entropy_mark = u_entropy.cfg.taken.size();
+    job.run_mark = mul_runs.size();
+    post(MulCtx, desc_block(job.desc), job.slot);
+  endtask
+
+  // wait for the record, then check the outputs against the model and dump them
+  task automatic mul_finish(inout mul_job_t job, input int unsigned status,
+                            input int unsigned budget = 400000);
+    dpk_tb_cpl_t cpl;
+    longint unsigned base;
+    base = region(MulCtx);
+    wait_cpl(MulCtx, cpl, budget);
+    expect_cpl(cpl, MulCtx, job.desc.tag, status, OpKeygen, job.slot,
+               $sformatf("%s at %0d lanes, hiding %0d", job.set, job.lanes, job.hiding));
+    job.status = cpl.status;
+    job.cycles = cpl.cycles;
+    job.runs = mul_runs.size() - job.run_mark;
+    if (job.runs != 0) job.run = mul_runs[job.run_mark];
+    if (job.runs != 0 && job.run.done) job.latency = job.run.stop - job.run.start;
+    if (cpl.status != StOk || status != StOk) return;
+
+    if (job.runs != 1 || !job.run.done)
+      fail($sformatf("%s: %0d multiplier runs in the job, expected one that ends with done",
+                     job.set, job.runs));
+`ifdef DPK_MODEL
+    dpk_model_setup(job.slot, 32'(base), 32'(base + RegionBytes), 16);
+    check_against_model(MulCtx, desc_block(job.desc), job.block, job.entropy_mark, cpl);
+`else
+    fail("built without the reference model, outputs cannot be checked");
+`endif
+    mul_dump(job);
+  endtask
+
+  task automatic mul_job(input string set, input int unsigned lanes_log2, input bit hiding,
+                         input longint unsigned seed, input int unsigned status,
+                         output mul_job_t job);
+    mul_post(set, mul_block[set], lanes_log2, hiding, seed, job);
+    mul_finish(job, status);
+  endtask
+
+  function automatic void mul_print(input mul_job_t job);
+    string head;
+    head = $sformatf("mul: %s lanes %0d hiding %0d", job.set, job.lanes, job.hiding);
+    $display("%s seed %016h status %s: latency %0d, %0d cycles enabled, %0d draws", head,
+             job.seed, status_name(job.status), job.latency, job.run.enabled, job.run.draws);
+    $display("%s: %0d cycles without random bits, %0d reseeds of %0d words, %0d boundaries", head,
+             job.run.field_idle, job.run.reseeds, job.run.entropy_words, job.run.boundaries);
+    $display("%s: in one cycle %0d bits drawn and %0d taken, %0.2f taken per enabled cycle", head,
+             job.run.port_peak, job.run.taken_peak,
+             job.run.enabled == 0 ? 0.0 : real'(job.run.taken_bits) / real'(job.run.enabled));
+    $display("%s: P4 taps %0d %0d %0d %0d, P5 stages %0d %0d %0d %0d, P2 conversions %0d", head,
+             job.run.taps[0], job.run.taps[1], job.run.taps[2], job.run.taps[3],
+             job.run.stages[0], job.run.stages[1], job.run.stages[2], job.run.stages[3],
+             job.run.conversions);
+  endfunction
+
+  // randomness, reseeds and checker activity of a run
+  function automatic void mul_check_run(input mul_job_t job);
+    string what;
+    what = $sformatf("%s at %0d lanes, hiding %0d", job.set, job.lanes, job.hiding);
+    if (job.run.port_peak > RandMulW || job.run.taken_peak > RandMulW)
+      fail($sformatf("%s: %0d bits drawn and %0d taken in one cycle, at most %0d", what,
+                     job.run.port_peak, job.run.taken_peak, RandMulW));
+    if (job.run.draws == 0 || job.run.taken_bits == 0)
+      fail($sformatf("%s: no random bits drawn", what));
+    if (job.run.other_draws != 0)
+      fail($sformatf("%s: %0d draws of other units' fields in the run", what,
+                     job.run.other_draws));
+    if (job.run.reseeds_unaligned != 0)
+      fail($sformatf("%s: %0d reseeds started between chunk boundaries", what,
+                     job.run.reseeds_unaligned));
+    if (job.run.entropy_words != PrngSeedWords * job.run.reseeds)
+      fail($sformatf("%s: %0d entropy words in %0d reseeds", what, job.run.entropy_words,
+                     job.run.reseeds));
+    for (int r = 0; r < MaxLanes; r++) begin
+      if (r < job.lanes && (job.run.taps[r] == 0 || job.run.stages[r] == 0))
+        fail($sformatf("%s: lane %0d met the P4 and P5 checkers %0d and %0d times", what, r,
+                       job.run.taps[r], job.run.stages[r]));
+      if (r >= job.lanes && (job.run.taps[r] != 0 || job.run.stages[r] != 0))
+        fail($sformatf("%s: idle lane %0d advanced %0d times", what, r, job.run.taps[r]));
+    end
+    if (job.run.conversions == 0) fail($sformatf("%s: the P2 checker saw no conversion", what));
+  endfunction
+
+  task automatic mul_setup(input int unsigned budget);
+    cycle_budget = budget;
+    mul_load_all();
+    ctx_open(MulCtx, 16, 16);
+    reg_poll(RegStatus, 32'h8, 32'h0, 50000, "zeroization after reset");
+  endtask
+
+  // bits per cycle and the bound checkers at 1, 2 and 4 lanes under backpressure
+  task automatic test_mul_lanes(input bit hiding);
+    mul_job_t job;
+    mul_setup(400000);
+    u_mem.cfg.backpressure(80);
+    u_entropy.cfg.valid_pct = 90;
+    for (int unsigned lanes_log2 = 0; lanes_log2 < 3; lanes_log2++) begin
+      mul_job("kg_param_hqc1", lanes_log2, hiding, {$urandom, $urandom}, StOk, job);
+      mul_print(job);
+      if (job.status == StOk) mul_check_run(job);
+    end
+  endtask
+
+  // start to done of the multiplier at four lanes, averaged over several entropy seeds, with an
+  // entropy source that never stalls
+  task automatic test_mul_latency(input int unsigned reseed_limit);
+    string pairs[3] = '{"kg_param_hqc1", "kg_param_hqc3", "kg_param_hqc5"};
+    int unsigned seeds;
+    mul_job_t job;
+    if (!$value$plusargs("seeds=%d", seeds)) seeds = 2;
+    mul_setup(100000 + 3 * seeds * 120000);
+    u_mem.cfg.zero_wait();
+    u_entropy.cfg.valid_pct = 100;
+    reg_write(RegReseedLimit, reseed_limit);
+    foreach (pairs[i]) begin
+      dpk_tb_param_t p;
+      real sum;
+      real average;
+      int unsigned target;
+      p = mul_param[pairs[i]];
+      sum = 0.0;
+      for (int unsigned s = 0; s < seeds; s++) begin
+        mul_job(pairs[i], 2, 1'b0, {$urandom, $urandom}, StOk, job);
+        mul_print(job);
+        if (job.status == StOk) mul_check_run(job);
+        sum += real'(job.latency);
+      end
+      average = sum / real'(seeds);
+      target = mul_target(p.n, p.omega, 4);
+      $display("LATENCY n %0d omega %0d lanes 4 hiding 0 reseed limit %0d: %0.1f cycles %s",
+               p.n, p.omega, reseed_limit, average,
+               $sformatf("over %0d seeds, target %0d, %+0.2f%%", seeds, target,
+                         100.0 * (average - target) / target));
+      if (average > target * (1.0 + MulLatencyTolerance)
+          || average < target * (1.0 - MulLatencyTolerance))
+        fail($sformatf("multiplier latency at n %0d omega %0d is %0.1f cycles, target %0d",
+                       p.n, p.omega, average, target));
+    end
+    reg_write(RegReseedLimit, MulResetReseedLimit);
+  endtask
+
+  // key generation with hiding at four lanes at the six parameter sets, and the cycles hiding adds
+  // to the same job without it; no reseed within a job, so that reseeds do not blur the difference
+  task automatic test_mul_sweep();
+    string sets[6] = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w",
+                       "kg_param_hqc5", "kg_param_hqc5w"};
+    int unsigned seeds;
+    mul_job_t job;
+    if (!$value$plusargs("seeds=%d", seeds)) seeds = 2;
+    mul_setup(100000 + 6 * (seeds + 1) * 120000);
+    u_mem.cfg.zero_wait();
+    u_entropy.cfg.valid_pct = 100;
+    reg_write(RegReseedLimit, 32'd0);
+    foreach (sets[i]) begin
+      dpk_tb_param_t p;
+      int unsigned plain;
+      int unsigned chunks;
+      int unsigned worst;
+      real sum;
+      real average;
+      p = mul_param[sets[i]];
+      chunks = mul_chunks(p.omega, 4);
+      mul_job(sets[i], 2, 1'b0, {$urandom, $urandom}, StOk, job);
+      mul_print(job);
+      plain = job.latency;
+      sum = 0.0;
+      worst = 0;
+      for (int unsigned s = 0; s < seeds; s++) begin
+        mul_job(sets[i], 2, 1'b1, {$urandom, $urandom}, StOk, job);
+        mul_print(job);
+        if (job.status != StOk) continue;
+        mul_check_run(job);
+        sum += real'(job.latency);
+        if (job.latency > plain + worst) worst = job.latency - plain;
+        if (job.latency > plain + MulHidingChunkCycles * chunks)
+          fail($sformatf("%s: hiding takes %0d cycles, %0d without, over %0d per chunk for %0d %s",
+                         sets[i], job.latency, plain, MulHidingChunkCycles, chunks, "chunks"));
+      end
+      average = sum / real'(seeds);
+      $display("LATENCY n %0d omega %0d lanes 4 hiding 1: %0.1f cycles over %0d seeds, %s",
+               p.n, p.omega, average, seeds,
+               $sformatf("%0d without, at most %0.2f more per chunk, target %0d", plain,
+                         real'(worst) / chunks, mul_target(p.n, p.omega, 4)));
+    end
+    reg_write(RegReseedLimit, MulResetReseedLimit);
+  endtask
+
+  // unit enables between a post and its record, for jobs that must not reach the datapath
+  longint unsigned mul_unit_cycles = 0;
+
+  always @(posedge clk) if (rst_n && dut.seq_all_unit_en != '0) mul_unit_cycles++;
+
+  // entropy stalls, reseeds and an alarm in the middle of sweeps
+  task automatic test_mul_stall(input bit hiding);
+    mul_job_t job;
+    longint unsigned raised;
+    mul_setup(1200000);
+    u_mem.cfg.backpressure(90);
+
+    // a reseed falls due at every boundary, and the source stops for 3,000 cycles in the sweep
+    u_entropy.cfg.valid_pct = 100;
+    reg_write(RegReseedLimit, 32'd16);
+    mul_post("kg_param_hqc1", mul_block["kg_param_hqc1"], 2, hiding, {$urandom, $urandom}, job);
+    wait (mul_active);
+    wait_cycles(1500);
+    u_entropy.cfg.valid_pct = 0;
+    wait_cycles(3000);
+    u_entropy.cfg.valid_pct = 100;
+    mul_finish(job, StOk);
+    mul_print(job);
+    if (job.status == StOk) mul_check_run(job);
+    if (job.run.field_idle < 2000)
+      fail($sformatf("the sweep went on through the entropy stall, %0d cycles without bits",
+                     job.run.field_idle));
+
+    // the alarm comes while the sweep waits for entropy, the record once the input falls
+    mul_post("kg_param_hqc1w", mul_block["kg_param_hqc1w"], 1, hiding, {$urandom, $urandom}, job);
+    wait (mul_active);
+    wait_cycles(1200);
+    u_entropy.cfg.valid_pct = 0;
+    wait_cycles(400);
+    #3;
+    alarm = 1'b1;
+    raised = cycle;
+    wait_cycles(3000);
+    expect_quiet(MulCtx, 10, "record while the alarm input is high");
+    if (mul_active) fail("multiplier run not cleared by the alarm");
+    alarm = 1'b0;
+    u_entropy.cfg.valid_pct = 100;
+    mul_finish(job, StAlarm, 50000);
+    if (job.runs != 1 || job.run.done || job.run.stop < raised)
+      fail($sformatf("%0d multiplier runs in the alarmed job, %s", job.runs,
+                     job.run.done ? "one ended with done" : "none ended with done"));
+    if (u_mem.outstanding() != 0) fail("memory transactions left open after the alarm");
+    reg_write(RegAlarmClear, 32'h1);
+    reg_expect(RegStatus, 32'h0, 32'h3, "STATUS after ALARM_CLEAR");
+
+    // short reseed limits with a slow source and a long stall in each sweep (R3)
+    for (int unsigned lanes_log2 = 0; lanes_log2 < 3; lanes_log2++) begin
+      reg_write(RegReseedLimit, lanes_log2 == 1 ? 32'd16 : 32'd5);
+      u_entropy.cfg.valid_pct = 40;
+      mul_post("kg_param_hqc1", mul_block["kg_param_hqc1"], lanes_log2, hiding,
+               {$urandom, $urandom}, job);
+      wait (mul_active);
+      wait_cycles(700 + 300 * lanes_log2);
+      u_entropy.cfg.valid_pct = 0;
+      wait_cycles(2000);
+      u_entropy.cfg.valid_pct = 40;
+      mul_finish(job, StOk);
+      mul_print(job);
+      if (job.status == StOk) mul_check_run(job);
+      if (job.run.reseeds < 2) fail($sformatf("%0d reseeds inside the sweep", job.run.reseeds));
+    end
+    reg_write(RegReseedLimit, MulResetReseedLimit);
+  endtask
+
+  // hiding needs m of 16 or more (R5); the small jobs also run with a long read latency
+  task automatic test_mul_param();
+    typedef struct {
+      int unsigned n;
+      int unsigned lanes_log2;
+      bit hiding;
+      int unsigned status;
+    } param_case_t;
+    param_case_t cases[6] = '{
+        '{960, 2, 1'b1, StParam},
+        '{960, 0, 1'b1, StParam},
+        '{384, 1, 1'b1, StParam},
+        '{960, 2, 1'b0, StOk},
+        '{961, 2, 1'b1, StOk},
+        '{961, 0, 1'b1, StOk}
+    };
+    longint unsigned ar_cycle[$];
+    int unsigned gaps;
+    int unsigned short_gaps;
+    int unsigned peak_reads;
+    mul_job_t job;
+    mul_setup(400000);
+    load_cases();
+    u_mem.read_latency = 40;
+    gaps = 0;
+    short_gaps = 0;
+    peak_reads = 0;
+    fork
+      forever begin
+        @(posedge clk);
+        if (u_mem.reads_outstanding > peak_reads) peak_reads = u_mem.reads_outstanding;
+        if (m_axi_arvalid && m_axi_arready) ar_cycle.push_back(cycle);
+        if (m_axi_rvalid && m_axi_rready && ar_cycle.size() != 0) begin
+          if (cycle - ar_cycle[0] < u_mem.read_latency) short_gaps++;
+          gaps++;
+          void'(ar_cycle.pop_front());
+          while (!(m_axi_rvalid && m_axi_rready && m_axi_rlast)) @(posedge clk);
+        end
+      end
+    join_none
+
+    foreach (cases[i]) begin
+      dpk_tb_param_t p;
+      longint unsigned unit_mark;
+      int unsigned entropy_mark;
+      string what;
+      p = param_small;
+      p.n = cases[i].n;
+      set_barrett(p);
+      what = $sformatf("n %0d (m = %0d)", p.n, words_of(p.n));
+      unit_mark = mul_unit_cycles;
+      entropy_mark = u_entropy.cfg.taken.size();
+      mul_post(what, param_block(p), cases[i].lanes_log2, cases[i].hiding, {$urandom, $urandom},
+               job);
+      mul_finish(job, cases[i].status, 100000);
+      mul_print(job);
+      if (cases[i].status != StOk && (mul_unit_cycles != unit_mark
+                                      || u_entropy.cfg.taken.size() != entropy_mark))
+        fail($sformatf("%s: %0d cycles with unit enables and %0d entropy words before PARAM", what,
+                       mul_unit_cycles - unit_mark, u_entropy.cfg.taken.size() - entropy_mark));
+    end
+    disable fork;
+
+    // the memory model's own knobs
+    $display("memory: %0d read bursts, %0d with a first beat within %0d cycles, at most %0d %s",
+             gaps, short_gaps, u_mem.read_latency, peak_reads, "outstanding");
+    if (gaps == 0 || short_gaps != 0 || peak_reads == 0 || u_mem.reads_outstanding != 0)
+      fail("read latency or outstanding read count of the memory model wrong");
+    u_mem.read_latency = 0;
+  endtask
