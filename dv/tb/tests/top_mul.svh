@@ -16,7 +16,9 @@
   localparam real MulLatencyTolerance = 0.02;
   localparam int unsigned MulResetReseedLimit = 4096;
 
-  // one multiplier run, from a start with the unit enabled to its done or its clear
+  // one multiplier run, from the cycle in which the sequencer starts it (its bits of seq_all_start
+  // and seq_all_unit_en) to the cycle of its done (all_seq_done) or of a clear; the latency is the
+  // difference, which is how the multiplier's own testbench counts from start to done
   typedef struct {
     longint unsigned start;
     longint unsigned stop;
@@ -70,7 +72,8 @@
         if (enabled) mul_now.enabled++;
         if (enabled && !dut.prng_mul_valid) mul_now.field_idle++;
 
-        // bits of the multiplier's field handed over, and bits its datapath takes of them
+        // bits drawn are the width of the multiplier's field on each draw handshake, bits taken
+        // are the mask and auxiliary bits that the randomness checker sees the datapath use
         if (handshake) begin
           mul_now.draws++;
           mul_now.port_bits += $bits(dut.prng_mul_rand);
@@ -365,7 +368,7 @@
       target = mul_target(p.n, p.omega, 4);
       $display("LATENCY n %0d omega %0d lanes 4 hiding 0 reseed limit %0d: %0.1f cycles %s",
                p.n, p.omega, reseed_limit, average,
-               $sformatf("over %0d seeds, target %0d, %+0.2f%%", seeds, target,
+               $sformatf("over %0d seeds, target %0d, deviation %0.2f%%", seeds, target,
                          100.0 * (average - target) / target));
       if (average > target * (1.0 + MulLatencyTolerance)
           || average < target * (1.0 - MulLatencyTolerance))
@@ -491,14 +494,15 @@
   endtask
 
   // hiding needs m of 16 or more (R5); the small jobs also run with a long read latency
+  typedef struct {
+    int unsigned n;
+    int unsigned lanes_log2;
+    bit hiding;
+    int unsigned status;
+  } mul_param_case_t;
+
   task automatic test_mul_param();
-    typedef struct {
-      int unsigned n;
-      int unsigned lanes_log2;
-      bit hiding;
-      int unsigned status;
-    } param_case_t;
-    param_case_t cases[6] = '{
+    mul_param_case_t cases[6] = '{
         '{960, 2, 1'b1, StParam},
         '{960, 0, 1'b1, StParam},
         '{384, 1, 1'b1, StParam},
