@@ -61,16 +61,13 @@ tb-verilator:
 
 # multiplier at the top level, every job checked against the reference model over DPI and
 # recomputed outside the simulator with hashlib
-MUL_TOP_TESTS := test-top-mul-lanes test-top-mul-latency-noreseed test-top-mul-stall
+MUL_TOP_TESTS := test-top-mul-lanes test-top-mul-lanes-hiding test-top-mul-latency-noreseed
+MUL_TOP_TESTS += test-top-mul-stall test-top-mul-stall-hiding test-top-mul-param test-top-mul-sweep
 TOP_TESTS += $(MUL_TOP_TESTS)
 
 # at the reset value of RESEED_LIMIT a reseed opens the sweep and another falls inside it at n =
-# 17669, about 53 cycles each, and the average at four lanes is 5,087 cycles, 2.7% over 4,952
+# 17669, about 53 cycles each, and the average at four lanes is 5,100 cycles, 3.0% over 4,952
 MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
-
-# hiding is not built, so every job with HIDING ends with DESC
-MUL_TOP_TESTS_KNOWN_FAIL += test-top-mul-lanes-hiding test-top-mul-sweep test-top-mul-stall-hiding
-MUL_TOP_TESTS_KNOWN_FAIL += test-top-mul-param
 TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
 
 .PHONY: $(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL)

@@ -346,7 +346,7 @@
     string pairs[3] = '{"kg_param_hqc1", "kg_param_hqc3", "kg_param_hqc5"};
     int unsigned seeds;
     mul_job_t job;
-    if (!$value$plusargs("seeds=%d", seeds)) seeds = 2;
+    if (!$value$plusargs("seeds=%d", seeds)) seeds = 3;
     mul_setup(100000 + 3 * seeds * 120000);
     u_mem.cfg.zero_wait();
     u_entropy.cfg.valid_pct = 100;
@@ -385,7 +385,7 @@
                        "kg_param_hqc5", "kg_param_hqc5w"};
     int unsigned seeds;
     mul_job_t job;
-    if (!$value$plusargs("seeds=%d", seeds)) seeds = 2;
+    if (!$value$plusargs("seeds=%d", seeds)) seeds = 3;
     mul_setup(100000 + 6 * (seeds + 1) * 120000);
     u_mem.cfg.zero_wait();
     u_entropy.cfg.valid_pct = 100;
