@@ -25,8 +25,9 @@ TOP_TESTS += test-top-snapshot
 TOP_TESTS += test-top-keygen-model
 TOP_TESTS += test-top-alarm-record
 TOP_TESTS += test-top-alarm-response
+TOP_TESTS += test-top-param-layout
 
-# encapsulation is not built yet, the job ends OK with no entropy drawn and no outputs
+# encapsulation is not built yet, the job ends with DESC, no entropy drawn and no outputs
 TOP_TESTS_KNOWN_FAIL += test-top-encaps
 
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
@@ -68,6 +69,10 @@ TOP_TESTS += $(MUL_TOP_TESTS)
 # at the reset value of RESEED_LIMIT a reseed opens the sweep and another falls inside it at n =
 # 17669, about 53 cycles each, and the average at four lanes is 5,100 cycles, 3.0% over 4,952
 MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
+
+# the requirements' hqc5 weights raised by one give omega_r 150, which the specification's limit
+# 3 omega_r + 64 <= 512 rejects, so the job ends with PARAM
+MUL_TOP_TESTS_KNOWN_FAIL += test-top-mul-sweep-hqc5w
 TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
 
 .PHONY: $(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL)

@@ -17,20 +17,25 @@
     reg_expect(ctx_reg(ctx, CtxIrq), 32'h1, 32'h3, {what, ", IRQ"});
   endtask
 
-  // one job per parameter set, the two largest sets in a target of their own
-  task automatic test_kg_basic(input bit largest);
+  // one job per parameter set, the two largest sets in targets of their own
+  task automatic test_kg_basic(input int unsigned group);
     string sets[$];
     kg_job_t job;
     kg_record_t rec;
     int unsigned ctx;
+    bit largest;
     kg_load_all();
-    if (largest) sets = '{"kg_param_hqc5", "kg_param_hqc5w"};
-    else sets = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w"};
+    largest = group != 0;
+    case (group)
+      0: sets = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w"};
+      1: sets = '{"kg_param_hqc5"};
+      default: sets = '{"kg_param_hqc5w"};
+    endcase
     cycle_budget = 100000 + sets.size() * KgJobBudget;
     kg_jobs_expected = sets.size();
     kg_sweep_sampling = 1'b1;
     foreach (sets[i]) begin
-      ctx = largest ? 14 + i : 3 * i;
+      ctx = largest ? 13 + group : 3 * i;
       kg_open(ctx);
       kg_post(ctx, sets[i], job);
       kg_collect(job, StOk, KgJobBudget, rec);
@@ -291,7 +296,7 @@
         // slow write acceptance keeps the first output burst in flight
         u_mem.cfg.w_ready_pct = 30;
         while (!(m_axi_awvalid && m_axi_awready && m_axi_awaddr >= job.ek
-                 && m_axi_awaddr < job.dk1 + DkBytes && m_axi_awlen >= 7))
+                 && m_axi_awaddr < job.dk1 + job.dk_len && m_axi_awlen >= 7))
           @(posedge clk);
       end
       kg_raise_alarm(raised, seen);
@@ -400,7 +405,6 @@
     kg_job_t jobs[2];
     kg_record_t rec;
     logic [63:0] secrets[16];
-    logic [63:0] ek_word;
     int unsigned share_changes;
     kg_load_all();
     cycle_budget = 2 * 100000 + 50000;
@@ -419,10 +423,12 @@
         fail($sformatf("job took %0d entropy words, expected 40", rec.entropy_end - rec.entropy_start));
     end
 
-    for (int unsigned i = 0; i < ek_bytes(jobs[0].n) / 8; i++) begin
-      ek_word = u_mem.store.read64(jobs[0].ek + 8 * i);
-      if (u_mem.store.read64(jobs[1].ek + 8 * i) != ek_word)
-        fail($sformatf("ek word %0d changed with the mask words", i));
+    // the bytes past the buffer in its last word keep each buffer's own prefill
+    for (int unsigned i = 0; i < jobs[0].ek_len; i++) begin
+      if (u_mem.store.read8(jobs[1].ek + i) != u_mem.store.read8(jobs[0].ek + i)) begin
+        fail($sformatf("ek byte %0d changed with the mask words", i));
+        break;
+      end
     end
     share_changes = 0;
     for (int i = 0; i < DkBytes / 8; i++) begin
@@ -439,4 +445,109 @@
     end
     if (share_changes != 4)
       fail($sformatf("%0d of 4 seed_dk share words changed with the mask words", share_changes));
+  endtask
+
+  // seeds of 21 bytes and a salt of 11, every field at an odd offset and ending inside a word,
+  // fields in another order than the default, every domain byte first
+  function automatic logic [3:0][63:0] kg_stress_layout(input int unsigned n, input int unsigned l);
+    logic [3:0][63:0] w;
+    int unsigned s;
+    int unsigned v;
+    s = (n + 7) / 8;
+    v = l / 8;
+    w[0] = {14'd0, 1'b1, 1'b1, 16'hA063, 16'h8042, 16'h8001};
+    w[1] = {3'd0, 5'd11, 2'd0, 6'd21, 16'(s + 31), 16'd3, 16'(3 + s + 5)};
+    w[2] = {16'd77, 16'd1, 16'd24, 16'd52};
+    w[3] = {16'(s + v + 26), 16'd5, 16'd19, 16'(19 + v + 1)};
+    return w;
+  endfunction
+
+  // fields in shuffled order with random gaps, random orders and domain positions
+  function automatic logic [3:0][63:0] kg_random_layout(input int unsigned n, input int unsigned l,
+                                                       input int unsigned seed_bytes);
+    logic [3:0][63:0] w;
+    int unsigned gaps[7] = '{0, 0, 1, 3, 5, 7, 13};
+    int unsigned length[8];
+    int unsigned offset[8];
+    int unsigned size[3];
+    int unsigned fields[3][$];
+    int unsigned codes[5];
+    logic [15:0] order[3];
+    int unsigned salt_bytes;
+    salt_bytes = $urandom_range(16, 1);
+    // fields 0 seed_ek, 1 s, 2 seed_dk, 3 sigma, 4 seed_KEM, 5 u, 6 v, 7 salt
+    length = '{seed_bytes, (n + 7) / 8, seed_bytes, seed_bytes, seed_bytes, (n + 7) / 8, l / 8,
+               salt_bytes};
+    fields[0] = '{0, 1};
+    fields[1] = '{2, 3, 4};
+    fields[2] = '{5, 6, 7};
+    foreach (fields[b]) begin
+      int unsigned at;
+      fields[b].shuffle();
+      at = gaps[$urandom_range(6)];
+      foreach (fields[b][i]) begin
+        offset[fields[b][i]] = at;
+        at += length[fields[b][i]] + gaps[$urandom_range(6)];
+      end
+      size[b] = at;
+    end
+    foreach (order[h]) begin
+      int unsigned count;
+      count = h == 0 ? 2 : (h == 1 ? 3 : 5);
+      foreach (codes[i]) codes[i] = i;
+      for (int i = count - 1; i > 0; i--) begin
+        int unsigned j;
+        int unsigned swap;
+        j = $urandom_range(i);
+        swap = codes[i];
+        codes[i] = codes[j];
+        codes[j] = swap;
+      end
+      order[h] = {1'($urandom_range(1)), 15'd0};
+      for (int p = 0; p < count; p++) order[h][3*p+:3] = 3'(codes[p]);
+    end
+    w[0] = {14'd0, 1'($urandom_range(1)), 1'($urandom_range(1)), order[2], order[1], order[0]};
+    w[1] = {3'd0, 5'(salt_bytes), 2'd0, 6'(seed_bytes), 16'(size[0]), 16'(offset[1]),
+            16'(offset[0])};
+    w[2] = {16'(size[1]), 16'(offset[4]), 16'(offset[3]), 16'(offset[2])};
+    w[3] = {16'(size[2]), 16'(offset[7]), 16'(offset[6]), 16'(offset[5])};
+    return w;
+  endfunction
+
+  task automatic kg_add_layout(input string set, input string name,
+                               input int unsigned seed_bytes = 0);
+    kg_param[name] = kg_param[set];
+    if (seed_bytes == 0)
+      kg_param[name].layout = kg_stress_layout(kg_param[set].n, kg_param[set].l);
+    else
+      kg_param[name].layout = kg_random_layout(kg_param[set].n, kg_param[set].l, seed_bytes);
+    kg_param_block[name] = param_block(kg_param[name]);
+    $display("%s: layout words %016h %016h %016h %016h", name, kg_param[name].layout[0],
+             kg_param[name].layout[1], kg_param[name].layout[2], kg_param[name].layout[3]);
+  endtask
+
+  // key generation at the default layout, at the stress layout and at random layouts of the
+  // seed, one with 1-byte seeds, every byte of the buffers compared, the gap bytes with their
+  // prefill
+  task automatic test_kg_layout();
+    string sets[5] = '{"kg_param_hqc1", "kg_param_hqc1_stress", "kg_param_hqc3w_stress",
+                       "kg_param_hqc1w_seed1", "kg_param_hqc1_random"};
+    kg_job_t job;
+    kg_record_t rec;
+    kg_load_all();
+    kg_add_layout("kg_param_hqc1", "kg_param_hqc1_stress");
+    kg_add_layout("kg_param_hqc3w", "kg_param_hqc3w_stress");
+    kg_add_layout("kg_param_hqc1w", "kg_param_hqc1w_seed1", 1);
+    kg_add_layout("kg_param_hqc1", "kg_param_hqc1_random", $urandom_range(32, 1));
+    cycle_budget = 100000 + 5 * KgJobBudget;
+    kg_jobs_expected = 5;
+    kg_check_gaps = 1'b1;
+    u_mem.cfg.backpressure(70);
+    foreach (sets[i]) begin
+      kg_open(5 + i);
+      kg_post(5 + i, sets[i], job);
+      kg_collect(job, StOk, KgJobBudget, rec);
+      kg_expect_ctx(5 + i, 1'b1, 1'b0, StOk, 1, sets[i]);
+    end
+    kg_expect_idle(500, "after the last job");
   endtask

@@ -137,7 +137,7 @@
     dpk_tb_block_t block;
     load_param({set, ".hex"}, p, block);
     if (p.n != n || p.omega != omega || p.omega_r != omega_r || p.n_mu != (1 << 24) / n
-        || p.threshold != p.n_mu * n)
+        || p.threshold != p.n_mu * n || p.layout != default_layout(n, p.l))
       fail({set, ".hex does not hold the expected parameter set"});
     mul_param[set] = p;
     mul_block[set] = block;
@@ -145,11 +145,11 @@
 
   task automatic mul_load_all();
     mul_load("kg_param_hqc1", 17669, 66, 75);
-    mul_load("kg_param_hqc1w", 17669, 67, 75);
+    mul_load("kg_param_hqc1w", 17669, 67, 76);
     mul_load("kg_param_hqc3", 35851, 100, 114);
-    mul_load("kg_param_hqc3w", 35851, 101, 114);
+    mul_load("kg_param_hqc3w", 35851, 101, 115);
     mul_load("kg_param_hqc5", 57637, 131, 149);
-    mul_load("kg_param_hqc5w", 57637, 132, 149);
+    mul_load("kg_param_hqc5w", 57637, 132, 150);
   endtask
 
   function automatic int unsigned mul_chunks(input int unsigned omega, input int unsigned lanes);
@@ -199,9 +199,9 @@
     for (int i = 0; i < 16; i++) $fwrite(mul_dump_fd, "param %016h\n", job.block[i]);
     for (int unsigned i = job.entropy_mark; i < u_entropy.cfg.taken.size(); i++)
       $fwrite(mul_dump_fd, "entropy %016h\n", u_entropy.cfg.taken[i]);
-    for (int unsigned i = 0; i < ek_bytes(job.n) / 8; i++)
+    for (int unsigned i = 0; i < span_of(ek_bytes(job.n)) / 8; i++)
       $fwrite(mul_dump_fd, "ek %016h\n", u_mem.store.read64(base + MulOffEk + 8 * i));
-    for (int unsigned i = 0; i < DkBytes / 8; i++)
+    for (int unsigned i = 0; i < span_of(DkBytes) / 8; i++)
       $fwrite(mul_dump_fd, "dk %016h %016h\n", u_mem.store.read64(base + MulOffDk0 + 8 * i),
               u_mem.store.read64(base + MulOffDk1 + 8 * i));
     $fflush(mul_dump_fd);
@@ -378,15 +378,17 @@
     reg_write(RegReseedLimit, MulResetReseedLimit);
   endtask
 
-  // key generation with hiding at four lanes at the six parameter sets, and the cycles hiding adds
-  // to the same job without it; no reseed within a job, so that reseeds do not blur the difference
-  task automatic test_mul_sweep();
-    string sets[6] = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w",
-                       "kg_param_hqc5", "kg_param_hqc5w"};
+  // key generation with hiding at four lanes at the parameter sets, and the cycles hiding adds to
+  // the same job without it; no reseed within a job, so that reseeds do not blur the difference
+  task automatic test_mul_sweep(input bit raised_hqc5);
+    string sets[$];
     int unsigned seeds;
     mul_job_t job;
     if (!$value$plusargs("seeds=%d", seeds)) seeds = 3;
-    mul_setup(100000 + 6 * (seeds + 1) * 120000);
+    if (raised_hqc5) sets = '{"kg_param_hqc5w"};
+    else sets = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w",
+                  "kg_param_hqc5"};
+    mul_setup(100000 + sets.size() * (seeds + 1) * 120000);
     u_mem.cfg.zero_wait();
     u_entropy.cfg.valid_pct = 100;
     reg_write(RegReseedLimit, 32'd0);
@@ -395,8 +397,8 @@
       int unsigned plain;
       int unsigned chunks;
       int unsigned worst;
+      int unsigned counted;
       real sum;
-      real average;
       p = mul_param[sets[i]];
       chunks = mul_chunks(p.omega, 4);
       mul_job(sets[i], 2, 1'b0, {$urandom, $urandom}, StOk, job);
@@ -404,20 +406,22 @@
       plain = job.latency;
       sum = 0.0;
       worst = 0;
+      counted = 0;
       for (int unsigned s = 0; s < seeds; s++) begin
         mul_job(sets[i], 2, 1'b1, {$urandom, $urandom}, StOk, job);
         mul_print(job);
         if (job.status != StOk) continue;
         mul_check_run(job);
         sum += real'(job.latency);
+        counted++;
         if (job.latency > plain + worst) worst = job.latency - plain;
         if (job.latency > plain + MulHidingChunkCycles * chunks)
           fail($sformatf("%s: hiding takes %0d cycles, %0d without, over %0d per chunk for %0d %s",
                          sets[i], job.latency, plain, MulHidingChunkCycles, chunks, "chunks"));
       end
-      average = sum / real'(seeds);
+      if (counted == 0) continue;
       $display("LATENCY n %0d omega %0d lanes 4 hiding 1: %0.1f cycles over %0d seeds, %s",
-               p.n, p.omega, average, seeds,
+               p.n, p.omega, sum / real'(counted), counted,
                $sformatf("%0d without, at most %0.2f more per chunk, target %0d", plain,
                          real'(worst) / chunks, mul_target(p.n, p.omega, 4)));
     end
@@ -543,6 +547,7 @@
       p = param_small;
       p.n = cases[i].n;
       set_barrett(p);
+      p.layout = default_layout(p.n, p.l);
       what = $sformatf("n %0d (m = %0d)", p.n, words_of(p.n));
       unit_mark = mul_unit_cycles;
       entropy_mark = u_entropy.cfg.taken.size();
