@@ -32,9 +32,15 @@
     int unsigned taken_peak;
     longint unsigned other_draws;
     int unsigned boundaries;
+    longint unsigned last_boundary;
+    int unsigned chunk_min;
+    int unsigned chunk_max;
     int unsigned entropy_words;
     int unsigned reseeds;
     int unsigned reseeds_unaligned;
+    longint unsigned dense_reads;
+    longint unsigned dense_jumps;
+    int unsigned last_dense;
     longint unsigned taps[MaxLanes];
     longint unsigned stages[MaxLanes];
     longint unsigned conversions;
@@ -91,6 +97,13 @@
 
         // a reseed is the run of entropy words between two draws, opened at a boundary
         if (dut.mul_prng_boundary) begin
+          if (mul_now.boundaries != 0) begin
+            if (mul_now.chunk_min == 0 || cycle - mul_now.last_boundary < mul_now.chunk_min)
+              mul_now.chunk_min = cycle - mul_now.last_boundary;
+            if (cycle - mul_now.last_boundary > mul_now.chunk_max)
+              mul_now.chunk_max = cycle - mul_now.last_boundary;
+          end
+          mul_now.last_boundary = cycle;
           mul_now.boundaries++;
           mul_boundary_seen = 1'b1;
         end
@@ -105,6 +118,14 @@
         if (handshake) begin
           mul_boundary_seen = 1'b0;
           mul_reseeding = 1'b0;
+        end
+
+        // lane 0 reads of the dense vector that do not follow the word before
+        if (dut.mul_dense_req[0].cs && !dut.mul_dense_req[0].we) begin
+          if (mul_now.dense_reads != 0 && int'(dut.mul_dense_req[0].addr) != mul_now.last_dense + 1)
+            mul_now.dense_jumps++;
+          mul_now.last_dense = dut.mul_dense_req[0].addr;
+          mul_now.dense_reads++;
         end
 
         // antecedents of the bound P2, P4 and P5 checkers
@@ -283,6 +304,9 @@
              job.seed, status_name(job.status), job.latency, job.run.enabled, job.run.draws);
     $display("%s: %0d cycles without random bits, %0d reseeds of %0d words, %0d boundaries", head,
              job.run.field_idle, job.run.reseeds, job.run.entropy_words, job.run.boundaries);
+    $display("%s: %0d to %0d cycles between boundaries, m = %0d, %0d of %0d dense reads %s", head,
+             job.run.chunk_min, job.run.chunk_max, words_of(job.n), job.run.dense_jumps,
+             job.run.dense_reads, "out of order");
     $display("%s: in one cycle %0d bits drawn and %0d taken, %0.2f taken per enabled cycle", head,
              job.run.port_peak, job.run.taken_peak,
              job.run.enabled == 0 ? 0.0 : real'(job.run.taken_bits) / real'(job.run.enabled));
@@ -318,6 +342,17 @@
         fail($sformatf("%s: idle lane %0d advanced %0d times", what, r, job.run.taps[r]));
     end
     if (job.run.conversions == 0) fail($sformatf("%s: the P2 checker saw no conversion", what));
+
+    // lane 0 reads each dense word once per chunk, in order only without hiding
+    if (job.run.dense_reads != mul_chunks(job.omega, job.lanes) * words_of(job.n))
+      fail($sformatf("%s: %0d dense reads on lane 0, %0d chunks of %0d words", what,
+                     job.run.dense_reads, mul_chunks(job.omega, job.lanes), words_of(job.n)));
+    if (!job.hiding && job.run.dense_jumps > 2 * mul_chunks(job.omega, job.lanes))
+      fail($sformatf("%s: %0d dense reads out of order without hiding", what,
+                     job.run.dense_jumps));
+    if (job.hiding && job.run.dense_jumps < job.run.dense_reads / 4)
+      fail($sformatf("%s: only %0d of %0d dense reads out of order with hiding", what,
+                     job.run.dense_jumps, job.run.dense_reads));
   endfunction
 
   task automatic mul_setup(input int unsigned budget);
@@ -378,6 +413,22 @@
     reg_write(RegReseedLimit, MulResetReseedLimit);
   endtask
 
+  // cycles from one chunk boundary to the next, m + 12 without hiding and m + 16 with it, more
+  // only while waiting for select bits, and never over five cycles more than without hiding
+  function automatic void mul_check_chunks(input mul_job_t job);
+    int unsigned m;
+    m = words_of(job.n);
+    if (job.run.boundaries < 2) fail($sformatf("%s: %0d chunk boundaries", job.set,
+                                               job.run.boundaries));
+    else if (!job.hiding && (job.run.chunk_min != m + 12 || job.run.chunk_max != m + 12))
+      fail($sformatf("%s: chunks of %0d to %0d cycles without hiding, m + 12 = %0d", job.set,
+                     job.run.chunk_min, job.run.chunk_max, m + 12));
+    else if (job.hiding && (job.run.chunk_min < m + 16
+                            || job.run.chunk_max > m + 12 + MulHidingChunkCycles))
+      fail($sformatf("%s: chunks of %0d to %0d cycles with hiding, m + 16 = %0d", job.set,
+                     job.run.chunk_min, job.run.chunk_max, m + 16));
+  endfunction
+
   // key generation with hiding at four lanes at the parameter sets, and the cycles hiding adds to
   // the same job without it; no reseed within a job, so that reseeds do not blur the difference
   task automatic test_mul_sweep(input bit raised_hqc5);
@@ -404,6 +455,7 @@
       mul_job(sets[i], 2, 1'b0, {$urandom, $urandom}, StOk, job);
       mul_print(job);
       plain = job.latency;
+      mul_check_chunks(job);
       sum = 0.0;
       worst = 0;
       counted = 0;
@@ -412,6 +464,7 @@
         mul_print(job);
         if (job.status != StOk) continue;
         mul_check_run(job);
+        mul_check_chunks(job);
         sum += real'(job.latency);
         counted++;
         if (job.latency > plain + worst) worst = job.latency - plain;
@@ -555,6 +608,7 @@
                job);
       mul_finish(job, cases[i].status, 100000);
       mul_print(job);
+      if (job.status == StOk) mul_check_run(job);
       if (cases[i].status != StOk && (mul_unit_cycles != unit_mark
                                       || u_entropy.cfg.taken.size() != entropy_mark))
         fail($sformatf("%s: %0d cycles with unit enables and %0d entropy words before PARAM", what,
