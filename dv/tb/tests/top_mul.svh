@@ -195,6 +195,7 @@
     int unsigned slot;
     int unsigned entropy_mark;
     int unsigned run_mark;
+    int unsigned bus_mark;
     int unsigned status;
     int unsigned cycles;
     int unsigned latency;
@@ -259,6 +260,7 @@
     wait_cycles(3);
     job.entropy_mark = u_entropy.cfg.taken.size();
     job.run_mark = mul_runs.size();
+    job.bus_mark = bus_mark();
     post(MulCtx, desc_block(job.desc), job.slot);
   endtask
 
@@ -281,6 +283,26 @@
     if (job.runs != 1 || !job.run.done)
       fail($sformatf("%s: %0d multiplier runs in the job, expected one that ends with done",
                      job.set, job.runs));
+
+    // bursts only to the job's own buffers, its ring slots and its parameter block
+    for (int unsigned i = job.bus_mark; i < bus_mark(); i++) begin
+      dpk_tb_bus_rec_t b;
+      longint unsigned hi;
+      bit allowed;
+      b = u_mem.store.bursts[i];
+      hi = b.addr + 8 * b.beats;
+      if (b.write)
+        allowed = (b.addr >= job.desc.addr[1] && hi <= job.desc.addr[1] + span_of(ek_bytes(job.n)))
+            || (b.addr >= job.desc.addr[2] && hi <= job.desc.addr[2] + DkBytes && b.id == 0)
+            || (b.addr >= job.desc.addr[3] && hi <= job.desc.addr[3] + DkBytes && b.id == 1)
+            || (b.addr >= fw_cpl_base[MulCtx] && hi <= fw_cpl_base[MulCtx] + 16 * 16 && b.id == 0);
+      else
+        allowed = (b.addr >= job.desc.addr[0] && hi <= job.desc.addr[0] + 128)
+            || (b.addr >= fw_desc_base[MulCtx] && hi <= fw_desc_base[MulCtx] + 128 * 16);
+      if (!allowed)
+        fail($sformatf("%s: %s burst of %0d beats at 0x%08h with ID %0d", job.set,
+                       b.write ? "write" : "read", b.beats, b.addr, b.id));
+    end
 `ifdef DPK_MODEL
     dpk_model_setup(job.slot, 32'(base), 32'(base + RegionBytes), 16);
     check_against_model(MulCtx, desc_block(job.desc), job.block, job.entropy_mark, cpl);
