@@ -397,8 +397,8 @@
     end
   endtask
 
-  // start to done of the multiplier at four lanes, averaged over several entropy seeds, with an
-  // entropy source that never stalls
+  // start to done of the multiplier at four lanes at the given RESEED_LIMIT, averaged over several
+  // entropy seeds, with an entropy source that never stalls and zero-wait memory
   task automatic test_mul_latency(input int unsigned reseed_limit);
     string pairs[3] = '{"kg_param_hqc1", "kg_param_hqc3", "kg_param_hqc5"};
     int unsigned seeds;
