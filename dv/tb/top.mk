@@ -74,6 +74,7 @@ MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
 # 3 omega_r + 64 <= 512 rejects, so the job ends with PARAM
 MUL_TOP_TESTS_KNOWN_FAIL += test-top-mul-sweep-hqc5w
 TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
+test-known-fail: $(MUL_TOP_TESTS_KNOWN_FAIL)
 
 .PHONY: $(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL)
 
