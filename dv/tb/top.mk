@@ -67,7 +67,7 @@ MUL_TOP_TESTS += test-top-mul-stall test-top-mul-stall-hiding test-top-mul-param
 TOP_TESTS += $(MUL_TOP_TESTS)
 
 # at the reset value of RESEED_LIMIT a reseed opens the sweep and another falls inside it at n =
-# 17669, about 53 cycles each, and the average at four lanes is 5,100 cycles, 3.0% over 4,952
+# 17669, about 50 cycles each, and the average at four lanes is 5,100 cycles, 3.0% over 4,952
 MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
 
 # the requirements' hqc5 weights raised by one give omega_r 150, which the specification's limit
