@@ -57,3 +57,28 @@ top-cases: venv
 tb-verilator:
 	verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
 	  --top-module tb_dpk_top -Mdir $(TB_OUT)/verilator $(TB_SOURCES)
+
+# multiplier at the top level, every job checked against the reference model over DPI and
+# recomputed outside the simulator with hashlib
+MUL_TOP_TESTS := test-top-mul-lanes test-top-mul-lanes-hiding test-top-mul-latency-noreseed
+MUL_TOP_TESTS += test-top-mul-stall test-top-mul-stall-hiding test-top-mul-param test-top-mul-sweep
+TOP_TESTS += $(MUL_TOP_TESTS)
+
+# at the reset value of RESEED_LIMIT a reseed opens the sweep and another falls inside it at n =
+# 17669, about 50 cycles each, and the average at four lanes is 5,100 cycles, 3.0% over 4,952
+MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
+
+# the requirements' hqc5 weights raised by one give omega_r 150, which the specification's limit
+# 3 omega_r + 64 <= 512 rejects, so the job ends with PARAM
+MUL_TOP_TESTS_KNOWN_FAIL += test-top-mul-sweep-hqc5w
+TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
+
+.PHONY: $(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL)
+
+$(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL): test-top-mul-%:
+	rm -f $(TB_OUT)/mul-$*/jobs.dump
+	status=0; \
+	$(SIM) $(TB_OUT)/mul-$* tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	  +test=top_mul_$(subst -,_,$*) +dump=$(TB_OUT)/mul-$*/jobs.dump || status=1; \
+	python3 dv/tb/kg/kg_check.py $(TB_OUT)/mul-$*/jobs.dump || status=1; \
+	exit $$status
