@@ -126,5 +126,6 @@ endmodule
 
 bind dpk_seq dpk_seq_chk u_dpk_seq_chk (
   .*,
-  .state_q(4'(state_q))
+  .state_q(4'(state_q)),
+  .step(step_q)
 );

@@ -63,7 +63,8 @@ module dpk_seq
     StSweep,
     StReport,
     StSeed,
-    StFlush
+    StFlush,
+    StLoad
   } dpk_seq_state_e;
 
   localparam dpk_unit_vec_t BuiltUnits = (dpk_unit_vec_t'(1) << UnitDma)
@@ -92,7 +93,7 @@ module dpk_seq
   logic alarm_seen_q;
   logic job_q;
 
-  dpk_step_t step_rom, step;
+  dpk_step_t step_rom, step_d, step_q;
   logic step_valid;
 
   dpk_seq_rom u_rom (
@@ -173,27 +174,23 @@ module dpk_seq
       || (step_field == FieldV) || (step_field == FieldSalt));
 
   always_comb begin
-    step = step_rom;
-    step.field = step_field;
-    if (field_in_ct && (step_rom.absorb_src == SrcScratch)) step.absorb_src = SrcCt;
+    step_d = step_rom;
+    step_d.field = step_field;
+    if (field_in_ct && (step_rom.absorb_src == SrcScratch)) step_d.absorb_src = SrcCt;
     if (step_rom.ek_read) begin
       if (order_field == FieldS) begin
-        step.dense_from_dma = 1'b1;
+        step_d.dense_from_dma = 1'b1;
       end else begin
-        step.scratch_src = SrcDma;
-        step.scratch_wr_base = seed_ek_slot;
+        step_d.scratch_src = SrcDma;
+        step_d.scratch_wr_base = seed_ek_slot;
       end
     end
     if (step_skip) begin
-      step.en = '0;
-      step.start = '0;
-      step.wait_done = '0;
+      step_d.en = '0;
+      step_d.start = '0;
+      step_d.wait_done = '0;
     end
   end
-
-  // resolved above
-  logic unused_step;
-  assign unused_step = ^{step.key_cond, step.field_by_order, step.field_position, step.ek_read};
 
   // stop requests
   logic stop_alarm, stop_abort, stop_entropy, stop_dma;
@@ -216,7 +213,7 @@ module dpk_seq
 
   logic in_step;
   assign in_step = (state_q == StIssue) || (state_q == StWait) || (state_q == StReseed)
-      || (state_q == StNext) || (state_q == StSeed);
+      || (state_q == StNext) || (state_q == StSeed) || (state_q == StLoad);
 
   logic stop_now;
   assign stop_now = in_step && (stop_alarm || stop_abort || stop_entropy || stop_dma);
@@ -249,8 +246,9 @@ module dpk_seq
       end
       StNext: begin
         if (stop_now) state_d = StDrain;
-        else state_d = step.last ? StClear : StIssue;
+        else state_d = step_q.last ? StClear : StLoad;
       end
+      StLoad:   state_d = stop_now ? StDrain : StIssue;
       StDrain:  state_d = StClear;
       StClear:  if (clear_count_q == 3'(ClearCycles - 1)) state_d = StSweep;
       StSweep:  if (sweep_end) state_d = StFlush;
@@ -371,7 +369,7 @@ module dpk_seq
     pending_d  = pending_q;
     if (state_q == StIssue) begin
       pending_en = 1'b1;
-      pending_d  = step.wait_done;
+      pending_d  = step_q.wait_done;
     end else if ((state_q == StWait) && ((pending_q & all_seq_done_i) != '0)) begin
       pending_en = 1'b1;
       pending_d  = pending_q & ~all_seq_done_i;
@@ -386,13 +384,24 @@ module dpk_seq
     else if (pending_en) pending_q <= pending_d;
   end
 
+  // commands of the step
+  dpk_keccak_cmd_t keccak_cmd_d;
+  dpk_samp_cmd_t samp_cmd_d;
+  dpk_mul_cmd_t mul_cmd_d;
+  dpk_rm_cmd_t rm_cmd_d;
+  dpk_rs_cmd_t rs_cmd_d;
+  dpk_cmp_cmd_t cmp_cmd_d;
+  dpk_draw_cmd_t draw_cmd_d;
+  dpk_dma_cmd_t dma_cmd_d;
+  dpk_route_cfg_t route_cfg_d;
+
   // dma command of the step
   logic dma_step;
-  assign dma_step = step.start[UnitDma];
+  assign dma_step = step_d.start[UnitDma];
 
   logic [AxiAddrW-1:0] dma_base;
   always_comb begin
-    unique case (step.dma_buf)
+    unique case (step_d.dma_buf)
       BufEk:   dma_base = desc_q.ek_addr;
       BufDk0:  dma_base = desc_q.dk0_addr;
       BufDk1:  dma_base = desc_q.dk1_addr;
@@ -458,7 +467,7 @@ module dpk_seq
     field_bytes = ByteLenW'(param_q.layout.seed_bytes);
     field_offset = '0;
     field_in_scratch = 1'b1;
-    unique case (step.field)
+    unique case (step_d.field)
       FieldSeedKem: begin
         field_src_byte = ByteSeedKem;
         field_offset   = param_q.layout.off_seed_kem;
@@ -535,7 +544,7 @@ module dpk_seq
   logic [ByteLenW-4:0] field_mem_words;
   logic [3:0] field_scratch_words;
 
-  assign buffer_read = (dma_step && !step.dma_write) || field_in_ct;
+  assign buffer_read = (dma_step && !step_d.dma_write) || field_in_ct;
   assign field_mem_offset = field_offset[2:0];
   assign field_mem_words = words_of_span(field_mem_offset, field_bytes);
 
@@ -543,9 +552,10 @@ module dpk_seq
   // are at most 64 bytes
   logic scratch_source;
   logic [6:0] scratch_span;
-  assign scratch_source = (step.absorb_src == SrcScratch) || (step.dma_wr_src == SrcScratch)
-      || (step.en[UnitRs] && (step.rs_mode == RsEncode))
-      || (step.en[UnitCmp] && ((step.cmp_mode == CmpSelect) || (step.cmp_mode == CmpKeyOut)));
+  assign scratch_source = (step_d.absorb_src == SrcScratch) || (step_d.dma_wr_src == SrcScratch)
+      || (step_d.en[UnitRs] && (step_d.rs_mode == RsEncode))
+      || (step_d.en[UnitCmp]
+          && ((step_d.cmp_mode == CmpSelect) || (step_d.cmp_mode == CmpKeyOut)));
   assign scratch_span = 7'(field_src_byte[2:0]) + 7'(field_bytes) + 7'(StrbW - 1);
   assign field_scratch_words = (field_in_scratch && scratch_source) ? 4'(scratch_span >> 3) : '0;
 
@@ -571,13 +581,14 @@ module dpk_seq
     else if (dma_sent_en) dma_cmd_sent_q <= dma_sent_d;
   end
 
-  assign seq_dma_cmd_valid_o = (state_q == StWait) && dma_step && !dma_cmd_sent_q && !stop_q;
+  assign seq_dma_cmd_valid_o = (state_q == StWait) && step_q.start[UnitDma] && !dma_cmd_sent_q
+      && !stop_q;
   always_comb begin
-    seq_dma_cmd_o = '0;
-    seq_dma_cmd_o.write = step.dma_write;
-    seq_dma_cmd_o.share = step.dma_share;
-    seq_dma_cmd_o.addr = dma_base + AxiAddrW'({field_offset[ByteLenW-1:3], 3'b000});
-    seq_dma_cmd_o.bytes = {field_mem_words, 3'b000};
+    dma_cmd_d = '0;
+    dma_cmd_d.write = step_d.dma_write;
+    dma_cmd_d.share = step_d.dma_share;
+    dma_cmd_d.addr = dma_base + AxiAddrW'({field_offset[ByteLenW-1:3], 3'b000});
+    dma_cmd_d.bytes = {field_mem_words, 3'b000};
   end
 
   // dma commands accepted and not yet done
@@ -640,14 +651,14 @@ module dpk_seq
     unique case (state_q)
       StSeed, StReseed: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
       StIssue: begin
-        seq_all_en_o = step.en;
-        seq_all_start_o = step.start & ~(dpk_unit_vec_t'(1) << UnitDma);
+        seq_all_en_o = step_q.en;
+        seq_all_start_o = step_q.start & ~(dpk_unit_vec_t'(1) << UnitDma);
       end
-      StWait: seq_all_en_o = step.en;
+      StWait, StLoad: seq_all_en_o = step_q.en;
       StNext: begin
-        seq_all_en_o = step.en;
-        seq_all_clear_o = step.en & ~KeepUnits;
-        if (step.keccak_keep) seq_all_clear_o[UnitKeccak] = 1'b0;
+        seq_all_en_o = step_q.en;
+        seq_all_clear_o = step_q.en & ~KeepUnits;
+        if (step_q.keccak_keep) seq_all_clear_o[UnitKeccak] = 1'b0;
       end
       StDrain: seq_all_en_o = dpk_unit_vec_t'(1) << UnitDma;
       StClear: begin
@@ -680,7 +691,7 @@ module dpk_seq
   logic [7:0] dom;
   logic dom_first;
   always_comb begin
-    unique case (step.keccak_dom)
+    unique case (step_d.keccak_dom)
       DomG: begin
         dom = param_q.dom_g;
         dom_first = param_q.layout.hash_g.dom_first;
@@ -705,30 +716,30 @@ module dpk_seq
   end
 
   always_comb begin
-    seq_keccak_cmd_o.absorb_bytes =
-        len_bytes(step.keccak_absorb_len, param_q.m, param_q.l_words, param_q.k);
-    seq_keccak_cmd_o.dom = dom;
-    seq_keccak_cmd_o.dom_first = dom_first;
-    seq_keccak_cmd_o.squeeze_bytes =
-        len_bytes(step.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
-    seq_keccak_cmd_o.public_out = step.keccak_public;
+    keccak_cmd_d.absorb_bytes =
+        len_bytes(step_d.keccak_absorb_len, param_q.m, param_q.l_words, param_q.k);
+    keccak_cmd_d.dom = dom;
+    keccak_cmd_d.dom_first = dom_first;
+    keccak_cmd_d.squeeze_bytes =
+        len_bytes(step_d.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
+    keccak_cmd_d.public_out = step_d.keccak_public;
 
-    seq_samp_cmd_o.mode = step.samp_mode;
-    seq_samp_cmd_o.vectors = step.samp_vectors;
-    seq_samp_cmd_o.weight = step.samp_weight_r ? param_q.omega_r : param_q.omega;
-    seq_samp_cmd_o.base = coef_base(step.samp_base, param_q.omega, param_q.omega_r);
+    samp_cmd_d.mode = step_d.samp_mode;
+    samp_cmd_d.vectors = step_d.samp_vectors;
+    samp_cmd_d.weight = step_d.samp_weight_r ? param_q.omega_r : param_q.omega;
+    samp_cmd_d.base = coef_base(step_d.samp_base, param_q.omega, param_q.omega_r);
 
-    seq_mul_cmd_o.sparse1_base = coef_base(step.mul_sparse1, param_q.omega, param_q.omega_r);
-    seq_mul_cmd_o.sparse2_base = coef_base(step.mul_sparse2, param_q.omega, param_q.omega_r);
-    seq_mul_cmd_o.weight = step.mul_weight_r ? param_q.omega_r : param_q.omega;
-    seq_mul_cmd_o.insert = step.mul_insert;
-    seq_rm_cmd_o.mode = step.rm_mode;
-    seq_rs_cmd_o.mode = step.rs_mode;
-    seq_cmp_cmd_o.mode = step.cmp_mode;
+    mul_cmd_d.sparse1_base = coef_base(step_d.mul_sparse1, param_q.omega, param_q.omega_r);
+    mul_cmd_d.sparse2_base = coef_base(step_d.mul_sparse2, param_q.omega, param_q.omega_r);
+    mul_cmd_d.weight = step_d.mul_weight_r ? param_q.omega_r : param_q.omega;
+    mul_cmd_d.insert = step_d.mul_insert;
+    rm_cmd_d.mode = step_d.rm_mode;
+    rs_cmd_d.mode = step_d.rs_mode;
+    cmp_cmd_d.mode = step_d.cmp_mode;
 
-    seq_prng_draw_cmd_o.words =
-        3'(words_of_span(3'd0, len_bytes(step.draw_len, param_q.m, param_q.l_words, param_q.k)));
-    seq_prng_draw_cmd_o.secret = step.draw_secret;
+    draw_cmd_d.words =
+        3'(words_of_span(3'd0, len_bytes(step_d.draw_len, param_q.m, param_q.l_words, param_q.k)));
+    draw_cmd_d.secret = step_d.draw_secret;
   end
 
   // route configuration, static while a step runs
@@ -742,37 +753,116 @@ module dpk_seq
   end
 
   always_comb begin
-    seq_route_cfg_o.absorb_src = step.absorb_src;
-    seq_route_cfg_o.scratch_src = step.scratch_src;
-    seq_route_cfg_o.dma_wr_src = step.dma_wr_src;
-    seq_route_cfg_o.dense_from_samp = step.dense_from_samp;
-    seq_route_cfg_o.dense_from_dma = step.dense_from_dma;
-    seq_route_cfg_o.dense_from_ct = step.dense_from_ct;
-    seq_route_cfg_o.ct_from_dma = buffer_read && (step.field == FieldCt);
-    seq_route_cfg_o.acc_xor = step.acc_xor;
-    seq_route_cfg_o.acc_to_cmp = step.en[UnitCmp] && (step.cmp_mode == CmpWords);
-    seq_route_cfg_o.ct_to_cmp = step.en[UnitCmp] && (step.cmp_mode == CmpWords);
-    seq_route_cfg_o.scratch_to_cmp = step.en[UnitCmp]
-        && ((step.cmp_mode == CmpSelect) || (step.cmp_mode == CmpKeyOut));
-    seq_route_cfg_o.ct_rd_base = CtAddrW'(field_offset >> 3);
-    seq_route_cfg_o.ct_rd_words = field_ct_words;
-    seq_route_cfg_o.dense_tail = param_q.n_tail;
-    seq_route_cfg_o.dma_rd_share = step.dma_share;
-    seq_route_cfg_o.coef_to_mul = step.en[UnitMul];
-    seq_route_cfg_o.acc_to_mul = step.en[UnitMul];
-    seq_route_cfg_o.dense_to_mul = step.en[UnitMul];
-    seq_route_cfg_o.scratch_rd_base = field_src_byte[7:3];
-    seq_route_cfg_o.scratch_rd_words = field_scratch_words;
-    seq_route_cfg_o.scratch_rd_pass = step.scratch_rd_pass;
-    seq_route_cfg_o.scratch_wr_base = step.scratch_wr_base;
-    seq_route_cfg_o.acc_rd_pass = step.acc_rd_pass;
-    seq_route_cfg_o.acc_rd_words = (step.field == FieldV) ? param_q.l_words : param_q.m;
-    seq_route_cfg_o.lanes = lanes;
-    seq_route_cfg_o.align_in_offset = buffer_read ? field_mem_offset : field_src_byte[2:0];
-    seq_route_cfg_o.align_out_offset = step.dma_write ? field_mem_offset : 3'd0;
-    seq_route_cfg_o.align_bytes = field_bytes;
-    seq_route_cfg_o.scratch_to_rs = step.en[UnitRs];
+    route_cfg_d.absorb_src = step_d.absorb_src;
+    route_cfg_d.scratch_src = step_d.scratch_src;
+    route_cfg_d.dma_wr_src = step_d.dma_wr_src;
+    route_cfg_d.dense_from_samp = step_d.dense_from_samp;
+    route_cfg_d.dense_from_dma = step_d.dense_from_dma;
+    route_cfg_d.dense_from_ct = step_d.dense_from_ct;
+    route_cfg_d.ct_from_dma = buffer_read && (step_d.field == FieldCt);
+    route_cfg_d.acc_xor = step_d.acc_xor;
+    route_cfg_d.acc_to_cmp = step_d.en[UnitCmp] && (step_d.cmp_mode == CmpWords);
+    route_cfg_d.ct_to_cmp = step_d.en[UnitCmp] && (step_d.cmp_mode == CmpWords);
+    route_cfg_d.scratch_to_cmp = step_d.en[UnitCmp]
+        && ((step_d.cmp_mode == CmpSelect) || (step_d.cmp_mode == CmpKeyOut));
+    route_cfg_d.ct_rd_base = CtAddrW'(field_offset >> 3);
+    route_cfg_d.ct_rd_words = field_ct_words;
+    route_cfg_d.dense_tail = param_q.n_tail;
+    route_cfg_d.dma_rd_share = step_d.dma_share;
+    route_cfg_d.coef_to_mul = step_d.en[UnitMul];
+    route_cfg_d.acc_to_mul = step_d.en[UnitMul];
+    route_cfg_d.dense_to_mul = step_d.en[UnitMul];
+    route_cfg_d.scratch_rd_base = field_src_byte[7:3];
+    route_cfg_d.scratch_rd_words = field_scratch_words;
+    route_cfg_d.scratch_rd_pass = step_d.scratch_rd_pass;
+    route_cfg_d.scratch_wr_base = step_d.scratch_wr_base;
+    route_cfg_d.acc_rd_pass = step_d.acc_rd_pass;
+    route_cfg_d.acc_rd_words = (step_d.field == FieldV) ? param_q.l_words : param_q.m;
+    route_cfg_d.lanes = lanes;
+    route_cfg_d.align_in_offset = buffer_read ? field_mem_offset : field_src_byte[2:0];
+    route_cfg_d.align_out_offset = step_d.dma_write ? field_mem_offset : 3'd0;
+    route_cfg_d.align_bytes = field_bytes;
+    route_cfg_d.scratch_to_rs = step_d.en[UnitRs];
   end
+
+  // step and command registers
+  // The step and its commands are loaded one cycle ahead of the issue, so that the program
+  // counter, the step rom and the length arithmetic reach no flop outside the sequencer. They
+  // are also loaded while clearing, which leaves the routes on the step after the last one.
+  logic step_load;
+  dpk_seq_cmd_t cmd_q;
+
+  assign step_load = (state_q == StReseed) || (state_q == StLoad) || (state_q == StClear);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+      cmd_q  <= '0;
+    end else if (step_load) begin
+      step_q <= step_d;
+      cmd_q <= '{
+          keccak: keccak_cmd_d,
+          samp: samp_cmd_d,
+          mul: mul_cmd_d,
+          rm: rm_cmd_d,
+          rs: rs_cmd_d,
+          cmp: cmp_cmd_d,
+          draw: draw_cmd_d,
+          dma: dma_cmd_d,
+          route: route_cfg_d
+      };
+    end
+  end
+
+  // the commands carry the rest of the step
+  logic unused_step;
+  assign unused_step = ^{
+    step_q.keccak_absorb_len,
+    step_q.keccak_dom,
+    step_q.keccak_squeeze_len,
+    step_q.keccak_public,
+    step_q.samp_mode,
+    step_q.rm_mode,
+    step_q.rs_mode,
+    step_q.cmp_mode,
+    step_q.samp_vectors,
+    step_q.samp_weight_r,
+    step_q.samp_base,
+    step_q.mul_sparse1,
+    step_q.mul_sparse2,
+    step_q.mul_weight_r,
+    step_q.mul_insert,
+    step_q.draw_len,
+    step_q.draw_secret,
+    step_q.dma_write,
+    step_q.dma_share,
+    step_q.dma_buf,
+    step_q.key_cond,
+    step_q.field,
+    step_q.field_by_order,
+    step_q.field_position,
+    step_q.ek_read,
+    step_q.absorb_src,
+    step_q.scratch_src,
+    step_q.dma_wr_src,
+    step_q.dense_from_samp,
+    step_q.dense_from_dma,
+    step_q.dense_from_ct,
+    step_q.acc_xor,
+    step_q.scratch_rd_pass,
+    step_q.scratch_wr_base,
+    step_q.acc_rd_pass
+  };
+
+  assign seq_keccak_cmd_o = cmd_q.keccak;
+  assign seq_samp_cmd_o = cmd_q.samp;
+  assign seq_mul_cmd_o = cmd_q.mul;
+  assign seq_rm_cmd_o = cmd_q.rm;
+  assign seq_rs_cmd_o = cmd_q.rs;
+  assign seq_cmp_cmd_o = cmd_q.cmp;
+  assign seq_prng_draw_cmd_o = cmd_q.draw;
+  assign seq_dma_cmd_o = cmd_q.dma;
+  assign seq_route_cfg_o = cmd_q.route;
 
   assign seq_route_zero_o = (state_q == StSweep);
   assign seq_route_flush_o = (state_q == StFlush);

@@ -191,4 +191,17 @@ package dpk_seq_pkg;
     logic                    scratch_to_rs;
   } dpk_route_cfg_t;
 
+  // commands of a step, registered in the sequencer
+  typedef struct packed {
+    dpk_keccak_cmd_t keccak;
+    dpk_samp_cmd_t   samp;
+    dpk_mul_cmd_t    mul;
+    dpk_rm_cmd_t     rm;
+    dpk_rs_cmd_t     rs;
+    dpk_cmp_cmd_t    cmp;
+    dpk_draw_cmd_t   draw;
+    dpk_dma_cmd_t    dma;
+    dpk_route_cfg_t  route;
+  } dpk_seq_cmd_t;
+
 endpackage
