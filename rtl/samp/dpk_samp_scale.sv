@@ -20,8 +20,11 @@ module dpk_samp_scale
     output logic [  SupportW-1:0] support1_o
 );
 
-  localparam int unsigned HalfW = B2AW / 2;
-  localparam int unsigned PartW = HalfW + NW;
+  localparam int unsigned SliceW = 8;
+  localparam int unsigned Slices = B2AW / SliceW;
+  localparam int unsigned SliceProductW = SliceW + NW;
+  localparam int unsigned HalfW = 2 * SliceW;
+  localparam int unsigned PairW = HalfW + NW;
   localparam int unsigned AddLatency = (B2AW + 2) + (ProductW - B2AW + 2);
   localparam int unsigned SubLatency = SupportW + 2;
 
@@ -29,27 +32,27 @@ module dpk_samp_scale
 
   assign flop_en = en_i || clear_i;
 
-  // partial products
-  logic [PartW-1:0] low0_s1_q, high0_s1_q, low1_s1_q, high1_s1_q;
+  // byte slice products
+  logic [Slices-1:0][SliceProductW-1:0] part0_s1_q, part1_s1_q;
   logic [NW-1:0] index_s1_q, span_s1_q;
   logic valid_s1_q, carry0_s1_q, carry1_s1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low0_s1_q   <= '0;
-      high0_s1_q  <= '0;
-      low1_s1_q   <= '0;
-      high1_s1_q  <= '0;
+      part0_s1_q  <= '0;
+      part1_s1_q  <= '0;
       index_s1_q  <= '0;
       span_s1_q   <= '0;
       valid_s1_q  <= 1'b0;
       carry0_s1_q <= 1'b0;
       carry1_s1_q <= 1'b0;
     end else if (flop_en) begin
-      low0_s1_q   <= clear_i ? '0 : PartW'(in_arith0_i[HalfW-1:0]) * PartW'(span_i);
-      high0_s1_q  <= clear_i ? '0 : PartW'(in_arith0_i[B2AW-1:HalfW]) * PartW'(span_i);
-      low1_s1_q   <= clear_i ? '0 : PartW'(in_arith1_i[HalfW-1:0]) * PartW'(span_i);
-      high1_s1_q  <= clear_i ? '0 : PartW'(in_arith1_i[B2AW-1:HalfW]) * PartW'(span_i);
+      for (int slice = 0; slice < Slices; slice++) begin
+        part0_s1_q[slice] <= clear_i ? '0 :
+            SliceProductW'(in_arith0_i[slice*SliceW+:SliceW]) * SliceProductW'(span_i);
+        part1_s1_q[slice] <= clear_i ? '0 :
+            SliceProductW'(in_arith1_i[slice*SliceW+:SliceW]) * SliceProductW'(span_i);
+      end
       index_s1_q  <= clear_i ? '0 : index_i;
       span_s1_q   <= clear_i ? '0 : span_i;
       valid_s1_q  <= !clear_i && in_valid_i;
@@ -58,55 +61,84 @@ module dpk_samp_scale
     end
   end
 
-  // full products
-  logic [ProductW-1:0] product0_s2_q, product1_s2_q;
+  // half word products
+  logic [PairW-1:0] low0_s2_q, high0_s2_q, low1_s2_q, high1_s2_q;
   logic [NW-1:0] index_s2_q, span_s2_q;
   logic valid_s2_q, carry0_s2_q, carry1_s2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product0_s2_q <= '0;
-      product1_s2_q <= '0;
-      index_s2_q <= '0;
-      span_s2_q <= '0;
-      valid_s2_q <= 1'b0;
+      low0_s2_q   <= '0;
+      high0_s2_q  <= '0;
+      low1_s2_q   <= '0;
+      high1_s2_q  <= '0;
+      index_s2_q  <= '0;
+      span_s2_q   <= '0;
+      valid_s2_q  <= 1'b0;
       carry0_s2_q <= 1'b0;
       carry1_s2_q <= 1'b0;
     end else if (flop_en) begin
-      product0_s2_q <= clear_i ? '0 : ProductW'(low0_s1_q) + (ProductW'(high0_s1_q) << HalfW);
-      product1_s2_q <= clear_i ? '0 : ProductW'(low1_s1_q) + (ProductW'(high1_s1_q) << HalfW);
-      index_s2_q <= clear_i ? '0 : index_s1_q;
-      span_s2_q <= clear_i ? '0 : span_s1_q;
-      valid_s2_q <= !clear_i && valid_s1_q;
+      low0_s2_q   <= clear_i ? '0 : PairW'(part0_s1_q[0]) + (PairW'(part0_s1_q[1]) << SliceW);
+      high0_s2_q  <= clear_i ? '0 : PairW'(part0_s1_q[2]) + (PairW'(part0_s1_q[3]) << SliceW);
+      low1_s2_q   <= clear_i ? '0 : PairW'(part1_s1_q[0]) + (PairW'(part1_s1_q[1]) << SliceW);
+      high1_s2_q  <= clear_i ? '0 : PairW'(part1_s1_q[2]) + (PairW'(part1_s1_q[3]) << SliceW);
+      index_s2_q  <= clear_i ? '0 : index_s1_q;
+      span_s2_q   <= clear_i ? '0 : span_s1_q;
+      valid_s2_q  <= !clear_i && valid_s1_q;
       carry0_s2_q <= !clear_i && carry0_s1_q;
       carry1_s2_q <= !clear_i && carry1_s1_q;
     end
   end
 
-  // i enters share 0 at bit 32, which is cheaper than a boolean add
-  localparam int unsigned TopW = ProductW - B2AW;
-
+  // full products
   logic [ProductW-1:0] product0_s3_q, product1_s3_q;
-  logic [NW-1:0] span_s3_q;
+  logic [NW-1:0] index_s3_q, span_s3_q;
   logic valid_s3_q, carry0_s3_q, carry1_s3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product0_s3_q <= '0;
       product1_s3_q <= '0;
+      index_s3_q <= '0;
       span_s3_q <= '0;
       valid_s3_q <= 1'b0;
       carry0_s3_q <= 1'b0;
       carry1_s3_q <= 1'b0;
     end else if (flop_en) begin
-      product0_s3_q <= clear_i ? '0 : {
-        product0_s2_q[ProductW-1:B2AW] + TopW'(index_s2_q), product0_s2_q[B2AW-1:0]
-      };
-      product1_s3_q <= clear_i ? '0 : product1_s2_q;
+      product0_s3_q <= clear_i ? '0 : ProductW'(low0_s2_q) + (ProductW'(high0_s2_q) << HalfW);
+      product1_s3_q <= clear_i ? '0 : ProductW'(low1_s2_q) + (ProductW'(high1_s2_q) << HalfW);
+      index_s3_q <= clear_i ? '0 : index_s2_q;
       span_s3_q <= clear_i ? '0 : span_s2_q;
       valid_s3_q <= !clear_i && valid_s2_q;
       carry0_s3_q <= !clear_i && carry0_s2_q;
       carry1_s3_q <= !clear_i && carry1_s2_q;
+    end
+  end
+
+  // i enters share 0 at bit 32, which is cheaper than a boolean add
+  localparam int unsigned TopW = ProductW - B2AW;
+
+  logic [ProductW-1:0] product0_s4_q, product1_s4_q;
+  logic [NW-1:0] span_s4_q;
+  logic valid_s4_q, carry0_s4_q, carry1_s4_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product0_s4_q <= '0;
+      product1_s4_q <= '0;
+      span_s4_q <= '0;
+      valid_s4_q <= 1'b0;
+      carry0_s4_q <= 1'b0;
+      carry1_s4_q <= 1'b0;
+    end else if (flop_en) begin
+      product0_s4_q <= clear_i ? '0 : {
+        product0_s3_q[ProductW-1:B2AW] + TopW'(index_s3_q), product0_s3_q[B2AW-1:0]
+      };
+      product1_s4_q <= clear_i ? '0 : product1_s3_q;
+      span_s4_q <= clear_i ? '0 : span_s3_q;
+      valid_s4_q <= !clear_i && valid_s3_q;
+      carry0_s4_q <= !clear_i && carry0_s3_q;
+      carry1_s4_q <= !clear_i && carry1_s3_q;
     end
   end
 
@@ -125,10 +157,10 @@ module dpk_samp_scale
       .rst_ni,
       .en_i,
       .clear_i,
-      .x0_i   (product0_s3_q[B2AW-1:0]),
+      .x0_i   (product0_s4_q[B2AW-1:0]),
       .x1_i   ('0),
       .y0_i   ('0),
-      .y1_i   (product1_s3_q[B2AW-1:0]),
+      .y1_i   (product1_s4_q[B2AW-1:0]),
       .cin0_i (1'b0),
       .cin1_i (1'b0),
       .rand_i (rand_i[2*B2AW-1:0]),
@@ -150,7 +182,7 @@ module dpk_samp_scale
       .rst_ni,
       .en_i,
       .clear_i,
-      .data_i(product0_s3_q[ProductW-1:B2AW]),
+      .data_i(product0_s4_q[ProductW-1:B2AW]),
       .data_o(top0_line)
   );
 
@@ -162,7 +194,7 @@ module dpk_samp_scale
       .rst_ni,
       .en_i,
       .clear_i,
-      .data_i(product1_s3_q[ProductW-1:B2AW]),
+      .data_i(product1_s4_q[ProductW-1:B2AW]),
       .data_o(top1_line)
   );
 
@@ -202,7 +234,7 @@ module dpk_samp_scale
       .rst_ni,
       .en_i,
       .clear_i,
-      .data_i(carry0_s3_q),
+      .data_i(carry0_s4_q),
       .data_o(carry0_line)
   );
 
@@ -214,7 +246,7 @@ module dpk_samp_scale
       .rst_ni,
       .en_i,
       .clear_i,
-      .data_i(carry1_s3_q),
+      .data_i(carry1_s4_q),
       .data_o(carry1_line)
   );
 
@@ -226,7 +258,7 @@ module dpk_samp_scale
       .rst_ni,
       .en_i,
       .clear_i,
-      .data_i({valid_s3_q, span_s3_q}),
+      .data_i({valid_s4_q, span_s4_q}),
       .data_o({valid_line, span_line})
   );
 
