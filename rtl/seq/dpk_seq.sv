@@ -587,7 +587,7 @@ module dpk_seq
     dma_cmd_d = '0;
     dma_cmd_d.write = step_d.dma_write;
     dma_cmd_d.share = step_d.dma_share;
-    dma_cmd_d.addr = dma_base + AxiAddrW'({field_offset[ByteLenW-1:3], 3'b000});
+    dma_cmd_d.addr = dma_base;
     dma_cmd_d.bytes = {field_mem_words, 3'b000};
   end
 
@@ -861,7 +861,25 @@ module dpk_seq
   assign seq_rs_cmd_o = cmd_q.rs;
   assign seq_cmp_cmd_o = cmd_q.cmp;
   assign seq_prng_draw_cmd_o = cmd_q.draw;
-  assign seq_dma_cmd_o = cmd_q.dma;
+  // the buffer base and the field offset are added in the issue cycle, a cycle before the
+  // command is offered
+  logic [ByteLenW-4:0] dma_word_q;
+  logic [AxiAddrW-1:0] dma_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dma_word_q <= '0;
+    else if (step_load) dma_word_q <= field_offset[ByteLenW-1:3];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dma_addr_q <= '0;
+    else if (state_q == StIssue) dma_addr_q <= cmd_q.dma.addr + AxiAddrW'({dma_word_q, 3'b000});
+  end
+
+  always_comb begin
+    seq_dma_cmd_o = cmd_q.dma;
+    seq_dma_cmd_o.addr = dma_addr_q;
+  end
   assign seq_route_cfg_o = cmd_q.route;
 
   assign seq_route_zero_o = (state_q == StSweep);
