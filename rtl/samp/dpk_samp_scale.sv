@@ -32,6 +32,32 @@ module dpk_samp_scale
 
   assign flop_en = en_i || clear_i;
 
+  // inputs
+  // The inputs are registered first because the valid gate in front of them has a large fan-out.
+  logic [B2AW-1:0] arith0_s0_q, arith1_s0_q;
+  logic [NW-1:0] index_s0_q, span_s0_q;
+  logic valid_s0_q, carry0_s0_q, carry1_s0_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arith0_s0_q <= '0;
+      arith1_s0_q <= '0;
+      index_s0_q  <= '0;
+      span_s0_q   <= '0;
+      valid_s0_q  <= 1'b0;
+      carry0_s0_q <= 1'b0;
+      carry1_s0_q <= 1'b0;
+    end else if (flop_en) begin
+      arith0_s0_q <= clear_i ? '0 : in_arith0_i;
+      arith1_s0_q <= clear_i ? '0 : in_arith1_i;
+      index_s0_q  <= clear_i ? '0 : index_i;
+      span_s0_q   <= clear_i ? '0 : span_i;
+      valid_s0_q  <= !clear_i && in_valid_i;
+      carry0_s0_q <= !clear_i && in_carry0_i;
+      carry1_s0_q <= !clear_i && in_carry1_i;
+    end
+  end
+
   // byte slice products
   logic [Slices-1:0][SliceProductW-1:0] part0_s1_q, part1_s1_q;
   logic [NW-1:0] index_s1_q, span_s1_q;
@@ -49,15 +75,15 @@ module dpk_samp_scale
     end else if (flop_en) begin
       for (int slice = 0; slice < Slices; slice++) begin
         part0_s1_q[slice] <= clear_i ? '0 :
-            SliceProductW'(in_arith0_i[slice*SliceW+:SliceW]) * SliceProductW'(span_i);
+            SliceProductW'(arith0_s0_q[slice*SliceW+:SliceW]) * SliceProductW'(span_s0_q);
         part1_s1_q[slice] <= clear_i ? '0 :
-            SliceProductW'(in_arith1_i[slice*SliceW+:SliceW]) * SliceProductW'(span_i);
+            SliceProductW'(arith1_s0_q[slice*SliceW+:SliceW]) * SliceProductW'(span_s0_q);
       end
-      index_s1_q  <= clear_i ? '0 : index_i;
-      span_s1_q   <= clear_i ? '0 : span_i;
-      valid_s1_q  <= !clear_i && in_valid_i;
-      carry0_s1_q <= !clear_i && in_carry0_i;
-      carry1_s1_q <= !clear_i && in_carry1_i;
+      index_s1_q  <= clear_i ? '0 : index_s0_q;
+      span_s1_q   <= clear_i ? '0 : span_s0_q;
+      valid_s1_q  <= !clear_i && valid_s0_q;
+      carry0_s1_q <= !clear_i && carry0_s0_q;
+      carry1_s1_q <= !clear_i && carry1_s0_q;
     end
   end
 

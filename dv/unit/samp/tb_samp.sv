@@ -296,7 +296,8 @@ module tb_samp;
           || u_conv.u_b2a.arith0_q != '0 || u_conv.u_b2a.arith1_q != '0
           || dut.g_match[0].u_match.seen1_o != 1'b0
           || dut.u_scale.product0_s3_q != '0 || dut.u_scale.product1_s3_q != '0
-          || dut.u_scale.part1_s1_q != '0 || dut.u_scale.low1_s2_q != '0
+          || dut.u_scale.arith1_s0_q != '0 || dut.u_scale.part1_s1_q != '0
+          || dut.u_scale.low1_s2_q != '0
           || dut.u_resolve.collide1_q != '0
           || dut.u_resolve.hit1_q[1][0] != 1'b0 || dut.u_resolve.hit1_q[3][2] != 1'b0
           || coef0_req.cs || coef1_req.cs) begin
