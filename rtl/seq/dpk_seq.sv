@@ -93,12 +93,16 @@ module dpk_seq
   logic alarm_seen_q;
   logic job_q;
 
-  dpk_step_t step_rom, step_d, step_q;
+  dpk_step_t step_rom, step_d, step_next_q, step_q;
   logic step_valid;
+  logic [PcW-1:0] rom_pc;
+
+  // the rom is read a cycle ahead, at the program counter of the coming step
+  assign rom_pc = (state_q == StNext) ? pc_q + 1'b1 : pc_q;
 
   dpk_seq_rom u_rom (
       .opcode_i(desc_q.opcode),
-      .pc_i    (pc_q),
+      .pc_i    (rom_pc),
       .valid_o (step_valid),
       .step_o  (step_rom)
   );
@@ -192,6 +196,23 @@ module dpk_seq
     end
   end
 
+  // the coming step, loaded when the job is seeded and as each step ends
+  logic rom_load, step_valid_q, field_in_ct_q;
+
+  assign rom_load = (state_q == StSeed) || (state_q == StNext);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_next_q   <= '0;
+      step_valid_q  <= 1'b0;
+      field_in_ct_q <= 1'b0;
+    end else if (rom_load) begin
+      step_next_q   <= step_d;
+      step_valid_q  <= step_valid;
+      field_in_ct_q <= field_in_ct;
+    end
+  end
+
   // stop requests
   logic stop_alarm, stop_abort, stop_entropy, stop_dma;
   dpk_status_e stop_status;
@@ -237,7 +258,7 @@ module dpk_seq
       StSeed:   state_d = stop_now ? StDrain : StReseed;
       StReseed: begin
         if (stop_now) state_d = StDrain;
-        else if (prng_seq_ready_i) state_d = step_valid ? StIssue : StDrain;
+        else if (prng_seq_ready_i) state_d = step_valid_q ? StIssue : StDrain;
       end
       StIssue:  state_d = stop_now ? StDrain : StWait;
       StWait: begin
@@ -307,7 +328,7 @@ module dpk_seq
     end else if (stop_now) begin
       status_en = 1'b1;
       status_d  = stop_status;
-    end else if ((state_q == StReseed) && prng_seq_ready_i && !step_valid) begin
+    end else if ((state_q == StReseed) && prng_seq_ready_i && !step_valid_q) begin
       status_en = 1'b1;
       status_d  = StDesc;
     end else if (job_q && alarm_i && zeroizing) begin
@@ -397,11 +418,11 @@ module dpk_seq
 
   // dma command of the step
   logic dma_step;
-  assign dma_step = step_d.start[UnitDma];
+  assign dma_step = step_next_q.start[UnitDma];
 
   logic [AxiAddrW-1:0] dma_base;
   always_comb begin
-    unique case (step_d.dma_buf)
+    unique case (step_next_q.dma_buf)
       BufEk:   dma_base = desc_q.ek_addr;
       BufDk0:  dma_base = desc_q.dk0_addr;
       BufDk1:  dma_base = desc_q.dk1_addr;
@@ -467,7 +488,7 @@ module dpk_seq
     field_bytes = ByteLenW'(param_q.layout.seed_bytes);
     field_offset = '0;
     field_in_scratch = 1'b1;
-    unique case (step_d.field)
+    unique case (step_next_q.field)
       FieldSeedKem: begin
         field_src_byte = ByteSeedKem;
         field_offset   = param_q.layout.off_seed_kem;
@@ -544,7 +565,7 @@ module dpk_seq
   logic [ByteLenW-4:0] field_mem_words;
   logic [3:0] field_scratch_words;
 
-  assign buffer_read = (dma_step && !step_d.dma_write) || field_in_ct;
+  assign buffer_read = (dma_step && !step_next_q.dma_write) || field_in_ct_q;
   assign field_mem_offset = field_offset[2:0];
   assign field_mem_words = words_of_span(field_mem_offset, field_bytes);
 
@@ -552,16 +573,17 @@ module dpk_seq
   // are at most 64 bytes
   logic scratch_source;
   logic [6:0] scratch_span;
-  assign scratch_source = (step_d.absorb_src == SrcScratch) || (step_d.dma_wr_src == SrcScratch)
-      || (step_d.en[UnitRs] && (step_d.rs_mode == RsEncode))
-      || (step_d.en[UnitCmp]
-          && ((step_d.cmp_mode == CmpSelect) || (step_d.cmp_mode == CmpKeyOut)));
+  assign scratch_source = (step_next_q.absorb_src == SrcScratch)
+      || (step_next_q.dma_wr_src == SrcScratch)
+      || (step_next_q.en[UnitRs] && (step_next_q.rs_mode == RsEncode))
+      || (step_next_q.en[UnitCmp]
+          && ((step_next_q.cmp_mode == CmpSelect) || (step_next_q.cmp_mode == CmpKeyOut)));
   assign scratch_span = 7'(field_src_byte[2:0]) + 7'(field_bytes) + 7'(StrbW - 1);
   assign field_scratch_words = (field_in_scratch && scratch_source) ? 4'(scratch_span >> 3) : '0;
 
   // the ciphertext ram reader takes the whole words that hold the field
   logic [CtAddrW:0] field_ct_words;
-  assign field_ct_words = field_in_ct ? (CtAddrW + 1)'(field_mem_words) : '0;
+  assign field_ct_words = field_in_ct_q ? (CtAddrW + 1)'(field_mem_words) : '0;
 
   logic dma_sent_en, dma_sent_d;
   always_comb begin
@@ -585,8 +607,8 @@ module dpk_seq
       && !stop_q;
   always_comb begin
     dma_cmd_d = '0;
-    dma_cmd_d.write = step_d.dma_write;
-    dma_cmd_d.share = step_d.dma_share;
+    dma_cmd_d.write = step_next_q.dma_write;
+    dma_cmd_d.share = step_next_q.dma_share;
     dma_cmd_d.addr = dma_base;
     dma_cmd_d.bytes = {field_mem_words, 3'b000};
   end
@@ -691,7 +713,7 @@ module dpk_seq
   logic [7:0] dom;
   logic dom_first;
   always_comb begin
-    unique case (step_d.keccak_dom)
+    unique case (step_next_q.keccak_dom)
       DomG: begin
         dom = param_q.dom_g;
         dom_first = param_q.layout.hash_g.dom_first;
@@ -717,29 +739,29 @@ module dpk_seq
 
   always_comb begin
     keccak_cmd_d.absorb_bytes =
-        len_bytes(step_d.keccak_absorb_len, param_q.m, param_q.l_words, param_q.k);
+        len_bytes(step_next_q.keccak_absorb_len, param_q.m, param_q.l_words, param_q.k);
     keccak_cmd_d.dom = dom;
     keccak_cmd_d.dom_first = dom_first;
     keccak_cmd_d.squeeze_bytes =
-        len_bytes(step_d.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
-    keccak_cmd_d.public_out = step_d.keccak_public;
+        len_bytes(step_next_q.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
+    keccak_cmd_d.public_out = step_next_q.keccak_public;
 
-    samp_cmd_d.mode = step_d.samp_mode;
-    samp_cmd_d.vectors = step_d.samp_vectors;
-    samp_cmd_d.weight = step_d.samp_weight_r ? param_q.omega_r : param_q.omega;
-    samp_cmd_d.base = coef_base(step_d.samp_base, param_q.omega, param_q.omega_r);
+    samp_cmd_d.mode = step_next_q.samp_mode;
+    samp_cmd_d.vectors = step_next_q.samp_vectors;
+    samp_cmd_d.weight = step_next_q.samp_weight_r ? param_q.omega_r : param_q.omega;
+    samp_cmd_d.base = coef_base(step_next_q.samp_base, param_q.omega, param_q.omega_r);
 
-    mul_cmd_d.sparse1_base = coef_base(step_d.mul_sparse1, param_q.omega, param_q.omega_r);
-    mul_cmd_d.sparse2_base = coef_base(step_d.mul_sparse2, param_q.omega, param_q.omega_r);
-    mul_cmd_d.weight = step_d.mul_weight_r ? param_q.omega_r : param_q.omega;
-    mul_cmd_d.insert = step_d.mul_insert;
-    rm_cmd_d.mode = step_d.rm_mode;
-    rs_cmd_d.mode = step_d.rs_mode;
-    cmp_cmd_d.mode = step_d.cmp_mode;
+    mul_cmd_d.sparse1_base = coef_base(step_next_q.mul_sparse1, param_q.omega, param_q.omega_r);
+    mul_cmd_d.sparse2_base = coef_base(step_next_q.mul_sparse2, param_q.omega, param_q.omega_r);
+    mul_cmd_d.weight = step_next_q.mul_weight_r ? param_q.omega_r : param_q.omega;
+    mul_cmd_d.insert = step_next_q.mul_insert;
+    rm_cmd_d.mode = step_next_q.rm_mode;
+    rs_cmd_d.mode = step_next_q.rs_mode;
+    cmp_cmd_d.mode = step_next_q.cmp_mode;
 
-    draw_cmd_d.words =
-        3'(words_of_span(3'd0, len_bytes(step_d.draw_len, param_q.m, param_q.l_words, param_q.k)));
-    draw_cmd_d.secret = step_d.draw_secret;
+    draw_cmd_d.words = 3'(words_of_span(3'd0, len_bytes(step_next_q.draw_len, param_q.m,
+                                                        param_q.l_words, param_q.k)));
+    draw_cmd_d.secret = step_next_q.draw_secret;
   end
 
   // route configuration, static while a step runs
@@ -753,36 +775,36 @@ module dpk_seq
   end
 
   always_comb begin
-    route_cfg_d.absorb_src = step_d.absorb_src;
-    route_cfg_d.scratch_src = step_d.scratch_src;
-    route_cfg_d.dma_wr_src = step_d.dma_wr_src;
-    route_cfg_d.dense_from_samp = step_d.dense_from_samp;
-    route_cfg_d.dense_from_dma = step_d.dense_from_dma;
-    route_cfg_d.dense_from_ct = step_d.dense_from_ct;
-    route_cfg_d.ct_from_dma = buffer_read && (step_d.field == FieldCt);
-    route_cfg_d.acc_xor = step_d.acc_xor;
-    route_cfg_d.acc_to_cmp = step_d.en[UnitCmp] && (step_d.cmp_mode == CmpWords);
-    route_cfg_d.ct_to_cmp = step_d.en[UnitCmp] && (step_d.cmp_mode == CmpWords);
-    route_cfg_d.scratch_to_cmp = step_d.en[UnitCmp]
-        && ((step_d.cmp_mode == CmpSelect) || (step_d.cmp_mode == CmpKeyOut));
+    route_cfg_d.absorb_src = step_next_q.absorb_src;
+    route_cfg_d.scratch_src = step_next_q.scratch_src;
+    route_cfg_d.dma_wr_src = step_next_q.dma_wr_src;
+    route_cfg_d.dense_from_samp = step_next_q.dense_from_samp;
+    route_cfg_d.dense_from_dma = step_next_q.dense_from_dma;
+    route_cfg_d.dense_from_ct = step_next_q.dense_from_ct;
+    route_cfg_d.ct_from_dma = buffer_read && (step_next_q.field == FieldCt);
+    route_cfg_d.acc_xor = step_next_q.acc_xor;
+    route_cfg_d.acc_to_cmp = step_next_q.en[UnitCmp] && (step_next_q.cmp_mode == CmpWords);
+    route_cfg_d.ct_to_cmp = step_next_q.en[UnitCmp] && (step_next_q.cmp_mode == CmpWords);
+    route_cfg_d.scratch_to_cmp = step_next_q.en[UnitCmp]
+        && ((step_next_q.cmp_mode == CmpSelect) || (step_next_q.cmp_mode == CmpKeyOut));
     route_cfg_d.ct_rd_base = CtAddrW'(field_offset >> 3);
     route_cfg_d.ct_rd_words = field_ct_words;
     route_cfg_d.dense_tail = param_q.n_tail;
-    route_cfg_d.dma_rd_share = step_d.dma_share;
-    route_cfg_d.coef_to_mul = step_d.en[UnitMul];
-    route_cfg_d.acc_to_mul = step_d.en[UnitMul];
-    route_cfg_d.dense_to_mul = step_d.en[UnitMul];
+    route_cfg_d.dma_rd_share = step_next_q.dma_share;
+    route_cfg_d.coef_to_mul = step_next_q.en[UnitMul];
+    route_cfg_d.acc_to_mul = step_next_q.en[UnitMul];
+    route_cfg_d.dense_to_mul = step_next_q.en[UnitMul];
     route_cfg_d.scratch_rd_base = field_src_byte[7:3];
     route_cfg_d.scratch_rd_words = field_scratch_words;
-    route_cfg_d.scratch_rd_pass = step_d.scratch_rd_pass;
-    route_cfg_d.scratch_wr_base = step_d.scratch_wr_base;
-    route_cfg_d.acc_rd_pass = step_d.acc_rd_pass;
-    route_cfg_d.acc_rd_words = (step_d.field == FieldV) ? param_q.l_words : param_q.m;
+    route_cfg_d.scratch_rd_pass = step_next_q.scratch_rd_pass;
+    route_cfg_d.scratch_wr_base = step_next_q.scratch_wr_base;
+    route_cfg_d.acc_rd_pass = step_next_q.acc_rd_pass;
+    route_cfg_d.acc_rd_words = (step_next_q.field == FieldV) ? param_q.l_words : param_q.m;
     route_cfg_d.lanes = lanes;
     route_cfg_d.align_in_offset = buffer_read ? field_mem_offset : field_src_byte[2:0];
-    route_cfg_d.align_out_offset = step_d.dma_write ? field_mem_offset : 3'd0;
+    route_cfg_d.align_out_offset = step_next_q.dma_write ? field_mem_offset : 3'd0;
     route_cfg_d.align_bytes = field_bytes;
-    route_cfg_d.scratch_to_rs = step_d.en[UnitRs];
+    route_cfg_d.scratch_to_rs = step_next_q.en[UnitRs];
   end
 
   // step and command registers
@@ -799,7 +821,7 @@ module dpk_seq
       step_q <= '0;
       cmd_q  <= '0;
     end else if (step_load) begin
-      step_q <= step_d;
+      step_q <= step_next_q;
       cmd_q <= '{
           keccak: keccak_cmd_d,
           samp: samp_cmd_d,
