@@ -808,9 +808,9 @@ module dpk_seq
   end
 
   // step and command registers
-  // The step and its commands are loaded one cycle ahead of the issue, so that the program
-  // counter, the step rom and the length arithmetic reach no flop outside the sequencer. They
-  // are also loaded while clearing, which leaves the routes on the step after the last one.
+  // The step and its commands are loaded one cycle ahead of the issue, so that the length and
+  // offset arithmetic reaches no flop outside the sequencer. They are also loaded while clearing,
+  // which leaves the routes on the step after the last one.
   logic step_load;
   dpk_seq_cmd_t cmd_q;
 
