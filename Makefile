@@ -13,7 +13,7 @@ include tools/tools.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
-MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp
+MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp seq
 
 -include dv/unit/*/unit.mk
 -include dv/model/model.mk

@@ -9,9 +9,7 @@
 -f rtl/rm/rm.f
 -f rtl/rs/rs.f
 -f rtl/cmp/cmp.f
-rtl/seq/dpk_seq_pkg.sv
-rtl/seq/dpk_seq_rom.sv
-rtl/seq/dpk_seq.sv
+-f rtl/seq/seq.f
 rtl/top/dpk_route_reader.sv
 rtl/top/dpk_route_align.sv
 rtl/top/dpk_route.sv

@@ -157,7 +157,7 @@
                                      input dpk_tb_block_t param, input int unsigned entropy_mark,
                                      input dpk_tb_cpl_t cpl, input longint unsigned image_base = 0,
                                      input int unsigned image_words = 0,
-                                     input int unsigned desc_index = 0);
+                                     input int desc_index = -1);
     longint unsigned desc_words[16];
     longint unsigned param_words[16];
     longint unsigned image_addr[];
@@ -203,8 +203,8 @@
         != {key_words[7] ^ key_words[3], key_words[6] ^ key_words[2], key_words[5] ^ key_words[1],
             key_words[4] ^ key_words[0]})
       fail("key port shares do not recombine to the model's key");
-    // the model is not told the ring position, so it takes the descriptor index the test expects
-    cpl_words[1][47:32] = 16'(desc_index);
+    // a test that does not tell the model the ring position gives the index it expects
+    if (desc_index >= 0) cpl_words[1][47:32] = 16'(desc_index);
     if (cpl_words[0] != cpl.w0 || cpl_words[1][63:32] != cpl.w1[63:32])
       fail("completion record differs from the model");
     bytes_compared = 0;

@@ -305,7 +305,8 @@
     end
 `ifdef DPK_MODEL
     dpk_model_setup(job.slot, 32'(base), 32'(base + RegionBytes), 16);
-    check_against_model(MulCtx, desc_block(job.desc), job.block, job.entropy_mark, cpl);
+    check_against_model(MulCtx, desc_block(job.desc), job.block, job.entropy_mark, cpl, 0, 0,
+                        job.slot);
 `else
     fail("built without the reference model, outputs cannot be checked");
 `endif
