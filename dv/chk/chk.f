@@ -24,3 +24,4 @@ dv/chk/dpk_route_chk.sv
 dv/chk/dpk_seq_chk.sv
 dv/unit/mul/dpk_mul_bind.sv
 dv/unit/prng/dpk_prng_bind.sv
+dv/chk/dpk_power_chk.sv

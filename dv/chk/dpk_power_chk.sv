@@ -1,0 +1,315 @@
+module dpk_power_chk
+  import dpk_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             alarm,
+    input logic             host_seq_start,
+    input dpk_desc_t        host_seq_desc,
+    input logic             seq_host_ready,
+    input logic             seq_host_done,
+    input dpk_unit_vec_t    seq_all_unit_en,
+    input logic             ram_any_cs,
+    input dpk_dense_req_t   dense_req      [MaxLanes],
+    input dpk_coef_req_t    coef0_req,
+    input dpk_coef_req_t    coef1_req,
+    input dpk_acc_rd_req_t  acc0_rd,
+    input dpk_acc_rd_req_t  acc1_rd,
+    input dpk_acc_wr_req_t  acc0_wr,
+    input dpk_acc_wr_req_t  acc1_wr,
+    input dpk_scratch_req_t scratch0_req,
+    input dpk_scratch_req_t scratch1_req,
+    input dpk_ct_req_t      ct_req,
+    input logic             entropy_ready_o,
+    input logic             key_valid_o
+);
+
+  // selected rams, one bit per ram group
+  typedef enum int unsigned {
+    RamDense0  = 0,
+    RamDense1  = 1,
+    RamDense2  = 2,
+    RamDense3  = 3,
+    RamCoef    = 4,
+    RamAcc     = 5,
+    RamScratch = 6,
+    RamCt      = 7
+  } ram_e;
+  localparam int unsigned NumRams = 8;
+  localparam int unsigned NoRam = NumRams;
+  typedef logic [NumRams-1:0] ram_vec_t;
+
+  // one row of the step table: units enabled and rams it may select
+  typedef struct {
+    string         name;
+    dpk_unit_vec_t unit_set;
+    ram_vec_t      ram_set;
+  } step_t;
+
+  function automatic dpk_unit_vec_t units_of(input int unsigned list[$]);
+    dpk_unit_vec_t v;
+    v = '0;
+    foreach (list[i]) v[list[i]] = 1'b1;
+    return v;
+  endfunction
+
+  function automatic ram_vec_t rams_of(input int unsigned list[$], input int unsigned lanes);
+    ram_vec_t v;
+    v = '0;
+    foreach (list[i]) begin
+      if (list[i] == NoRam) continue;
+      if (list[i] == RamDense0) for (int unsigned l = 0; l < lanes; l++) v[RamDense0+l] = 1'b1;
+      else v[list[i]] = 1'b1;
+    end
+    return v;
+  endfunction
+
+  ram_vec_t ram_cs;
+  always_comb begin
+    ram_cs = '0;
+    for (int unsigned l = 0; l < MaxLanes; l++) ram_cs[RamDense0+l] = dense_req[l].cs;
+    ram_cs[RamCoef] = coef0_req.cs || coef1_req.cs;
+    ram_cs[RamAcc] = acc0_rd.cs || acc1_rd.cs || acc0_wr.cs || acc1_wr.cs;
+    ram_cs[RamScratch] = scratch0_req.cs || scratch1_req.cs;
+    ram_cs[RamCt] = ct_req.cs;
+  end
+
+  // step tables of the specification, section Power and observability
+  step_t table_q[$];
+  bit check;
+  bit check_steps;
+  bit trace;
+  bit job_q;
+  bit alarm_job_q;
+  int unsigned lanes_q;
+  int unsigned errors = 0;
+  int unsigned job_cycles = 0;
+  int unsigned idle_cycles = 0;
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("power: %s", what);
+  endfunction
+
+  function automatic void add_step(input string name, input int unsigned unit_list[$],
+                                   input int unsigned ram_list[$], input int unsigned lanes);
+    table_q.push_back('{name, units_of(unit_list), rams_of(ram_list, lanes)});
+  endfunction
+
+  function automatic void build_table(input int unsigned opcode, input int unsigned lanes);
+    table_q.delete();
+    add_step("reseed", '{UnitPrng}, '{NoRam}, lanes);
+    if (opcode == OpKeygen) begin
+      add_step("draw seed_KEM and sigma", '{UnitPrng, UnitRoute}, '{RamScratch}, lanes);
+      add_step("I(seed_KEM)", '{UnitPrng, UnitKeccak, UnitRoute}, '{RamScratch}, lanes);
+      add_step("y and x", '{UnitPrng, UnitKeccak, UnitConv, UnitSamp, UnitRoute},
+               '{RamScratch, RamCoef}, lanes);
+      add_step("h", '{UnitPrng, UnitKeccak, UnitSamp, UnitRoute}, '{RamScratch, RamDense0}, lanes);
+      add_step("x + h * y", '{UnitPrng, UnitConv, UnitMul, UnitRoute},
+               '{RamCoef, RamDense0, RamAcc}, lanes);
+      add_step("write ek and dk", '{UnitDma, UnitRoute}, '{RamScratch, RamAcc}, lanes);
+      add_step("clear", '{UnitDma, UnitPrng, UnitKeccak, UnitConv, UnitSamp, UnitMul, UnitRoute},
+               '{RamCoef, RamAcc, RamScratch}, lanes);
+    end else begin
+      // encapsulation, and decapsulation with the steps that only it has
+      add_step("draw m and salt", '{UnitPrng, UnitRoute}, '{RamScratch}, lanes);
+      add_step("read ek, H(ek)", '{UnitDma, UnitPrng, UnitKeccak, UnitRoute},
+               '{RamScratch, RamDense0}, lanes);
+      add_step("G", '{UnitPrng, UnitKeccak, UnitRoute}, '{RamScratch}, lanes);
+      add_step("r2, e and r1", '{UnitPrng, UnitKeccak, UnitConv, UnitSamp, UnitRoute},
+               '{RamScratch, RamCoef}, lanes);
+      add_step("h", '{UnitPrng, UnitKeccak, UnitSamp, UnitRoute}, '{RamScratch, RamDense0}, lanes);
+      add_step("product", '{UnitPrng, UnitConv, UnitMul, UnitRoute}, '{RamCoef, RamDense0, RamAcc},
+               lanes);
+      add_step("Encode", '{UnitRm, UnitRs, UnitRoute}, '{RamScratch, RamAcc}, lanes);
+      add_step("write u, v and salt", '{UnitDma, UnitRoute}, '{RamScratch, RamAcc}, lanes);
+      add_step("write K", '{UnitDma, UnitRoute}, '{RamScratch}, lanes);
+      add_step("key port", '{UnitCmp, UnitRoute}, '{RamScratch}, lanes);
+      if (opcode == OpDecaps) begin
+        add_step("read ciphertext", '{UnitDma, UnitRoute}, '{RamCt}, lanes);
+        add_step("read dk", '{UnitDma, UnitRoute}, '{RamScratch}, lanes);
+        add_step("y", '{UnitPrng, UnitKeccak, UnitConv, UnitSamp, UnitRoute},
+                 '{RamScratch, RamCoef}, lanes);
+        add_step("u into the dense RAMs", '{UnitRoute}, '{RamCt, RamDense0}, lanes);
+        add_step("v + u * y", '{UnitPrng, UnitConv, UnitMul, UnitRoute},
+                 '{RamCoef, RamDense0, RamAcc, RamCt}, lanes);
+        add_step("Reed-Muller decode", '{UnitPrng, UnitConv, UnitRm, UnitRoute}, '{RamAcc}, lanes);
+        add_step("Reed-Solomon decode", '{UnitPrng, UnitRs, UnitRoute}, '{RamScratch}, lanes);
+        add_step("compare", '{UnitPrng, UnitCmp, UnitRoute}, '{RamAcc, RamCt}, lanes);
+        add_step("J", '{UnitPrng, UnitKeccak, UnitRoute}, '{RamScratch, RamCt}, lanes);
+        add_step("select K", '{UnitPrng, UnitCmp, UnitRoute}, '{RamScratch}, lanes);
+        add_step("clear",
+                 '{
+                     UnitDma,
+                     UnitPrng,
+                     UnitKeccak,
+                     UnitConv,
+                     UnitSamp,
+                     UnitMul,
+                     UnitRm,
+                     UnitRs,
+                     UnitCmp,
+                     UnitRoute
+                 },
+                 '{RamCoef, RamAcc, RamScratch}, lanes);
+      end else begin
+        add_step("clear",
+                 '{
+                     UnitDma,
+                     UnitPrng,
+                     UnitKeccak,
+                     UnitConv,
+                     UnitSamp,
+                     UnitMul,
+                     UnitRm,
+                     UnitRs,
+                     UnitCmp,
+                     UnitRoute
+                 },
+                 '{RamCoef, RamAcc, RamScratch}, lanes);
+      end
+    end
+
+    // a job stopped early drains its bursts first
+    add_step("drain", '{UnitDma}, '{NoRam}, lanes);
+
+    // the last write responses of the job may return during the sweep
+    add_step("zeroize", '{UnitDma, UnitRoute}, '{RamCoef, RamAcc, RamScratch}, lanes);
+  endfunction
+
+  function automatic string units_name(input dpk_unit_vec_t unit_list);
+    string names[NumUnits] = '{
+        "dma",
+        "prng",
+        "keccak",
+        "conv",
+        "samp",
+        "mul",
+        "rm",
+        "rs",
+        "cmp",
+        "route"
+    };
+    string s;
+    s = "";
+    for (int unsigned u = 0; u < NumUnits; u++)
+    if (unit_list[u]) s = {s, s == "" ? "" : " ", names[u]};
+    return s == "" ? "none" : s;
+  endfunction
+
+  function automatic string rams_name(input ram_vec_t ram_list);
+    string names[NumRams] = '{
+        "dense0",
+        "dense1",
+        "dense2",
+        "dense3",
+        "coef",
+        "acc",
+        "scratch",
+        "ciphertext"
+    };
+    string s;
+    s = "";
+    for (int unsigned r = 0; r < NumRams; r++)
+    if (ram_list[r]) s = {s, s == "" ? "" : " ", names[r]};
+    return s == "" ? "none" : s;
+  endfunction
+
+  // a job runs from its start to the cycle the sequencer is ready again. The sweep of every ram
+  // after reset runs with no job and is left to the idle test.
+  string last_error;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= 1'b0;
+      alarm_job_q <= 1'b0;
+    end else begin
+      if (host_seq_start) begin
+        job_q <= 1'b1;
+        lanes_q = 1 << host_seq_desc.lanes_log2;
+        build_table(host_seq_desc.opcode, lanes_q);
+      end else if (seq_host_ready) begin
+        job_q <= 1'b0;
+      end
+
+      // an alarm clears every ram, the public ones included
+      if (job_q && alarm) alarm_job_q <= 1'b1;
+      else if (!job_q) alarm_job_q <= 1'b0;
+
+      if (check_steps && job_q) begin
+        bit found;
+        bit units_known;
+        ram_vec_t allowed;
+        string what;
+        job_cycles++;
+        found = (seq_all_unit_en == '0) && (ram_cs == '0);
+        units_known = found;
+        foreach (table_q[i]) begin
+          if (table_q[i].unit_set == seq_all_unit_en) begin
+            units_known = 1'b1;
+            allowed = table_q[i].ram_set;
+            if (alarm_job_q && table_q[i].name == "zeroize") allowed = '1;
+            if ((ram_cs & ~allowed) == '0) found = 1'b1;
+          end
+        end
+        if (!found) begin
+          if (!units_known) what = {"units ", units_name(seq_all_unit_en), " enabled in no step"};
+          else what = {"units ", units_name(seq_all_unit_en), " select ", rams_name(ram_cs)};
+          // one report per change keeps the log short
+          if (what != last_error) fail($sformatf("opcode %0d: %s", host_seq_desc.opcode, what));
+          last_error = what;
+        end else last_error = "";
+      end
+
+      if (check && !job_q && seq_host_ready) begin
+        idle_cycles++;
+        if (seq_all_unit_en != '0 || ram_any_cs || entropy_ready_o || key_valid_o) what_idle();
+      end
+    end
+  end
+
+  function automatic void what_idle();
+    string what;
+    what = $sformatf(
+        "with no job, units %s enabled, rams %s selected, entropy ready %b, key valid %b",
+        units_name(
+            seq_all_unit_en
+        ),
+        rams_name(
+            ram_cs
+        ),
+        entropy_ready_o,
+        key_valid_o
+    );
+    if (what != last_error) fail(what);
+    last_error = what;
+  endfunction
+
+  initial check = $test$plusargs("power_check");
+  initial check_steps = $test$plusargs("power_steps");
+  initial trace = $test$plusargs("power_trace");
+
+  // trace of every unit set with the rams it selected and its length
+  dpk_unit_vec_t units_prev_q;
+  ram_vec_t rams_seen_q;
+  longint unsigned since_q;
+  longint unsigned cycle_q;
+  always @(posedge clk_i) begin
+    cycle_q <= cycle_q + 1;
+    if (seq_all_unit_en != units_prev_q) begin
+      if (trace)
+        $display(
+            "power: cycle %0d units %b rams %b for %0d cycles",
+            since_q,
+            units_prev_q,
+            rams_seen_q,
+            cycle_q - since_q
+        );
+      since_q <= cycle_q;
+      rams_seen_q <= ram_cs;
+    end else rams_seen_q <= rams_seen_q | ram_cs;
+    units_prev_q <= seq_all_unit_en;
+  end
+
+endmodule
+
+bind dpk_top dpk_power_chk u_power_chk (.*);
