@@ -510,6 +510,10 @@ The block admits one eligible context at a time, round robin. The search starts 
 the last one admitted, and at context 0 after reset. A context whose completion ring is full is
 skipped and stays pending. No descriptor is lost and no error is raised.
 
+Round robin bounds the wait. A context that stays eligible is admitted before more than 15
+admissions of other contexts have taken place, counted from the first cycle in which it is eligible.
+The testbench asserts this bound at every admission.
+
 On admission the block snapshots the context's registers and the global ENTROPY_CUTOFF and
 RESEED_LIMIT for the whole job. It then checks that the descriptor slot
 [DESC_BASE + 128 * DESC_HEAD, +128) and the completion slot [CPL_BASE + 16 * CPL_TAIL, +16) both lie in
@@ -1432,6 +1436,144 @@ the PRNG does not step and no RAM has its chip select high. Two signals in ``dpk
 the idle test, ``seq_all_unit_en`` (one enable bit per unit under the sequencer) and ``ram_any_cs``
 (the OR of all RAM chip selects). Both are zero whenever no job runs and no zeroization is in
 progress. The idle test checks them over 10,000 cycles.
+
+During a job the sequencer enables, step by step, only the units that the step uses, and only the
+RAMs of the step have their chip select high. A lane that the descriptor does not ask for gets no
+enable, and its dense RAM no chip select. The bits of ``seq_all_unit_en`` are, from bit 0 up,
+dpk_dma, dpk_prng, dpk_keccak, dpk_conv, dpk_samp, dpk_mul, dpk_rm, dpk_rs, dpk_cmp and dpk_route.
+Every cycle of a job enables exactly the units of one row of the table below for its operation, or
+none, and selects no RAM outside that row. A step may leave a RAM of its row unselected. The
+testbench's step checker compares every cycle with this table.
+
+.. list-table:: Units and RAMs of each step
+   :header-rows: 1
+   :widths: 16 26 30 28
+
+   * - Operation
+     - Step
+     - Units enabled
+     - RAMs that may be selected
+   * - All
+     - PRNG reseed
+     - prng
+     - none
+   * - Key generation
+     - Draw seed_KEM and sigma
+     - prng, route
+     - scratch
+   * -
+     - I(seed_KEM)
+     - prng, keccak, route
+     - scratch
+   * -
+     - y and x
+     - prng, keccak, conv, samp, route
+     - scratch, coefficient
+   * -
+     - h
+     - prng, keccak, samp, route
+     - scratch, dense of the active lanes
+   * -
+     - s = x + h * y
+     - prng, conv, mul, route
+     - coefficient, dense of the active lanes, accumulator
+   * -
+     - Write ek and dk
+     - dma, route
+     - scratch, accumulator
+   * - Encapsulation and decapsulation
+     - Draw m and salt (encapsulation only)
+     - prng, route
+     - scratch
+   * -
+     - Read ek and H(ek)
+     - dma, prng, keccak, route
+     - scratch, dense of the active lanes
+   * -
+     - G
+     - prng, keccak, route
+     - scratch
+   * -
+     - r2, e and r1
+     - prng, keccak, conv, samp, route
+     - scratch, coefficient
+   * -
+     - h
+     - prng, keccak, samp, route
+     - scratch, dense of the active lanes
+   * -
+     - s * r2 + e and h * r2 + r1
+     - prng, conv, mul, route
+     - coefficient, dense of the active lanes, accumulator
+   * -
+     - Encode
+     - rm, rs, route
+     - scratch, accumulator
+   * -
+     - Write the ciphertext fields and the K buffers
+     - dma, route
+     - scratch, accumulator
+   * -
+     - Key port
+     - cmp, route
+     - scratch
+   * - Decapsulation
+     - Read the ciphertext
+     - dma, route
+     - ciphertext
+   * -
+     - Read seed_dk and sigma
+     - dma, route
+     - scratch
+   * -
+     - y
+     - prng, keccak, conv, samp, route
+     - scratch, coefficient
+   * -
+     - u into the dense RAMs
+     - route
+     - ciphertext, dense of the active lanes
+   * -
+     - v + u * y
+     - prng, conv, mul, route
+     - coefficient, dense of the active lanes, accumulator, ciphertext
+   * -
+     - Reed-Muller decode
+     - prng, conv, rm, route
+     - accumulator
+   * -
+     - Reed-Solomon decode
+     - prng, rs, route
+     - scratch
+   * -
+     - Compare of v' and u'
+     - prng, cmp, route
+     - accumulator, ciphertext
+   * -
+     - J
+     - prng, keccak, route
+     - scratch, ciphertext
+   * -
+     - Select K
+     - prng, cmp, route
+     - scratch
+   * - All
+     - Drain after an early stop
+     - dma
+     - none
+   * -
+     - Clear of the unit registers
+     - dma, route and every other unit that the operation uses
+     - coefficient, accumulator, scratch
+   * -
+     - Zeroization at job end
+     - dma, route
+     - coefficient, accumulator, scratch, and every RAM after an alarm
+
+Key generation uses dpk_dma, dpk_prng, dpk_keccak, dpk_conv, dpk_samp, dpk_mul and dpk_route.
+Encapsulation and decapsulation use every unit. The key-generation rows were compared with the
+sequencer's key-generation program in simulation. The rows of encapsulation and decapsulation
+follow their steps under Operations, because their programs are not built yet.
 
 The zeroization can be checked through the simulation models of the RAMs. A testbench may read the
 storage of the secret RAMs in ``dpk_top`` by these hierarchical names once a job's completion record
