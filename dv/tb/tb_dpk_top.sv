@@ -88,6 +88,10 @@ module tb_dpk_top;
   `include "tests/top_keygen.svh"
   `include "tests/top_encaps.svh"
   `include "tests/top_layout.svh"
+  `include "tests/top_ctx.svh"
+  `include "tests/top_keyport.svh"
+  `include "tests/top_power.svh"
+  `include "tests/top_reset_ports.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -121,6 +125,15 @@ module tb_dpk_top;
       "top_alarm_record": test_alarm_record(1'b0);
       "top_alarm_response": test_alarm_record(1'b1);
       "top_param_layout": test_param_layout();
+      "top_ctx": test_ctx_mix(1'b0);
+      "top_ctx_mix": test_ctx_mix(1'b1);
+      "top_keyport": test_keyport();
+      "top_keyport_stop": test_keyport_stop();
+      "top_power": test_power(1'b0);
+      "top_power_ops": test_power(1'b1);
+      "top_power_steps": test_power_steps();
+      "top_reset_ports": test_reset_ports(1'b0);
+      "top_reset_key": test_reset_ports(1'b1);
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

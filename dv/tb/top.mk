@@ -25,6 +25,9 @@ TOP_TESTS += test-top-keygen-model
 TOP_TESTS += test-top-alarm-record
 TOP_TESTS += test-top-alarm-response
 TOP_TESTS += test-top-param-layout
+TOP_TESTS += test-top-ctx
+TOP_TESTS += test-top-power
+TOP_TESTS += test-top-reset-ports
 
 # hiding is not built yet, a keygen with HIDING ends with DESC, no entropy drawn and neither ek nor
 # dk written
@@ -33,11 +36,30 @@ TOP_TESTS_KNOWN_FAIL += test-top-keygen-hiding
 # encapsulation is not built yet, the job ends with DESC, no entropy drawn and no outputs
 TOP_TESTS_KNOWN_FAIL += test-top-encaps
 
+# encapsulation and decapsulation end with DESC and the key port stays idle, so the mix of all
+# three operations, the key port tests, the idle test after every operation and the reset with a
+# key beat on offer fail
+TOP_TESTS_KNOWN_FAIL += test-top-ctx-mix
+TOP_TESTS_KNOWN_FAIL += test-top-keyport
+TOP_TESTS_KNOWN_FAIL += test-top-keyport-stop
+TOP_TESTS_KNOWN_FAIL += test-top-power-ops
+TOP_TESTS_KNOWN_FAIL += test-top-reset-key
+
+# the zeroization at the end of a key generation selects every dense RAM, unused lanes included,
+# and the ciphertext RAM, which the step table does not allow. Encapsulation and decapsulation
+# also end with DESC.
+TOP_TESTS_KNOWN_FAIL += test-top-power-steps
+
+TOP_TESTS_MODEL := test-top-ctx test-top-ctx-mix test-top-keyport test-top-keyport-stop \
+  test-top-reset-ports test-top-reset-key
+TOP_TESTS_POWER := test-top-power test-top-power-ops test-top-power-steps
+
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
 
 test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
 
-$(filter-out test-top-keygen test-top-keygen-model test-top-encaps,$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
+$(filter-out test-top-keygen test-top-keygen-model test-top-encaps $(TOP_TESTS_MODEL) \
+  $(TOP_TESTS_POWER),$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
 	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_$(subst -,_,$*)
 
 # the keygen outputs are also recomputed from the dumped entropy with hashlib
@@ -54,6 +76,19 @@ test-top-keygen-model:
 test-top-encaps:
 	$(SIM) $(TB_OUT)/encaps tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
 	  +test=top_encaps
+
+# tests that compare every job with the reference model
+$(TOP_TESTS_MODEL): test-top-%:
+	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	  +test=top_$(subst -,_,$*)
+
+# tests with the power checker on, the step table compared only by test-top-power-steps
+test-top-power test-top-power-ops: test-top-%:
+	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) +power_check +test=top_$(subst -,_,$*)
+
+test-top-power-steps:
+	$(SIM) $(TB_OUT)/power-steps tb_dpk_top $(SEED) $(TB_SOURCES) +power_check +power_steps \
+	  +test=top_power_steps
 
 top-cases: venv
 	$(PYTHON) dv/tb/gen_cases.py dv/tests/cases
