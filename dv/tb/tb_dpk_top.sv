@@ -127,6 +127,7 @@ module tb_dpk_top;
       "top_param_layout": test_param_layout();
       "top_ctx": test_ctx_mix(1'b0);
       "top_ctx_mix": test_ctx_mix(1'b1);
+      "top_ctx_abort_steps": test_ctx_abort_steps();
       "top_keyport": test_keyport();
       "top_keyport_stop": test_keyport_stop();
       "top_power": test_power(1'b0);

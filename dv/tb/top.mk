@@ -26,6 +26,7 @@ TOP_TESTS += test-top-alarm-record
 TOP_TESTS += test-top-alarm-response
 TOP_TESTS += test-top-param-layout
 TOP_TESTS += test-top-ctx
+TOP_TESTS += test-top-ctx-abort-steps
 TOP_TESTS += test-top-power
 TOP_TESTS += test-top-reset-ports
 
@@ -50,16 +51,22 @@ TOP_TESTS_KNOWN_FAIL += test-top-reset-key
 # also end with DESC.
 TOP_TESTS_KNOWN_FAIL += test-top-power-steps
 
-TOP_TESTS_MODEL := test-top-ctx test-top-ctx-mix test-top-keyport test-top-keyport-stop \
+# at seed 3 an abort lands while the sampler waits in its fill state with a squeeze word on offer,
+# and the squeeze stream changes one cycle before the sampler's clear, which the sampler checker
+# does not allow
+TOP_TESTS_KNOWN_FAIL += test-top-ctx-abort-seed3
+
+TOP_TESTS_MODEL := test-top-ctx test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
   test-top-reset-ports test-top-reset-key
 TOP_TESTS_POWER := test-top-power test-top-power-ops test-top-power-steps
+TOP_TESTS_SEEDED := test-top-ctx-abort-seed3
 
 .PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
 
 test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
 
 $(filter-out test-top-keygen test-top-keygen-model test-top-encaps $(TOP_TESTS_MODEL) \
-  $(TOP_TESTS_POWER),$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
+  $(TOP_TESTS_POWER) $(TOP_TESTS_SEEDED),$(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))): test-top-%:
 	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) +test=top_$(subst -,_,$*)
 
 # the keygen outputs are also recomputed from the dumped entropy with hashlib
@@ -81,6 +88,10 @@ test-top-encaps:
 $(TOP_TESTS_MODEL): test-top-%:
 	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
 	  +test=top_$(subst -,_,$*)
+
+test-top-ctx-abort-seed3:
+	$(SIM) $(TB_OUT)/ctx-abort-seed3 tb_dpk_top 3 $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	  +test=top_ctx_abort_steps
 
 # tests with the power checker on, the step table compared only by test-top-power-steps
 test-top-power test-top-power-ops: test-top-%:

@@ -468,3 +468,80 @@
 `endif
     admission_watch = 1'b0;
   endtask
+
+  // an abort in each step of a key generation while a job of another context waits
+  task automatic test_ctx_abort_steps();
+    ctx_job_t jobs[$];
+    dpk_unit_vec_t steps[$];
+    string names[$];
+    int unsigned a;
+    int unsigned b;
+    cycle_budget = 3000000;
+    load_cases();
+    fair_reset();
+    admission_watch = 1'b1;
+    a = $urandom_range(NumCtx - 1);
+    b = (a + $urandom_range(NumCtx - 1, 1)) % NumCtx;
+    put_param(a, 1, param_hqc1);
+    put_param(b, 0, param_small);
+    ctx_open(a, 16, 16);
+    ctx_open(b, 16, 16);
+    u_entropy.cfg.valid_pct = 80;
+    u_mem.cfg.backpressure(80);
+
+    // unit sets of the key-generation steps in the specification's table
+    steps = '{
+        dpk_unit_vec_t'(1 << UnitPrng),
+        dpk_unit_vec_t'((1 << UnitPrng) | (1 << UnitRoute)),
+        dpk_unit_vec_t'((1 << UnitPrng) | (1 << UnitKeccak) | (1 << UnitRoute)),
+        dpk_unit_vec_t'((1 << UnitPrng) | (1 << UnitKeccak) | (1 << UnitConv) | (1 << UnitSamp)
+                        | (1 << UnitRoute)),
+        dpk_unit_vec_t'((1 << UnitPrng) | (1 << UnitKeccak) | (1 << UnitSamp) | (1 << UnitRoute)),
+        dpk_unit_vec_t'((1 << UnitPrng) | (1 << UnitConv) | (1 << UnitMul) | (1 << UnitRoute)),
+        dpk_unit_vec_t'((1 << UnitDma) | (1 << UnitRoute))
+    };
+    names = '{"reseed", "seed draw", "I(seed_KEM)", "y and x", "h", "x + h * y", "write ek and dk"};
+    // the long steps again at random points, where a stalled stream can meet the abort
+    for (int unsigned r = 0; r < 12; r++) begin
+      int unsigned k;
+      k = 3 + r % 3;
+      steps.push_back(steps[k]);
+      names.push_back(names[k]);
+    end
+    foreach (steps[k]) begin
+      ctx_job_t job;
+      dpk_tb_desc_t d;
+      longint unsigned start;
+      int unsigned tag;
+      tag = 32'hCA00_0000 | (k << 8) | a;
+      d = job_desc(a, OpKeygen, tag, 1);
+      job.ctx = a;
+      job.opcode = OpKeygen;
+      job.flags = 0;
+      job.tag = tag;
+      job.status = StAbort;
+      job.desc = desc_block(d);
+      job.param = param_block(param_hqc1);
+      job.done = 1'b0;
+      post(a, job.desc, job.desc_index);
+      jobs.push_back(job);
+      reg_poll(ctx_reg(a, CtxStatus), 32'h1, 32'h1, 5000, "job to abort running");
+      if (k < 7) post_slot_job(b, OpKeygen, k, 0, 0, 0, 32'hCA00_0000 | (k << 8) | b, StOk, jobs);
+
+      // abort a few cycles into the step
+      start = cycle;
+      while (dut.seq_all_unit_en != steps[k] && cycle - start < 200000) @(posedge clk);
+      if (dut.seq_all_unit_en != steps[k]) fail($sformatf("step %s never seen", names[k]));
+      wait_cycles(k < 7 ? $urandom_range(12) : $urandom_range(2000));
+      $display("abort: context %0d in step %s at cycle %0d", a, names[k], cycle);
+      reg_write(ctx_reg(a, CtxCtrl), 32'h3);
+      if (k < 7) begin
+        finish_job(jobs, jobs.size() - 2, $sformatf("abort in step %s", names[k]));
+        finish_job(jobs, jobs.size() - 1, $sformatf("job queued behind the abort in step %s",
+                                                    names[k]));
+      end else finish_job(jobs, jobs.size() - 1, $sformatf("abort in step %s", names[k]));
+      reg_expect(ctx_reg(a, CtxCtrl), 32'h0, 32'h3, "CTRL after the abort");
+      reg_write(ctx_reg(a, CtxCtrl), 32'h1);
+    end
+    admission_watch = 1'b0;
+  endtask

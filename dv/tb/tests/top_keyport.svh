@@ -36,6 +36,7 @@
       if (data[15:0] != 16'(fw_cpl_head[ctx])) break;
       if (cycle - start > 400000) begin
         fail($sformatf("%s: no record within 400000 cycles", what));
+        report_progress(ctx, bus_mark(), u_entropy.cfg.taken.size());
         return;
       end
       wait_cycles(8);

@@ -30,9 +30,12 @@
     u_key.cfg.ready_in_reset = 1'b1;
     u_key.cfg.hold = 1'b0;
     u_entropy.cfg.valid_pct = 100;
-    reset_len = $urandom_range(6, 1);
+    // two cycles at least, so that the register driver has given up a cut access before the
+    // first access after the release is queued behind it
+    reset_len = $urandom_range(6, 2);
     reset_at = cycle + 1;
     wait (rst_n == 1'b0);
+    u_axil.ready_pct = 100;
     u_mem.cfg.zero_wait();
     wait (rst_n == 1'b1);
 
@@ -94,10 +97,11 @@
       while (!(round == 0 ? s_axil_bvalid : s_axil_rvalid) && cycle - start < 1000) @(posedge clk);
       if (cycle - start >= 1000) fail("register port: no response offered");
       wait_cycles(3);
-      u_axil.ready_pct = 100;
       pulse_reset(round == 0 ? "write response held" : "read data held");
       wait fork;
-      if (cut_resp !== 2'bxx) fail("register port: access not cut by the reset");
+      if (cut_resp !== 2'bxx)
+        fail($sformatf("register port: access of round %0d not cut by the reset, response %b", round,
+                       cut_resp));
       wait_cycles(3);
       if (s_axil_bvalid || s_axil_rvalid) fail("register port: response after reset");
       reg_expect(RegReseedLimit, 32'h1000, '1, "RESEED_LIMIT after reset");
@@ -111,8 +115,9 @@
     u_mem.cfg.backpressure(60);
     post_slot_job(2, OpKeygen, 0, 0, 0, 0, 32'hF502_0000, StOk, jobs);
     start = cycle;
-    while (!(m_axi_wvalid && u_mem.outstanding() > 1) && cycle - start < 300000) @(posedge clk);
-    if (!m_axi_wvalid) fail("memory port: no write traffic");
+    while (!m_axi_wvalid && cycle - start < 300000) @(posedge clk);
+    wait_cycles($urandom_range(8));
+    if (u_mem.outstanding() == 0) fail("memory port: no burst outstanding at the reset");
     pulse_reset("memory port");
     reg_poll(RegStatus, 32'h8, 32'h0, 40000, "zeroization after reset");
     keygen_after_reset(3, "memory port");
