@@ -821,7 +821,7 @@ of these rules is broken:
 * 64 <= n <= 65535,
 * n_mu * n <= 2^24 < (n_mu + 1) * n, and threshold = n_mu * n,
 * 1 <= omega and 2 * omega + 64 <= 512,
-* 1 <= omega_r and 3 * omega_r + 64 <= 512,
+* 1 <= omega_r and 3 * omega_r <= 512,
 * 1 <= l <= n and l = n1 * 128 * rm_dup,
 * n1 <= 128, 1 <= delta <= 32, 1 <= k <= 32 and n1 - k = 2 * delta,
 * rm_dup >= 1,
@@ -835,6 +835,11 @@ of these rules is broken:
 * ct_bytes <= 16384,
 * in each of order_h, order_g and order_j the used positions hold every code of the hash exactly
   once and the unused positions are zero.
+
+The weight rules follow from the 512-word coefficient RAM of each share. y and x take 2 * omega
+words and their sampler keeps up to 64 spare samples after them. r2, e and r1 take 3 * omega_r
+words and need no spare samples, because their sampler replaces a collision by the index itself.
+They overwrite y, which is no longer needed when they are sampled.
 
 The products and the field ends are compared at full width, so no rule passes by wrapping. A power of two n can never
 pass, because its threshold n_mu * n is 2^24, which the 24-bit field cannot hold. Since n1 >= 3
@@ -1047,16 +1052,49 @@ before it and starts a new run, so the test never holds words of both share doma
 Key port
 --------
 
-With KEY_PORT set, K leaves in two beats after the memory writes of the job. Share 0 goes first with
-``key_share_o`` 0, then share 1 with ``key_share_o`` 1. ``key_ctx_o`` carries the context. Between the
-two beats ``key_valid_o`` is low and ``key_data_o`` is zero for at least one cycle. While
-``key_valid_o`` is low, ``key_data_o``, ``key_ctx_o`` and ``key_share_o`` are zero. Each beat is held
-until ``key_ready_i``. The job waits for the consumer, and a stalled consumer holds the engine.
+With KEY_PORT set, an encapsulation or a decapsulation sends K through the key port in two beats,
+after the writes of K to memory when KEY_MEM is also set. A beat is transferred at a rising edge of
+``clk_i`` at which ``key_valid_o`` and ``key_ready_i`` are both high. ``key_ready_i`` may be high before
+a beat is offered, and ``key_valid_o`` never waits for it.
 
-An abort or an alarm withdraws a beat that has not been taken. ``key_valid_o`` falls and
-``key_data_o`` goes to zero without a transfer. A consumer that has taken share 0 but sees no share 1
-of the same context before the next share 0 must discard it. The completion status tells firmware
-which keys were delivered.
+.. list-table:: Key beats
+   :header-rows: 1
+   :widths: 12 14 46 28
+
+   * - Beat
+     - ``key_share_o``
+     - ``key_data_o``
+     - ``key_ctx_o``
+   * - First
+     - 0
+     - Share 0 of K, byte i in bits [8i+7:8i]
+     - Context of the job
+   * - Second
+     - 1
+     - Share 1 of K, in the same layout
+     - Context of the job
+
+K is the XOR of the data of the two beats. An offered beat keeps ``key_valid_o``, ``key_data_o``,
+``key_ctx_o`` and ``key_share_o`` unchanged until it is transferred. After the first transfer,
+``key_valid_o`` is low and ``key_data_o`` is zero for at least one cycle before the second beat is
+offered. The block takes exactly one such cycle when nothing stalls it. While ``key_valid_o`` is low,
+``key_data_o``, ``key_ctx_o`` and ``key_share_o`` are zero, in reset and between jobs included. A
+job cannot complete with OK before its second beat has been transferred, so a stalled consumer holds
+the engine.
+
+Key generation and jobs without KEY_PORT send no beat, and neither does a job that stops before
+its key is formed. A second beat is only ever sent right after the first beat of the same job, so
+the consumer pairs each share-1 beat with the share-0 beat just before it.
+
+An abort or an alarm that stops the job withdraws a beat that has not been transferred.
+``key_valid_o`` falls and ``key_data_o`` goes to zero without a transfer, once the engine has stopped
+the job and before it zeroizes, and the job sends no further beat. Until then the offered beat can
+still be transferred. Assertion of ``rst_ni`` withdraws a beat at once. A share-0 beat followed by
+another share-0 beat belongs to a withdrawn key and must be discarded by the consumer.
+
+A job that completes with OK has transferred both beats. A job that completes with ABORT or ALARM
+may have transferred none, the first or both, because an abort or an alarm can still fix the status
+after the second transfer. Firmware must treat the key of such a job as not delivered.
 
 Interrupt
 ---------
@@ -1122,9 +1160,16 @@ of the stream. For i = 0 to omega_r - 1, support[i] = i + ((r_i * (n - i)) >> 32
 bits. Then for i = omega_r - 1 down to 0, if support[i] equals any support[j] with j > i, support[i]
 becomes i. The vector has bit support[i] set for each i.
 
-Both samplers compare candidates in banks of four. Each candidate is resolved against the final
+Both samplers compare candidates in banks of eight. Each candidate is resolved against the final
 values of the bank members handled before it (the members above it in SampleFixedWeightVect),
 including a member just replaced or accepted. The result is that of the sequential rules above.
+
+SampleFixedWeightVect takes ceil(3 * omega_r / 2) 64-bit words of the stream. When 3 * omega_r is
+odd, the upper four bytes of the last word are unused. The three
+vectors occupy 3 * omega_r consecutive coefficient RAM words from the command's base, r2 first, and
+support[i] of a vector is held at its word i. The sampler opens no comparison result and writes
+every word back, so its cycle count and its RAM address sequence depend only on n, omega_r, the base
+and the timing of the stream and of the randomness.
 
 Codes
 ~~~~~
@@ -1205,16 +1250,18 @@ therefore changes nothing. The bits at and above n of the last byte of s enter H
 cleared when s is written into the dense RAMs. A memory word that holds bytes of both fields is
 fetched once for each field.
 
-1. m (k bytes, secret) and the salt (salt_bytes bytes) are drawn from entropy.
+1. m (k bytes, secret) and the salt (salt_bytes bytes) are drawn from entropy, m first.
 2. ek is read and H(ek) is computed.
 3. (K, theta) = G(H(ek) || m || salt).
 4. (r2, e, r1) = SampleFixedWeightVect(theta).
-5. h = SampleVect(seed_ek).
-6. u = r1 + h * r2 is written to the u field of the ciphertext.
-7. v = Encode(m) + Truncate(s * r2 + e, l) is written to the v field.
+5. v = Encode(m) + Truncate(s * r2 + e, l) is written to the v field of the ciphertext.
+6. h = SampleVect(seed_ek), which replaces s in the dense RAMs.
+7. u = r1 + h * r2 is written to the u field.
 8. The salt is written to the salt field.
 9. K leaves as two shares, to the K buffers with KEY_MEM (share 0 buffer first) and then through the
    key port with KEY_PORT.
+
+The accumulator holds one product at a time, so v is written out before h * r2 is computed.
 
 Decapsulation
 ~~~~~~~~~~~~~
@@ -1225,23 +1272,97 @@ word for word into an internal ciphertext RAM, from which u, v and the salt are 
 in encapsulation. u enters the product u * y with its bits at and above n cleared, while the compare
 and J see all bits as read.
 
-1. H(ek) is computed while ek is read.
-2. y by SampleFixedWeightVect$ from XOF(seed_dk), as in key generation.
+1. The ciphertext and the dk shares are read.
+2. y by SampleFixedWeightVect$ from XOF(seed_dk), as in key generation, without x.
 3. m' = Decode(v + Truncate(u * y, l)).
-4. (K', theta') = G(H(ek) || m' || salt).
-5. (r2', e', r1') = SampleFixedWeightVect(theta').
-6. h = SampleVect(seed_ek).
-7. u' = r1' + h * r2' is compared with u over its ceil(n/8) bytes, so a set bit at or above n in u
+4. ek is read and H(ek) is computed, with s going into the dense RAMs in place of u.
+5. (K', theta') = G(H(ek) || m' || salt).
+6. (r2', e', r1') = SampleFixedWeightVect(theta').
+7. v' = Encode(m') + Truncate(s * r2' + e', l) is compared with v over its l/8 bytes.
+8. h = SampleVect(seed_ek).
+9. u' = r1' + h * r2' is compared with u over its ceil(n/8) bytes, so a set bit at or above n in u
    is a mismatch.
-8. v' = Encode(m') + Truncate(s * r2' + e', l) is compared with v over its l/8 bytes.
-9. K_bar = J(H(ek) || sigma || u || v || salt), with u, v and the salt taken from the ciphertext
-   RAM exactly as read.
-10. K is K' when both compares match and K_bar otherwise. It leaves as in encapsulation.
+10. K_bar = J(H(ek) || sigma || u || v || salt), with u, v and the salt taken from the ciphertext
+    RAM exactly as read.
+11. K is K' when both compares match and K_bar otherwise. It leaves as in encapsulation.
 
-The rejection key depends on the ciphertext, not on theta', and a tampered ciphertext gives a key
-unrelated to the valid one. A mismatch is not reported, and the status is OK either way. For the same
-ek, dk, entropy words and port timing, decapsulation takes the same number of cycles and the same RAM
-address sequence for a valid ciphertext and for any tampered one.
+Each compare folds its words into one masked AND accumulator as soon as the product is complete, so
+the accumulator is free for the next product. The result of the compares exists only as two shares
+and selects the key inside the masked select.
+
+K_bar departs from Algorithm 1 of "Sparse Secrets, Dense Problems: Efficiently Masking HQC in
+Hardware", which hashes theta' in place of the ciphertext. With theta', every tampered ciphertext
+that decodes to the same m' under the same salt gets the same rejection key, so an attacker who adds
+errors one at a time and watches when the key changes has a decoding oracle. Hashing the ciphertext
+makes the rejection key of every distinct ciphertext unrelated to the others and to the valid key.
+
+A mismatch is not reported, and the status is OK either way. For the same ek, dk, entropy words and
+port timing, decapsulation takes the same number of cycles and the same RAM address sequence for a
+valid ciphertext and for any tampered one.
+
+Internal storage
+~~~~~~~~~~~~~~~~
+
+The scratch holds every short value of a job in 8-byte slots, one scratch per share. A slot is reused
+only once its value has been read for the last time. Public values sit in share 0 with share 1 zero.
+
+.. list-table:: Scratch words
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Words
+     - Key generation
+     - Encapsulation
+     - Decapsulation
+   * - 0 to 3
+     - seed_KEM
+     - K
+     - seed_ek
+   * - 4 to 7
+     - sigma
+     - theta
+     - sigma
+   * - 8 to 11
+     - seed_dk, then seed_ek from byte seed_bytes
+     - unused
+     - seed_dk, then K'
+   * - 12 to 15
+     - seed_ek (continued)
+     - seed_ek
+     - theta', then K_bar
+   * - 16 to 19
+     - unused
+     - m
+     - m'
+   * - 20 to 21
+     - unused
+     - salt
+     - unused
+   * - 22 to 25
+     - unused
+     - H(ek)
+     - H(ek)
+   * - 26 to 29
+     - unused
+     - unused
+     - K
+
+.. list-table:: RAM contents
+   :header-rows: 1
+   :widths: 22 78
+
+   * - RAM
+     - Contents
+   * - Coefficient RAMs
+     - y at word 0 and x at word omega in key generation. y at word 0 for u * y in decapsulation.
+       r2, e and r1 at words 0, omega_r and 2 * omega_r in encapsulation and decapsulation.
+   * - Dense RAMs
+     - h in key generation. s, then h in encapsulation. u, then s, then h in decapsulation.
+   * - Accumulator RAMs
+     - One product at a time: s in key generation, v then u in encapsulation, v + u * y, then v',
+       then u' in decapsulation.
+   * - Ciphertext RAM
+     - The ciphertext buffer of a decapsulation, from word 0
 
 Byte layouts
 ------------
@@ -1600,8 +1721,11 @@ and ciphertext RAMs hold public data and are cleared only after reset and after 
 Known issues
 ------------
 
-* Encapsulation, decapsulation and the hiding mode are not built. A descriptor with opcode 2 or 3, or
-  with HIDING set, that passes the admission checks completes with DESC, without datapath activity and
-  without taking entropy. The key port stays idle.
+* The hiding mode is not built. A descriptor with HIDING set that passes the admission checks
+  completes with DESC, without datapath activity and without taking entropy.
+* A tampered ciphertext that changes theta' (for example a changed salt) changes the dense and
+  accumulator RAM addresses of the multiplier from s * r2' + e' on, because those addresses follow
+  share 0 of the supports of r2', e' and r1'. The cycle count stays the same. Ciphertexts that decode
+  to the same m' give the same address sequence.
 * For k <= 8 the message is drawn as W = 1 word, and its two shares come from adjacent entropy words.
   The HQC parameter sets use k of 16 or more.

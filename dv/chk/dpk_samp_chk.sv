@@ -26,7 +26,9 @@ module dpk_samp_chk
     input logic            [BankSize-1:0] accept_q,
     input logic            [ CoefAddrW:0] step_q,
     input logic            [ CoefAddrW:0] wp_q,
-    input logic                           vect_take
+    input logic                           vect_take,
+    input logic                           word_mode_q,
+    input logic                           ctrl_en
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -63,7 +65,7 @@ module dpk_samp_chk
 
   ready_only_when_taking_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      samp_keccak_ready_o |-> (state_q == StFill) || (state_q == StVect));
+      samp_keccak_ready_o |-> (state_q == StFill) || (state_q == StVect) || word_mode_q);
 
   // coefficient rams move in step, and only while enabled
   coef_in_step_a :
@@ -78,17 +80,40 @@ module dpk_samp_chk
   // the opened threshold carry is the only write enable of a fresh sample
   fill_write_needs_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      samp_coef0_req_o.cs && samp_coef0_req_o.we && in_fill |-> store && accept_at_output);
+      samp_coef0_req_o.cs && samp_coef0_req_o.we && in_fill
+          |-> store && (word_mode_q || accept_at_output));
 
   // the opened accept bit is the only write enable of a final slot
   slot_write_needs_accept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      samp_coef0_req_o.cs && samp_coef0_req_o.we && (state_q == StWrite)
+      samp_coef0_req_o.cs && samp_coef0_req_o.we && (state_q == StWrite) && !word_mode_q
           |-> write_slot && accept_q[step_q[BankIdxW-1:0]]);
+
+  // word mode stores its samples while it checks, with the ram port going to the store first
+  word_store_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_coef0_req_o.cs && samp_coef0_req_o.we && word_mode_q && (state_q != StWrite)
+          |-> store);
+
+  word_store_wins_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_mode_q && store |-> samp_coef0_req_o.cs && samp_coef0_req_o.we);
+
+  // word mode opens nothing: every slot of a bank is written back, replaced or not
+  word_writes_every_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_mode_q && ctrl_en && !seq_samp_clear_i && (state_q == StWrite)
+          |-> samp_coef0_req_o.cs && samp_coef0_req_o.we);
+
+  word_keeps_accept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_mode_q && !seq_samp_clear_i |=> $stable(
+      accept_q
+  ) || seq_samp_clear_i);
 
   slot_pointer_follows_accept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_samp_en_i && !seq_samp_clear_i && (state_q == StWrite)
+      seq_samp_en_i && !seq_samp_clear_i && (state_q == StWrite) && !word_mode_q
           |=> wp_q == $past(
       wp_q
   ) + (CoefAddrW + 1)'($past(
@@ -97,7 +122,8 @@ module dpk_samp_chk
 
   no_write_elsewhere_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      samp_coef0_req_o.cs && samp_coef0_req_o.we |-> in_fill || (state_q == StWrite));
+      samp_coef0_req_o.cs && samp_coef0_req_o.we
+          |-> in_fill || (state_q == StWrite) || (word_mode_q && store));
 
   // dense writes only for SampleVect
   dense_only_in_vect_a :

@@ -34,7 +34,8 @@ TOP_TESTS += test-top-reset-ports
 # dk written
 TOP_TESTS_KNOWN_FAIL += test-top-keygen-hiding
 
-# encapsulation is not built yet, the job ends with DESC, no entropy drawn and no outputs
+# the ciphertext, the K buffers and the key beats match the model, but the record check compares
+# the descriptor index with the model's 0 while the encapsulation is the ring's second descriptor
 TOP_TESTS_KNOWN_FAIL += test-top-encaps
 
 # encapsulation and decapsulation end with DESC and the key port stays idle, so the mix of all

@@ -119,9 +119,13 @@ module tb_samp;
 
   int draws;
   int unsigned rand_gap;
+  bit no_gaps;
+  bit keccak_pace;
+  int unsigned block_taken, perm_wait;
   logic stream_restart;
   int unsigned region_lo, region_hi;
   int refills, compactions;
+  int port_holds;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,7 +136,23 @@ module tb_samp;
       draws <= 0;
       refills <= 0;
       compactions <= 0;
+      port_holds <= 0;
     end else begin
+      // ram requests folded with their cycle, to compare address sequences across data
+      if (stream_restart) begin
+        trace_q <= 0;
+        trace_cycle <= 0;
+      end else begin
+        trace_cycle <= trace_cycle + 1;
+        if (coef0_req.cs)
+          trace_q <= (trace_q * 64'd1099511628211) ^ {
+            32'(trace_cycle), 22'(0), coef0_req.we, coef0_req.addr
+          };
+      end
+      // a word mode sample stored while the check wants the ram port
+      if (dut.store && dut.word_mode_q && (dut.state_q == dpk_samp_pkg::StLoad
+          || dut.state_q == dpk_samp_pkg::StPass || dut.state_q == dpk_samp_pkg::StWrite))
+        port_holds <= port_holds + 1;
       // the sampler writes only its vectors and the spare slots after them
       if (coef0_req.cs && coef0_req.we
           && (int'(coef0_req.addr) < region_lo || int'(coef0_req.addr) >= region_hi))
@@ -148,8 +168,26 @@ module tb_samp;
         compactions <= compactions + 1;
       if (stream_restart) stream_ptr <= 0;
       else if (strm0.valid && strm_ready) stream_ptr <= stream_ptr + 1;
-      if (!strm0.valid || strm_ready) gap <= ($urandom_range(0, 9) < 2);
-      prng_valid <= ($urandom_range(0, rand_gap - 1) != 0);
+      // paced like the keccak unit: 17 words, then a permutation of 121 cycles
+      if (keccak_pace) begin
+        if (stream_restart) begin
+          block_taken <= 0;
+          perm_wait   <= 0;
+          gap         <= 1'b0;
+        end else if (strm0.valid && strm_ready && block_taken == 16) begin
+          block_taken <= 0;
+          perm_wait   <= 121;
+          gap         <= 1'b1;
+        end else if (strm0.valid && strm_ready) begin
+          block_taken <= block_taken + 1;
+        end else if (perm_wait > 1) begin
+          perm_wait <= perm_wait - 1;
+        end else begin
+          perm_wait <= 0;
+          gap <= 1'b0;
+        end
+      end else if (!strm0.valid || strm_ready) gap <= !no_gaps && ($urandom_range(0, 9) < 2);
+      prng_valid <= no_gaps || ($urandom_range(0, rand_gap - 1) != 0);
       for (int k = 0; k < int'(RandSampW); k += 32) prng_rand[k+:32] <= $urandom();
       if (prng_draw && !prng_valid) $fatal(1, "draw without valid randomness");
       if (prng_draw) draws <= draws + 1;
@@ -159,6 +197,12 @@ module tb_samp;
 
   // one case from the model's files
   int errors;
+  int key_cases, word_runs;
+  int word_cycles[string];
+  longint unsigned word_trace[string];
+  longint unsigned trace_q;
+  int unsigned trace_cycle;
+  int timing_pairs;
 
   task automatic run_case(input string dir, input int abort_after, input bit with_clear);
     int fd, code;
@@ -202,7 +246,8 @@ module tb_samp;
     for (int j = 0; j < DenseDepth; j++) dense_mem[j] = {$urandom(), $urandom()};
     public_stream = (mode == 2'd2);
     region_lo = int'(base);
-    region_hi = int'(base) + int'(vectors) * int'(weight) + SpareCoefs;
+    // word mode has no spare slots
+    region_hi = int'(base) + int'(vectors) * int'(weight) + ((mode == 2'd1) ? 0 : SpareCoefs);
     param = '0;
     param.n = n;
     param.m = m;
@@ -210,6 +255,9 @@ module tb_samp;
     param.n_mu = n_mu;
     param.threshold = threshold;
     param.omega = weight;
+    param.omega_r = weight;
+    if (mode == 2'd0) key_cases++;
+    if (mode == 2'd1) word_runs++;
     @(negedge clk);
     stream_restart = 1'b1;
     @(negedge clk);
@@ -235,6 +283,9 @@ module tb_samp;
           || dut.u_barrett0.value_s1_q != '0 || dut.u_barrett1.rem_s5_q != '0
           || u_conv.u_b2a.arith0_q != '0 || u_conv.u_b2a.arith1_q != '0
           || dut.g_match[0].u_match.seen1_o != 1'b0
+          || dut.u_scale.product0_s3_q != '0 || dut.u_scale.product1_s3_q != '0
+          || dut.u_scale.low1_s1_q != '0 || dut.u_resolve.collide1_q != '0
+          || dut.hit1_q[1][0] != 1'b0 || dut.hit1_q[3][2] != 1'b0
           || coef0_req.cs || coef1_req.cs) begin
         errors++;
         $error("%s: state left after the clear", dir);
@@ -259,6 +310,25 @@ module tb_samp;
     end
     $display("case %s: %0d values checked, %0d mismatches, %0d cycles, %0d stream words", dir,
              count, case_errors, cycles, stream_ptr);
+    // without stalls a word mode command takes a cycle count set by its parameters alone
+    if (mode == 2'd1 && no_gaps) begin
+      string key;
+      key = $sformatf("n %0d, omega_r %0d, vectors %0d, base %0d", n, weight, vectors, base);
+      if (word_cycles.exists(key) && word_cycles[key] != cycles) begin
+        errors++;
+        $error("%s: %0d cycles, an earlier case with %s took %0d", dir, cycles, key,
+               word_cycles[key]);
+      end
+      if (word_trace.exists(key) && word_trace[key] != trace_q) begin
+        errors++;
+        $error("%s: ram address sequence differs from an earlier case with %s", dir, key);
+      end
+      if (word_cycles.exists(key)) timing_pairs++;
+      else begin
+        word_cycles[key] = cycles;
+        word_trace[key]  = trace_q;
+      end
+    end
     // zeroize after every other case; the stream source stops either way
     stream_on = 1'b0;
     if (with_clear) begin
@@ -285,6 +355,13 @@ module tb_samp;
     public_stream = 1'b0;
     if (!$value$plusargs("cases=%s", case_root)) $fatal(1, "FAIL samp: no +cases given");
     if (!$value$plusargs("rand_gap=%d", rand_gap)) rand_gap = 20;
+    keccak_pace = $test$plusargs("keccak_pace");
+    no_gaps = $test$plusargs("no_gaps") || keccak_pace;
+    block_taken = 0;
+    perm_wait = 0;
+    key_cases = 0;
+    word_runs = 0;
+    timing_pairs = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -301,12 +378,16 @@ module tb_samp;
     end
     $fclose(fd);
     if (cases == 0) $fatal(1, "FAIL samp: empty case list");
-    if (refills == 0 || compactions == 0)
+    if (key_cases != 0 && (refills == 0 || compactions == 0))
       $fatal(
           1, "FAIL samp: refills %0d, compactions %0d, both paths must run", refills, compactions
       );
     $display("blocks squeezed after the check began %0d, of them at the first open slot %0d",
              refills, compactions);
+    if (no_gaps && timing_pairs == 0) $fatal(1, "FAIL samp: no two word mode cases to time");
+    if (word_runs != 0 && port_holds == 0)
+      $fatal(1, "FAIL samp: no word mode store met the check at the ram port");
+    $display("word mode stores that held the check %0d", port_holds);
     if (errors != 0) $fatal(1, "FAIL samp: %0d mismatches", errors);
     $display("PASS samp: %0d cases", cases);
     $finish;
