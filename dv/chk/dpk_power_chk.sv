@@ -10,7 +10,7 @@ module dpk_power_chk
     input logic             seq_host_done,
     input dpk_unit_vec_t    seq_all_unit_en,
     input logic             ram_any_cs,
-    input dpk_dense_req_t   dense_req      [MaxLanes],
+    input dpk_dense_req_t   dense_req       [MaxLanes],
     input dpk_coef_req_t    coef0_req,
     input dpk_coef_req_t    coef1_req,
     input dpk_acc_rd_req_t  acc0_rd,
@@ -20,6 +20,12 @@ module dpk_power_chk
     input dpk_scratch_req_t scratch0_req,
     input dpk_scratch_req_t scratch1_req,
     input dpk_ct_req_t      ct_req,
+    input logic             keccak_prng_draw,
+    input logic             samp_prng_draw,
+    input logic             mul_prng_draw,
+    input logic             rm_prng_draw,
+    input logic             rs_prng_draw,
+    input logic             cmp_prng_draw,
     input logic             entropy_ready_o,
     input logic             key_valid_o
 );
@@ -116,6 +122,8 @@ module dpk_power_chk
       add_step("read ek, H(ek)", '{UnitDma, UnitPrng, UnitKeccak, UnitRoute},
                '{RamScratch, RamDense0}, lanes);
       add_step("G", '{UnitPrng, UnitKeccak, UnitRoute}, '{RamScratch}, lanes);
+      add_step("G with the salt read back", '{UnitPrng, UnitKeccak, UnitRoute},
+               '{RamScratch, RamCt}, lanes);
       add_step("r2, e and r1", '{UnitPrng, UnitKeccak, UnitConv, UnitSamp, UnitRoute},
                '{RamScratch, RamCoef}, lanes);
       add_step("h", '{UnitPrng, UnitKeccak, UnitSamp, UnitRoute}, '{RamScratch, RamDense0}, lanes);
@@ -126,15 +134,14 @@ module dpk_power_chk
       add_step("write K", '{UnitDma, UnitRoute}, '{RamScratch}, lanes);
       add_step("key port", '{UnitCmp, UnitRoute}, '{RamScratch}, lanes);
       if (opcode == OpDecaps) begin
-        add_step("read ciphertext", '{UnitDma, UnitRoute}, '{RamCt}, lanes);
-        add_step("read dk", '{UnitDma, UnitRoute}, '{RamScratch}, lanes);
+        add_step("read ciphertext and dk", '{UnitDma, UnitRoute}, '{RamCt, RamScratch}, lanes);
         add_step("y", '{UnitPrng, UnitKeccak, UnitConv, UnitSamp, UnitRoute},
                  '{RamScratch, RamCoef}, lanes);
         add_step("u into the dense RAMs", '{UnitRoute}, '{RamCt, RamDense0}, lanes);
-        add_step("v + u * y", '{UnitPrng, UnitConv, UnitMul, UnitRoute},
-                 '{RamCoef, RamDense0, RamAcc, RamCt}, lanes);
-        add_step("Reed-Muller decode", '{UnitPrng, UnitConv, UnitRm, UnitRoute}, '{RamAcc}, lanes);
-        add_step("Reed-Solomon decode", '{UnitPrng, UnitRs, UnitRoute}, '{RamScratch}, lanes);
+        add_step("u * y", '{UnitPrng, UnitConv, UnitMul, UnitRoute}, '{RamCoef, RamDense0, RamAcc},
+                 lanes);
+        add_step("v into the accumulator", '{UnitRoute}, '{RamCt, RamAcc}, lanes);
+        add_step("decode", '{UnitPrng, UnitRm, UnitRs, UnitRoute}, '{RamAcc, RamScratch}, lanes);
         add_step("compare", '{UnitPrng, UnitCmp, UnitRoute}, '{RamAcc, RamCt}, lanes);
         add_step("J", '{UnitPrng, UnitKeccak, UnitRoute}, '{RamScratch, RamCt}, lanes);
         add_step("select K", '{UnitPrng, UnitCmp, UnitRoute}, '{RamScratch}, lanes);
@@ -288,25 +295,68 @@ module dpk_power_chk
   initial check_steps = $test$plusargs("power_steps");
   initial trace = $test$plusargs("power_trace");
 
-  // trace of every unit set with the rams it selected and its length
+  // draws from the prng by consumer: keccak, samp, mul, rm, rs, cmp
+  logic [5:0] draws;
+  assign draws = {
+    cmp_prng_draw, rs_prng_draw, rm_prng_draw, mul_prng_draw, samp_prng_draw, keccak_prng_draw
+  };
+
+  // a step that enables the prng must draw from it or take entropy, the clear excepted
+  function automatic bit prng_idle_allowed(input dpk_unit_vec_t unit_set);
+    bit known;
+    known = 1'b0;
+    foreach (table_q[i]) begin
+      if (table_q[i].unit_set == unit_set) begin
+        known = 1'b1;
+        if (table_q[i].name == "clear") return 1'b1;
+      end
+    end
+    // a unit set in no row is reported already
+    return !known;
+  endfunction
+
+  // trace of every unit set with the rams it selected, the draws and its length
   dpk_unit_vec_t units_prev_q;
   ram_vec_t rams_seen_q;
+  logic [5:0] draws_seen_q;
+  logic entropy_seen_q;
   longint unsigned since_q;
   longint unsigned cycle_q;
   always @(posedge clk_i) begin
     cycle_q <= cycle_q + 1;
     if (seq_all_unit_en != units_prev_q) begin
+      string unit_names;
+      string ram_names;
+      unit_names = units_name(units_prev_q);
+      ram_names  = rams_name(rams_seen_q);
+      if (check_steps && job_q && units_prev_q[UnitPrng] && draws_seen_q == '0 && !entropy_seen_q
+          && !prng_idle_allowed(
+              units_prev_q
+          ))
+        fail($sformatf(
+             "opcode %0d: prng enabled with %s for %0d cycles without a draw",
+             host_seq_desc.opcode,
+             unit_names,
+             cycle_q - since_q
+             ));
       if (trace)
         $display(
-            "power: cycle %0d units %b rams %b for %0d cycles",
+            "power: cycle %0d units %s rams %s draws %b for %0d cycles",
             since_q,
-            units_prev_q,
-            rams_seen_q,
+            unit_names,
+            ram_names,
+            draws_seen_q,
             cycle_q - since_q
         );
       since_q <= cycle_q;
       rams_seen_q <= ram_cs;
-    end else rams_seen_q <= rams_seen_q | ram_cs;
+      draws_seen_q <= draws;
+      entropy_seen_q <= entropy_ready_o;
+    end else begin
+      rams_seen_q <= rams_seen_q | ram_cs;
+      draws_seen_q <= draws_seen_q | draws;
+      entropy_seen_q <= entropy_seen_q | entropy_ready_o;
+    end
     units_prev_q <= seq_all_unit_en;
   end
 
