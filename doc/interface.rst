@@ -1560,11 +1560,12 @@ progress. The idle test checks them over 10,000 cycles.
 
 During a job the sequencer enables, step by step, only the units that the step uses, and only the
 RAMs of the step have their chip select high. A lane that the descriptor does not ask for gets no
-enable, and its dense RAM no chip select. The bits of ``seq_all_unit_en`` are, from bit 0 up,
-dpk_dma, dpk_prng, dpk_keccak, dpk_conv, dpk_samp, dpk_mul, dpk_rm, dpk_rs, dpk_cmp and dpk_route.
-Every cycle of a job enables exactly the units of one row of the table below for its operation, or
-none, and selects no RAM outside that row. A step may leave a RAM of its row unselected. The
-testbench's step checker compares every cycle with this table.
+enable, and its dense RAM no chip select. A step enables dpk_prng only when one of its units draws
+from it or it takes entropy words, the clear excepted. The bits of ``seq_all_unit_en`` are, from
+bit 0 up, dpk_dma, dpk_prng, dpk_keccak, dpk_conv, dpk_samp, dpk_mul, dpk_rm, dpk_rs, dpk_cmp and
+dpk_route. Every cycle of a job enables exactly the units of one row of the table below for its
+operation, or none, and selects no RAM outside that row. A step may leave a RAM of its row
+unselected. The testbench's step checker compares every cycle with this table.
 
 .. list-table:: Units and RAMs of each step
    :header-rows: 1
@@ -1613,7 +1614,7 @@ testbench's step checker compares every cycle with this table.
    * -
      - G
      - prng, keccak, route
-     - scratch
+     - scratch, and the ciphertext in decapsulation
    * -
      - r2, e and r1
      - prng, keccak, conv, samp, route
@@ -1639,13 +1640,9 @@ testbench's step checker compares every cycle with this table.
      - cmp, route
      - scratch
    * - Decapsulation
-     - Read the ciphertext
+     - Read the ciphertext, seed_dk and sigma
      - dma, route
-     - ciphertext
-   * -
-     - Read seed_dk and sigma
-     - dma, route
-     - scratch
+     - ciphertext, scratch
    * -
      - y
      - prng, keccak, conv, samp, route
@@ -1655,17 +1652,17 @@ testbench's step checker compares every cycle with this table.
      - route
      - ciphertext, dense of the active lanes
    * -
-     - v + u * y
+     - u * y
      - prng, conv, mul, route
-     - coefficient, dense of the active lanes, accumulator, ciphertext
+     - coefficient, dense of the active lanes, accumulator
    * -
-     - Reed-Muller decode
-     - prng, conv, rm, route
-     - accumulator
+     - v into the accumulator
+     - route
+     - ciphertext, accumulator
    * -
-     - Reed-Solomon decode
-     - prng, rs, route
-     - scratch
+     - Reed-Muller and Reed-Solomon decode
+     - prng, rm, rs, route
+     - accumulator, scratch
    * -
      - Compare of v' and u'
      - prng, cmp, route
@@ -1692,9 +1689,7 @@ testbench's step checker compares every cycle with this table.
      - coefficient, accumulator, scratch, and every RAM after an alarm
 
 Key generation uses dpk_dma, dpk_prng, dpk_keccak, dpk_conv, dpk_samp, dpk_mul and dpk_route.
-Encapsulation and decapsulation use every unit. The key-generation rows were compared with the
-sequencer's key-generation program in simulation. The rows of encapsulation and decapsulation
-follow their steps under Operations, because their programs are not built yet.
+Encapsulation and decapsulation use every unit.
 
 The zeroization can be checked through the simulation models of the RAMs. A testbench may read the
 storage of the secret RAMs in ``dpk_top`` by these hierarchical names once a job's completion record
