@@ -125,16 +125,13 @@ module tb_dpk_top;
       "top_alarm_record": test_alarm_record(1'b0);
       "top_alarm_response": test_alarm_record(1'b1);
       "top_param_layout": test_param_layout();
-      "top_ctx": test_ctx_mix(1'b0);
-      "top_ctx_mix": test_ctx_mix(1'b1);
+      "top_ctx_mix": test_ctx_mix();
       "top_ctx_abort_steps": test_ctx_abort_steps();
       "top_keyport": test_keyport();
       "top_keyport_stop": test_keyport_stop();
-      "top_power": test_power(1'b0);
-      "top_power_ops": test_power(1'b1);
+      "top_power": test_power();
       "top_power_steps": test_power_steps();
-      "top_reset_ports": test_reset_ports(1'b0);
-      "top_reset_key": test_reset_ports(1'b1);
+      "top_reset_ports": test_reset_ports();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

@@ -53,6 +53,8 @@
   int unsigned fair_rung[NumCtx];
   int unsigned fair_admitted[NumCtx];
   int unsigned fair_worst = 0;
+  int unsigned jobs_modelled = 0;
+  int unsigned bytes_modelled = 0;
 
   function automatic int ring_owner(longint unsigned addr);
     for (int unsigned c = 0; c < NumCtx; c++) begin
@@ -246,25 +248,98 @@
   endtask
 
 `ifdef DPK_MODEL
-  // the model sees the whole job area of the context and the job's own key beats
+  // the model runs the job on the context's job area and the job's own entropy words, and its
+  // writes, record and key are compared with what the block did; a job may write no buffer at all
+  // (decapsulation to the key port only)
   task automatic model_job(input ctx_job_t job, input int unsigned index);
-    dpk_tb_key_beat_t saved[$];
+    longint unsigned desc_words[16];
+    longint unsigned param_words[16];
+    longint unsigned image_addr[];
+    longint unsigned image_data[];
+    longint unsigned entropy[];
+    longint unsigned write_addr[];
+    longint unsigned write_data[];
+    int unsigned write_strb[];
+    longint unsigned cpl_words[2];
+    longint unsigned key_words[8];
+    int unsigned write_count;
+    int unsigned key_count;
+    int unsigned first;
     int unsigned last;
+    int unsigned entropy_end;
+    int unsigned bytes_compared;
+    longint unsigned dk_span;
+    int status;
+    string what;
     admission_t a;
     a = admissions[index];
+    what = $sformatf("context %0d tag 0x%08h", job.ctx, job.tag);
+    first = a.key_mark;
     last = (index + 1 < admissions.size()) ? admissions[index+1].key_mark : u_key.cfg.beats.size();
-    saved = u_key.cfg.beats;
-    u_key.cfg.beats.delete();
-    for (int unsigned i = a.key_mark; i < last; i++) u_key.cfg.beats.push_back(saved[i]);
+    entropy_end = (index + 1 < admissions.size()) ? admissions[index+1].entropy_mark
+        : u_entropy.cfg.taken.size();
+    foreach (desc_words[i]) desc_words[i] = job.desc[i];
+    foreach (param_words[i]) param_words[i] = job.param[i];
+    image_addr = new[JobArea / 8];
+    image_data = new[JobArea / 8];
+    foreach (image_addr[i]) begin
+      image_addr[i] = region(job.ctx) + OffJobs + 8 * i;
+      image_data[i] = u_mem.store.read64(image_addr[i]);
+    end
+    entropy = new[entropy_end - a.entropy_mark];
+    foreach (entropy[i]) entropy[i] = u_entropy.cfg.taken[a.entropy_mark + i];
+    write_addr = new[4096];
+    write_data = new[4096];
+    write_strb = new[4096];
     dpk_model_setup(job.desc_index, 32'(region(job.ctx)), 32'(region(job.ctx) + RegionBytes), 16);
-    check_against_model(job.ctx, job.desc, job.param, a.entropy_mark, job.cpl,
-                        region(job.ctx) + OffJobs, JobArea / 8);
-    u_key.cfg.beats = saved;
+    status = dpk_model_run_job(job.ctx, desc_words, param_words, image_addr, image_data, entropy,
+                               write_addr, write_data, write_strb, write_count, cpl_words,
+                               key_words, key_count);
+    if (status != 0) begin
+      fail($sformatf("%s: reference model returned %0d", what, status));
+      return;
+    end
+    if (write_count == 0 && key_count == 0)
+      fail($sformatf("%s: the model predicts neither writes nor key beats", what));
+    if (cpl_words[0] != job.cpl.w0 || cpl_words[1][63:32] != job.cpl.w1[63:32])
+      fail($sformatf("%s: record 0x%016h 0x%016h, model 0x%016h 0x%016h", what, job.cpl.w0,
+                     job.cpl.w1, cpl_words[0], cpl_words[1]));
+    if (key_count != last - first)
+      fail($sformatf("%s: %0d key beats, model %0d", what, last - first, key_count));
+    else if (key_count == 2 && (u_key.cfg.beats[first].data ^ u_key.cfg.beats[first+1].data)
+             != {key_words[7] ^ key_words[3], key_words[6] ^ key_words[2],
+                 key_words[5] ^ key_words[1], key_words[4] ^ key_words[0]})
+      fail($sformatf("%s: key port shares do not recombine to the model's key", what));
+
+    // a share buffer is compared as the xor of its two shares
+    dk_span = span_of(job.param[14][63:48]);
+    bytes_compared = 0;
+    for (int unsigned i = 0; i < write_count; i++) begin
+      logic [63:0] got;
+      longint unsigned addr;
+      addr = write_addr[i];
+      got = u_mem.store.read64(addr);
+      if (job.opcode == OpKeygen && addr >= job.desc[3] && addr < job.desc[3] + dk_span)
+        got = got ^ u_mem.store.read64(job.desc[4] + (addr - job.desc[3]));
+      if (job.opcode != OpKeygen && addr >= job.desc[6] && addr < job.desc[6] + KeyBytes)
+        got = got ^ u_mem.store.read64(job.desc[7] + (addr - job.desc[6]));
+      for (int b = 0; b < 8; b++) begin
+        if (!write_strb[i][b]) continue;
+        bytes_compared++;
+        if (got[8*b+:8] != write_data[i][8*b+:8]) begin
+          fail($sformatf("%s: byte at 0x%08h is 0x%02h, model 0x%02h", what, addr + b,
+                         got[8*b+:8], write_data[i][8*b+:8]));
+          return;
+        end
+      end
+    end
+    jobs_modelled++;
+    bytes_modelled += bytes_compared;
   endtask
 `endif
 
   // jobs of a random mix of operations on all sixteen contexts at once
-  task automatic test_ctx_mix(input bit all_ops);
+  task automatic test_ctx_mix();
     ctx_job_t jobs[$];
     int unsigned order[NumCtx][$];
     int unsigned taken[NumCtx];
@@ -326,7 +401,7 @@
         tag = 32'hC700_0000 | (c << 8) | j;
         lanes = $urandom_range(2);
         op = OpKeygen;
-        if (j > 0 && all_ops) op = have_enc ? $urandom_range(OpDecaps, OpKeygen) : $urandom_range(
+        if (j > 0) op = have_enc ? $urandom_range(OpDecaps, OpKeygen) : $urandom_range(
             OpEncaps, OpKeygen);
         if (op == OpKeygen) d = slot_desc(c, op, j, 0, 0, desc_flags(lanes, 1'b0, 1'b0, 1'b0), tag);
         else
@@ -421,6 +496,8 @@
     end
     $display("mix: %0d jobs in %0d cycles, longest wait %0d admissions of others", jobs.size(),
              cycle - start, fair_worst);
+    jobs_modelled = 0;
+    bytes_modelled = 0;
 
     // interrupts of the contexts with IRQ_EN only
     begin
@@ -463,7 +540,16 @@
 `endif
       end
     end
-`ifndef DPK_MODEL
+`ifdef DPK_MODEL
+    begin
+      int unsigned ok_jobs;
+      ok_jobs = 0;
+      foreach (jobs[i]) if (jobs[i].done && jobs[i].status == StOk) ok_jobs++;
+      if (jobs_modelled != ok_jobs)
+        fail($sformatf("mix: %0d of %0d jobs agree with the model", jobs_modelled, ok_jobs));
+      $display("mix: %0d jobs agree with the model over %0d bytes", jobs_modelled, bytes_modelled);
+    end
+`else
     fail("the context mix compares every job with the reference model, which this build lacks");
 `endif
     admission_watch = 1'b0;

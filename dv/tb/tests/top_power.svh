@@ -13,7 +13,7 @@
   endtask
 
   // jobs of every operation at every lane count
-  task automatic run_every_operation(input int unsigned ctx, input bit all_ops);
+  task automatic run_every_operation(input int unsigned ctx);
     dpk_tb_cpl_t cpl;
     int unsigned slot;
     put_param(ctx, 0, param_small);
@@ -25,7 +25,6 @@
       run_slot_job(ctx, OpKeygen, slot, 0, 0, desc_flags(lanes, 1'b0, 1'b0, 1'b0),
                    32'hD0E0_0000 + slot, cpl);
       slot++;
-      if (!all_ops) continue;
       run_slot_job(ctx, OpEncaps, slot, kg, 0, desc_flags(lanes, 1'b0, 1'b1, 1'b1),
                    32'hD0E0_0000 + slot, cpl);
       slot++;
@@ -36,7 +35,7 @@
   endtask
 
   // after jobs, nothing outside the host moves while the rings are empty
-  task automatic test_power(input bit all_ops);
+  task automatic test_power();
     int unsigned enabled_cycles;
     int unsigned cs_cycles;
     int unsigned taken;
@@ -46,7 +45,7 @@
     load_cases();
     u_mem.cfg.backpressure(80);
     u_key.cfg.ready_pct = 50;
-    run_every_operation(2, all_ops);
+    run_every_operation(2);
     reg_write(ctx_reg(2, CtxIrq), 32'h3);
     wait_cycles(50);
 
@@ -82,7 +81,7 @@
     load_cases();
     u_entropy.cfg.valid_pct = 70;
     u_mem.cfg.backpressure(80);
-    run_every_operation(3, 1'b1);
+    run_every_operation(3);
 
     // a job stopped early drains and zeroizes
     start_keygen(4, 32'hD0E1_0004, slot);

@@ -76,7 +76,7 @@
   endtask
 
   // a reset in the middle of traffic on each port in turn
-  task automatic test_reset_ports(input bit key_port);
+  task automatic test_reset_ports();
     ctx_job_t jobs[$];
     logic [31:0] data;
     logic [1:0] resp;
@@ -137,7 +137,7 @@
     keygen_after_reset(5, "entropy port");
 
     // key port: a reset with share 0 on offer
-    if (key_port) begin
+    begin
       ctx_job_t key_jobs[$];
       put_param(6, 0, param_small);
       ctx_open(6, 8, 8);
