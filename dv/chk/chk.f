@@ -16,6 +16,7 @@ dv/chk/dpk_prng_chk.sv
 dv/chk/dpk_rm_chk.sv
 dv/chk/dpk_rm_b2a_chk.sv
 dv/chk/dpk_rm_cmp_chk.sv
+dv/chk/dpk_cmp_chk.sv
 dv/chk/dpk_rm_fht_chk.sv
 dv/chk/dpk_rs_chk.sv
 dv/chk/dpk_samp_chk.sv
@@ -25,3 +26,4 @@ dv/chk/dpk_seq_chk.sv
 dv/unit/mul/dpk_mul_bind.sv
 dv/unit/prng/dpk_prng_bind.sv
 dv/chk/dpk_power_chk.sv
+dv/chk/dpk_top_chk.sv

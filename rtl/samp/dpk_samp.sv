@@ -91,7 +91,7 @@ module dpk_samp
     $error("word mode randomness overlaps the compare slices");
   end
 
-  // word mode takes vectors * weight samples of four bytes in one fill
+  // word mode sample counts
   localparam int unsigned PtrW = CoefAddrW + 1;
 
   logic [PtrW-1:0] word_total, word_needed, extract_count_q, word_count_q;
@@ -100,66 +100,46 @@ module dpk_samp
   assign word_needed = (word_total + PtrW'(1)) >> 1;
 
   // squeeze bytes, one buffer per share
-  logic [8*BufferBytes-1:0] bytes0_q, bytes1_q, bytes0_d, bytes1_d;
-  logic [BufferCountW-1:0] byte_count_q, byte_count_d, byte_count_mid;
+  logic [BufferCountW-1:0] byte_count, sample_bytes;
   logic [BlockCountW-1:0] block_words_q;
-  logic extract, take_word, word_room, block_open, bytes_en, sample_ready;
+  logic [B2AW-1:0] head0, head1;
+  logic extract, take_word, word_room, block_open, sample_ready;
   logic vect_ready, vect_take;
-  logic [BufferCountW-1:0] sample_bytes;
 
   assign sample_bytes = word_mode_q ? BufferCountW'(WordSampleBytes) : BufferCountW'(SampleBytes);
   assign block_open = word_mode_q ? (word_fill_busy && (word_count_q != word_needed))
       : ((state_q == StFill) && (block_words_q != BlockCountW'(BlockWords)));
-  assign sample_ready = (byte_count_q >= sample_bytes) &&
+  assign sample_ready = (byte_count >= sample_bytes) &&
       (!word_mode_q || (extract_count_q != word_total));
   assign extract = pipe_en && ((state_q == StFill) || word_mode_q) && sample_ready;
-  assign byte_count_mid = extract ? byte_count_q - sample_bytes : byte_count_q;
-  assign word_room = (byte_count_mid <= BufferCountW'(BufferBytes - StrbW));
   assign vect_ready = seq_samp_en_i && !seq_samp_clear_i && (state_q == StVect);
   assign samp_keccak_ready_o = (pipe_en && block_open && word_room) || vect_ready;
   assign take_word = pipe_en && block_open && word_room && keccak_samp_strm0_i.valid;
   assign vect_take = vect_ready && keccak_samp_strm0_i.valid;
 
-  always_comb begin
-    bytes0_d = bytes0_q;
-    bytes1_d = bytes1_q;
-    if (extract && word_mode_q) begin
-      bytes0_d = bytes0_q >> (8 * WordSampleBytes);
-      bytes1_d = bytes1_q >> (8 * WordSampleBytes);
-    end else if (extract) begin
-      bytes0_d = bytes0_q >> (8 * SampleBytes);
-      bytes1_d = bytes1_q >> (8 * SampleBytes);
-    end
-    byte_count_d = byte_count_mid;
-    if (take_word) begin
-      bytes0_d = bytes0_d | ((8 * BufferBytes)'(keccak_samp_strm0_i.data) << (8 * byte_count_mid));
-      bytes1_d = bytes1_d | ((8 * BufferBytes)'(keccak_samp_strm1_i.data) << (8 * byte_count_mid));
-      byte_count_d = byte_count_mid + BufferCountW'(StrbW);
-    end
-  end
-
-  assign bytes_en = samp_clear || start || extract || take_word;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bytes0_q <= '0;
-      bytes1_q <= '0;
-      byte_count_q <= '0;
-    end else if (bytes_en) begin
-      bytes0_q <= (samp_clear || start) ? '0 : bytes0_d;
-      bytes1_q <= (samp_clear || start) ? '0 : bytes1_d;
-      byte_count_q <= (samp_clear || start) ? '0 : byte_count_d;
-    end
-  end
+  dpk_samp_bytes u_bytes (
+      .clk_i,
+      .rst_ni,
+      .clear_i    (samp_clear || start),
+      .word_mode_i(word_mode_q),
+      .extract_i  (extract),
+      .take_i     (take_word),
+      .data0_i    (keccak_samp_strm0_i.data),
+      .data1_i    (keccak_samp_strm1_i.data),
+      .count_o    (byte_count),
+      .room_o     (word_room),
+      .head0_o    (head0),
+      .head1_o    (head1)
+  );
 
   // conversion to arithmetic shares
   logic [SampleW-1:0] sample0, sample1;
   logic [B2AW-1:0] word0_in, word1_in;
 
-  assign sample0 = (extract && !word_mode_q) ? bytes0_q[SampleW-1:0] : '0;
-  assign sample1 = (extract && !word_mode_q) ? bytes1_q[SampleW-1:0] : '0;
-  assign word0_in = (extract && word_mode_q) ? bytes0_q[B2AW-1:0] : B2AW'(sample0);
-  assign word1_in = (extract && word_mode_q) ? bytes1_q[B2AW-1:0] : B2AW'(sample1);
+  assign sample0 = (extract && !word_mode_q) ? head0[SampleW-1:0] : '0;
+  assign sample1 = (extract && !word_mode_q) ? head1[SampleW-1:0] : '0;
+  assign word0_in = (extract && word_mode_q) ? head0 : B2AW'(sample0);
+  assign word1_in = (extract && word_mode_q) ? head1 : B2AW'(sample1);
   assign samp_conv_b2a0_o = '{valid: extract, value: word0_in};
   assign samp_conv_b2a1_o = '{valid: extract, value: word1_in};
 
@@ -284,20 +264,37 @@ module dpk_samp
           carry: rem_carry1
       };
 
-  // word mode: support[i] = i + ((r_i * (n - i)) >> 32) from the arithmetic shares
-  logic [NW-1:0] scale_index_q, scale_span;
-  logic scale_in, scale_valid;
+  // word mode scaling
+  // n - i counts down beside i, so no subtraction sits in front of the multipliers
+  logic [NW-1:0] scale_index_q, scale_span_q;
+  logic scale_in, scale_valid, scale_wrap;
   logic [SupportW-1:0] support0, support1;
 
   assign scale_in   = word_mode_q && conv_samp_b2a0_i.valid;
-  assign scale_span = seq_all_param_i.n - scale_index_q;
+  assign scale_wrap = (scale_index_q == NW'(weight_q) - NW'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) scale_index_q <= '0;
-    else if (samp_clear || start) scale_index_q <= '0;
-    else if (pipe_en && scale_in)
-      scale_index_q <= (scale_index_q == NW'(weight_q) - NW'(1)) ? '0 : scale_index_q + NW'(1);
+    if (!rst_ni) begin
+      scale_index_q <= '0;
+      scale_span_q  <= '0;
+    end else if (samp_clear) begin
+      scale_index_q <= '0;
+      scale_span_q  <= '0;
+    end else if (start) begin
+      scale_index_q <= '0;
+      scale_span_q  <= seq_all_param_i.n;
+    end else if (pipe_en && scale_in) begin
+      scale_index_q <= scale_wrap ? '0 : scale_index_q + NW'(1);
+      scale_span_q  <= scale_wrap ? seq_all_param_i.n : scale_span_q - NW'(1);
+    end
   end
+
+  // the scaling and chain slices belong to the key sampler's conversions outside word mode
+  logic [ScaleRandW-1:0] scale_rand;
+  logic [ChainRandW-1:0] chain_rand;
+
+  assign scale_rand = word_mode_q ? prng_samp_rand_i[SampRandScaleLsb+:ScaleRandW] : '0;
+  assign chain_rand = word_mode_q ? prng_samp_rand_i[SampRandChainLsb+:ChainRandW] : '0;
 
   dpk_samp_scale u_scale (
       .clk_i,
@@ -310,8 +307,8 @@ module dpk_samp
       .in_carry0_i(scale_in && conv_samp_b2a0_i.carry_word),
       .in_carry1_i(scale_in && conv_samp_b2a1_i.carry_word),
       .index_i    (scale_index_q),
-      .span_i     (scale_span),
-      .rand_i     (prng_samp_rand_i[SampRandScaleLsb+:ScaleRandW]),
+      .span_i     (scale_span_q),
+      .rand_i     (scale_rand),
       .out_valid_o(scale_valid),
       .support0_o (support0),
       .support1_o (support1)
@@ -352,7 +349,7 @@ module dpk_samp
   assign fill_limit = final_end + PtrW'(SpareCoefs - BlockSamples);
   assign vec_left = vec_end_q - wp_q;
 
-  // word mode resolves each vector from its top slot down, left_q slots still open
+  // bank size
   always_comb begin
     bank_count_d = BankCountW'(BankSize);
     if (word_mode_q) begin
@@ -378,7 +375,7 @@ module dpk_samp
   logic [PtrW-1:0] pass_ram, pass_members, pass_total, bank_top;
   logic pass_more, pass_issue, pass_ram_read, pass_index, port_free, load_read;
 
-  // word mode passes the final slots above the bank, the members, then the members' indices
+  // word mode pass: ram words above the bank, members, then member indices
   assign bank_top = left_q - PtrW'(1);
   assign pass_ram = word_mode_q ? PtrW'(weight_q) - left_q : wp_q - vec_start_q;
   assign pass_members = pass_ram + PtrW'(bank_count_q) - PtrW'(1);
@@ -391,16 +388,21 @@ module dpk_samp
   assign pass_ram_read = pass_issue && (step_q < pass_ram);
   assign pass_index = pass_issue && (step_q >= pass_members);
 
+  // word mode passes its last bank - 1 index compares after the last word that enters the
+  // running or, and waits that much less
+  logic [4:0] settle_last;
+
+  assign settle_last = word_mode_q ? 5'(SettleCycles + 1) - 5'(bank_count_q) : 5'(SettleCycles);
+
   // state machine
   logic done_q;
   logic vect_last;
   logic [WordCountW-1:0] vect_count_q;
-  logic word_fill_done, word_vector_done, word_vector_stored, chain_done;
+  logic word_vector_done, word_vector_stored, chain_done;
   logic [BankIdxW-1:0] chain_source_q;
   logic [1:0] chain_phase_q;
 
   assign vect_last = (vect_count_q == seq_all_param_i.m - WordCountW'(1));
-  assign word_fill_done = (extract_count_q == word_total);
   assign word_vector_done = (left_q == '0);
   assign word_vector_stored = (sp_q >= vec_start_q + PtrW'(weight_q));
   assign chain_done = (PtrW'(chain_source_q) + PtrW'(1) >= PtrW'(bank_count_q));
@@ -414,12 +416,9 @@ module dpk_samp
         else if (seq_samp_cmd_i.mode == SampFixedWeightRej) state_d = StFill;
         else if (seq_samp_cmd_i.mode == SampFixedWeight) state_d = StPlan;
       end
-      StVect: if (vect_take && vect_last) state_d = StDone;
-      StFill:
-      if (word_mode_q ? word_fill_done
-          : (!block_open && (byte_count_q < BufferCountW'(SampleBytes))))
-        state_d = StDrain;
-      StDrain: if (inflight_q == '0) state_d = StPlan;
+      StVect:   if (vect_take && vect_last) state_d = StDone;
+      StFill:   if (!block_open && (byte_count < BufferCountW'(SampleBytes))) state_d = StDrain;
+      StDrain:  if (inflight_q == '0) state_d = StPlan;
       StPlan:
       if (word_mode_q) begin
         if (word_vector_done && (2'(vec_idx_q + 2'd1) >= vectors_q)) state_d = StDone;
@@ -431,15 +430,15 @@ module dpk_samp
         else if (avail == '0) state_d = StFill;
         else state_d = StLoad;
       end
-      StLoad: if (load_read && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
-      StPass: if (!pass_more) state_d = StSettle;
-      StSettle: if (settle_q == 5'(SettleCycles)) state_d = StDecide;
+      StLoad:   if (load_read && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPass;
+      StPass:   if (!pass_more) state_d = StSettle;
+      StSettle: if (settle_q == settle_last) state_d = StDecide;
       StDecide: state_d = word_mode_q ? StChain : StWrite;
-      StChain: if (chain_done) state_d = StSelect;
+      StChain:  if (chain_done) state_d = StSelect;
       StSelect: if (settle_q == 5'(SelectLatency - 1)) state_d = StWrite;
-      StWrite: if (port_free && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPlan;
-      StDone: state_d = StIdle;
-      default: state_d = StIdle;
+      StWrite:  if (port_free && step_q == PtrW'(bank_count_q) - PtrW'(1)) state_d = StPlan;
+      StDone:   state_d = StIdle;
+      default:  state_d = StIdle;
     endcase
   end
 
@@ -449,10 +448,14 @@ module dpk_samp
   end
 
   // counters and pointers
-  logic write_slot, chain_update;
+  logic write_slot, chain_update, chain_write;
 
-  assign write_slot = (state_q == StWrite) && port_free &&
-      (word_mode_q || accept_q[step_q[BankIdxW-1:0]]);
+  // word mode writes a member back as soon as its flag is final, while the chain goes on below it
+  assign chain_write = (state_q == StChain) && port_free && (step_q < PtrW'(bank_count_q)) &&
+      ((step_q < PtrW'(chain_source_q)) ||
+       ((step_q == PtrW'(chain_source_q)) && (chain_phase_q != '0)));
+  assign write_slot = ((state_q == StWrite) && port_free &&
+      (word_mode_q || accept_q[step_q[BankIdxW-1:0]])) || chain_write;
   assign chain_update = (state_q == StChain) && !chain_done &&
       (chain_phase_q == 2'(ChainStepCycles - 1));
 
@@ -539,6 +542,7 @@ module dpk_samp
           end
           StSettle: settle_q <= (state_d == StDecide) ? '0 : settle_q + 5'd1;
           StChain: begin
+            if (chain_write) step_q <= step_q + PtrW'(1);
             if (chain_update) begin
               chain_phase_q  <= '0;
               chain_source_q <= chain_source_q + BankIdxW'(1);
@@ -662,40 +666,7 @@ module dpk_samp
       accept_q <= samp_clear ? '0 : ~(seen0 ^ seen1);
   end
 
-  // word mode: each member's compare with the index of every member above, kept masked
-  logic hit_tag;
-  logic [BankIdxW-1:0] hit_source;
-  logic [BankSize-1:0] hit0_q[BankSize];
-  logic [BankSize-1:0] hit1_q[BankSize];
-
-  dpk_conv_delay #(
-      .Width(BankIdxW + 1),
-      .Depth(TreeLatency)
-  ) u_hit_tag (
-      .clk_i,
-      .rst_ni,
-      .en_i   (match_en),
-      .clear_i(samp_clear),
-      .data_i ({cmp_valid_q && cmp_index_q, cmp_bank_q}),
-      .data_o ({hit_tag, hit_source})
-  );
-
-  // only sources above the member are taken, the other flags stay zero
-  for (genvar k = 0; k < BankSize; k++) begin : g_hit
-    for (genvar j = 0; j < BankSize; j++) begin : g_source
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          hit0_q[k][j] <= 1'b0;
-          hit1_q[k][j] <= 1'b0;
-        end else if (samp_clear || (match_en && hit_tag && hit_source == BankIdxW'(j) && j < k)) begin
-          hit0_q[k][j] <= !samp_clear && equal0[k];
-          hit1_q[k][j] <= !samp_clear && equal1[k];
-        end
-      end
-    end
-  end
-
-  // word mode: collisions through replaced members, then the masked select of each final value
+  // replaced-member chain and final select
   logic [CoefW-1:0] member_indices[BankSize];
   logic [CoefW-1:0] final0[BankSize];
   logic [CoefW-1:0] final1[BankSize];
@@ -713,14 +684,16 @@ module dpk_samp
       .update_i     (chain_update),
       .source_i     (chain_source_q),
       .next_i       (chain_update),
+      .hit_tag_i    (cmp_valid_q && cmp_index_q),
+      .hit_source_i (cmp_bank_q),
       .seen0_i      (seen0),
       .seen1_i      (seen1),
-      .hit0_i       (hit0_q),
-      .hit1_i       (hit1_q),
+      .equal0_i     (equal0),
+      .equal1_i     (equal1),
       .cand0_i      (bank0_q),
       .cand1_i      (bank1_q),
       .index_i      (member_indices),
-      .chain_rand_i (prng_samp_rand_i[SampRandChainLsb+:ChainRandW]),
+      .chain_rand_i (chain_rand),
       .select_rand_i(prng_samp_rand_i[SampRandSelectLsb+:SelectRandW]),
       .final0_o     (final0),
       .final1_o     (final1)
