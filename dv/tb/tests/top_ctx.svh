@@ -349,6 +349,7 @@
     int unsigned full_ctx;
     int unsigned abort_ctx;
     int unsigned window_ctx;
+    int unsigned bus_ctx;
     int unsigned first_wave;
     int unsigned done_count;
     bit aborted;
@@ -374,8 +375,9 @@
     full_ctx = ctx_list[0];
     abort_ctx = ctx_list[1];
     window_ctx = ctx_list[2];
-    $display("mix: full ring on context %0d, abort on %0d, window error on %0d", full_ctx,
-             abort_ctx, window_ctx);
+    bus_ctx = ctx_list[3];
+    $display("mix: full ring on context %0d, abort on %0d, window error on %0d, bus error on %0d",
+             full_ctx, abort_ctx, window_ctx, bus_ctx);
 
     for (int unsigned c = 0; c < NumCtx; c++) begin
       int unsigned count;
@@ -388,7 +390,7 @@
       put_param(c, 1, param_hqc1);
       ctx_open(c, 8, c == full_ctx ? 2 : 8, 1'b1, irq_en[c]);
       taken[c] = 0;
-      count = (c == full_ctx || c == abort_ctx) ? 3 : $urandom_range(3, 1);
+      count = (c == full_ctx || c == abort_ctx) ? 3 : $urandom_range(3, c == bus_ctx ? 2 : 1);
       kg = 0;
       have_enc = 1'b0;
       for (int unsigned j = 0; j < count; j++) begin
@@ -422,6 +424,16 @@
           d.addr[3] = job_base((c + 1) % NumCtx, j) + JobDk1;
           op = OpKeygen;
           job.status = StWindow;
+        end
+
+        // an error response on dk share 1
+        if (c == bus_ctx && j == count - 1) begin
+          d = slot_desc(c, OpKeygen, j, 0, 0, 0, tag);
+          u_mem.cfg.err_resp = RespSlvErr;
+          u_mem.cfg.err_lo = d.addr[3] + 8;
+          u_mem.cfg.err_hi = d.addr[3] + 16;
+          op = OpKeygen;
+          job.status = StBus;
         end
 
         if (op == OpKeygen && job.status == StOk) kg = j;
@@ -498,6 +510,7 @@
              cycle - start, fair_worst);
     jobs_modelled = 0;
     bytes_modelled = 0;
+    u_mem.cfg.err_hi = 0;
 
     // interrupts of the contexts with IRQ_EN only
     begin
