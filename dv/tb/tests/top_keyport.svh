@@ -132,8 +132,11 @@
     finish_job(jobs, 3, "encapsulation to memory and the key port");
     key_enc[0] = delivered_key(jobs[2]);
     key_enc[1] = delivered_key(jobs[3]);
-    if (u_key.cfg.keys.size() >= 1 && u_key.cfg.keys[$].cycle <= last_key_write(jobs[3]))
-      fail("key port beat before the K buffer writes");
+    foreach (u_key.cfg.beats[i]) begin
+      if (u_key.cfg.beats[i].ctx == b && u_key.cfg.beats[i].cycle <= last_key_write(jobs[3]))
+        fail("key port beat before the K buffer writes");
+    end
+    if (last_key_write(jobs[3]) == 0) fail("no K buffer writes seen");
 
     // two decapsulations back to back, memory only and key port only
     post_slot_job(a, OpDecaps, 2, 0, 1, desc_flags(2, 1'b0, 1'b1, 1'b0), 32'hCB02_0000, StOk, jobs,
