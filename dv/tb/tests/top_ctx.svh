@@ -369,7 +369,7 @@
     u_key.cfg.stall_max = 200;
     u_key.cfg.allow_withdraw = 1'b1;
 
-    // three contexts with a part to play, the others plain
+    // four contexts with a part to play, the others plain
     for (int unsigned c = 0; c < NumCtx; c++) ctx_list.push_back(c);
     ctx_list.shuffle();
     full_ctx = ctx_list[0];
@@ -398,7 +398,6 @@
         dpk_tb_desc_t d;
         int unsigned op;
         int unsigned lanes;
-        int unsigned slot;
         int unsigned tag;
         tag = 32'hC700_0000 | (c << 8) | j;
         lanes = $urandom_range(2);
