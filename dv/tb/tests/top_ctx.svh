@@ -46,6 +46,10 @@
   admission_t admissions[$];
   bit admission_watch = 1'b0;
 
+  // jobs of the running test, and per context their indices in posting order
+  ctx_job_t cjobs[$];
+  int unsigned corder[NumCtx][$];
+
   // fairness bookkeeping, kept by the tests for every context they expect to stay eligible
   bit fair_waiting[NumCtx];
   bit fair_exempt[NumCtx];
@@ -99,6 +103,8 @@
     end
     fair_worst = 0;
     admissions.delete();
+    cjobs.delete();
+    foreach (corder[c]) corder[c].delete();
   endfunction
 
   // a doorbell that makes descriptors pending starts the context's wait
@@ -165,8 +171,8 @@
   endfunction
 
   // read every new record of a context and match it with its next job
-  task automatic take_records(input int unsigned ctx, ref ctx_job_t jobs[$], ref int unsigned order[$],
-                              inout int unsigned taken, output int unsigned count);
+  task automatic take_records(input int unsigned ctx, inout int unsigned taken,
+                              output int unsigned count);
     logic [31:0] data;
     count = 0;
     reg_read(ctx_reg(ctx, CtxCplTail), data);
@@ -175,15 +181,15 @@
       dpk_tb_cpl_t cpl;
       addr = fw_cpl_base[ctx] + 16 * fw_cpl_head[ctx];
       cpl = cpl_decode(u_mem.store.read64(addr), u_mem.store.read64(addr + 8));
-      if (taken >= order.size()) begin
+      if (taken >= corder[ctx].size()) begin
         fail($sformatf("context %0d wrote a record with no job left (tag 0x%08h)", ctx, cpl.tag));
       end else begin
         ctx_job_t job;
-        job = jobs[order[taken]];
+        job = cjobs[corder[ctx][taken]];
         expect_cpl(cpl, ctx, job.tag, job.status, job.opcode, job.desc_index,
                    $sformatf("context %0d job %0d", ctx, taken));
-        jobs[order[taken]].cpl = cpl;
-        jobs[order[taken]].done = 1'b1;
+        cjobs[corder[ctx][taken]].cpl = cpl;
+        cjobs[corder[ctx][taken]].done = 1'b1;
         taken++;
       end
       count++;
@@ -340,8 +346,6 @@
 
   // jobs of a random mix of operations on all sixteen contexts at once
   task automatic test_ctx_mix();
-    ctx_job_t jobs[$];
-    int unsigned order[NumCtx][$];
     int unsigned taken[NumCtx];
     int unsigned posted[NumCtx];
     bit irq_en[NumCtx];
@@ -449,8 +453,8 @@
         job.param = param_block(p);
         job.done = 1'b0;
         post(c, job.desc, job.desc_index, 1'b0);
-        order[c].push_back(jobs.size());
-        jobs.push_back(job);
+        corder[c].push_back(cjobs.size());
+        cjobs.push_back(job);
       end
       posted[c] = count;
     end
@@ -464,15 +468,15 @@
 
     // the full ring is drained and the aborted context enabled again after the first wave
     first_wave = 0;
-    foreach (jobs[i]) if (jobs[i].ctx != full_ctx && jobs[i].ctx != abort_ctx) first_wave++;
+    foreach (cjobs[i]) if (cjobs[i].ctx != full_ctx && cjobs[i].ctx != abort_ctx) first_wave++;
     first_wave++;
     done_count = 0;
     aborted = 1'b0;
     released = 1'b0;
     start = cycle;
-    while (done_count < jobs.size()) begin
+    while (done_count < cjobs.size()) begin
       if (cycle - start > 2500000) begin
-        fail($sformatf("mix: %0d of %0d records after %0d cycles", done_count, jobs.size(),
+        fail($sformatf("mix: %0d of %0d records after %0d cycles", done_count, cjobs.size(),
                        cycle - start));
         break;
       end
@@ -488,7 +492,7 @@
       for (int unsigned c = 0; c < NumCtx; c++) begin
         int unsigned count;
         if (c == full_ctx && !released) continue;
-        take_records(c, jobs, order[c], taken[c], count);
+        take_records(c, taken[c], count);
         done_count += count;
       end
       if (!released && done_count >= first_wave) begin
@@ -505,7 +509,7 @@
       end
       wait_cycles(50);
     end
-    $display("mix: %0d jobs in %0d cycles, longest wait %0d admissions of others", jobs.size(),
+    $display("mix: %0d jobs in %0d cycles, longest wait %0d admissions of others", cjobs.size(),
              cycle - start, fair_worst);
     jobs_modelled = 0;
     bytes_modelled = 0;
@@ -530,11 +534,11 @@
 
     // order, isolation, keys and results of every job
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      for (int unsigned k = 0; k < order[c].size(); k++) begin
+      for (int unsigned k = 0; k < corder[c].size(); k++) begin
         ctx_job_t job;
         int index;
         string what;
-        job = jobs[order[c][k]];
+        job = cjobs[corder[c][k]];
         what = $sformatf("context %0d job %0d (opcode %0d)", c, k, job.opcode);
         index = find_admission(c, k);
         if (!job.done) continue;
@@ -556,7 +560,7 @@
     begin
       int unsigned ok_jobs;
       ok_jobs = 0;
-      foreach (jobs[i]) if (jobs[i].done && jobs[i].status == StOk) ok_jobs++;
+      foreach (cjobs[i]) if (cjobs[i].done && cjobs[i].status == StOk) ok_jobs++;
       if (jobs_modelled != ok_jobs)
         fail($sformatf("mix: %0d of %0d jobs agree with the model", jobs_modelled, ok_jobs));
       $display("mix: %0d jobs agree with the model over %0d bytes", jobs_modelled, bytes_modelled);
@@ -569,7 +573,6 @@
 
   // an abort in each step of a key generation while a job of another context waits
   task automatic test_ctx_abort_steps();
-    ctx_job_t jobs[$];
     dpk_unit_vec_t steps[$];
     string names[$];
     int unsigned a;
@@ -622,9 +625,9 @@
       job.param = param_block(param_hqc1);
       job.done = 1'b0;
       post(a, job.desc, job.desc_index);
-      jobs.push_back(job);
+      cjobs.push_back(job);
       reg_poll(ctx_reg(a, CtxStatus), 32'h1, 32'h1, 5000, "job to abort running");
-      if (k < 7) post_slot_job(b, OpKeygen, k, 0, 0, 0, 32'hCA00_0000 | (k << 8) | b, StOk, jobs);
+      if (k < 7) post_slot_job(b, OpKeygen, k, 0, 0, 0, 32'hCA00_0000 | (k << 8) | b, StOk);
 
       // abort a few cycles into the step
       start = cycle;
@@ -634,10 +637,10 @@
       $display("abort: context %0d in step %s at cycle %0d", a, names[k], cycle);
       reg_write(ctx_reg(a, CtxCtrl), 32'h3);
       if (k < 7) begin
-        finish_job(jobs, jobs.size() - 2, $sformatf("abort in step %s", names[k]));
-        finish_job(jobs, jobs.size() - 1, $sformatf("job queued behind the abort in step %s",
+        finish_job(cjobs.size() - 2, $sformatf("abort in step %s", names[k]));
+        finish_job(cjobs.size() - 1, $sformatf("job queued behind the abort in step %s",
                                                     names[k]));
-      end else finish_job(jobs, jobs.size() - 1, $sformatf("abort in step %s", names[k]));
+      end else finish_job(cjobs.size() - 1, $sformatf("abort in step %s", names[k]));
       reg_expect(ctx_reg(a, CtxCtrl), 32'h0, 32'h3, "CTRL after the abort");
       reg_write(ctx_reg(a, CtxCtrl), 32'h1);
     end

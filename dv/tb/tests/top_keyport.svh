@@ -3,7 +3,7 @@
                                input int unsigned slot, input int unsigned kg,
                                input int unsigned enc, input int unsigned flags,
                                input int unsigned tag, input int unsigned status,
-                               ref ctx_job_t jobs[$], input bit ring = 1'b1);
+                               input bit ring = 1'b1);
     ctx_job_t job;
     dpk_tb_desc_t d;
     d = slot_desc(ctx, opcode, slot, kg, enc, flags, tag);
@@ -16,12 +16,12 @@
     job.param = param_block(param_small);
     job.done = 1'b0;
     post(ctx, job.desc, job.desc_index, ring);
-    jobs.push_back(job);
+    cjobs.push_back(job);
   endtask
 
   // record, key delivery and results of a posted job. The secret RAMs are not read here,
   // because a job of another context may already run.
-  task automatic finish_job(ref ctx_job_t jobs[$], input int unsigned i, input string what,
+  task automatic finish_job(input int unsigned i, input string what,
                             input bit check_key = 1'b1);
     int index;
     int unsigned k;
@@ -29,7 +29,7 @@
     longint unsigned start;
     longint unsigned addr;
     logic [31:0] data;
-    ctx = jobs[i].ctx;
+    ctx = cjobs[i].ctx;
     start = cycle;
     forever begin
       reg_read(ctx_reg(ctx, CtxCplTail), data);
@@ -42,22 +42,22 @@
       wait_cycles(8);
     end
     addr = fw_cpl_base[ctx] + 16 * fw_cpl_head[ctx];
-    jobs[i].cpl = cpl_decode(u_mem.store.read64(addr), u_mem.store.read64(addr + 8));
+    cjobs[i].cpl = cpl_decode(u_mem.store.read64(addr), u_mem.store.read64(addr + 8));
     fw_cpl_head[ctx] = (fw_cpl_head[ctx] + 1) % fw_cpl_size[ctx];
     reg_write(ctx_reg(ctx, CtxCplHead), fw_cpl_head[ctx]);
-    expect_cpl(jobs[i].cpl, ctx, jobs[i].tag, jobs[i].status, jobs[i].opcode, jobs[i].desc_index,
+    expect_cpl(cjobs[i].cpl, ctx, cjobs[i].tag, cjobs[i].status, cjobs[i].opcode, cjobs[i].desc_index,
                what);
-    jobs[i].done = 1'b1;
+    cjobs[i].done = 1'b1;
     k = 0;
-    for (int unsigned j = 0; j < i; j++) if (jobs[j].ctx == ctx) k++;
+    for (int unsigned j = 0; j < i; j++) if (cjobs[j].ctx == ctx) k++;
     index = find_admission(ctx, k);
     if (index < 0) begin
       fail($sformatf("%s: no descriptor fetch seen", what));
       return;
     end
-    if (check_key) check_job_key(jobs[i], index, what);
+    if (check_key) check_job_key(cjobs[i], index, what);
 `ifdef DPK_MODEL
-    if (jobs[i].status == StOk) model_job(jobs[i], index);
+    if (cjobs[i].status == StOk) model_job(cjobs[i], index);
 `else
     fail("the key port tests compare every job with the reference model, which this build lacks");
 `endif
@@ -93,7 +93,6 @@
 
   // both delivery modes, back-to-back jobs of two contexts, a random and a stalled consumer
   task automatic test_keyport();
-    ctx_job_t jobs[$];
     int unsigned a;
     int unsigned b;
     int unsigned mark;
@@ -117,45 +116,45 @@
       c = i == 0 ? a : b;
       put_param(c, 0, param_small);
       ctx_open(c, 8, 8);
-      post_slot_job(c, OpKeygen, 0, 0, 0, 0, 32'hCB00_0000 + (c << 8), StOk, jobs);
-      finish_job(jobs, jobs.size() - 1, $sformatf("keygen on context %0d", c));
+      post_slot_job(c, OpKeygen, 0, 0, 0, 0, 32'hCB00_0000 + (c << 8), StOk);
+      finish_job(cjobs.size() - 1, $sformatf("keygen on context %0d", c));
     end
 
     // two encapsulations back to back, key port only and both
-    post_slot_job(a, OpEncaps, 1, 0, 0, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hCB01_0000, StOk, jobs,
+    post_slot_job(a, OpEncaps, 1, 0, 0, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hCB01_0000, StOk,
                   1'b0);
-    post_slot_job(b, OpEncaps, 1, 0, 0, desc_flags(1, 1'b0, 1'b1, 1'b1), 32'hCB01_0001, StOk, jobs,
+    post_slot_job(b, OpEncaps, 1, 0, 0, desc_flags(1, 1'b0, 1'b1, 1'b1), 32'hCB01_0001, StOk,
                   1'b0);
     doorbell(a);
     doorbell(b);
-    finish_job(jobs, 2, "encapsulation to the key port");
-    finish_job(jobs, 3, "encapsulation to memory and the key port");
-    key_enc[0] = delivered_key(jobs[2]);
-    key_enc[1] = delivered_key(jobs[3]);
+    finish_job(2, "encapsulation to the key port");
+    finish_job(3, "encapsulation to memory and the key port");
+    key_enc[0] = delivered_key(cjobs[2]);
+    key_enc[1] = delivered_key(cjobs[3]);
     foreach (u_key.cfg.beats[i]) begin
-      if (u_key.cfg.beats[i].ctx == b && u_key.cfg.beats[i].cycle <= last_key_write(jobs[3]))
+      if (u_key.cfg.beats[i].ctx == b && u_key.cfg.beats[i].cycle <= last_key_write(cjobs[3]))
         fail("key port beat before the K buffer writes");
     end
-    if (last_key_write(jobs[3]) == 0) fail("no K buffer writes seen");
+    if (last_key_write(cjobs[3]) == 0) fail("no K buffer writes seen");
 
     // two decapsulations back to back, memory only and key port only
-    post_slot_job(a, OpDecaps, 2, 0, 1, desc_flags(2, 1'b0, 1'b1, 1'b0), 32'hCB02_0000, StOk, jobs,
+    post_slot_job(a, OpDecaps, 2, 0, 1, desc_flags(2, 1'b0, 1'b1, 1'b0), 32'hCB02_0000, StOk,
                   1'b0);
-    post_slot_job(b, OpDecaps, 2, 0, 1, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hCB02_0001, StOk, jobs,
+    post_slot_job(b, OpDecaps, 2, 0, 1, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hCB02_0001, StOk,
                   1'b0);
     doorbell(b);
     doorbell(a);
-    finish_job(jobs, 4, "decapsulation to memory");
-    finish_job(jobs, 5, "decapsulation to the key port");
-    key_dec[0] = delivered_key(jobs[4]);
-    key_dec[1] = delivered_key(jobs[5]);
+    finish_job(4, "decapsulation to memory");
+    finish_job(5, "decapsulation to the key port");
+    key_dec[0] = delivered_key(cjobs[4]);
+    key_dec[1] = delivered_key(cjobs[5]);
     if (key_dec[0] !== key_enc[0] || key_dec[1] !== key_enc[1])
       fail("decapsulation returned another key than encapsulation");
 
     // a consumer that stalls holds the engine
     u_key.cfg.hold = 1'b1;
     mark = u_key.cfg.beats.size();
-    post_slot_job(a, OpEncaps, 3, 0, 0, desc_flags(0, 1'b0, 1'b1, 1'b1), 32'hCB03_0000, StOk, jobs);
+    post_slot_job(a, OpEncaps, 3, 0, 0, desc_flags(0, 1'b0, 1'b1, 1'b1), 32'hCB03_0000, StOk);
     begin
       longint unsigned start;
       start = cycle;
@@ -168,7 +167,7 @@
     if (!data[2]) fail("engine not busy while the consumer stalls");
     if (!key_valid || key_share !== 1'b0 || key_ctx !== 4'(a)) fail("share 0 not held on the port");
     u_key.cfg.hold = 1'b0;
-    finish_job(jobs, 6, "encapsulation after a stalled consumer");
+    finish_job(6, "encapsulation after a stalled consumer");
     if (u_key.cfg.beats.size() != mark + 2) fail("stalled consumer: beats lost or repeated");
     if (u_key.cfg.discarded != 0 || u_key.cfg.withdrawn != 0) fail("beats withdrawn without cause");
     admission_watch = 1'b0;
@@ -176,7 +175,6 @@
 
   // abort and alarm in the middle of a key transfer
   task automatic test_keyport_stop();
-    ctx_job_t jobs[$];
     int unsigned a;
     int unsigned b;
     int unsigned mark;
@@ -194,22 +192,21 @@
       c = i == 0 ? a : b;
       put_param(c, 0, param_small);
       ctx_open(c, 8, 8);
-      post_slot_job(c, OpKeygen, 0, 0, 0, 0, 32'hCC00_0000 + (c << 8), StOk, jobs);
-      finish_job(jobs, jobs.size() - 1, $sformatf("keygen on context %0d", c));
+      post_slot_job(c, OpKeygen, 0, 0, 0, 0, 32'hCC00_0000 + (c << 8), StOk);
+      finish_job(cjobs.size() - 1, $sformatf("keygen on context %0d", c));
     end
 
     // abort with share 0 on the port
     u_key.cfg.hold = 1'b1;
     mark = u_key.cfg.beats.size();
     keys = u_key.cfg.keys.size();
-    post_slot_job(a, OpEncaps, 1, 0, 0, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hCC01_0000, StAbort,
-                  jobs);
+    post_slot_job(a, OpEncaps, 1, 0, 0, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hCC01_0000, StAbort);
     start = cycle;
     while (!key_valid && cycle - start < 300000) @(posedge clk);
     if (!key_valid) fail("abort: no key beat offered");
     wait_cycles(20);
     reg_write(ctx_reg(a, CtxCtrl), 32'h3);
-    finish_job(jobs, 2, "abort with share 0 offered");
+    finish_job(2, "abort with share 0 offered");
     if (key_valid) fail("abort: key valid after the record");
     if (u_key.cfg.withdrawn == 0) fail("abort: no beat withdrawn");
     if (u_key.cfg.beats.size() != mark) fail("abort: a beat was transferred");
@@ -217,8 +214,7 @@
 
     // alarm with share 0 taken and share 1 on the port
     mark = u_key.cfg.beats.size();
-    post_slot_job(a, OpEncaps, 2, 0, 0, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hCC02_0000, StAlarm,
-                  jobs);
+    post_slot_job(a, OpEncaps, 2, 0, 0, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hCC02_0000, StAlarm);
     start = cycle;
     while (!key_valid && cycle - start < 300000) @(posedge clk);
     u_key.cfg.hold = 1'b0;
@@ -231,7 +227,7 @@
     wait_cycles(200);
     if (key_valid) fail("alarm: key valid during the alarm");
     alarm = 1'b0;
-    finish_job(jobs, 3, "alarm with share 1 offered", 1'b0);
+    finish_job(3, "alarm with share 1 offered", 1'b0);
     reg_write(RegAlarmClear, 32'h1);
     if (u_key.cfg.beats.size() != mark + 1) fail("alarm: share 1 was transferred");
     if (u_key.cfg.keys.size() != keys) fail("a key was assembled from a withdrawn transfer");
@@ -239,8 +235,8 @@
     // the next key, of another context, reaches the consumer whole
     u_key.cfg.hold = 1'b0;
     u_key.cfg.ready_pct = 40;
-    post_slot_job(b, OpEncaps, 1, 0, 0, desc_flags(0, 1'b0, 1'b1, 1'b1), 32'hCC03_0000, StOk, jobs);
-    finish_job(jobs, 4, "key after the withdrawals");
+    post_slot_job(b, OpEncaps, 1, 0, 0, desc_flags(0, 1'b0, 1'b1, 1'b1), 32'hCC03_0000, StOk);
+    finish_job(4, "key after the withdrawals");
     if (u_key.cfg.discarded != 1) fail($sformatf("consumer discarded %0d shares, expected 1",
                                                  u_key.cfg.discarded));
     if (u_key.cfg.keys.size() != keys + 1) fail("key after the withdrawals not assembled");

@@ -51,7 +51,6 @@
 
   // a keygen after reset runs in full, on the entropy word offered in the first cycle
   task automatic keygen_after_reset(input int unsigned ctx, input string what);
-    ctx_job_t jobs[$];
     int unsigned mark;
     int unsigned entropy_mark;
     mark = bus_mark();
@@ -60,8 +59,8 @@
     ctx_open(ctx, 8, 8);
     fair_reset();
     admission_watch = 1'b1;
-    post_slot_job(ctx, OpKeygen, 0, 0, 0, 0, 32'hF500_0000 + ctx, StOk, jobs);
-    finish_job(jobs, 0, {what, ": keygen after reset"});
+    post_slot_job(ctx, OpKeygen, 0, 0, 0, 0, 32'hF500_0000 + ctx, StOk);
+    finish_job(0, {what, ": keygen after reset"});
     if (u_entropy.cfg.taken.size() <= entropy_mark)
       fail($sformatf("%s: no entropy taken after reset", what));
     else if (u_entropy.cfg.taken[entropy_mark] !== first_offer)
@@ -77,7 +76,6 @@
 
   // a reset in the middle of traffic on each port in turn
   task automatic test_reset_ports();
-    ctx_job_t jobs[$];
     logic [31:0] data;
     logic [1:0] resp;
     longint unsigned start;
@@ -113,7 +111,7 @@
     put_param(2, 0, param_small);
     ctx_open(2, 8, 8);
     u_mem.cfg.backpressure(60);
-    post_slot_job(2, OpKeygen, 0, 0, 0, 0, 32'hF502_0000, StOk, jobs);
+    post_slot_job(2, OpKeygen, 0, 0, 0, 0, 32'hF502_0000, StOk);
     start = cycle;
     while (!m_axi_wvalid && cycle - start < 300000) @(posedge clk);
     wait_cycles($urandom_range(8));
@@ -126,7 +124,7 @@
     put_param(4, 0, param_small);
     ctx_open(4, 8, 8);
     u_entropy.cfg.valid_pct = 40;
-    post_slot_job(4, OpKeygen, 0, 0, 0, 0, 32'hF504_0000, StOk, jobs);
+    post_slot_job(4, OpKeygen, 0, 0, 0, 0, 32'hF504_0000, StOk);
     start = cycle;
     while (!entropy_ready && cycle - start < 300000) @(posedge clk);
     wait_cycles(5);
@@ -138,16 +136,14 @@
 
     // key port: a reset with share 0 on offer
     begin
-      ctx_job_t key_jobs[$];
       put_param(6, 0, param_small);
       ctx_open(6, 8, 8);
       fair_reset();
       admission_watch = 1'b1;
-      post_slot_job(6, OpKeygen, 0, 0, 0, 0, 32'hF506_0000, StOk, key_jobs);
-      finish_job(key_jobs, 0, "keygen before the key port reset");
+      post_slot_job(6, OpKeygen, 0, 0, 0, 0, 32'hF506_0000, StOk);
+      finish_job(0, "keygen before the key port reset");
       u_key.cfg.hold = 1'b1;
-      post_slot_job(6, OpEncaps, 1, 0, 0, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hF506_0001, StOk,
-                    key_jobs);
+      post_slot_job(6, OpEncaps, 1, 0, 0, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hF506_0001, StOk);
       start = cycle;
       while (!key_valid && cycle - start < 300000) @(posedge clk);
       if (!key_valid) fail("key port: no beat offered");
