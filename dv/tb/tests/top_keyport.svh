@@ -241,5 +241,48 @@
                                                  u_key.cfg.discarded));
     if (u_key.cfg.keys.size() != keys + 1) fail("key after the withdrawals not assembled");
     else if (u_key.cfg.keys[$].ctx != b) fail("key after the withdrawals tagged with another context");
+
+    // alarm with share 0 on the port
+    u_key.cfg.hold = 1'b1;
+    mark = u_key.cfg.beats.size();
+    keys = u_key.cfg.keys.size();
+    post_slot_job(b, OpEncaps, 2, 0, 0, desc_flags(0, 1'b0, 1'b1, 1'b1), 32'hCC04_0000, StAlarm);
+    start = cycle;
+    while (!key_valid && cycle - start < 300000) @(posedge clk);
+    if (!key_valid || key_share !== 1'b0) fail("alarm: share 0 not offered");
+    wait_cycles(10);
+    alarm = 1'b1;
+    wait_cycles(200);
+    if (key_valid) fail("alarm: key valid during the alarm");
+    alarm = 1'b0;
+    finish_job(5, "alarm with share 0 offered", 1'b0);
+    reg_write(RegAlarmClear, 32'h1);
+    if (u_key.cfg.beats.size() != mark) fail("alarm: share 0 was transferred");
+
+    // abort with share 0 taken and share 1 on the port
+    post_slot_job(a, OpEncaps, 3, 0, 0, desc_flags(0, 1'b0, 1'b1, 1'b1), 32'hCC05_0000, StAbort);
+    start = cycle;
+    while (!key_valid && cycle - start < 300000) @(posedge clk);
+    u_key.cfg.hold = 1'b0;
+    while (u_key.cfg.beats.size() == mark && cycle - start < 300000) @(posedge clk);
+    u_key.cfg.hold = 1'b1;
+    while (!key_valid && cycle - start < 300000) @(posedge clk);
+    if (!key_valid || key_share !== 1'b1) fail("abort: share 1 not offered");
+    wait_cycles(10);
+    reg_write(ctx_reg(a, CtxCtrl), 32'h3);
+    finish_job(6, "abort with share 1 offered", 1'b0);
+    if (key_valid) fail("abort: key valid after the record");
+    if (u_key.cfg.beats.size() != mark + 1) fail("abort: share 1 was transferred");
+    if (u_key.cfg.keys.size() != keys) fail("a key was assembled from an aborted transfer");
+    reg_write(ctx_reg(a, CtxCtrl), 32'h1);
+
+    // and once more a whole key
+    u_key.cfg.hold = 1'b0;
+    post_slot_job(b, OpEncaps, 3, 0, 0, desc_flags(0, 1'b0, 1'b0, 1'b1), 32'hCC06_0000, StOk);
+    finish_job(7, "key after the second withdrawals");
+    if (u_key.cfg.discarded != 2)
+      fail($sformatf("consumer discarded %0d shares, expected 2", u_key.cfg.discarded));
+    if (u_key.cfg.keys.size() != keys + 1 || u_key.cfg.keys[$].ctx != b)
+      fail("key after the second withdrawals not assembled for its context");
     admission_watch = 1'b0;
   endtask
