@@ -89,6 +89,10 @@ module tb_dpk_top;
   `include "tests/top_encaps.svh"
   `include "tests/top_layout.svh"
   `include "tests/top_mul.svh"
+  `include "tests/top_ctx.svh"
+  `include "tests/top_keyport.svh"
+  `include "tests/top_power.svh"
+  `include "tests/top_reset_ports.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -131,6 +135,13 @@ module tb_dpk_top;
       "top_mul_stall": test_mul_stall(1'b0);
       "top_mul_stall_hiding": test_mul_stall(1'b1);
       "top_mul_param": test_mul_param();
+      "top_ctx_mix": test_ctx_mix();
+      "top_ctx_abort_steps": test_ctx_abort_steps();
+      "top_keyport": test_keyport();
+      "top_keyport_stop": test_keyport_stop();
+      "top_power": test_power();
+      "top_power_steps": test_power_steps();
+      "top_reset_ports": test_reset_ports();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 
