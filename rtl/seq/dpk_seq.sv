@@ -660,6 +660,14 @@ module dpk_seq
     else if (sweep_all_en) sweep_all_q <= sweep_all_d;
   end
 
+  // a key generation that ends without an alarm leaves the decoders and the compare unit alone,
+  // because it never enabled them
+  localparam dpk_unit_vec_t KeygenUnits = BuiltUnits & ~((dpk_unit_vec_t'(1) << UnitRm)
+      | (dpk_unit_vec_t'(1) << UnitRs) | (dpk_unit_vec_t'(1) << UnitCmp));
+  dpk_unit_vec_t clear_units;
+  assign clear_units = (job_q && (desc_q.opcode == OpKeygen) && !alarm_i && !alarm_seen_q) ? KeygenUnits
+                                                                                : BuiltUnits;
+
   // unit controls
   always_comb begin
     seq_all_en_o = '0;
@@ -679,8 +687,8 @@ module dpk_seq
       end
       StDrain: seq_all_en_o = dpk_unit_vec_t'(1) << UnitDma;
       StClear: begin
-        seq_all_en_o = BuiltUnits;
-        seq_all_clear_o = BuiltUnits;
+        seq_all_en_o = clear_units;
+        seq_all_clear_o = clear_units;
       end
       // the dma finishes a drain of a stopped job during the sweep
       StSweep, StFlush: begin

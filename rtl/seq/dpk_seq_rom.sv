@@ -182,7 +182,7 @@ module dpk_seq_rom
   function automatic dpk_step_t step_cmp(input dpk_cmp_mode_e mode, input dpk_field_e field);
     dpk_step_t step;
     step = step_idle();
-    step.en = EnPrng | EnCmp | EnRoute;
+    step.en = (mode == CmpKeyOut) ? (EnCmp | EnRoute) : (EnPrng | EnCmp | EnRoute);
     step.start = (field == FieldNone) ? EnCmp : (EnCmp | EnRoute);
     step.wait_done = step.start;
     step.cmp_mode = mode;

@@ -649,7 +649,7 @@ module dpk_route
   always_comb begin
     for (int lane = 0; lane < MaxLanes; lane++) begin
       dense_req_o[lane] = '0;
-      if (seq_route_flush_i) begin
+      if (seq_route_flush_i && seq_route_zero_all_i) begin
         dense_req_o[lane] = '{cs: 1'b1, we: 1'b0, addr: '0, wdata: '0};
       end else if (zero_dense) begin
         dense_req_o[lane] = '{
@@ -713,7 +713,8 @@ module dpk_route
   // ciphertext ram, public, zeroized after reset and alarm only
   always_comb begin
     ct_req_o = '0;
-    if (seq_route_flush_i) ct_req_o = '{cs: 1'b1, we: 1'b0, addr: '0, wdata: '0};
+    if (seq_route_flush_i && seq_route_zero_all_i)
+      ct_req_o = '{cs: 1'b1, we: 1'b0, addr: '0, wdata: '0};
     else if (zero_ct) ct_req_o = '{cs: 1'b1, we: 1'b1, addr: seq_route_zero_addr_i, wdata: '0};
     else if (ct_wr_valid)
       ct_req_o = '{cs: 1'b1, we: 1'b1, addr: ct_wr_addr_q, wdata: align_out_strm0.data};
