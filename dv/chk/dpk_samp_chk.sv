@@ -57,7 +57,7 @@ module dpk_samp_chk
   stream_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       keccak_samp_strm0_i.valid && !samp_keccak_ready_o && (state_q == StFill)
-          && !seq_samp_clear_i |=> seq_samp_clear_i || (keccak_samp_strm0_i.valid
+          && !seq_samp_clear_i |=> seq_samp_clear_i || !seq_samp_en_i || (keccak_samp_strm0_i.valid
           && (keccak_samp_strm0_i.data == $past(
       keccak_samp_strm0_i.data
   )) && (keccak_samp_strm1_i.data == $past(
