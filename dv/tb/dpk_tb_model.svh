@@ -15,4 +15,12 @@
     output longint unsigned key_words[8],
     output int unsigned     key_count
   );
+
+  // ring position, window and entropy cutoff of the next job the model runs
+  import "DPI-C" function void dpk_model_setup(
+    input int unsigned desc_index,
+    input int unsigned win_base,
+    input int unsigned win_end,
+    input int unsigned entropy_cutoff
+  );
 `endif

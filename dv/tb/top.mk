@@ -35,15 +35,10 @@ TOP_TESTS += test-top-reset-ports
 
 TOP_TESTS += test-top-encaps
 
-# the zeroization at the end of every job selects every dense RAM, unused lanes included, and the
-# ciphertext RAM, the clear at the end of a key generation enables dpk_rm, dpk_rs and dpk_cmp, and
-# the key port step enables dpk_prng without a draw, none of which the step table allows
-TOP_TESTS_KNOWN_FAIL += test-top-power-steps
+TOP_TESTS += test-top-power-steps
 
-# at seed 8 an abort lands while the sampler waits in its fill state with a squeeze word on offer,
-# and the squeeze stream changes before the sampler's clear, which the sampler checker does not
-# allow
-TOP_TESTS_KNOWN_FAIL += test-top-ctx-abort-seed8
+# an abort that lands while the sampler waits with a squeeze word on offer, on the seed that hit it
+TOP_TESTS += test-top-ctx-abort-seed8
 
 TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
   test-top-reset-ports
@@ -107,9 +102,7 @@ TOP_TESTS += $(MUL_TOP_TESTS)
 # 17669, about 50 cycles each, and the average at four lanes is 5,100 cycles, 3.0% over 4,952
 MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
 
-# the requirements' hqc5 weights raised by one give omega_r 150, which the specification's limit
-# 3 omega_r + 64 <= 512 rejects, so the job ends with PARAM
-MUL_TOP_TESTS_KNOWN_FAIL += test-top-mul-sweep-hqc5w
+MUL_TOP_TESTS += test-top-mul-sweep-hqc5w
 TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
 
 .PHONY: $(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL)

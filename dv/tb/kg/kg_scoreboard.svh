@@ -1,12 +1,3 @@
-`ifdef DPK_MODEL
-  import "DPI-C" function void dpk_model_setup(
-    input int unsigned desc_index,
-    input int unsigned win_base,
-    input int unsigned win_end,
-    input int unsigned entropy_cutoff
-  );
-`endif
-
   // buffers of a job, two slots per context so back-to-back jobs keep their outputs apart
   localparam longint unsigned KgOffEk = 64'h8000;
   localparam longint unsigned KgEkStride = 64'h2000;

@@ -11,15 +11,6 @@
   // a context that stays eligible waits through at most this many admissions of others
   localparam int unsigned FairnessBound = NumCtx - 1;
 
-`ifdef DPK_MODEL
-  import "DPI-C" function void dpk_model_setup(
-    input int unsigned desc_index,
-    input int unsigned win_base,
-    input int unsigned win_end,
-    input int unsigned entropy_cutoff
-  );
-`endif
-
   typedef struct {
     int unsigned ctx;
     int unsigned opcode;

@@ -1,12 +1,3 @@
-`ifdef DPK_MODEL
-  import "DPI-C" function void dpk_model_setup(
-    input int unsigned desc_index,
-    input int unsigned win_base,
-    input int unsigned win_end,
-    input int unsigned entropy_cutoff
-  );
-`endif
-
   // buffers of the multiplier tests, large enough for the largest parameter set
   localparam longint unsigned MulOffEk = 64'h8000;
   localparam longint unsigned MulOffDk0 = 64'hC000;
