@@ -5,7 +5,6 @@ The plan for Dupion-KEM was reviewed before design work began, by reviewers who 
 it and worked only from the requirements and the plan. Each finding is backed by a concrete case
 worked through the plan step by step. The plan was then fixed, and the table keeps each finding with
 its severity, the fix or the reason why there is none, and the make target that covers it.
-"Planned" marks a test of a part that is not built yet.
 
 First review
 ------------
@@ -26,7 +25,9 @@ First review
      - high
      - Right after h * r2 + r1, encapsulation writes u to memory and decapsulation folds the u'
        compare into the masked AND accumulator. Only then is the accumulator reused.
-     - Planned with encapsulation and decapsulation at the HQC-3 and HQC-5 sizes, valid and tampered
+     - ``make test-kem-basic`` (HQC-3 and raised HQC-3), ``make test-kem-basic-hqc5`` and
+       ``make test-kem-basic-hqc5w``: decapsulation returns the encapsulation key. Tampered
+       ciphertexts are run at HQC-1 only (``make test-kem-reject``).
    * - R2
      - With both share bursts of seed_dk in flight, memory returns share 0 word 0 and then share 1
        word 0 back to back, and one capture flop sees the transition between the shares. Seed shares
@@ -38,8 +39,8 @@ First review
        and the capture register clears between words. The
        interface specification states what remains for the integrator on the read data bus.
      - DMA and PRNG bound checkers in ``make test-dma``, ``make test-prng`` and ``make test-kg``,
-       the memory model's domain checks in ``make test-top-keygen``. Secret loads in decapsulation
-       are planned.
+       the memory model's domain checks in ``make test-top-keygen``, and the dk share loads of
+       decapsulation in ``make test-kem-basic``
    * - R3
      - The reseed limit is reached in the middle of a sweep. Holding the mask shift register for the
        24-word reseed breaks property P4 as written, and shifting without fresh words would reuse
@@ -58,9 +59,9 @@ First review
      - high
      - ``rst_ni`` is ARESETn of both AXI interfaces and the interconnect is reset with the block. The
        interface specification states what is lost.
-     - ``make test-top-reset`` and ``make test-kg-reset`` in mid-traffic with the bus models reset
-       together, then an access in the first
-       cycle after reset
+     - ``make test-top-reset``, ``make test-kg-reset`` and ``make test-top-reset-ports`` in
+       mid-traffic with the bus models reset together, then an access in the first cycle after
+       reset
    * - R5
      - Hiding at m = 13 with t1 = 5 and j = 7 gives t2 = 5 + 6 + 7 mod 13 = t1, and one segment is
        empty or each word is swept twice. Such a case exists for each m up to 14.
@@ -73,10 +74,10 @@ First review
      - With one compare per coefficient RAM read, the duplicate checks of r2, e and r1 alone need
        8,325 compares against a budget row of 3,500 cycles.
      - medium
-     - The checks keep a bank of four candidates in flops and compare the whole bank against each
-       RAM word read. The budget rows were recomputed.
-     - ``make test-samp`` (y alone at the smallest pair in 1,461 cycles). The decapsulation cycle
-       count against 75,000 is planned.
+     - The checks keep a bank of candidates in flops (eight in this build) and compare the whole
+       bank against each RAM word read. The budget rows were recomputed.
+     - ``make test-samp`` (r2, e and r1 at the smallest pair in 3,420 cycles). The decapsulation cycle
+       count at the smallest pair is measured against 75,000 by ``make test-kem-cycles``.
    * - R7
      - The reset and alarm synchronizers sat outside dpk_host and are clocked while the block is
        idle, so the idle target fails by construction.
@@ -89,8 +90,8 @@ First review
      - medium
      - A pairwise tournament with one masked comparator per tree level, overlapped with the
        conversion of the next codeword.
-     - ``make test-rm`` (46 codewords at rm_dup 3 in 6,472 cycles without stalls). Decapsulation is
-       planned.
+     - ``make test-rm`` (46 codewords at rm_dup 3 in 6,472 cycles without stalls) and
+       ``make test-kem-cycles`` (decapsulation at the smallest pair)
    * - R9
      - Hiding needs a select bit every cycle and t1 and j every chunk, but the multiplier's field had
        no bits for t1 and j, and an 82nd bit would break the 81-bit figure of the requirements.
@@ -116,7 +117,7 @@ First review
      - medium
      - The entropy draw, the ciphertext RAM and the Reed-Solomon encoder are stream endpoints, and a
        step can enable any set of units.
-     - ``make test-top-keygen`` and ``make test-kg``. Encapsulation and decapsulation are planned.
+     - ``make test-top-keygen``, ``make test-kg`` and ``make test-kem-basic``
 
 Second review
 -------------
@@ -139,14 +140,16 @@ A second review of the plan worked five more cases through it. All five held.
      - high
      - K_bar = J(H(ek) || sigma || c), with c = u || v || salt as held in the ciphertext RAM and the
        scratch.
-     - Planned with decapsulation. The rule is in the specification and the reference model.
+     - ``make test-kem-reject``: six tampered ciphertexts give the model's K_bar, all different.
+       The test is a known failure for its RAM address check (see the README).
    * - S2
      - ek was read twice, once for H(ek) and once to load s. A bus master that rewrites s between the
        two reads makes the job use an s that H(ek) never covered.
      - high
-     - ek is read once. Its words go to an internal public RAM while H(ek) absorbs them, seed_ek is
-       kept in the scratch, and s is loaded from the internal copy.
-     - Planned with encapsulation and decapsulation. The rule is in the specification.
+     - ek is read once, at the point where the dense RAMs are free. H(ek) absorbs its fields while s
+       goes from the same stream into every active dense RAM copy and seed_ek into the scratch.
+     - ``make test-kem-once``: the memory model rewrites ek, dk and the ciphertext right after their
+       reads, and the results equal those of the original buffers; each buffer is read once.
    * - S3
      - The four-candidate duplicate check compared each candidate with the original values of the
        other bank members. When support[i] is replaced by i and support[i - 1] equals i, the
@@ -166,5 +169,46 @@ A second review of the plan worked five more cases through it. All five held.
    * - S5
      - The requirements make byte layouts programmable, but the plan fixes one layout.
      - medium
-     - Open. The fixed layout is specified and listed as a known issue.
-     - Planned, once layouts are programmable. Listed as a known issue.
+     - Per-field byte offsets, packed vectors, per-hash field order and domain byte position, a
+       byte aligner in the route and byte-exact absorb in dpk_keccak.
+     - ``make test-kg-layout``, ``make test-kem-layout``, ``make test-top-param-layout``
+
+Review of the revised data movement
+-----------------------------------
+
+One reviewer read the requirements and the revised plan (one read of ek, K_bar over c, byte layouts,
+128-word read buffers, SubModN returning to zero, the budget). No failing case was found for the
+buffer sizes at HQC-5 with raised weights, the two-sink stream, the aligners against the masking
+rules or constant time. The budget was recomputed and stays under 75,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - n = 17,669 leaves three padding bits in u's last byte. A ciphertext with one of them set
+       decodes to the same m', and a compare over n bits accepts it and returns the honest key.
+     - high
+     - u and v are compared over their full packed byte length, padding bits included. Loads into
+       the dense RAMs clear the bits at and above n.
+     - ``make test-kem-reject`` (a padding bit of u set returns K_bar) and ``make test-kem-layout``
+       (padding bits of s set in ek). A padding bit of v cannot arise, because l is a multiple of
+       128.
+   * - T2
+     - A layout with a 24-byte salt at n = 65,535 needs 2,049 ciphertext words, and overlapping
+       fields let u overwrite the first byte of v. No check catches either.
+     - medium
+     - PARAM at admission for a ciphertext extent over 16,384 bytes, overlapping fields of one
+       buffer, fields outside their buffer, and seed or salt lengths over their scratch slots.
+     - ``make test-top-param-layout`` and ``make test-host``
+   * - T3
+     - Hashing a buffer's raw byte range puts gap bytes into H(ek) and K_bar, which no layout setting
+       controls.
+     - medium
+     - Each hash absorbs its fields in the programmed order and never the gap bytes.
+     - ``make test-kg-layout`` and ``make test-kem-layout`` (layouts with gaps between fields)

@@ -58,7 +58,8 @@ pairs of the masked HQC paper and the same pairs with each weight raised by one.
      - 57,600
      - 291
 
-Tests of parts that are not built yet (encapsulation, decapsulation, dpk_cmp) are marked planned.
+Each test below is run by the make target of the same name, with ``test-`` in front and dashes for
+underscores, unless its section names another target.
 dpk_rm and dpk_rs are tested as units.
 
 Registers
@@ -370,17 +371,23 @@ Multiplier
      - each parameter set at each built lane count
    * - ``unit_mul_rand_bits``
      - At most 81 random bits drawn per cycle (R9)
-     - 1 and 2 lanes, 4 lanes and hiding (planned)
+     - 1, 2 and 4 lanes, hiding on and off
    * - ``unit_mul_mask_use``
      - Properties P2, P4 and P5 and the mask-word use rule in the bound checkers (R10)
      - each chunk of a product, stall on randomness in mid-sweep
-   * - ``unit_mul_lanes4`` (planned)
+   * - ``unit_mul_lanes4``
      - Products and latency at 4 lanes
      - each parameter set
-   * - ``unit_mul_hiding_sweep`` (planned)
+   * - ``unit_mul_hiding_sweep``
      - The hidden sweep visits each word once and adds at most 5 cycles per chunk, with t1 = m - 1
-       and the jitter wrapping, also as a formal proof at m = 16 (R5)
+       and the jitter wrapping, also as a proof in ``make formal`` at m = 16 and 17 (R5)
      - t1 = 1 and m - 1, j = 0 and 7
+   * - ``top_mul_lanes``, ``top_mul_lanes_hiding``, ``top_mul_stall``, ``top_mul_stall_hiding``,
+       ``top_mul_sweep``, ``top_mul_latency``, ``top_mul_latency_noreseed``
+     - At the top level: key generation at 1, 2 and 4 lanes with and without hiding against the
+       model, P2, P4 and P5 active on every used lane and quiet on unused ones, random bits per
+       cycle, latency at 4 lanes, alarm, entropy stalls and short reseed limits inside sweeps (R3)
+     - each parameter set at 4 lanes with hiding, reseed inside and outside the sweep
 
 Reed-Solomon
 ------------
@@ -432,9 +439,15 @@ Key generation
    * - ``top_keygen_contexts``
      - Key generation queued on several contexts at once, records in ring order per context
      - all sixteen contexts busy
-   * - ``top_layouts`` (planned)
-     - Two byte layouts give the same results as the model in each layout (S5)
-     - each programmable field
+   * - ``kg_layout`` (``make test-kg-layout``)
+     - Key generation at the default layout, a stress layout and random layouts against the model
+       byte for byte, every byte outside the fields untouched (S5, T3)
+     - reordered fields, odd offsets, fields ending mid-word, seeds of 1 to 32 bytes, every domain
+       byte first
+   * - ``top_param_layout``
+     - Layouts that each break one PARAM rule end with PARAM and no datapath activity (T2)
+     - field outside its buffer, overlap, ciphertext of 16,385 bytes, oversized seed and salt,
+       orders that are no permutation, reserved bits
 
 Encapsulation
 -------------
@@ -446,18 +459,22 @@ Encapsulation
    * - Test
      - Checks
      - Cover points
-   * - ``top_encaps`` (planned)
-     - Encapsulation for each parameter set against the model, the ciphertext layout and K as two
-       shares (R1)
-     - KEY_MEM, KEY_PORT, both, 1, 2 and 4 lanes, hiding
-   * - ``top_encaps_ek_rewrite`` (planned)
-     - The memory model rewrites ek after its last read beat and before s is used. The result equals
-       the model on the original ek, and ek is read once (S2).
-     - rewrite of seed_ek, of s, of bits above n
-   * - ``top_key_port`` (planned)
+   * - ``kem_basic`` (``make test-kem-basic``, ``-hqc5``, ``-hqc5w``)
+     - Key generation, encapsulation to that ek and decapsulation against the model and the Python
+       recomputation, K from encapsulation equal to K' from decapsulation (R1)
+     - each parameter set, KEY_MEM, KEY_PORT, both, 1, 2 and 4 lanes
+   * - ``kem_once`` (``make test-kem-once``)
+     - The memory model rewrites ek, dk and the ciphertext after their reads. The results equal the
+       model on the original buffers, and each buffer is read once (S2).
+     - default and stress layouts
+   * - ``kem_layout`` (``make test-kem-layout``)
+     - Encapsulation and decapsulation at the default, stress and random layouts, with the padding
+       bits of s set in ek (T1, T3)
+     - each programmable field
+   * - ``top_keyport``, ``top_keyport_stop``
      - Share 0 then share 1 with context and share tags, a zero cycle between them, beats held under
-       backpressure, a beat withdrawn on abort and alarm
-     - backpressure on each share, abort between the shares
+       backpressure, a beat withdrawn on abort and alarm, the port low in reset
+     - backpressure on each share, abort and alarm on each share, back-to-back contexts
 
 Decapsulation
 -------------
@@ -469,22 +486,16 @@ Decapsulation
    * - Test
      - Checks
      - Cover points
-   * - ``top_decaps`` (planned)
-     - Decapsulation of valid ciphertexts for each parameter set returns K (R1)
-     - KEY_MEM, KEY_PORT, both, 1, 2 and 4 lanes
-   * - ``top_decaps_reject`` (planned)
-     - Tampered ciphertexts that differ from a valid one in u, in v, in the last bit of v, in the
-       salt, or in the bits of u above n, each return the model's K_bar, and the keys differ from
-       each other and from K (S1). The status is OK.
+   * - ``kem_reject`` (``make test-kem-reject``, a known failure)
+     - Tampered ciphertexts (last bit of u, last bit of v, the salt, a padding bit of u, v past the
+       decoding radius) each return the model's K_bar, all different, status OK (S1, T1). Valid and
+       tampered runs on the same entropy give the same cycle count, AXI requests and RAM address
+       trace; the dense RAM addresses differ for a changed theta' (README, known issues).
      - each tampered field
-   * - ``top_decaps_ek_rewrite`` (planned)
-     - As ``top_encaps_ek_rewrite`` for decapsulation (S2)
-     - rewrite of s after the read of ek
-   * - ``top_decaps_cycles`` (planned)
+   * - ``kem_cycles`` (``make test-kem-cycles``)
      - At the HQC-1 set with 4 lanes and zero-wait memory, at most 75,000 cycles from doorbell to
-       completion. A valid and a tampered ciphertext give the same cycle count and RAM address
-       trace (R6, R8).
-     - valid, tampered in u, tampered in v
+       completion (R6, R8)
+     - key generation, encapsulation and decapsulation
    * - ``unit_rm_decode``
      - Reed-Muller decoding with duplication against a NumPy model of Decode(w), every symbol and its
        last flag, ties to the lowest index, no accumulator write, reads in address order, the same
@@ -503,12 +514,11 @@ Decapsulation
      - Sharewise Reed-Muller encoding XORed into the accumulator against the same model, the XOR of
        the two shares in every one of the 1,024 words, and no randomness drawn
      - rm_dup 1, 3, 5 and 170, gaps in the symbol stream and the enable, abort part way
-   * - ``unit_rs_decode`` (planned)
-     - Reed-Solomon decoding against galois and reedsolo in constant time
-     - 0 to delta errors, error in a parity symbol and in a message symbol
-   * - ``unit_cmp_select`` (planned)
-     - Word compare over u and the first l bits of v and the masked key select
-     - mismatch in the first, a middle and the last word
+   * - ``unit_cmp`` (``make test-cmp``)
+     - Word compare with padding bits included, the masked key select with the same cycles for both
+       outcomes, the key port under backpressure, abort and reset in mid-transfer, and the share
+       domains of the elaborated netlist
+     - mismatch in one bit, a padding bit, the first, the last and several words
 
 Idle power
 ----------
