@@ -29,7 +29,7 @@ check-cmp-domains: venv
 	  $(CMP_LIB) $$(tr '\n' ' ' < rtl/cmp/cmp.f); \
 	  hierarchy -top dpk_cmp; proc; setattr -mod -set keep_hierarchy 1 dpk_hpc3_and\$$*; flatten; \
 	  opt_clean; write_json $(CMP_DOM)/netlist.json"
-	$(PYTHON) dv/unit/cmp/domains.py $(CMP_DOM)/netlist.json
+	$(PYTHON) dv/lib/share_domains.py dv/unit/cmp/domains.py $(CMP_DOM)/netlist.json
 
 # line and toggle coverage of the same two runs, built in Verilator because the simulator counts none
 CMP_COVER := $(CMP_OUT)/cover

@@ -54,4 +54,4 @@ check-rm-domains: venv
 	  $$(tr '\n' ' ' < rtl/rm/rm.f); hierarchy -top dpk_rm; proc; \
 	  setattr -mod -set keep_hierarchy 1 dpk_hpc2_and\$$*; flatten; opt_clean; \
 	  write_json $(RM_DOM)/netlist.json"
-	$(PYTHON) dv/unit/rm/domains.py $(RM_DOM)/netlist.json
+	$(PYTHON) dv/lib/share_domains.py dv/unit/rm/domains.py $(RM_DOM)/netlist.json
