@@ -236,7 +236,6 @@ class Unit:
                     b in merge_bits for b in conn.get("Y", []) if not isinstance(b, str))
                 if not ends:
                     faults.append(f"cell {name} ({kind}) reads a value of both shares")
-                    break
 
         for fragment in self.facts["OPENINGS"]:
             if fragment not in matched:
