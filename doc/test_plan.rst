@@ -508,7 +508,9 @@ Decapsulation
      - The elaborated netlist of dpk_rm, labelled bit by bit with the share domains each value
        depends on: no register or output depends on both shares outside the HPC2 gadgets and the
        opening of x - r in the bit conversion, gadget inputs keep to their domains, and no
-       register enable, address, handshake or done depends on either share
+       address, handshake or done depends on either share. A register enable is seen only through
+       the register's data, so a share-dependent enable of a register of the same share domain,
+       and the gadgets' own enables, are not checked.
      - every register of the unit
    * - ``unit_rm_encode``
      - Sharewise Reed-Muller encoding XORed into the accumulator against the same model, the XOR of
