@@ -42,6 +42,9 @@
   bit mul_active = 1'b0;
   bit mul_boundary_seen = 1'b0;
   bit mul_reseeding = 1'b0;
+  // entropy words since the last draw of any unit, so that a reseed that opens at the step boundary
+  // a cycle before the multiplier starts is counted whole
+  int unsigned mul_pre_words = 0;
 
   // sampled on the clock edge, so every figure belongs to the cycle that ends there
   always @(posedge clk) begin
@@ -63,7 +66,16 @@
         mul_active = 1'b1;
         mul_boundary_seen = 1'b1;
         mul_reseeding = 1'b0;
+        if (mul_pre_words != 0) begin
+          mul_now.entropy_words = mul_pre_words;
+          mul_now.reseeds = 1;
+          mul_reseeding = 1'b1;
+        end
       end
+      if (handshake || (dut.keccak_prng_draw && dut.prng_keccak_valid)
+          || (dut.samp_prng_draw && dut.prng_samp_valid))
+        mul_pre_words = 0;
+      else if (entropy_word) mul_pre_words++;
 
       if (mul_active) begin
         if (enabled) mul_now.enabled++;
