@@ -700,7 +700,9 @@ module dpk_seq
   end
 
   assign seq_prng_reseed_o   = (state_q == StSeed);
-  assign seq_prng_boundary_o = (state_q == StNext);
+  // a due reseed opens at the boundary before a step that draws, never before a step without the
+  // prng, where it would take an entropy word and then wait
+  assign seq_prng_boundary_o = (state_q == StLoad) && step_next_q.en[UnitPrng];
 
   // unit commands
   function automatic logic [CoefAddrW-1:0] coef_base(
