@@ -551,6 +551,32 @@
     kg_expect_idle(500, "after the last job");
   endtask
 
+  // a slow memory keeps eight sixteen-beat reads in flight, and the jobs still match the model
+  localparam int unsigned KemReadLatency = 40;
+
+  task automatic test_kem_reads();
+    kg_job_t keys;
+    kem_job_t job;
+    kem_result_t encaps;
+    kem_result_t decaps;
+    kg_load_all();
+    cycle_budget = 100000 + KgJobBudget + 2 * KemJobBudget;
+    kg_jobs_expected = 3;
+    u_mem.read_latency = KemReadLatency;
+    u_key.cfg.ready_pct = 50;
+    kg_open(2);
+    kem_keygen(2, "kg_param_hqc1", keys);
+    kem_run(keys, OpEncaps, 2, 1'b1, 1'b1, "valid", job, encaps);
+    kem_run(keys, OpDecaps, 2, 1'b1, 1'b1, "valid", job, decaps);
+    kem_expect_same_key("kg_param_hqc1", encaps, decaps);
+    $display("sixteen-beat reads in flight at a read latency of %0d cycles: at most %0d",
+             KemReadLatency, dut.u_dma.u_axi_chk.long_reads_most);
+    if (dut.u_dma.u_axi_chk.long_reads_most < 8)
+      fail($sformatf("at most %0d sixteen-beat reads in flight, 8 expected",
+                     dut.u_dma.u_axi_chk.long_reads_most));
+    kg_expect_idle(500, "after the last job");
+  endtask
+
   // ciphertext changes of the rejection tests
   localparam int unsigned KemTamperCases = 6;
 

@@ -103,6 +103,7 @@ module tb_dpk_kg;
       "kem_cycles": test_kem_reject(1'b0);
       "kem_once": test_kem_once();
       "kem_layout": test_kem_layout();
+      "kem_reads": test_kem_reads();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 
