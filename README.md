@@ -69,11 +69,12 @@ Each figure names the make target that measured it. Targets are the requirements
 | enabled units and selected RAMs with empty rings over 10,000 cycles, after jobs of every operation | 0 | 0 | `make test-top-power`, `make test-top-idle` |
 | SHAKE256 block of 136 bytes, absorb and squeeze | 138 cycles | 170 | `make test-keccak` |
 | DMA: sixteen-beat reads in flight at 32 cycles of read latency, beats per cycle at zero wait | 8, one beat per cycle each way | 8, one | `make test-dma` |
+| sixteen-beat reads in flight at the top level, 40 cycles of read latency, all three operations | 8 | 8 | `make test-kem-reads` |
 | Reed-Muller decode of 46 codewords at rm_dup 3 | 6,472 cycles | 9,000 (budget) | `make test-rm` |
 | Reed-Solomon decode at (46, 16, 15) | 1,294 cycles, the same for every error count | 3,000 (budget) | `make test-rs` |
 | r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,420 cycles | 4,000 (budget) | `make test-samp` |
-| synthesis at the ASAP7 slow corner, 384 MHz: worst slack (netlist / layout estimate / static timing without wires) | +71.5 / 0.0 / +523.6 ps | 0 or more | `make synth` |
-| cell area, flops | 100,425 um2, 91,664 flops | none set | `make synth` |
+| synthesis at the ASAP7 slow corner, 384 MHz: worst slack (netlist / layout estimate / static timing without wires) | -44.0 / +5.6 / +540.9 ps | 0 or more | `make synth` |
+| cell area, flops | 102,899 um2, 94,525 flops | none set | `make synth` |
 
 `make synth` runs outside CI and prints the ten worst paths, the area and the flops per unit.
 
@@ -89,6 +90,16 @@ Failing tests, kept in `make test-known-fail`:
 - `test-top-mul-latency`: at the reset value of RESEED_LIMIT a reseed falls inside the sweep at
   HQC-1, and the four-lane average is 2.95% over the target. The other pairs are within 2%, and so
   is HQC-1 when the reseeds fall outside the sweep.
+
+Missed figure:
+
+- `make synth`: the synthesized netlist's own timing misses the clock by 44.0 ps (total 771.5 ps)
+  on one group of paths, from the multiplier's segment lengths (`u_mul/u_ctrl.seg_len_q`) through
+  the segment selection to the dense read addresses of the four lanes. The layout estimate meets
+  the clock by 5.6 ps and static timing without wires by 540.9 ps. One restructuring that took an
+  adder off the path broke the product in `make test-mul` and was withdrawn. Every other path,
+  including the sequencer's command path and the sampler's scaling fixed before, meets the clock
+  in all three views.
 
 Not run or not measured:
 
