@@ -194,6 +194,28 @@ module dpk_seq_rom
     return step;
   endfunction
 
+  // K to its two share buffers, then to the key port, each skipped when the descriptor does not
+  // ask for it; the last ends the program
+  function automatic dpk_step_t step_deliver(input logic [1:0] index);
+    dpk_step_t step;
+    unique case (index)
+      2'd0: begin
+        step = step_write_scratch(BufKey0, FieldKey, PassShare0);
+        step.key_cond = KeyToMem;
+      end
+      2'd1: begin
+        step = step_write_scratch(BufKey1, FieldKey, PassShare1);
+        step.key_cond = KeyToMem;
+      end
+      default: begin
+        step = step_cmp(CmpKeyOut, FieldKey);
+        step.key_cond = KeyToPort;
+        step.last = 1'b1;
+      end
+    endcase
+    return step;
+  endfunction
+
   // a share of a dk field into the scratch
   function automatic dpk_step_t step_read_dk(input logic share, input dpk_field_e field,
                                              input logic [ScratchAddrW-1:0] slot);
@@ -337,19 +359,9 @@ module dpk_seq_rom
       6'd16: step = step_write_scratch(BufCt, FieldSalt, PassRecomb);
 
       // K shares
-      6'd17: begin
-        step = step_write_scratch(BufKey0, FieldKey, PassShare0);
-        step.key_cond = KeyToMem;
-      end
-      6'd18: begin
-        step = step_write_scratch(BufKey1, FieldKey, PassShare1);
-        step.key_cond = KeyToMem;
-      end
-      6'd19: begin
-        step = step_cmp(CmpKeyOut, FieldKey);
-        step.key_cond = KeyToPort;
-        step.last = 1'b1;
-      end
+      6'd17:   step = step_deliver(2'd0);
+      6'd18:   step = step_deliver(2'd1);
+      6'd19:   step = step_deliver(2'd2);
       default: step = step_idle();
     endcase
     return step;
@@ -455,19 +467,9 @@ module dpk_seq_rom
 
       // K, then its shares
       6'd31:   step = step_cmp(CmpSelect, FieldKeyPair);
-      6'd32: begin
-        step = step_write_scratch(BufKey0, FieldKey, PassShare0);
-        step.key_cond = KeyToMem;
-      end
-      6'd33: begin
-        step = step_write_scratch(BufKey1, FieldKey, PassShare1);
-        step.key_cond = KeyToMem;
-      end
-      6'd34: begin
-        step = step_cmp(CmpKeyOut, FieldKey);
-        step.key_cond = KeyToPort;
-        step.last = 1'b1;
-      end
+      6'd32:   step = step_deliver(2'd0);
+      6'd33:   step = step_deliver(2'd1);
+      6'd34:   step = step_deliver(2'd2);
       default: step = step_idle();
     endcase
     return step;
