@@ -129,6 +129,9 @@
   endfunction
 
   // descriptor and buffers of an encapsulation or decapsulation on a keygen's ek and dk
+  // the hiding flag of every key-exchange descriptor that follows
+  bit kem_hiding = 1'b0;
+
   function automatic kem_job_t kem_make(input kg_job_t keys, input int unsigned opcode,
                                         input int unsigned lanes_log2, input bit key_mem,
                                         input bit key_port, input string label);
@@ -150,7 +153,7 @@
     job.dk_len = job.param[14][63:48];
     job.ct_len = job.param[15][63:48];
     d.opcode = opcode;
-    d.flags = desc_flags(lanes_log2, 1'b0, key_mem, key_port);
+    d.flags = desc_flags(lanes_log2, kem_hiding, key_mem, key_port);
     d.tag = 32'h4B00_0000 | (opcode << 24) | (keys.ctx << 16) | (job.slot << 8) | (kg_fill & 8'hFF);
     d.addr[0] = region(keys.ctx) + OffParam + 128 * (job.slot % 32);
     d.addr[1] = job.ek;
@@ -546,6 +549,31 @@
       kem_keygen(ctx, sets[i], keys);
       kem_run(keys, OpEncaps, i % 3, 1'b1, 1'b1, "valid", job, encaps);
       kem_run(keys, OpDecaps, (i + 1) % 3, i % 3 != 2, i % 3 != 1, "valid", job, decaps);
+      kem_expect_same_key(sets[i], encaps, decaps);
+    end
+    kg_expect_idle(500, "after the last job");
+  endtask
+
+  // encapsulation and decapsulation at four lanes with the hiding sweep, at every parameter set
+  task automatic test_kem_hiding();
+    string sets[6] = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w",
+                       "kg_param_hqc5", "kg_param_hqc5w"};
+    kg_job_t keys;
+    kem_job_t job;
+    kem_result_t encaps;
+    kem_result_t decaps;
+    kg_load_all();
+    cycle_budget = 100000 + $size(sets) * (KgJobBudget + 2 * KemJobBudget);
+    kg_jobs_expected = 3 * $size(sets);
+    kem_hiding = 1'b1;
+    u_key.cfg.ready_pct = 50;
+    foreach (sets[i]) begin
+      int unsigned ctx;
+      ctx = 1 + 2 * i;
+      kg_open(ctx);
+      kem_keygen(ctx, sets[i], keys);
+      kem_run(keys, OpEncaps, 2, 1'b1, 1'b1, "valid", job, encaps);
+      kem_run(keys, OpDecaps, 2, 1'b1, 1'b1, "valid", job, decaps);
       kem_expect_same_key(sets[i], encaps, decaps);
     end
     kg_expect_idle(500, "after the last job");

@@ -47,7 +47,7 @@ tb-kg-verilator:
 
 # encapsulation and decapsulation through the real ports, against the model over DPI and, from
 # the dump, against the Python recomputation
-KEM_CHECKED := basic basic-hqc5 basic-hqc5w reject once layout reads
+KEM_CHECKED := basic basic-hqc5 basic-hqc5w reject once layout reads hiding
 KEM_PLAIN := cycles
 KEM_JOBS_basic := 12
 KEM_JOBS_basic-hqc5 := 3
@@ -56,8 +56,9 @@ KEM_JOBS_reject := 8
 KEM_JOBS_once := 6
 KEM_JOBS_layout := 12
 KEM_JOBS_reads := 3
+KEM_JOBS_hiding := 18
 
-KEM_PASSING := basic basic-hqc5 basic-hqc5w once layout cycles reads
+KEM_PASSING := basic basic-hqc5 basic-hqc5w once layout cycles reads hiding
 
 # decapsulations of a valid ciphertext and of one whose salt, or whose message symbols, are
 # changed take the same cycle count and AXI requests, but from the re-encryption on the dense RAMs

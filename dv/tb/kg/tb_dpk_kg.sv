@@ -104,6 +104,7 @@ module tb_dpk_kg;
       "kem_once": test_kem_once();
       "kem_layout": test_kem_layout();
       "kem_reads": test_kem_reads();
+      "kem_hiding": test_kem_hiding();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 
