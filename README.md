@@ -28,7 +28,7 @@ alarm ->| regs, rings |   | program |   |   dpk_samp   dpk_mul x4   dpk_rm dpk_r
 
 All three operations run end to end through the real ports at the three HQC parameter sets and at
 the same sets with omega and omega_r raised by one, with 1, 2 or 4 multiplier lanes and with or
-without the hiding mode. Byte layouts of ek, dk and the ciphertext, the order of every hash input
+without the hiding mode (`make test-kem-basic`, `make test-kem-hiding`). Byte layouts of ek, dk and the ciphertext, the order of every hash input
 and the position of its domain byte are programmable per job. The shared secret leaves through
 memory as two share buffers, through the key port, or both.
 
@@ -73,8 +73,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Reed-Muller decode of 46 codewords at rm_dup 3 | 6,472 cycles | 9,000 (budget) | `make test-rm` |
 | Reed-Solomon decode at (46, 16, 15) | 1,294 cycles, the same for every error count | 3,000 (budget) | `make test-rs` |
 | r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,420 cycles | 4,000 (budget) | `make test-samp` |
-| synthesis at the ASAP7 slow corner, 384 MHz: worst slack (netlist / layout estimate / static timing without wires) | -44.0 / +5.6 / +540.9 ps | 0 or more | `make synth` |
-| cell area, flops | 102,899 um2, 94,525 flops | none set | `make synth` |
+| synthesis at the ASAP7 slow corner, 384 MHz: worst slack (netlist / layout estimate / static timing without wires) | -87.6 / +14.6 / +492.2 ps | 0 or more | `make synth` |
+| cell area, flops | 103,042 um2, 94,525 flops | none set | `make synth` |
 
 `make synth` runs outside CI and prints the ten worst paths, the area and the flops per unit.
 
@@ -93,10 +93,11 @@ Failing tests, kept in `make test-known-fail`:
 
 Missed figure:
 
-- `make synth`: the synthesized netlist's own timing misses the clock by 44.0 ps (total 771.5 ps)
-  on one group of paths, from the multiplier's segment lengths (`u_mul/u_ctrl.seg_len_q`) through
-  the segment selection to the dense read addresses of the four lanes. The layout estimate meets
-  the clock by 5.6 ps and static timing without wires by 540.9 ps. One restructuring that took an
+- `make synth`: the synthesized netlist's own timing misses the clock on one group of paths, from
+  the multiplier's segment lengths (`u_mul/u_ctrl.seg_len_q`) through the segment selection to the
+  dense read addresses of the four lanes. The last run gave -87.6 ps (total -7,014.5 ps), an
+  earlier run of the same RTL -44.0 ps, because synthesis sizes the logic differently from run to
+  run. The layout estimate meets the clock by 14.6 ps and static timing without wires by 492.2 ps. One restructuring that took an
   adder off the path broke the product in `make test-mul` and was withdrawn. Every other path,
   including the sequencer's command path and the sampler's scaling fixed before, meets the clock
   in all three views.
