@@ -1221,7 +1221,7 @@ decoder's cycle count and its register accesses depend on n1, k and delta only.
 
 The parameter checks admit rm_dup from 1 to 170, because l = n1 * 128 * rm_dup cannot exceed 65535
 and n1 is at least 3. The Reed-Muller decoder follows Decode(w) exactly for every rm_dup up to 255,
-since |T[x]| never exceeds 64 * rm_dup.
+since the absolute value of T[x] never exceeds 64 * rm_dup.
 
 Truncate(a, l) keeps bits 0 to l - 1 of a.
 
