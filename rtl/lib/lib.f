@@ -9,3 +9,4 @@ rtl/lib/dpk_hpc2_and.sv
 rtl/lib/dpk_hpc3_and.sv
 rtl/lib/dpk_gf_pkg.sv
 rtl/lib/dpk_gf_mul.sv
+rtl/lib/dpk_clk_gate.sv
