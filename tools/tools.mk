@@ -10,3 +10,8 @@ SYNTH_CMD = (set -o pipefail && rm -rf $(4) && mkdir -p $(4) && gatesyn tools/sy
 
 # summary of the synthesis and netlist timing reports; fails on a missing or unparsed report
 SYNTH_SUMMARY = python3 tools/timing_summary.py $(1)
+
+# layout of the synthesized netlist under the stock flow, the router standing in for openroad
+PNR_CORES ?= $(shell nproc)
+PNR_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(1)) \
+  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr) PNR_NETLIST=$(abspath $(2)) PNR_REPO=$(CURDIR)
