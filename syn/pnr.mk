@@ -1,0 +1,20 @@
+# layout, outside CI: synthesis, then place and route under the stock flow, then the report check
+PNR_OUT := $(BUILD)/pnr
+PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeram_256x64.lib fakeram_512x8.lib fakeregfile_128x64.lib)
+PNR_WC_LIBS := $(wildcard $(PNR_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*) $(PNR_MACRO_LIBS)
+PNR_BC_LIBS := $(wildcard $(PNR_LIB_DIR)/asap7sc7p5t_*_RVT_FF_nldm_*) $(PNR_MACRO_LIBS)
+
+.PHONY: pnr pnr-layout pnr-report
+
+pnr: synth
+	$(MAKE) pnr-layout pnr-report
+
+pnr-layout:
+	rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)
+	$(call PNR_CMD,$(PNR_OUT),$(BUILD)/syn/$(TOP).v) > $(PNR_OUT)/flow.log 2>&1 || (tail -n 40 $(PNR_OUT)/flow.log; exit 1)
+
+pnr-report:
+	PNR_TOP=$(TOP) PNR_RESULTS=$(PNR_OUT)/results/asap7/$(TOP)/base PNR_WC_LIBS="$(PNR_WC_LIBS)" \
+	  PNR_BC_LIBS="$(PNR_BC_LIBS)" sta -no_init -no_splash -exit syn/pnr_sta.tcl > $(PNR_OUT)/sta.log 2>&1
+	python3 syn/pnr_report.py $(PNR_OUT) $(PNR_OUT)/sta.log

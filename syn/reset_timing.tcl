@@ -1,0 +1,2 @@
+# placement has built the reset tree, so recovery and removal are timed from here on
+unset_path_exceptions -to [all_registers -async_pins]
