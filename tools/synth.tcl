@@ -51,7 +51,9 @@ set_design_rules -same_polarity
 read_sdc $sdc_file
 
 set_thread_count $threads
-synthesize
+
+# the inner stages guide the equivalence checker and leave the netlist as it is
+synthesize -stages $out_dir/stages
 
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.rpt

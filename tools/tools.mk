@@ -12,6 +12,17 @@ SYNTH_CMD = (set -o pipefail && rm -rf $(4) && mkdir -p $(4) && gatesyn tools/sy
 SYNTH_SUMMARY = python3 tools/timing_summary.py $(1)
 
 # layout of the synthesized netlist under the stock flow, the router standing in for openroad
-PNR_CORES ?= $(shell nproc)
+# four cores: the machine is shared
+PNR_CORES ?= 4
 PNR_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(1)) \
   NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr) PNR_NETLIST=$(abspath $(2)) PNR_REPO=$(CURDIR)
+
+# netlist simulation from unknown values, with a wall-clock limit in seconds
+GATE_SIM := tools/gate_sim.sh
+
+# equivalence: the reference of the RTL, and one check of a golden against a candidate
+# (folder, name, golden top, golden, candidate top, candidate, rtl or netlist, hints)
+EQ_REF_CMD = gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) -o $(2) --findings $(2).findings -f $(3) > $(2).log 2>&1 \
+  || (tail -n 20 $(2).log; echo "FAIL eq: no reference of $(1)"; exit 1)
+EQ_CMD = EQ_LIBS="$(EQ_LIBS)" EQ_CLOCKS="$(EQ_CLOCKS)" EQ_WALL_S=$(EQ_WALL_S) EQ_KIND=$(7) EQ_THREADS=$(EQ_THREADS) \
+  tools/eq.sh $(1) $(2) $(3) $(4) $(5) $(6) $(8)
