@@ -68,6 +68,10 @@
 
   function automatic kem_ram_trace_t kem_ram_requests();
     kem_ram_trace_t t;
+`ifdef DPK_NETLIST
+    fail("RAM requests are not visible in a netlist");
+    t = '0;
+`else
     t[0] = {dut.u_coef0.cs_i, dut.u_coef0.we_i, 16'(dut.u_coef0.addr_i)};
     t[1] = {dut.u_coef1.cs_i, dut.u_coef1.we_i, 16'(dut.u_coef1.addr_i)};
     t[2] = {dut.g_dense[0].u_dense.cs_i, dut.g_dense[0].u_dense.we_i,
@@ -85,6 +89,7 @@
     t[10] = {dut.u_scratch0.cs_i, dut.u_scratch0.we_i, 16'(dut.u_scratch0.addr_i)};
     t[11] = {dut.u_scratch1.cs_i, dut.u_scratch1.we_i, 16'(dut.u_scratch1.addr_i)};
     t[12] = {dut.u_ct.cs_i, dut.u_ct.we_i, 16'(dut.u_ct.addr_i)};
+`endif
     return t;
   endfunction
 
@@ -225,9 +230,14 @@
         $display("  +%0d %s %s 0x%08h id %0d %0d beats", b.cycle - job.mem_doorbell,
                  b.write ? "write" : "read", kem_buffer_name(job, b.addr), b.addr, b.id, b.beats);
     end
+`ifndef DPK_NETLIST
     $display("  %0d bursts, %0d entropy words since the doorbell, unit enables %b, RAM chip select %b",
              u_mem.store.bursts.size() - job.bus_mark, kg_entropy.size() - kg_entropy_mark,
              dut.seq_all_unit_en, dut.ram_any_cs);
+`else
+    $display("  %0d bursts, %0d entropy words since the doorbell",
+             u_mem.store.bursts.size() - job.bus_mark, kg_entropy.size() - kg_entropy_mark);
+`endif
   endfunction
 
   // record found on the bus first, so that no register poll runs while the job does
@@ -540,6 +550,8 @@
       1: sets = '{"kg_param_hqc5"};
       default: sets = '{"kg_param_hqc5w"};
     endcase
+    // a netlist run takes the first set alone
+    if ($test$plusargs("first_set")) sets = sets[0:0];
     cycle_budget = 100000 + $size(sets) * (KgJobBudget + 2 * KemJobBudget);
     kg_jobs_expected = 3 * $size(sets);
     u_key.cfg.ready_pct = 50;
@@ -597,11 +609,15 @@
     kem_run(keys, OpEncaps, 2, 1'b1, 1'b1, "valid", job, encaps);
     kem_run(keys, OpDecaps, 2, 1'b1, 1'b1, "valid", job, decaps);
     kem_expect_same_key("kg_param_hqc1", encaps, decaps);
+`ifndef DPK_NETLIST
     $display("sixteen-beat reads in flight at a read latency of %0d cycles: at most %0d",
              KemReadLatency, dut.u_dma.u_axi_chk.long_reads_most);
     if (dut.u_dma.u_axi_chk.long_reads_most < 8)
       fail($sformatf("at most %0d sixteen-beat reads in flight, 8 expected",
                      dut.u_dma.u_axi_chk.long_reads_most));
+`else
+    fail("the bus checker is not bound to a netlist");
+`endif
     kg_expect_idle(500, "after the last job");
   endtask
 

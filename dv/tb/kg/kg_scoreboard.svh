@@ -151,9 +151,14 @@
                $sformatf("%s job on context %0d slot %0d", job.set, job.ctx, job.slot));
     index = kg_find_record(job.cpl_addr);
     if (index < 0) begin
+`ifndef DPK_NETLIST
       fail($sformatf("no record write to 0x%08h seen, %0d entropy words taken, sweep %s, unit enables %b",
                      job.cpl_addr, kg_entropy.size() - kg_entropy_mark,
                      kg_sweep_first == 0 ? "not started" : "started", dut.seq_all_unit_en));
+`else
+      fail($sformatf("no record write to 0x%08h seen, %0d entropy words taken", job.cpl_addr,
+                     kg_entropy.size() - kg_entropy_mark));
+`endif
       rec = '{default: 0};
       return;
     end
@@ -166,10 +171,12 @@
     if (cpl.cycles >= rec.cycle - job.posted)
       fail($sformatf("record counts %0d cycles, %0d passed from the doorbell to the record",
                      cpl.cycles, rec.cycle - job.posted));
+`ifndef DPK_NETLIST
     if (status == StOk && cpl.cycles < rec.sweep_last - rec.sweep_first)
       fail($sformatf("record counts %0d cycles, the sweep alone took %0d", cpl.cycles,
                      rec.sweep_last - rec.sweep_first));
     if (status == StOk && rec.sweep_first == 0) fail("no multiplier sweep seen in the job");
+`endif
     if (status == StOk) begin
       kg_score(job, cpl, rec);
       kg_dump(job, rec);

@@ -306,7 +306,9 @@
       zeroize_cs = 0;
       repeat (4000) begin
         @(posedge clk);
+`ifndef DPK_NETLIST
         if (dut.ram_any_cs === 1'b1) zeroize_cs++;
+`endif
       end
       if (zeroize_cs == 0) fail("no RAM chip select during the alarm, RAMs not zeroized");
       reg_expect(RegStatus, 32'h3, 32'h3, "STATUS with the alarm input high");

@@ -1,3 +1,4 @@
+`ifndef DPK_NETLIST
   // secret RAMs by the storage names given for verification
   typedef logic [255:0] kg_ram_word_t;
 
@@ -190,3 +191,25 @@
     kg_sample_words.delete();
     kg_sample_counts.delete();
   endfunction
+`else
+  // a netlist keeps no RAM words or unit enables by these names, so a netlist run leaves the zero
+  // check out and fails any test that reads RAM contents
+  bit kg_sweep_sampling = 1'b0;
+
+  function automatic void kg_expect_zero(input string when);
+    fail($sformatf("%s: RAM contents are not visible in a netlist", when));
+  endfunction
+
+  function automatic int unsigned kg_secret_words(output string counts);
+    counts = "";
+    fail("RAM contents are not visible in a netlist");
+    return 0;
+  endfunction
+
+  function automatic void kg_expect_zero_checked(input longint unsigned addr);
+  endfunction
+
+  function automatic void kg_expect_secret_in_sweep(input kg_record_t rec, input string what);
+    fail($sformatf("%s: RAM contents are not visible in a netlist", what));
+  endfunction
+`endif
