@@ -20,6 +20,8 @@ MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp seq
 -include dv/tb/top.mk
 -include dv/tb/kg/kg.mk
 include syn/pnr.mk
+include syn/eq.mk
+include dv/gate/gate.mk
 
 
 .PHONY: ci all lint lint-verilator lint-slang test elab synth formal mutants venv clean

@@ -10,9 +10,16 @@ PNR_BC_LIBS := $(wildcard $(PNR_LIB_DIR)/asap7sc7p5t_*_RVT_FF_nldm_*) $(PNR_MACR
 pnr: synth
 	$(MAKE) pnr-layout pnr-report
 
+# the whole run has a time limit, and its wall time goes to the report
+PNR_LIMIT_S ?= 18000
+
 pnr-layout:
 	rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)
-	$(call PNR_CMD,$(PNR_OUT),$(BUILD)/syn/$(TOP).v) > $(PNR_OUT)/flow.log 2>&1 || (tail -n 40 $(PNR_OUT)/flow.log; exit 1)
+	start=$$(date +%s); \
+	timeout --kill-after=60 $(PNR_LIMIT_S) $(call PNR_CMD,$(PNR_OUT),$(BUILD)/syn/$(TOP).v) > $(PNR_OUT)/flow.log 2>&1; \
+	status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_OUT)/elapsed.txt; \
+	if [ $$status -ne 0 ]; then tail -n 40 $(PNR_OUT)/flow.log; echo "FAIL pnr: the flow stopped (exit $$status)"; exit 1; fi
 
 pnr-report:
 	PNR_TOP=$(TOP) PNR_RESULTS=$(PNR_OUT)/results/asap7/$(TOP)/base PNR_WC_LIBS="$(PNR_WC_LIBS)" \
