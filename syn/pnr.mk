@@ -2,8 +2,12 @@
 PNR_OUT := $(BUILD)/pnr
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeram_256x64.lib fakeram_512x8.lib fakeregfile_128x64.lib)
-PNR_WC_LIBS := $(wildcard $(PNR_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*) $(PNR_MACRO_LIBS)
-PNR_BC_LIBS := $(wildcard $(PNR_LIB_DIR)/asap7sc7p5t_*_RVT_FF_nldm_*) $(PNR_MACRO_LIBS)
+# the platform's RVT files of each corner, as the flow reads them
+PNR_CELL_LIBS = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_$(1)_nldm_211120.lib.gz \
+  INVBUF_RVT_$(1)_nldm_220122.lib.gz OA_RVT_$(1)_nldm_211120.lib.gz SIMPLE_RVT_$(1)_nldm_211120.lib.gz \
+  SEQ_RVT_$(1)_nldm_220123.lib)
+PNR_WC_LIBS := $(call PNR_CELL_LIBS,SS) $(PNR_MACRO_LIBS)
+PNR_BC_LIBS := $(call PNR_CELL_LIBS,FF) $(PNR_MACRO_LIBS)
 
 .PHONY: pnr pnr-layout pnr-report
 
@@ -23,5 +27,6 @@ pnr-layout:
 
 pnr-report:
 	PNR_TOP=$(TOP) PNR_RESULTS=$(PNR_OUT)/results/asap7/$(TOP)/base PNR_WC_LIBS="$(PNR_WC_LIBS)" \
-	  PNR_BC_LIBS="$(PNR_BC_LIBS)" sta -no_init -no_splash -exit syn/pnr_sta.tcl > $(PNR_OUT)/sta.log 2>&1
+	  PNR_BC_LIBS="$(PNR_BC_LIBS)" sta -no_init -no_splash -exit syn/pnr_sta.tcl > $(PNR_OUT)/sta.log 2>&1 \
+	  || { tail -n 20 $(PNR_OUT)/sta.log; echo "FAIL pnr: static timing did not run"; exit 1; }
 	python3 syn/pnr_report.py $(PNR_OUT) $(PNR_OUT)/sta.log

@@ -102,6 +102,10 @@ def main():
     for c in CORNERS:
         print(f"{c}: worst setup slack {slacks[(c, 'max')]:.2f} ps, worst hold slack {slacks[(c, 'min')]:.2f} ps")
     print(f"router DRC violations {drc}, nets {nets}, unrouted {len(missing)}")
+    elapsed = work / "elapsed.txt"
+    if elapsed.is_file():
+        seconds = int(elapsed.read_text().split()[0])
+        print(f"flow wall time {seconds // 3600} h {seconds // 60 % 60} min")
 
     problems = []
     if drc:
