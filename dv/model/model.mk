@@ -1,6 +1,6 @@
 MODEL_OUT := $(BUILD)/model
 MODEL_C := dv/model/dpk_model_keccak.c dv/model/dpk_model_ring.c dv/model/dpk_model_samp.c \
-	dv/model/dpk_model_code.c dv/model/dpk_model_job.c
+	dv/model/dpk_model_code.c dv/model/dpk_model_job.c dv/model/dpk_model_twin.c
 MODEL_H := dv/model/dpk_model.h dv/model/dpk_model_int.h
 MODEL_DPI_C := dv/model/dpk_model_dpi.c $(MODEL_C)
 MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra
@@ -20,7 +20,8 @@ $(MODEL_OUT)/libdpk_model.so: $(MODEL_C) $(MODEL_H)
 
 # the wrapper is compiled against the prototype that the testbench declares, so a change on either
 # side fails here
-$(MODEL_OUT)/proto/Vdpk_model_proto__Dpi.h: dv/model/dpk_model_proto.sv dv/tb/dpk_tb_model.svh
+$(MODEL_OUT)/proto/Vdpk_model_proto__Dpi.h: dv/model/dpk_model_proto.sv dv/tb/dpk_tb_model.svh \
+		dv/tb/dpk_tb_model_twin.svh
 	mkdir -p $(MODEL_OUT)/proto
 	verilator --cc +define+DPK_MODEL -Idv/tb --Mdir $(MODEL_OUT)/proto --top-module dpk_model_proto \
 		dv/model/dpk_model_proto.sv

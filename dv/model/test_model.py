@@ -567,6 +567,69 @@ def check_kem(model, checks, sets, decodable=True):
                     checks.equal("kem", expected_key, key, f"{what} decaps returns the encaps key")
 
 
+def check_twin(model, checks, sets):
+    """The valid twin: m' from a ciphertext, then the model's encapsulation of m' with its salt."""
+    lib = model.lib
+    lib.dpk_model_twin_word.argtypes = [ctypes.c_uint, ctypes.c_uint, ctypes.c_ulonglong]
+    lib.dpk_model_twin_run.argtypes = [ctypes.POINTER(ctypes.c_ulonglong)]
+    lib.dpk_model_twin_run.restype = ctypes.c_int
+    lib.dpk_model_twin_ct.argtypes = [ctypes.c_uint]
+    lib.dpk_model_twin_ct.restype = ctypes.c_ulonglong
+    lib.dpk_model_twin_message.argtypes = [ctypes.c_uint]
+    lib.dpk_model_twin_message.restype = ctypes.c_ubyte
+    lib.dpk_model_twin_key.argtypes = [ctypes.c_uint]
+    lib.dpk_model_twin_key.restype = ctypes.c_ulonglong
+    rng = random.Random(61)
+    for name, (base, codes) in sets.items():
+        for trial in range(2):
+            params = base if trial == 0 else with_layout(base, stress_layout(base.n, base.l))
+            lay = params.layout
+            entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8))
+            ek, dk, _ = ref.keygen(params, entropy)
+            draws = entropy_words(rng, 24 + 2 * ((params.k + 7) // 8) + (lay.salt_bytes + 7) // 8)
+            ct, key = ref.encaps(params, codes, ek, draws)
+            for tamper in ["none", "salt", "v"]:
+                what = f"{name} layout {trial} {tamper}"
+                bad = {field: bytearray(value) for field, value in ct.items()}
+                if tamper == "salt":
+                    bad["salt"][0] ^= 1
+                elif tamper == "v":
+                    for i in range(len(bad["v"]) // 2, len(bad["v"])):
+                        bad["v"][i] ^= rng.randrange(1, 256)
+                bad = {field: bytes(value) for field, value in bad.items()}
+                for buffer, fields in enumerate([ek, dk, bad]):
+                    image = buffer_words(lay, ["ek", "dk", "ct"][buffer], fields, rng, 0)
+                    for address, word in image.items():
+                        lib.dpk_model_twin_word(buffer, address // 8, word)
+                block = (ctypes.c_ulonglong * 16)(*params.block())
+                checks.equal("twin", lib.dpk_model_twin_run(block), 0, f"{what} result")
+                message = bytes(lib.dpk_model_twin_message(i) for i in range(params.k))
+                twin = ref.words_to_bytes([lib.dpk_model_twin_ct(w)
+                                           for w in range((lay.sizes["ct"] + 7) // 8)])
+                twin_key = ref.words_to_bytes([lib.dpk_model_twin_key(w) for w in range(4)])
+                twin_fields = {field: twin[lay.offsets[field]:lay.offsets[field] + len(value)]
+                               for field, value in ct.items()}
+                expected = codes.decode(ref.unpack(bad["v"], params.l) ^ ref.mul_sparse(
+                    ref.unpack(bad["u"], params.n), ref.fixed_weight_rejection(
+                        dk["seed_dk"], params.dom_xof, params.n, params.threshold, params.omega,
+                        with_x=False, first=lay.first["xof"])[0], params.n)[:params.l])
+                if tamper != "v":
+                    checks.equal("twin", expected is not None, True, f"{what} reference decodes")
+                if expected is None:
+                    continue
+                checks.equal("twin", message, expected, f"{what} m'")
+                digest = ref.hash_fields(lay, "g", {"hash_ek": ref.hash_ek(params, ek),
+                                                    "m": expected, "salt": bad["salt"]},
+                                         params.dom_g, 64)
+                u, v = ref.encrypt(params, codes, ek, expected, digest[32:])
+                checks.equal("twin", twin_fields, {"u": u, "v": v, "salt": bad["salt"]},
+                             f"{what} twin fields")
+                checks.equal("twin", twin_key, digest[:32], f"{what} twin K")
+                if tamper == "none":
+                    checks.equal("twin", (twin_fields, twin_key), (ct, key),
+                                 f"{what} twin of a valid ciphertext")
+
+
 def check_admission(model, checks, sets):
     params, _ = sets["hqc1"]
     good = params.block()
@@ -961,7 +1024,7 @@ def write_dpi_cases(path, sets):
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 
-SECTIONS = ["shake", "ring", "codes", "samplers", "keygen", "kem", "admission", "writes"]
+SECTIONS = ["shake", "ring", "codes", "samplers", "keygen", "kem", "twin", "admission", "writes"]
 
 
 def main():
@@ -982,6 +1045,7 @@ def main():
     extra = random_sets(6, 83)
     check_keygen(model, checks, extra)
     check_kem(model, checks, extra, decodable=False)
+    check_twin(model, checks, sets)
     check_admission(model, checks, sets)
     if args.dpi_cases:
         write_dpi_cases(args.dpi_cases, sets)

@@ -23,4 +23,6 @@
     input int unsigned win_end,
     input int unsigned entropy_cutoff
   );
+
+`include "dpk_tb_model_twin.svh"
 `endif
