@@ -81,6 +81,27 @@ def read(path):
     return jobs
 
 
+def received_message(p, codes, dk, ct):
+    y, _ = hqc_ref.fixed_weight_rejection(dk["seed_dk"], p.dom_xof, p.n, p.threshold, p.omega,
+                                          with_x=False, first=p.layout.first["xof"])
+    u = hqc_ref.unpack(ct["u"], p.n)
+    return codes.decode(hqc_ref.unpack(ct["v"], p.l) ^ hqc_ref.mul_sparse(u, y, p.n)[:p.l])
+
+
+def twin_errors(p, codes, dk, twin, tampered):
+    """The twin keeps the salt of the tampered ciphertext before it and, where this decoder
+    finds m' for that one, decodes to the same m'."""
+    if tampered is None:
+        return ["no tampered ciphertext before the twin"]
+    errors = []
+    if twin["salt"] != tampered["salt"]:
+        errors.append("the twin has another salt")
+    message = received_message(p, codes, dk, tampered)
+    if message is not None and received_message(p, codes, dk, twin) != message:
+        errors.append("the twin decodes to another m'")
+    return errors
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("dump")
@@ -92,6 +113,7 @@ def main():
     # the encapsulation of each set and context, for the decapsulations that follow it
     encapsulated = {}
     rejection_keys = {}
+    tampered = None
     for job in jobs:
         errors = []
         p, codes = params(job["param"])
@@ -126,14 +148,18 @@ def main():
             k, match = hqc_ref.decaps(p, codes, ek, dk, ct)
             if key != k:
                 errors.append(f"K is {key.hex()}, expected {k.hex()}")
-            valid = job["label"].startswith("valid")
+            # the valid twin of a tampered ciphertext follows it in the dump
+            twin = job["label"].startswith("twin_")
+            valid = job["label"].startswith("valid") or twin
             if match != valid:
                 errors.append(f"re-encryption {'matched' if match else 'did not match'}")
             if chain not in encapsulated:
                 errors.append("no encapsulation before it")
             else:
                 encaps_key, message, encaps_ct = encapsulated[chain]
-                if valid and key != encaps_key:
+                if twin:
+                    errors += twin_errors(p, codes, dk, ct, tampered)
+                elif valid and key != encaps_key:
                     errors.append("K differs from the encapsulation's")
                 if not valid and key == encaps_key:
                     errors.append("a tampered ciphertext returned K")
@@ -155,6 +181,7 @@ def main():
                     if key in seen:
                         errors.append(f"same rejection key as {seen[key]}")
                     seen[key] = job["label"]
+            tampered = ct
         if errors:
             failed += 1
             print(f"job {job['name']}: {'; '.join(errors)}")

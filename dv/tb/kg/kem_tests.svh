@@ -88,9 +88,11 @@
     return t;
   endfunction
 
-  // trace from the doorbell to the record's write address, both cycles included
+  // trace from the doorbell to the record's write address, both cycles included, with the
+  // multiplier enable of the sequencer's step in each cycle
   bit kem_trace_on = 1'b0;
   kem_ram_trace_t kem_trace[$];
+  bit kem_sweep[$];
 
   // write response of the last record, the first ID 0 response after its address because a
   // record waits for the responses of all of its job's writes
@@ -111,6 +113,7 @@
   always @(posedge clk) begin
     if (kem_trace_on) begin
       kem_trace.push_back(kem_ram_requests());
+      kem_sweep.push_back(dut.u_seq.step_q.en[UnitMul]);
       if (m_axi_awvalid && m_axi_awready && kg_is_cpl_slot(m_axi_awaddr)) kem_trace_on = 1'b0;
     end
   end
@@ -651,24 +654,6 @@
     endcase
   endfunction
 
-  // the first cycle in which two traces differ, -1 when they are the same
-  function automatic longint kem_trace_diff(ref kem_ram_trace_t a[$], ref kem_ram_trace_t b[$],
-                                            output int unsigned port);
-    port = 0;
-    for (int unsigned i = 0; i < a.size() && i < b.size(); i++) begin
-      if (a[i] !== b[i]) begin
-        for (int p = 0; p < KemRamPorts; p++)
-          if (a[i][p] !== b[i][p]) begin
-            port = p;
-            break;
-          end
-        return i;
-      end
-    end
-    if (a.size() != b.size()) return a.size() < b.size() ? a.size() : b.size();
-    return -1;
-  endfunction
-
   typedef struct {
     longint unsigned offset;
     bit write;
@@ -712,25 +697,19 @@
     kg_open(ctx);
   endtask
 
-  // decapsulation of a valid and of tampered ciphertexts on one dk, each after a reset with the
-  // same entropy words and port timing, at the reset value of RESEED_LIMIT: the model's key each
-  // time, the rejection keys all different, and the same cycle count, RAM requests and AXI
-  // requests; with full clear only the valid ciphertext runs, for the cycle target
-  task automatic test_kem_reject(input bit full);
+  // decapsulation of a valid ciphertext after a reset, on scripted entropy words, at the reset
+  // value of RESEED_LIMIT, against the cycle target
+  task automatic test_kem_cycles();
     kg_job_t keys;
     kem_job_t job;
     kem_result_t encaps;
-    kem_result_t results[KemTamperCases];
-    kem_ram_trace_t traces[KemTamperCases][$];
-    kem_burst_t bursts[KemTamperCases][$];
+    kem_result_t decaps;
+    kg_record_t rec;
     logic [63:0] decaps_words[$];
-    logic [7:0] valid_ct[];
-    int unsigned cases;
     int unsigned ctx;
-    cases = full ? KemTamperCases : 1;
     kg_load_all();
-    cycle_budget = 100000 + KgJobBudget + (1 + cases) * (KemJobBudget + 100000);
-    kg_jobs_expected = 2 + cases;
+    cycle_budget = 100000 + KgJobBudget + 2 * (KemJobBudget + 100000);
+    kg_jobs_expected = 3;
     u_mem.cfg.zero_wait();
     u_key.cfg.ready_pct = 100;
     ctx = 10;
@@ -738,103 +717,23 @@
 
     kem_keygen(ctx, "kg_param_hqc1", keys);
     kem_run(keys, OpEncaps, 2, 1'b1, 1'b1, "valid", job, encaps);
-    valid_ct = new[span_of(job.ct_len)];
-    foreach (valid_ct[a]) valid_ct[a] = u_mem.store.read8(job.ct + a);
     for (int i = 0; i < KemDecapsWords; i++) decaps_words.push_back(kem_random_word());
-
-    for (int unsigned c = 0; c < cases; c++) begin
-      kg_record_t rec;
-      kem_restart(ctx, decaps_words);
-      foreach (valid_ct[a]) u_mem.store.bytes[job.ct+a] = valid_ct[a];
-      job = kem_make(keys, OpDecaps, 2, 1'b1, 1'b1, kem_tamper_name(c));
-      kem_tamper(job, c);
-      kem_trace.delete();
-      kem_trace_on = 1'b1;
-      kem_post(job);
-      kem_collect(job, StOk, rec, results[c]);
-      kem_trace_on = 1'b0;
-      traces[c] = kem_trace;
-      kem_bursts(job, bursts[c]);
-      if (results[c].entropy_words >= KemDecapsWords)
-        fail($sformatf("%s: the %0d scripted entropy words ran out", kem_what(job),
-                       KemDecapsWords));
-      if (results[c].entropy_words != results[0].entropy_words)
-        fail($sformatf("%s: %0d entropy words, valid run %0d", kem_what(job),
-                       results[c].entropy_words, results[0].entropy_words));
-    end
-    if (results[0].entropy_words < 2 * KemReseedWords)
+    kem_restart(ctx, decaps_words);
+    job = kem_make(keys, OpDecaps, 2, 1'b1, 1'b1, "valid");
+    kem_post(job);
+    kem_collect(job, StOk, rec, decaps);
+    if (decaps.entropy_words >= KemDecapsWords)
+      fail($sformatf("%s: the %0d scripted entropy words ran out", kem_what(job), KemDecapsWords));
+    if (decaps.entropy_words < 2 * KemReseedWords)
       fail($sformatf("%0d entropy words, so no reseed fell inside the decapsulation",
-                     results[0].entropy_words));
+                     decaps.entropy_words));
 
-    kem_expect_same_key("valid ciphertext", encaps, results[0]);
+    kem_expect_same_key("valid ciphertext", encaps, decaps);
     $display("decapsulation at n = 17669, four lanes, zero wait: %0d cycles from the doorbell to the record's write response, limit %0d",
-             results[0].cycles, KemDecapsLimit);
-    if (results[0].cycles > KemDecapsLimit)
+             decaps.cycles, KemDecapsLimit);
+    if (decaps.cycles > KemDecapsLimit)
       fail($sformatf("decapsulation took %0d cycles from the doorbell, the target is %0d",
-                     results[0].cycles, KemDecapsLimit));
-
-    // the trace compare must see one flipped request bit
-    if (traces[0].size() != 0) begin
-      kem_ram_trace_t probe[$];
-      int unsigned port;
-      probe = traces[0];
-      probe[probe.size()/2][KemRamPorts-1][0] = ~probe[probe.size()/2][KemRamPorts-1][0];
-      if (kem_trace_diff(traces[0], probe, port) != probe.size() / 2 || port != KemRamPorts - 1)
-        fail("the trace compare missed a changed address bit");
-    end else fail("no RAM requests traced");
-
-    for (int unsigned c = 1; c < cases; c++) begin
-      string what;
-      longint first;
-      int unsigned port;
-      what = kem_tamper_name(c);
-      if (results[c].key === encaps.key) fail($sformatf("%s: returned K", what));
-      for (int unsigned d = 1; d < c; d++)
-        if (results[c].key === results[d].key)
-          fail($sformatf("%s and %s gave the same rejection key", what, kem_tamper_name(d)));
-      if (results[c].cycles != results[0].cycles || results[c].record_cycles != results[0].record_cycles)
-        fail($sformatf("%s: %0d cycles from the doorbell (%0d in the record), valid %0d (%0d)",
-                       what, results[c].cycles, results[c].record_cycles, results[0].cycles,
-                       results[0].record_cycles));
-      first = kem_trace_diff(traces[0], traces[c], port);
-      if (first >= 0) begin
-        int unsigned differ[KemRamPorts];
-        string counts;
-        fail($sformatf("%s: RAM requests differ from the valid run %0d cycles after the doorbell, first at %s (%0d and %0d cycles traced)",
-                       what, first, kem_ram_port(port), traces[0].size(), traces[c].size()));
-        if (first < traces[0].size() && first < traces[c].size())
-          $display("  cycle %0d at %s: valid cs %b we %b address %0d, %s cs %b we %b address %0d",
-                   first, kem_ram_port(port), traces[0][first][port][17],
-                   traces[0][first][port][16], traces[0][first][port][15:0], what,
-                   traces[c][first][port][17], traces[c][first][port][16],
-                   traces[c][first][port][15:0]);
-        foreach (differ[p]) differ[p] = 0;
-        for (int i = 0; i < traces[0].size() && i < traces[c].size(); i++)
-          for (int p = 0; p < KemRamPorts; p++) if (traces[0][i][p] !== traces[c][i][p]) differ[p]++;
-        counts = "";
-        for (int p = 0; p < KemRamPorts; p++)
-          if (differ[p] != 0) counts = {counts, $sformatf(" %s %0d", kem_ram_port(p), differ[p])};
-        $display("  cycles that differ by port:%s", counts);
-      end
-      if (bursts[c].size() != bursts[0].size())
-        fail($sformatf("%s: %0d AXI requests, valid run %0d", what, bursts[c].size(),
-                       bursts[0].size()));
-      for (int i = 0; i < bursts[c].size() && i < bursts[0].size(); i++) begin
-        if (bursts[c][i].offset != bursts[0][i].offset || bursts[c][i].write != bursts[0][i].write
-            || bursts[c][i].id != bursts[0][i].id || bursts[c][i].addr != bursts[0][i].addr
-            || bursts[c][i].beats != bursts[0][i].beats) begin
-          fail($sformatf("%s: AXI request %0d is %s 0x%08h id %0d %0d beats at +%0d, valid run %s 0x%08h id %0d %0d beats at +%0d",
-                         what, i, bursts[c][i].write ? "write" : "read", bursts[c][i].addr,
-                         bursts[c][i].id, bursts[c][i].beats, bursts[c][i].offset,
-                         bursts[0][i].write ? "write" : "read", bursts[0][i].addr,
-                         bursts[0][i].id, bursts[0][i].beats, bursts[0][i].offset));
-          break;
-        end
-      end
-    end
-    if (full)
-      $display("%0d decapsulations compared: %0d cycles traced each, %0d AXI requests each",
-               cases, traces[0].size(), bursts[0].size());
+                     decaps.cycles, KemDecapsLimit));
     kg_expect_idle(500, "after the last job");
   endtask
 

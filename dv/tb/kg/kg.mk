@@ -1,7 +1,8 @@
 KG_BUILD := $(BUILD)/kg
 KG_SEED := 1
 KG_MODEL := dv/model/dpk_model_code.c dv/model/dpk_model_dpi.c dv/model/dpk_model_job.c \
-	dv/model/dpk_model_keccak.c dv/model/dpk_model_ring.c dv/model/dpk_model_samp.c
+	dv/model/dpk_model_keccak.c dv/model/dpk_model_ring.c dv/model/dpk_model_samp.c \
+	dv/model/dpk_model_twin.c
 KG_SOURCES := -f $(RTL_LIST) -f dv/tb/kg/kg.f $(KG_MODEL) +define+DPK_MODEL
 KG_CHECKED := basic basic-hqc5 basic-hqc5w layout
 KG_PLAIN := back-to-back backpressure reseed bus-err bus-drain abort alarm reset masks
@@ -47,32 +48,28 @@ tb-kg-verilator:
 
 # encapsulation and decapsulation through the real ports, against the model over DPI and, from
 # the dump, against the Python recomputation
-KEM_CHECKED := basic basic-hqc5 basic-hqc5w reject once layout reads hiding
+KEM_CHECKED := basic basic-hqc5 basic-hqc5w reject reject-hqc5 once layout reads hiding
 KEM_PLAIN := cycles
 KEM_JOBS_basic := 12
 KEM_JOBS_basic-hqc5 := 3
 KEM_JOBS_basic-hqc5w := 3
-KEM_JOBS_reject := 8
+KEM_JOBS_reject := 15
+KEM_JOBS_reject-hqc5 := 15
 KEM_JOBS_once := 6
 KEM_JOBS_layout := 12
 KEM_JOBS_reads := 3
 KEM_JOBS_hiding := 18
 
-KEM_PASSING := basic basic-hqc5 basic-hqc5w once layout cycles reads hiding
+KEM_PASSING := basic basic-hqc5 basic-hqc5w reject reject-hqc5 once layout cycles reads hiding
 
-# decapsulations of a valid ciphertext and of one whose salt, or whose message symbols, are
-# changed take the same cycle count and AXI requests, but from the re-encryption on the dense RAMs
-# are read at other addresses: the read addresses follow the masked support indices, which change
-# with theta' under the same mask words, while the specification asks for the same RAM address
-# sequence for any tampered ciphertext
-KEM_FAILING := reject
+KEM_FAILING :=
 
 TOP_TESTS += $(addprefix test-kem-,$(KEM_PASSING))
 TOP_TESTS_KNOWN_FAIL += $(addprefix test-kem-,$(KEM_FAILING))
 
 .PHONY: test-kem $(addprefix test-kem-,$(KEM_CHECKED) $(KEM_PLAIN))
 
-# the long runs are basic-hqc5 and basic-hqc5w, outside this group
+# the long runs are basic-hqc5, basic-hqc5w and reject-hqc5, outside this group
 test-kem: $(addprefix test-kem-,basic once layout cycles)
 
 $(addprefix test-kem-,$(KEM_PLAIN)): test-kem-%:

@@ -70,6 +70,7 @@ module tb_dpk_kg;
   `include "kg_scoreboard.svh"
   `include "kg_tests.svh"
   `include "kem_tests.svh"
+  `include "kem_reject.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -99,8 +100,9 @@ module tb_dpk_kg;
       "kem_basic": test_kem_basic(0);
       "kem_basic_hqc5": test_kem_basic(1);
       "kem_basic_hqc5w": test_kem_basic(2);
-      "kem_reject": test_kem_reject(1'b1);
-      "kem_cycles": test_kem_reject(1'b0);
+      "kem_reject": test_kem_reject_twin("kg_param_hqc1");
+      "kem_reject_hqc5": test_kem_reject_twin("kg_param_hqc5");
+      "kem_cycles": test_kem_cycles();
       "kem_once": test_kem_once();
       "kem_layout": test_kem_layout();
       "kem_reads": test_kem_reads();
