@@ -26,8 +26,9 @@ First review
      - Right after h * r2 + r1, encapsulation writes u to memory and decapsulation folds the u'
        compare into the masked AND accumulator. Only then is the accumulator reused.
      - ``make test-kem-basic`` (HQC-3 and raised HQC-3), ``make test-kem-basic-hqc5`` and
-       ``make test-kem-basic-hqc5w``: decapsulation returns the encapsulation key. Tampered
-       ciphertexts are run at HQC-1 only (``make test-kem-reject``).
+       ``make test-kem-basic-hqc5w``: decapsulation returns the encapsulation key.
+       ``make test-kem-reject`` and ``make test-kem-reject-hqc5`` run tampered ciphertexts at HQC-1
+       and HQC-5.
    * - R2
      - With both share bursts of seed_dk in flight, memory returns share 0 word 0 and then share 1
        word 0 back to back, and one capture flop sees the transition between the shares. Seed shares
@@ -140,8 +141,8 @@ A second review of the plan worked five more cases through it. All five held.
      - high
      - K_bar = J(H(ek) || sigma || c), with c = u || v || salt as held in the ciphertext RAM and the
        scratch.
-     - ``make test-kem-reject``: six tampered ciphertexts give the model's K_bar, all different.
-       The test is a known failure for its RAM address check (see the README).
+     - ``make test-kem-reject`` and ``make test-kem-reject-hqc5``: six tampered ciphertexts give
+       the model's K_bar, all different.
    * - S2
      - ek was read twice, once for H(ek) and once to load s. A bus master that rewrites s between the
        two reads makes the job use an s that H(ek) never covered.
@@ -212,3 +213,31 @@ rules or constant time. The budget was recomputed and stays under 75,000.
      - medium
      - Each hash absorbs its fields in the programmed order and never the gap bytes.
      - ``make test-kg-layout`` and ``make test-kem-layout`` (layouts with gaps between fields)
+
+Review of the closure revisions
+-------------------------------
+
+After the complete block was built, the plan was revised for the decapsulation address rule, an early
+reseed before a multiplication, unit clock gates, gated registers for the multiplier's arithmetic
+shares and one-word secrets. One reviewer read the requirements and the revised plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U3
+     - A ciphertext that differs only in its salt changes theta' and with it the dense RAM read
+       addresses of the re-encryption. A comparison with the valid twin alone would hide that the
+       requirement is not met as written.
+     - medium
+     - The interface specification states the departure forced by Algorithm 2 of the masked HQC
+       paper, with its reason. Against the original valid ciphertext, the cycles, the AXI requests
+       and every RAM signal except the dense read addresses within multiplier steps are compared
+       literally. Against the valid twin, everything is.
+     - ``make test-kem-reject`` (HQC-1) and ``make test-kem-reject-hqc5`` (HQC-5), both
+       comparisons for each tampered class

@@ -1296,9 +1296,22 @@ that decodes to the same m' under the same salt gets the same rejection key, so 
 errors one at a time and watches when the key changes has a decoding oracle. Hashing the ciphertext
 makes the rejection key of every distinct ciphertext unrelated to the others and to the valid key.
 
-A mismatch is not reported, and the status is OK either way. For the same ek, dk, entropy words and
-port timing, decapsulation takes the same number of cycles and the same RAM address sequence for a
-valid ciphertext and for any tampered one.
+The dense RAM read addresses of the re-encryption depart from the rule that decapsulation makes the
+same RAM address sequence for a valid and for a tampered ciphertext. Algorithm 2 of the same paper
+reads each dense RAM copy at the word address given by share 0 of a support index after SubModN, and
+the support indices of r2', e' and r1' come from theta'. A tampered ciphertext whose theta' differs
+from that of the valid one, because its salt or its m' differs, therefore reads the dense RAMs at
+other addresses. Share 0 is the support index minus a fresh s_A^(1), so each of these addresses is
+uniform and independent of theta' (Lemma 1 of the paper, Section 3.5). Read addresses that stayed
+the same for every theta' would need a multiplier other than that of Algorithm 2.
+
+A mismatch is not reported, and the status is OK either way. Two decapsulations on the same ek, dk,
+entropy words and port timing take the same number of cycles and make the same AXI requests,
+whatever their ciphertexts. In every cycle each RAM sees the same chip select, write enable and
+address in both, except the dense RAM read addresses while a multiplier step runs. A tampered
+ciphertext c* and its valid twin therefore give the same RAM requests in every cycle, dense RAM reads
+included. The valid twin is the ciphertext that encapsulation under ek produces from the m' that
+decapsulation of c* decodes and from the salt of c*, so both have the same theta'.
 
 Internal storage
 ~~~~~~~~~~~~~~~~
@@ -1747,12 +1760,5 @@ and ciphertext RAMs hold public data and are cleared only after reset and after 
 Known issues
 ------------
 
-* A tampered ciphertext that changes theta' (for example a changed salt, or v broken past the
-  decoding radius) changes the dense RAM read addresses of the multiplier from s * r2' + e' on,
-  because those addresses follow share 0 of the supports of r2', e' and r1' after SubModN. The
-  addresses are uniformly random under the masks, so they carry nothing of the secret, but for the
-  same entropy words they are not the same sequence as for the valid ciphertext, which the rule in
-  Decapsulation asks for. The cycle count, and the addresses of every other RAM, stay the same.
-  Ciphertexts that decode to the same m' give the same address sequence.
 * For k <= 8 the message is drawn as W = 1 word, and its two shares come from adjacent entropy words.
   The HQC parameter sets use k of 16 or more.

@@ -486,12 +486,20 @@ Decapsulation
    * - Test
      - Checks
      - Cover points
-   * - ``kem_reject`` (``make test-kem-reject``, a known failure)
-     - Tampered ciphertexts (last bit of u, last bit of v, the salt, a padding bit of u, v past the
-       decoding radius) each return the model's K_bar, all different, status OK (S1, T1). Valid and
-       tampered runs on the same entropy give the same cycle count, AXI requests and RAM address
-       trace; the dense RAM addresses differ for a changed theta' (README, known issues).
-     - each tampered field
+   * - ``kem_reject`` (``make test-kem-reject`` at HQC-1, ``make test-kem-reject-hqc5`` at HQC-5)
+     - A valid ciphertext and six tampered ones (last bit of u, last bit of v, the salt, a padding
+       bit of u, v past the decoding radius, u rewritten so that m' changes), each tampered one
+       followed by its valid twin from the model. Every run starts after a reset on the same
+       entropy words and port timing, and every key is the model's (K_bar for a tampered
+       ciphertext, all different, and K' for the twin, equal to the model's encapsulation of m'),
+       status OK (S1, T1). Against the valid run, the cycles, the AXI requests and, in every cycle,
+       the chip select, write enable and address of every RAM are equal, except the dense RAM read
+       addresses in cycles where the sequencer's step enables the multiplier. Against the twin,
+       everything is equal (U3). The model's twin of the valid ciphertext must be that ciphertext.
+       A copy of the tree whose dpk_cmp raised done one cycle late after a mismatch failed the test
+       at HQC-1 with 56 errors: every tampered ciphertext took three or four more cycles, and its
+       RAM requests and K write came later than in the valid run and in its twin.
+     - each tampered field, m' kept and changed, salt kept and changed
    * - ``kem_cycles`` (``make test-kem-cycles``)
      - At the HQC-1 set with 4 lanes and zero-wait memory, at most 75,000 cycles from doorbell to
        completion (R6, R8)
