@@ -118,7 +118,9 @@
   always @(posedge clk) begin
     if (kem_trace_on) begin
       kem_trace.push_back(kem_ram_requests());
+`ifndef DPK_NETLIST
       kem_sweep.push_back(dut.u_seq.step_q.en[UnitMul]);
+`endif
       if (m_axi_awvalid && m_axi_awready && kg_is_cpl_slot(m_axi_awaddr)) kem_trace_on = 1'b0;
     end
   end
