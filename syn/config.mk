@@ -25,7 +25,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+# Facing macro edges carry M4 pins and power rails, and with 2 um between them the router could not
+# reach all pins (over 2,000 M4 spacing faults left), so the halo is the platform's default.
+export MACRO_PLACE_HALO = 10 10
 
 # recovery and removal are timed once placement has buffered the reset
 export PRE_CTS_TCL = $(PNR_REPO)/syn/reset_timing.tcl
