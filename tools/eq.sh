@@ -42,7 +42,9 @@ clocks=$(printf "'%s', " $EQ_CLOCKS)
 lib_list=$(IFS=,; echo "${libs[*]}")
 
 {
-  echo "input_paths: [['in/golden.v', 'in/golden.v.boxes'], ['in/candidate.v', 'in/golden.v.boxes']]"
+  echo "input_paths:"
+  echo "  - ['in/golden.v', 'in/golden.v.boxes']"
+  echo "  - ['in/candidate.v', 'in/golden.v.boxes']"
   echo "verilog_design1_top: '$golden_top'"
   echo "verilog_design2_top: '$candidate_top'"
   echo "liberty_files: [$lib_list]"
