@@ -25,8 +25,7 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
-# Facing macro edges carry M4 pins and power rails, and with 2 um between them the router could not
-# reach all pins (over 2,000 M4 spacing faults left), so the halo is the platform's default.
+# The platform's default halo. At 2 um the router left nets unrouted between the register file macros.
 export MACRO_PLACE_HALO = 10 10
 
 # recovery and removal are timed once placement has buffered the reset
