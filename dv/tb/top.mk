@@ -96,11 +96,10 @@ tb-verilator:
 # recomputed outside the simulator with hashlib
 MUL_TOP_TESTS := test-top-mul-lanes test-top-mul-lanes-hiding test-top-mul-latency-noreseed
 MUL_TOP_TESTS += test-top-mul-stall test-top-mul-stall-hiding test-top-mul-param test-top-mul-sweep
+MUL_TOP_TESTS += test-top-mul-latency
 TOP_TESTS += $(MUL_TOP_TESTS)
 
-# at the reset value of RESEED_LIMIT a reseed opens the sweep and another falls inside it at n =
-# 17669, about 50 cycles each, and the average at four lanes is 5,100 cycles, 3.0% over 4,952
-MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
+MUL_TOP_TESTS_KNOWN_FAIL :=
 
 MUL_TOP_TESTS += test-top-mul-sweep-hqc5w
 TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)

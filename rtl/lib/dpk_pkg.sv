@@ -41,6 +41,7 @@ package dpk_pkg;
   localparam int unsigned PrngRateW = 256;
   localparam int unsigned PrngStepW = PrngInstances * PrngRateW;
   localparam int unsigned PrngSeedWords = 24;
+  localparam int unsigned PrngCountW = 16;
   localparam int unsigned RandKeccakW = 800;
   localparam int unsigned RandSampW = 640;
   localparam int unsigned RandMulW = 81;

@@ -14,6 +14,7 @@ module dpk_prng
     input  logic                            seq_prng_reseed_i,
     output logic                            prng_seq_ready_o,
     output logic                            prng_seq_err_o,
+    output logic          [ PrngCountW-1:0] prng_seq_left_o,
     input  logic                            seq_prng_boundary_i,
     input  logic                            mul_prng_boundary_i,
     output logic          [RandKeccakW-1:0] prng_keccak_rand_o,
@@ -128,6 +129,16 @@ module dpk_prng
     end else if (step_draw) begin
       step_count_d = step_count_q + 1'b1;
       due_d = (cfg_reseed_limit_i != '0) && (step_count_d >= cfg_reseed_limit_i);
+    end
+  end
+
+  // steps left before the limit, all ones while reseeding within a job is off
+  always_comb begin
+    prng_seq_left_o = '1;
+    if (cfg_reseed_limit_i != '0) begin
+      prng_seq_left_o = '0;
+      if (!due_q && (step_count_q < cfg_reseed_limit_i))
+        prng_seq_left_o = cfg_reseed_limit_i - step_count_q;
     end
   end
 

@@ -25,7 +25,7 @@ package dpk_prng_pkg;
 
   // health and step counters
   localparam int unsigned RunCountW = 8;
-  localparam int unsigned StepCountW = 16;
+  localparam int unsigned StepCountW = PrngCountW;
 
   typedef logic [KeccakLaneW-1:0] lane_t;
   typedef lane_t [KeccakLanes-1:0] state_t;

@@ -31,10 +31,11 @@ module dpk_seq
     output dpk_draw_cmd_t   seq_prng_draw_cmd_o,
 
     // prng
-    output logic seq_prng_reseed_o,
-    input  logic prng_seq_ready_i,
-    output logic seq_prng_boundary_o,
-    input  logic prng_seq_err_i,
+    output logic                  seq_prng_reseed_o,
+    input  logic                  prng_seq_ready_i,
+    output logic                  seq_prng_boundary_o,
+    input  logic                  prng_seq_err_i,
+    input  logic [PrngCountW-1:0] prng_seq_left_i,
 
     // dma
     output logic               seq_dma_cmd_valid_o,
@@ -64,7 +65,8 @@ module dpk_seq
     StReport,
     StSeed,
     StFlush,
-    StLoad
+    StLoad,
+    StEarly
   } dpk_seq_state_e;
 
   localparam dpk_unit_vec_t BuiltUnits = (dpk_unit_vec_t'(1) << UnitDma)
@@ -229,10 +231,31 @@ module dpk_seq
 
   logic in_step;
   assign in_step = (state_q == StIssue) || (state_q == StWait) || (state_q == StReseed)
-      || (state_q == StNext) || (state_q == StSeed) || (state_q == StLoad);
+      || (state_q == StNext) || (state_q == StSeed) || (state_q == StLoad) || (state_q == StEarly);
 
   logic stop_now;
   assign stop_now = in_step && (stop_alarm || stop_abort || stop_entropy || stop_dma);
+
+  // a multiplication that would reach the reseed limit reseeds before it starts
+  logic near, near_r, early;
+
+  dpk_seq_reseed u_reseed (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .seq_reseed_chunks_i    (state_q == StSeed),
+      .seq_reseed_bound_i     (state_q == StReseed),
+      .seq_reseed_sample_i    (state_q == StNext),
+      .seq_reseed_omega_i     (param_q.omega),
+      .seq_reseed_omega_r_i   (param_q.omega_r),
+      .seq_reseed_m_i         (param_q.m),
+      .seq_reseed_lanes_log2_i(param_q.lanes_log2),
+      .seq_reseed_hiding_i    (param_q.hiding),
+      .prng_seq_left_i        (prng_seq_left_i),
+      .reseed_seq_near_o      (near),
+      .reseed_seq_near_r_o    (near_r)
+  );
+
+  assign early = step_next_q.en[UnitMul] && (step_next_q.mul_weight_r ? near_r : near);
 
   logic all_done;
   assign all_done = ((pending_q & ~all_seq_done_i) == '0);
@@ -264,7 +287,11 @@ module dpk_seq
         if (stop_now) state_d = StDrain;
         else state_d = step_q.last ? StClear : StLoad;
       end
-      StLoad:   state_d = stop_now ? StDrain : StIssue;
+      StLoad: begin
+        if (stop_now) state_d = StDrain;
+        else state_d = early ? StEarly : StIssue;
+      end
+      StEarly:  state_d = stop_now ? StDrain : StReseed;
       StDrain:  state_d = StClear;
       StClear:  if (clear_count_q == 3'(ClearCycles - 1)) state_d = StSweep;
       StSweep:  if (sweep_end) state_d = StFlush;
@@ -674,7 +701,7 @@ module dpk_seq
     seq_all_start_o = '0;
     seq_all_clear_o = '0;
     unique case (state_q)
-      StSeed, StReseed: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
+      StSeed, StReseed, StEarly: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
       StIssue: begin
         seq_all_en_o = step_q.en;
         seq_all_start_o = step_q.start & ~(dpk_unit_vec_t'(1) << UnitDma);
@@ -699,10 +726,10 @@ module dpk_seq
     endcase
   end
 
-  assign seq_prng_reseed_o   = (state_q == StSeed);
+  assign seq_prng_reseed_o   = (state_q == StSeed) || (state_q == StEarly);
   // a due reseed opens at the boundary before a step that draws, never before a step without the
   // prng, where it would take an entropy word and then wait
-  assign seq_prng_boundary_o = (state_q == StLoad) && step_next_q.en[UnitPrng];
+  assign seq_prng_boundary_o = (state_q == StLoad) && step_next_q.en[UnitPrng] && !early;
 
   // unit commands
   function automatic logic [CoefAddrW-1:0] coef_base(

@@ -157,6 +157,7 @@ module dpk_top
   logic prng_seq_ready;
   logic seq_prng_boundary;
   logic prng_seq_err;
+  logic [PrngCountW-1:0] prng_seq_left;
   dpk_strm_t prng_draw_strm0, prng_draw_strm1;
   logic draw_prng_ready;
 
@@ -268,6 +269,7 @@ module dpk_top
       .prng_seq_ready_i     (prng_seq_ready),
       .seq_prng_boundary_o  (seq_prng_boundary),
       .prng_seq_err_i       (prng_seq_err),
+      .prng_seq_left_i      (prng_seq_left),
       .seq_dma_cmd_valid_o  (seq_dma_cmd_valid),
       .seq_dma_cmd_o        (seq_dma_cmd),
       .dma_seq_cmd_ready_i  (dma_seq_cmd_ready),
@@ -465,6 +467,7 @@ module dpk_top
       .seq_prng_reseed_i    (seq_prng_reseed),
       .prng_seq_ready_o     (prng_seq_ready),
       .prng_seq_err_o       (prng_seq_err),
+      .prng_seq_left_o      (prng_seq_left),
       .seq_prng_boundary_i  (seq_prng_boundary),
       .mul_prng_boundary_i  (mul_prng_boundary),
       .prng_keccak_rand_o   (prng_keccak_rand),
