@@ -1025,29 +1025,40 @@ word, and the transferred words are used in the order received. A job uses the w
    * - Any job that passes admission
      - e0 to e23, the PRNG reseed
    * - Key generation
-     - e24 to e(23 + 2S) for seed_KEM with S = ceil(seed_bytes/8), then the next 2S words for sigma
+     - e24 to e(24 + 2S) for seed_KEM with S = ceil(seed_bytes/8), then the next 2S + 1 words for
+       sigma
    * - Encapsulation
-     - e24 to e(23 + 2W) for m with W = ceil(k/8), then the next ceil(salt_bytes/8) words for the
+     - e24 to e(24 + 2W) for m with W = ceil(k/8), then the next ceil(salt_bytes/8) words for the
        salt
    * - Decapsulation
      - No draws
 
-A secret of W words takes 2W consecutive words v_0 to v_(2W-1). Share 0 word j is v_j and share 1
-word j is v_(W+j), and the secret's word j is v_j XOR v_(W+j). The salt takes its words as they come,
-word 0 first. Message m is the first k bytes of its W words, seed_KEM and sigma the first seed_bytes
+A secret of W words takes 2W + 1 consecutive words v_0 to v_(2W). Share 0 word j is v_j and share 1
+word j is v_(W+1+j), and the secret's word j is v_j XOR v_(W+1+j). Word v_W is a spacer that only the
+health test sees. It keeps the two shares of every word at least one entropy word apart, also for a
+one-word secret (k <= 8). The salt takes its words as they come, word 0 first. Message m is the first k bytes of its W words, seed_KEM and sigma the first seed_bytes
 bytes of their S words and the salt the first salt_bytes bytes of its words. Any further bytes are
 discarded.
 Words are numbered from e0, the first word the job receives.
 
 Further reseeds of 24 words each are taken when RESEED_LIMIT PRNG steps have passed since the last
-one, at the next step or multiplier chunk boundary. They come after the draws in the table, consume
-words that only feed masks, and so do not change any result. The entropy source in a test must
-supply words for as long as the job asks.
+one, at the next step or multiplier chunk boundary. Before a multiplication starts, the sequencer
+also compares the steps left before RESEED_LIMIT with an upper bound on the multiplication's steps,
 
-The health test counts runs of identical consecutive words over all words a job receives. The run
-count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2) words, the job stops with
-ENTROPY. The first share-1 word of a secret draw (word W of the draw) is not compared with the word
-before it and starts a new run, so the test never holds words of both share domains at once.
+  B = ceil(w / C) * (m + 16 + 5 * hiding) + 4 * C + 40,
+
+where w is the weight of the sparse operand (omega or omega_r), C the lane count, m = ceil(n/64) and
+hiding the descriptor's HIDING bit. The 16 covers the m + 12 cycles of a chunk and a margin of four
+steps for the rejection sampling of s_A^(1). When fewer than B steps are left, the PRNG is reseeded
+before the multiplier is started. A multiplication of more than RESEED_LIMIT steps still reseeds at
+its chunk boundaries. Reseeds come after the draws in the table, consume words that only feed masks,
+and so do not change any result. The entropy source in a test must supply words for as long as the
+job asks.
+
+The health test counts runs of identical consecutive words over all words a job receives, the spacer
+words included. The run count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2)
+words, the job stops with ENTROPY. Because of the spacer, every word is compared with the word before
+it and the test never holds words of both share domains of a secret at once.
 
 Key port
 --------
@@ -1754,5 +1765,7 @@ Known issues
   same entropy words they are not the same sequence as for the valid ciphertext, which the rule in
   Decapsulation asks for. The cycle count, and the addresses of every other RAM, stay the same.
   Ciphertexts that decode to the same m' give the same address sequence.
-* For k <= 8 the message is drawn as W = 1 word, and its two shares come from adjacent entropy words.
-  The HQC parameter sets use k of 16 or more.
+* A four-lane multiplication at the HQC-1 size takes about 4,950 PRNG steps, more than the reset
+  value of RESEED_LIMIT (4,096), so one reseed still falls inside it, and the larger sizes have
+  several. The reseed before the multiplication only keeps their number to the fewest that the
+  limit allows.

@@ -475,6 +475,10 @@ Encapsulation
      - Share 0 then share 1 with context and share tags, a zero cycle between them, beats held under
        backpressure, a beat withdrawn on abort and alarm, the port low in reset
      - backpressure on each share, abort and alarm on each share, back-to-back contexts
+   * - ``top_secret_word`` (``make test-top-secret-word``)
+     - Key generation, encapsulation and decapsulation with k = 8 against the model, a spacer word
+       between the two shares of every secret draw, checked by the PRNG checker
+     - one-word message, four-word seeds, entropy and memory stalls
 
 Decapsulation
 -------------

@@ -39,6 +39,8 @@ module dpk_prng_chk
     input prng_flop_en_t                               flop_en,
     input logic                                        draw_fill,
     input logic                                        draw_idle,
+    input logic                                        draw_share0_word,
+    input logic                                        draw_share1_word,
     input logic          [PrngInstances*PrngRateW-1:0] core_rate
 );
 
@@ -146,6 +148,25 @@ module dpk_prng_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear |=> (mode_q == PrngIdle) && (core_rate == '0) && (capture_q == '0) && !prng_seq_err_o &&
       !due_q && draw_idle);
+
+  // the word before a share-1 word of a secret is never a share-0 word of it
+  logic word_used, share0_last_q;
+
+  assign word_used = seq_prng_en_i && !clear && capture_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) share0_last_q <= 1'b0;
+    else if (clear) share0_last_q <= 1'b0;
+    else if (word_used) share0_last_q <= draw_share0_word;
+  end
+
+  secret_shares_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_used && draw_share1_word |-> !share0_last_q);
+
+  share_words_are_draw_words_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      draw_share0_word || draw_share1_word |-> word_used && draw_fill);
 
   // entropy draw stream
   draw_start_when_idle_a :

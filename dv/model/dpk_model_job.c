@@ -547,10 +547,8 @@ static void toggle_support(uint64_t *vector, const uint32_t *support, unsigned w
 
 /* entropy */
 
-/* The first share-1 word of a secret draw starts a new run and is not compared with the word
-   before it. */
-static int health_fails(const struct dpk_model_input *input, const size_t *restart,
-                        unsigned restarts)
+/* Every word is compared with the one before it. */
+static int health_fails(const struct dpk_model_input *input)
 {
   unsigned cutoff = input->setup.entropy_cutoff & 0xFF;
   size_t run = 0;
@@ -558,10 +556,7 @@ static int health_fails(const struct dpk_model_input *input, const size_t *resta
   if (cutoff < 2)
     cutoff = 2;
   for (size_t i = 0; i < input->entropy_count; i++) {
-    int fresh = (i == 0);
-    for (unsigned r = 0; r < restarts; r++)
-      fresh |= (i == restart[r]);
-    run = (!fresh && input->entropy[i] == input->entropy[i - 1]) ? run + 1 : 1;
+    run = (i != 0 && input->entropy[i] == input->entropy[i - 1]) ? run + 1 : 1;
     if (run >= cutoff)
       return 1;
   }
@@ -573,8 +568,9 @@ static unsigned words_of_bytes(unsigned bytes)
   return (bytes + 7) / 8;
 }
 
-/* A secret of W words takes v_0 to v_(2W-1), share 0 word j being v_j and share 1 word j
-   being v_(W+j). Each share keeps the first length bytes of its words. */
+/* A secret of W words takes v_0 to v_(2W), share 0 word j being v_j and share 1 word j
+   being v_(W+1+j), with the spacer v_W between them. Each share keeps the first length bytes of
+   its words. */
 static void draw_secret(struct job *job, unsigned *next, unsigned length, uint8_t *share0,
                         uint8_t *share1)
 {
@@ -583,10 +579,10 @@ static void draw_secret(struct job *job, unsigned *next, unsigned length, uint8_
   uint8_t bytes[2][8 * 4];
 
   words_to_bytes(entropy, words, bytes[0]);
-  words_to_bytes(entropy + words, words, bytes[1]);
+  words_to_bytes(entropy + words + 1, words, bytes[1]);
   memcpy(share0, bytes[0], length);
   memcpy(share1, bytes[1], length);
-  *next += 2 * words;
+  *next += 2 * words + 1;
 }
 
 static void xor_bytes(uint8_t *out, const uint8_t *left, const uint8_t *right, size_t count)
@@ -925,21 +921,14 @@ int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *
     status = check_buffers(&input->setup, job.desc, &job.params);
 
   if (status == ST_OK) {
-    size_t restart[2] = {0, 0};
-    unsigned restarts = 0;
     if (opcode == OP_KEYGEN) {
       unsigned words = words_of_bytes(job.params.layout.seed_bytes);
-      needed += 4 * words;
-      restart[0] = RESEED_WORDS + words;
-      restart[1] = RESEED_WORDS + 3 * words;
-      restarts = 2;
+      needed += 2 * (2 * words + 1);
     } else if (opcode == OP_ENCAPS) {
       unsigned words = words_of_bytes(job.params.code.k);
-      needed += 2 * words + words_of_bytes(job.params.layout.salt_bytes);
-      restart[0] = RESEED_WORDS + words;
-      restarts = 1;
+      needed += 2 * words + 1 + words_of_bytes(job.params.layout.salt_bytes);
     }
-    if (health_fails(input, restart, restarts))
+    if (health_fails(input))
       status = ST_ENTROPY;
     else if (input->entropy_count < needed)
       return DPK_MODEL_ERR_ENTROPY;

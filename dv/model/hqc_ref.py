@@ -282,11 +282,11 @@ class Params:
 # operations
 
 def draw(draws, first, length):
-    """Shares of a secret of length bytes from its 2W words, and the words taken."""
+    """Shares of a secret of length bytes from its 2W + 1 words, and the words taken."""
     count = (length + 7) // 8
     share0 = words_to_bytes(draws[first:first + count])[:length]
-    share1 = words_to_bytes(draws[first + count:first + 2 * count])[:length]
-    return share0, share1, 2 * count
+    share1 = words_to_bytes(draws[first + count + 1:first + 2 * count + 1])[:length]
+    return share0, share1, 2 * count + 1
 
 
 def xor(left, right):

@@ -467,7 +467,7 @@ def check_keygen(model, checks, sets, layouts_per_set=3):
             ctx = rng.randrange(16)
             index = rng.randrange(1 << 16)
             desc = descriptor(1, flags=trial % 2, tag=rng.getrandbits(32))
-            draw_words = 4 * ((lay.seed_bytes + 7) // 8)
+            draw_words = 4 * ((lay.seed_bytes + 7) // 8) + 2
             entropy = entropy_words(rng, 24 + draw_words + 24 * (trial % 2))
             result, output, writes = model.job(desc, params.block(), entropy, ctx=ctx, desc_index=index)
             checks.equal("keygen", result, 0, f"{what} model result")
@@ -505,7 +505,7 @@ def check_kem(model, checks, sets, decodable=True):
                 params = with_layout(base, random_layout(rng, base.n, base.l))
             lay = params.layout
             what = f"{name} layout {trial}"
-            entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8))
+            entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8) + 2)
             ek, dk, _ = ref.keygen(params, entropy)
             flags = [0x08, 0x18, 0x10][(trial + (name == "small")) % 3]
             desc = descriptor(2, flags=flags)
@@ -516,7 +516,7 @@ def check_kem(model, checks, sets, decodable=True):
                 last[-1] |= 0x80
                 ek_read["s"] = bytes(last)
             image = buffer_words(lay, "ek", ek_read, rng, desc[2])
-            draws = entropy_words(rng, 24 + 2 * ((params.k + 7) // 8) + (lay.salt_bytes + 7) // 8)
+            draws = entropy_words(rng, 24 + 2 * ((params.k + 7) // 8) + 1 + (lay.salt_bytes + 7) // 8)
             result, output, writes = model.job(desc, params.block(), draws, image=image)
             checks.equal("kem", result, 0, f"{what} encaps result")
             ct, key = ref.encaps(params, codes, ek_read, draws)
@@ -745,11 +745,15 @@ def check_admission(model, checks, sets):
     stream[21] ^= 1
     checks.equal("admission", run(keygen, good, stream=stream)[0], ST_OK, "run of 15")
     stream = list(entropy)
-    stream[36] = stream[35]
-    checks.equal("admission", run(keygen, good, stream=stream, cutoff=2)[0], ST_OK,
-                 "no run across the share domains of sigma")
-    stream = list(entropy)
     stream[37] = stream[36]
+    checks.equal("admission", run(keygen, good, stream=stream, cutoff=2)[0], ST_ENTROPY,
+                 "run from share 0 of sigma into its spacer")
+    stream = list(entropy)
+    stream[38] = stream[37]
+    checks.equal("admission", run(keygen, good, stream=stream, cutoff=2)[0], ST_ENTROPY,
+                 "run from the spacer of sigma into its share 1")
+    stream = list(entropy)
+    stream[39] = stream[38]
     checks.equal("admission", run(keygen, good, stream=stream, cutoff=2)[0], ST_ENTROPY,
                  "run inside share 1 of sigma")
     stream = list(entropy)
@@ -913,9 +917,9 @@ def write_dpi_cases(path, sets):
 
     params, codes = sets["hqc1"]
     desc = descriptor(1, tag=0xA5A5_0001)
-    entropy = entropy_words(rng, 40)
-    ek, dk, _ = ref.keygen(params, entropy)
     lay = params.layout
+    entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8) + 2)
+    ek, dk, _ = ref.keygen(params, entropy)
     writes = word_writes({desc[2] + o: b for o, b in lay.place(ek).items()})
     writes.update(word_writes({desc[3] + o: b for o, b in lay.place(dk).items()}))
     case("keygen", desc, params, entropy, {}, writes, expected_record(desc, ST_OK, 5, 3), None,
@@ -925,7 +929,7 @@ def write_dpi_cases(path, sets):
     params = with_layout(params, stress_layout(params.n, params.l))
     lay = params.layout
     desc = descriptor(1, tag=0xA5A5_0005)
-    entropy = entropy_words(rng, 36)
+    entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8) + 2)
     ek, dk, _ = ref.keygen(params, entropy)
     writes = word_writes({desc[2] + o: b for o, b in lay.place(ek).items()})
     writes.update(word_writes({desc[3] + o: b for o, b in lay.place(dk).items()}))
@@ -934,7 +938,7 @@ def write_dpi_cases(path, sets):
 
     desc = descriptor(2, flags=0x18, tag=0xA5A5_0002)
     image = buffer_words(lay, "ek", ek, rng, desc[2])
-    draws = entropy_words(rng, 24 + 2 + 2)
+    draws = entropy_words(rng, 24 + 3 + 2)
     ct, key = ref.encaps(params, codes, ek, draws)
     writes = word_writes({desc[5] + o: b for o, b in lay.place(ct).items()})
     writes.update(word_writes({desc[6] + i: b for i, b in enumerate(key)}))

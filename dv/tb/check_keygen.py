@@ -18,8 +18,8 @@ def words_to_bytes(words):
 
 def draw_secret(entropy, first, length):
     count = (length + 7) // 8
-    words = [entropy[first + j] ^ entropy[first + count + j] for j in range(count)]
-    return words_to_bytes(words)[:length], 2 * count
+    words = [entropy[first + j] ^ entropy[first + count + 1 + j] for j in range(count)]
+    return words_to_bytes(words)[:length], 2 * count + 1
 
 
 def bits(word, lsb, width):

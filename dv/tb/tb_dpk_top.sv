@@ -93,6 +93,7 @@ module tb_dpk_top;
   `include "tests/top_keyport.svh"
   `include "tests/top_power.svh"
   `include "tests/top_reset_ports.svh"
+  `include "tests/top_secret.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -142,6 +143,7 @@ module tb_dpk_top;
       "top_power": test_power();
       "top_power_steps": test_power_steps();
       "top_reset_ports": test_reset_ports();
+      "top_secret_word": test_secret_word();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

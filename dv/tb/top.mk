@@ -37,11 +37,14 @@ TOP_TESTS += test-top-encaps
 
 TOP_TESTS += test-top-power-steps
 
+# a one-word message (k = 8) through key generation, encapsulation and decapsulation
+TOP_TESTS += test-top-secret-word
+
 # an abort that lands while the sampler waits with a squeeze word on offer, on the seed that hit it
 TOP_TESTS += test-top-ctx-abort-seed8
 
 TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
-  test-top-reset-ports
+  test-top-reset-ports test-top-secret-word
 TOP_TESTS_POWER := test-top-power test-top-power-steps
 TOP_TESTS_SEEDED := test-top-ctx-abort-seed8
 

@@ -52,7 +52,7 @@ module dpk_prng
   logic seed_trigger, seed_start;
   logic entropy_take, word_ok;
   logic seed_word, seed_last;
-  logic draw_word, draw_fill, draw_pair, draw_flop_en;
+  logic draw_word, draw_fill, draw_flop_en;
   logic health_fail;
   logic [PrngInstances-1:0][WordsPerInstance-1:0] core_word_en;
   logic [PrngInstances-1:0][PrngRateW-1:0] core_rate;
@@ -217,7 +217,6 @@ module dpk_prng
       .rst_ni               (rst_ni),
       .ctrl_health_clear_i  (clear),
       .ctrl_health_word_i   (live && capture_full_q),
-      .ctrl_health_pair_i   (draw_pair && (mode_q != PrngSeed)),
       .capture_health_word_i(capture_q),
       .cfg_cutoff_i         (cfg_cutoff_i),
       .health_ctrl_fail_o   (health_fail)
@@ -269,7 +268,6 @@ module dpk_prng
       .ctrl_draw_word_en_i  (draw_word),
       .capture_draw_word_i  (capture_q),
       .draw_ctrl_fill_o     (draw_fill),
-      .draw_ctrl_pair_o     (draw_pair),
       .draw_ctrl_flop_en_o  (draw_flop_en),
       .prng_draw_strm0_o    (prng_draw_strm0_o),
       .prng_draw_strm1_o    (prng_draw_strm1_o),

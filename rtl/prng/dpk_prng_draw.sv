@@ -11,7 +11,6 @@ module dpk_prng_draw
     input  logic                      ctrl_draw_word_en_i,
     input  logic          [WordW-1:0] capture_draw_word_i,
     output logic                      draw_ctrl_fill_o,
-    output logic                      draw_ctrl_pair_o,
     output logic                      draw_ctrl_flop_en_o,
     output dpk_strm_t                 prng_draw_strm0_o,
     output dpk_strm_t                 prng_draw_strm1_o,
@@ -29,6 +28,7 @@ module dpk_prng_draw
   buffer_t share1_d, share1_q;
   logic [DrawFillW-1:0] fill_total;
   logic fill_share1;
+  logic fill_spacer;
   logic start, beat_valid, beat_take;
   logic [DrawFillW-1:0] fill_slot;
   logic [DrawMaxWords-1:0] share0_en, share1_en;
@@ -37,8 +37,11 @@ module dpk_prng_draw
   assign start = ctrl_draw_en_i && seq_prng_draw_start_i && (mode_q == DrawIdle);
   assign beat_valid = ctrl_draw_en_i && (mode_q == DrawEmit);
   assign beat_take = beat_valid && draw_prng_ready_i;
-  assign fill_total = secret_q ? {words_q, 1'b0} : DrawFillW'(words_q);
-  assign fill_share1 = (fill_q >= DrawFillW'(words_q));
+  // a secret takes its share-0 words, one spacer word and its share-1 words, so share 0 word j
+  // and share 1 word j are never adjacent entropy words, also for a one-word secret
+  assign fill_total = secret_q ? {words_q, 1'b1} : DrawFillW'(words_q);
+  assign fill_spacer = secret_q && (fill_q == DrawFillW'(words_q));
+  assign fill_share1 = secret_q && (fill_q > DrawFillW'(words_q));
 
   // command and counters
   always_comb begin
@@ -77,7 +80,7 @@ module dpk_prng_draw
 
   // each slot has its own enable and takes zero on its data input unless written, so no data net
   // moves from a held share-0 word straight to a share-1 word or back
-  assign fill_slot = fill_share1 ? fill_q - DrawFillW'(words_q) : fill_q;
+  assign fill_slot = fill_share1 ? fill_q - DrawFillW'(words_q) - 1'b1 : fill_q;
 
   always_comb begin
     share0_d  = '0;
@@ -88,7 +91,7 @@ module dpk_prng_draw
       if (ctrl_draw_clear_i) begin
         share0_en[j] = 1'b1;
         share1_en[j] = 1'b1;
-      end else if (ctrl_draw_word_en_i && (fill_slot == DrawFillW'(j))) begin
+      end else if (ctrl_draw_word_en_i && !fill_spacer && (fill_slot == DrawFillW'(j))) begin
         if (fill_share1) begin
           share1_en[j] = 1'b1;
           share1_d[j]  = capture_draw_word_i;
@@ -152,10 +155,6 @@ module dpk_prng_draw
   end
 
   assign draw_ctrl_fill_o = (mode_q == DrawFill);
-  // the first share-1 word of a secret starts a new domain, so the health test neither compares nor
-  // keeps it, and its register returns to zero between the two domains
-  assign draw_ctrl_pair_o = (mode_q == DrawFill) && secret_q &&
-      (32'(fill_q) == 32'(words_q));
   assign draw_ctrl_flop_en_o = ctrl_en || (share0_en != '0) || (share1_en != '0);
 
 endmodule

@@ -6,7 +6,6 @@ module dpk_prng_health
     input  logic                 rst_ni,
     input  logic                 ctrl_health_clear_i,
     input  logic                 ctrl_health_word_i,
-    input  logic                 ctrl_health_pair_i,
     input  logic [    WordW-1:0] capture_health_word_i,
     input  logic [RunCountW-1:0] cfg_cutoff_i,
     output logic                 health_ctrl_fail_o
@@ -23,9 +22,9 @@ module dpk_prng_health
   assign cutoff = (cfg_cutoff_i < RunCountW'(2)) ? RunCountW'(2) : cfg_cutoff_i;
 
   // the previous word reaches the comparator only while a word is checked, so that net returns to
-  // zero between words. the second word of a one-word secret is the other share of the word just
-  // before it, so it is neither compared nor kept and the run starts again after it
-  assign compare = ctrl_health_word_i && !ctrl_health_pair_i && (run_q != '0);
+  // zero between words. a spacer word separates the two shares of a secret draw, so every word is
+  // compared with the one before it
+  assign compare = ctrl_health_word_i && (run_q != '0);
   assign previous = compare ? last_q : '0;
   assign repeat_word = compare && (capture_health_word_i == previous);
 
@@ -34,9 +33,6 @@ module dpk_prng_health
     last_d = '0;
     run_d  = run_q;
     if (ctrl_health_clear_i) begin
-      last_d = '0;
-      run_d  = '0;
-    end else if (ctrl_health_pair_i && ctrl_health_word_i) begin
       last_d = '0;
       run_d  = '0;
     end else if (ctrl_health_word_i) begin

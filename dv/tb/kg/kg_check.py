@@ -39,8 +39,8 @@ def draw(entropy, first, length):
     """Share 0 xor share 1 of a secret of length bytes, and the words it took."""
     count = (length + 7) // 8
     share0 = to_bytes(entropy[first:first + count])
-    share1 = to_bytes(entropy[first + count:first + 2 * count])
-    return bytes(a ^ b for a, b in zip(share0, share1))[:length], 2 * count
+    share1 = to_bytes(entropy[first + count + 1:first + 2 * count + 1])
+    return bytes(a ^ b for a, b in zip(share0, share1))[:length], 2 * count + 1
 
 
 def fixed_weight_rej(stream, n, threshold, omega):

@@ -305,14 +305,14 @@
     // seed_KEM and sigma recombine to the entropy draws, each share written masked
     seed_bytes = job.param[13][53:48];
     draw_words = (seed_bytes + 7) / 8;
-    if (entropy.size() >= 24 + 4 * draw_words) begin
+    if (entropy.size() >= 24 + 4 * draw_words + 2) begin
       for (int unsigned j = 0; j < seed_bytes; j++) begin
         logic [63:0] kem_word;
         logic [63:0] sigma_word;
         longint unsigned kem_at;
         longint unsigned sigma_at;
-        kem_word = entropy[24 + j / 8] ^ entropy[24 + draw_words + j / 8];
-        sigma_word = entropy[24 + 2 * draw_words + j / 8] ^ entropy[24 + 3 * draw_words + j / 8];
+        kem_word = entropy[24 + j / 8] ^ entropy[25 + draw_words + j / 8];
+        sigma_word = entropy[25 + 2 * draw_words + j / 8] ^ entropy[26 + 3 * draw_words + j / 8];
         kem_at = job.param[14][47:32] + j;
         sigma_at = job.param[14][31:16] + j;
         if ((u_mem.store.read8(job.dk0 + kem_at) ^ u_mem.store.read8(job.dk1 + kem_at))
@@ -323,7 +323,7 @@
           fail($sformatf("sigma byte %0d does not recombine to the entropy draw", j));
       end
     end else fail($sformatf("%0d entropy words, the draws need %0d", entropy.size(),
-                            24 + 4 * draw_words));
+                            24 + 4 * draw_words + 2));
     for (int unsigned w = 0; w < dk_span / 8; w++) begin
       logic [63:0] share0;
       logic [63:0] share1;

@@ -39,13 +39,13 @@
       fail("K shares not written in full");
     if ((u_mem.store.read8(d.addr[4] + (param_hqc1.n + 7) / 8 - 1) >> (param_hqc1.n % 8)) != 0)
       fail("u has bits at or above n");
-    if (u_entropy.cfg.taken.size() >= entropy_mark + 30) begin
+    if (u_entropy.cfg.taken.size() >= entropy_mark + 31) begin
       for (int j = 0; j < DefaultSaltBytes; j++) begin
         logic [63:0] drawn;
-        drawn = u_entropy.cfg.taken[entropy_mark + 28 + j / 8];
+        drawn = u_entropy.cfg.taken[entropy_mark + 29 + j / 8];
         if (u_mem.store.read8(d.addr[4] + (param_hqc1.n + 7) / 8 + param_hqc1.l / 8 + j)
             != drawn[8*(j%8)+:8])
-          fail($sformatf("salt byte %0d is not byte %0d of entropy word %0d", j, j % 8, 28 + j / 8));
+          fail($sformatf("salt byte %0d is not byte %0d of entropy word %0d", j, j % 8, 29 + j / 8));
       end
     end else fail("encaps took too few entropy words");
 

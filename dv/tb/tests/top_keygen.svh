@@ -112,16 +112,16 @@
     end
     if (!differ) fail("dk shares are equal");
     if (!nonzero0 || !nonzero1) fail("a dk share is all zero");
-    if (u_entropy.cfg.taken.size() < entropy_mark + PrngSeedWords + 16)
+    if (u_entropy.cfg.taken.size() < entropy_mark + PrngSeedWords + 18)
       fail($sformatf("keygen took %0d entropy words", u_entropy.cfg.taken.size() - entropy_mark));
     else begin
       for (int j = 0; j < 4; j++) begin
         logic [63:0] seed_kem;
         logic [63:0] sigma;
         seed_kem = u_entropy.cfg.taken[entropy_mark + 24 + j]
-            ^ u_entropy.cfg.taken[entropy_mark + 28 + j];
-        sigma = u_entropy.cfg.taken[entropy_mark + 32 + j]
-            ^ u_entropy.cfg.taken[entropy_mark + 36 + j];
+            ^ u_entropy.cfg.taken[entropy_mark + 29 + j];
+        sigma = u_entropy.cfg.taken[entropy_mark + 33 + j]
+            ^ u_entropy.cfg.taken[entropy_mark + 38 + j];
         if ((share0[8+j] ^ share1[8+j]) != seed_kem)
           fail($sformatf("seed_KEM word %0d does not match the entropy draw", j));
         if ((share0[4+j] ^ share1[4+j]) != sigma)
@@ -264,13 +264,13 @@
     wait_cpl(ctx, cpl, 200000);
     expect_cpl(cpl, ctx, 32'hE7_0003, StOk, OpKeygen, slot, "distinct words at cutoff 0");
 
-    // at cutoff 2, and 1 acting as 2, a pair trips the test unless its second word opens share 1
-    // of a draw
+    // at cutoff 2, and 1 acting as 2, every pair trips the test, also around the spacer words
+    // between the two shares of seed_KEM (28) and sigma (37)
     begin
       logic [63:0] result[$];
       int unsigned entropy_used;
-      int unsigned copies[4] = '{26, 28, 33, 36};
-      int unsigned expected[4] = '{StEntropy, StOk, StEntropy, StOk};
+      int unsigned copies[4] = '{26, 28, 29, 38};
+      int unsigned expected[4] = '{StEntropy, StEntropy, StEntropy, StEntropy};
       reg_write(RegEntropyCutoff, 32'd2);
       foreach (copies[i]) begin
         u_entropy.cfg.copy_index = copies[i];

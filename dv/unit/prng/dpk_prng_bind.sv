@@ -34,5 +34,7 @@ bind dpk_prng dpk_prng_chk u_prng_chk (
     .flop_en              (flop_en),
     .draw_fill            (draw_fill),
     .draw_idle            (u_draw.mode_q == dpk_prng_pkg::DrawIdle),
+    .draw_share0_word     (draw_word && u_draw.secret_q && (u_draw.share0_en != '0)),
+    .draw_share1_word     (draw_word && (u_draw.share1_en != '0)),
     .core_rate            (core_rate)
 );

@@ -7,6 +7,7 @@ module dpk_prng_tb;
   localparam int unsigned FieldW = RandMulLsb + RandMulW;
   localparam int unsigned TakenDepth = 4096;
   localparam int unsigned Timeout = 4000;
+  localparam int unsigned DrawSpan = 2 * DrawMaxWords + 1;
 
   logic clk;
   logic rst_n;
@@ -382,18 +383,17 @@ module dpk_prng_tb;
     end
   endtask
 
-  // the last share-0 word and the first share-1 word of a secret are not compared, other
-  // neighbours are
+  // every neighbour in a secret draw is compared, the spacer word between the shares included
   task automatic health_pair_case(input int unsigned words, input int unsigned first,
                                   input bit expect_fail);
-    logic [WordW-1:0] w[8];
+    logic [WordW-1:0] w[DrawSpan];
     int unsigned waited;
     pulse_clear();
     cutoff = 8'd2;
     reseed_random();
-    for (int i = 0; i < 8; i++) w[i] = random_word();
-    w[first+1] = w[first];
-    for (int i = 0; i < 2 * words; i++) source_q.push_back(w[i]);
+    for (int i = 0; i < DrawSpan; i++) w[i] = random_word();
+    if (expect_fail) w[first+1] = w[first];
+    for (int i = 0; i <= 2 * words; i++) source_q.push_back(w[i]);
     tick();
     draw_start = 1'b1;
     draw_cmd   = '{words: 3'(words), secret: 1'b1};
@@ -412,8 +412,7 @@ module dpk_prng_tb;
       if (ent_valid) reseed_random();
     end else begin
       collect_draw(words, 1'b1, w);
-      if (err) fail("the two share domains of a secret were compared");
-      if (words == 1 && dut.u_health.last_q != '0) fail("health register kept the second share");
+      if (err) fail($sformatf("a %0d-word draw without a repeat failed the health test", words));
     end
   endtask
 
@@ -427,18 +426,21 @@ module dpk_prng_tb;
     health_case(8'd1, 2, 1'b1);
     health_case(8'd2, 2, 1'b1);
     health_pair_case(1, 0, 1'b0);
-    health_pair_case(2, 1, 1'b0);
-    health_pair_case(2, 0, 1'b1);
-    health_pair_case(4, 3, 1'b0);
-    health_pair_case(4, 1, 1'b1);
-    health_pair_case(4, 5, 1'b1);
+    health_pair_case(1, 0, 1'b1);
+    health_pair_case(1, 1, 1'b1);
+    health_pair_case(2, 1, 1'b1);
+    health_pair_case(2, 2, 1'b1);
+    health_pair_case(4, 3, 1'b1);
+    health_pair_case(4, 4, 1'b1);
+    health_pair_case(4, 6, 1'b1);
+    health_pair_case(4, 0, 1'b0);
     cutoff = 8'd16;
     pulse_clear();
   endtask
 
-  // entropy draw, share j from words j and N + j
+  // entropy draw, share j from words j and N + 1 + j
   task automatic collect_draw(input int unsigned words, input bit secret,
-                              input logic [WordW-1:0] w[8]);
+                              input logic [WordW-1:0] w[DrawSpan]);
     int unsigned beats, waited, captured;
     beats = 0;
     captured = 0;
@@ -456,13 +458,17 @@ module dpk_prng_tb;
         if (slot0 != '0 && !(index < words && slot0 == w[index])) begin
           fail("share-0 buffer holds a word that is not share 0");
         end
-        if (slot1 != '0 && !(secret && index < words && slot1 == w[words+index])) begin
+        if (slot1 != '0 && !(secret && index < words && slot1 == w[words+1+index])) begin
           fail("share-1 buffer holds a word that is not share 1");
         end
       end
       if (dut.capture_full_q && dut.mode_q != PrngSeed) begin
-        if (secret && captured == words && dut.u_health.previous != '0) begin
-          fail("health comparator sees both share domains of a secret");
+        if (secret && captured > words && captured <= 2 * words) begin
+          for (int k = 0; k < words; k++) begin
+            if (dut.u_health.previous == w[k]) begin
+              fail("health comparator sees both share domains of a secret");
+            end
+          end
         end
         captured++;
       end
@@ -472,13 +478,13 @@ module dpk_prng_tb;
         in1 = (dut.u_draw.share1_d[j] == '0);
         for (int k = 0; k < words; k++) begin
           in0 = in0 || (dut.u_draw.share0_d[j] == w[k]);
-          in1 = in1 || (secret && dut.u_draw.share1_d[j] == w[words+k]);
+          in1 = in1 || (secret && dut.u_draw.share1_d[j] == w[words+1+k]);
         end
         if (!in0 || !in1) fail("share buffer data input carries the other domain");
       end
       if (strm0.valid && strm_ready) begin
         if (strm0.data != w[beats]) fail($sformatf("draw %0d share 0 word %0d", words, beats));
-        if (strm1.data != (secret ? w[words+beats] : '0)) begin
+        if (strm1.data != (secret ? w[words+1+beats] : '0)) begin
           fail($sformatf("draw %0d share 1 word %0d", words, beats));
         end
         if (strm0.last != (beats == words - 1)) fail("draw last flag");
@@ -497,10 +503,10 @@ module dpk_prng_tb;
   endtask
 
   task automatic draw_case(input int unsigned words, input bit secret);
-    logic [WordW-1:0] w[8];
+    logic [WordW-1:0] w[DrawSpan];
     int unsigned total;
-    total = secret ? 2 * words : words;
-    for (int i = 0; i < 8; i++) w[i] = random_word();
+    total = secret ? 2 * words + 1 : words;
+    for (int i = 0; i < DrawSpan; i++) w[i] = random_word();
     for (int i = 0; i < total; i++) source_q.push_back(w[i]);
     tick();
     draw_start = 1'b1;
@@ -521,15 +527,15 @@ module dpk_prng_tb;
   // a reseed and a draw that meet take the entropy words in a fixed order
   task automatic test_overlap();
     logic [WordW-1:0] seed[PrngSeedWords];
-    logic [WordW-1:0] w[8];
+    logic [WordW-1:0] w[DrawSpan];
     int unsigned start, waited;
     reseed_random();
     for (int i = 0; i < PrngSeedWords; i++) seed[i] = random_word();
-    for (int i = 0; i < 8; i++) w[i] = random_word();
+    for (int i = 0; i < DrawSpan; i++) w[i] = random_word();
 
     // reseed first, then the draw
     for (int i = 0; i < PrngSeedWords; i++) source_q.push_back(seed[i]);
-    for (int i = 0; i < 8; i++) source_q.push_back(w[i]);
+    for (int i = 0; i < DrawSpan; i++) source_q.push_back(w[i]);
     start = handshakes;
     tick();
     reseed = 1'b1;
@@ -553,9 +559,9 @@ module dpk_prng_tb;
     reseed_random();
     draw_steps(2, 1'b0);
     if (!dut.due_q) fail("reseed not due at the limit");
-    for (int i = 0; i < 8; i++) w[i] = random_word();
+    for (int i = 0; i < DrawSpan; i++) w[i] = random_word();
     for (int i = 0; i < PrngSeedWords; i++) seed[i] = random_word();
-    for (int i = 0; i < 8; i++) source_q.push_back(w[i]);
+    for (int i = 0; i < DrawSpan; i++) source_q.push_back(w[i]);
     for (int i = 0; i < PrngSeedWords; i++) source_q.push_back(seed[i]);
     stall_pct = 50;
     start = handshakes;
@@ -576,9 +582,9 @@ module dpk_prng_tb;
       tick();
       waited++;
     end
-    if (handshakes - start != 8 + PrngSeedWords) fail("draw and reseed word count");
+    if (handshakes - start != DrawSpan + PrngSeedWords) fail("draw and reseed word count");
     for (int i = 0; i < PrngSeedWords; i++) begin
-      if (taken_word[(start+8+i)%TakenDepth] != seed[i]) fail("seed word out of order");
+      if (taken_word[(start+DrawSpan+i)%TakenDepth] != seed[i]) fail("seed word out of order");
     end
     if (dut.due_q || dut.pending_q) fail("held reseed not taken");
     stall_pct = 0;
@@ -589,7 +595,7 @@ module dpk_prng_tb;
   task automatic test_clear();
     reseed_random();
     draw_steps(7, 1'b1);
-    repeat (5) source_q.push_back(random_word());
+    repeat (DrawMaxWords + 2) source_q.push_back(random_word());
     tick();
     draw_start = 1'b1;
     draw_cmd   = '{words: 3'd4, secret: 1'b1};
