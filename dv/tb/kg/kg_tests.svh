@@ -132,7 +132,7 @@
     kg_post(6, "kg_param_hqc1", job);
     kg_collect(job, StOk, 250000, rec);
     words = rec.entropy_end - rec.entropy_start;
-    if (words != 40) fail($sformatf("RESEED_LIMIT 0: %0d entropy words, expected 40", words));
+    if (words != 42) fail($sformatf("RESEED_LIMIT 0: %0d entropy words, expected 42", words));
 
     // a short limit, changed while the job runs, which keeps its snapshot
     for (int round = 0; round < 2; round++) begin
@@ -149,8 +149,8 @@
           in_sweep++;
       $display("limit %0d: %0d entropy words, %0d inside the sweep", round == 0 ? 16 : 5, words,
                in_sweep);
-      if (words < 40 + 24 || (words - 40) % 24 != 0)
-        fail($sformatf("%0d entropy words, expected 40 and whole reseeds of 24", words));
+      if (words < 42 + 24 || (words - 42) % 24 != 0)
+        fail($sformatf("%0d entropy words, expected 42 and whole reseeds of 24", words));
       if (in_sweep < 24) fail("no reseed taken inside the multiplier sweep");
     end
   endtask
@@ -404,7 +404,7 @@
   task automatic test_kg_masks();
     kg_job_t jobs[2];
     kg_record_t rec;
-    logic [63:0] secrets[16];
+    logic [63:0] secrets[18];
     int unsigned share_changes;
     kg_load_all();
     cycle_budget = 2 * 100000 + 50000;
@@ -419,8 +419,8 @@
       foreach (secrets[j]) kg_script.push_back(secrets[j]);
       kg_post(8, "kg_param_hqc1", jobs[round]);
       kg_collect(jobs[round], StOk, 100000, rec);
-      if (rec.entropy_end - rec.entropy_start != 40)
-        fail($sformatf("job took %0d entropy words, expected 40", rec.entropy_end - rec.entropy_start));
+      if (rec.entropy_end - rec.entropy_start != 42)
+        fail($sformatf("job took %0d entropy words, expected 42", rec.entropy_end - rec.entropy_start));
     end
 
     // the bytes past the buffer in its last word keep each buffer's own prefill
