@@ -33,6 +33,9 @@ module dpk_seq_chk
   a_samp_field_one: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !zeroizing |-> $onehot0(samp_field_users));
 
+  // an early reseed is taken only ahead of a multiplication, with the PRNG alone enabled
+  a_early_before_mul: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == 4'd13) |-> step.en[UnitMul] && (seq_all_en_o == (dpk_unit_vec_t'(1) << UnitPrng)));
   // starts and clears reach enabled units only
   a_start_enabled: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (seq_all_start_o & ~seq_all_en_o) == '0);
