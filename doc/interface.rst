@@ -1051,7 +1051,13 @@ where w is the weight of the sparse operand (omega or omega_r), C the lane count
 hiding the descriptor's HIDING bit. The 16 covers the m + 12 cycles of a chunk and a margin of four
 steps for the rejection sampling of s_A^(1). When fewer than B steps are left, the PRNG is reseeded
 before the multiplier is started. A multiplication of more than RESEED_LIMIT steps still reseeds at
-its chunk boundaries. Reseeds come after the draws in the table, consume words that only feed masks,
+its chunk boundaries.
+
+A PRNG step counts towards RESEED_LIMIT whenever a unit draws. The Reed-Muller decoder is the
+exception. It draws 640 bits on every advancing cycle, and one step serves two of its draws, the
+first from the sampling field and the second from the low 640 bits of the keccak field. No other
+unit is offered bits between the two. When the decoder does not draw again in the cycle after the
+first, the PRNG steps once on its own to drop the second half. Reseeds come after the draws in the table, consume words that only feed masks,
 and so do not change any result. The entropy source in a test must supply words for as long as the
 job asks.
 

@@ -496,6 +496,11 @@ Decapsulation
        tampered runs on the same entropy give the same cycle count, AXI requests and RAM address
        trace; the dense RAM addresses differ for a changed theta' (README, known issues).
      - each tampered field
+   * - ``top_decaps_steps`` (``make test-top-decaps-steps``)
+     - Key generation, encapsulation and decapsulation at HQC-1 with 4 lanes, with the PRNG steps of
+       each job printed, those while the decoder runs apart, and the decapsulated key equal to the
+       encapsulated one
+     - one step for every two Reed-Muller draws
    * - ``kem_cycles`` (``make test-kem-cycles``)
      - At the HQC-1 set with 4 lanes and zero-wait memory, at most 75,000 cycles from doorbell to
        completion (R6, R8)

@@ -25,6 +25,10 @@ module dpk_prng_chk
     input logic          [               RandMulW-1:0] prng_mul_rand_o,
     input logic                                        prng_mul_valid_o,
     input logic                                        mul_prng_draw_i,
+    input logic          [              RandSampW-1:0] prng_rm_rand_o,
+    input logic                                        prng_rm_valid_o,
+    input logic                                        rm_prng_draw_i,
+    input logic                                        half_q,
     input logic                                        seq_prng_draw_start_i,
     input dpk_draw_cmd_t                               seq_prng_draw_cmd_i,
     input dpk_strm_t                                   prng_draw_strm0_o,
@@ -56,7 +60,8 @@ module dpk_prng_chk
   assign stream_live = rst_ni && seq_prng_en_i && !seq_prng_clear_i && !prng_seq_err_o;
 
   // nothing that can move the unit
-  assign quiet = seq_prng_en_i && !seq_prng_clear_i && !any_draw && !seq_prng_reseed_i &&
+  assign quiet = seq_prng_en_i && !seq_prng_clear_i && !any_draw && !rm_prng_draw_i && !half_q &&
+      !seq_prng_reseed_i &&
       !(due_q && (seq_prng_boundary_i || mul_prng_boundary_i)) && !pending_q &&
       ((mode_q == PrngIdle) || (mode_q == PrngRun) || prng_seq_err_o) && !capture_full_q &&
       !(entropy_valid_i && entropy_ready_o) && draw_idle && !seq_prng_draw_start_i;
@@ -104,12 +109,38 @@ module dpk_prng_chk
   valids_agree_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (prng_keccak_valid_o == prng_samp_valid_o) && (prng_samp_valid_o == prng_mul_valid_o) &&
-      (prng_mul_valid_o == prng_seq_ready_o));
+      (prng_rm_valid_o == prng_seq_ready_o) &&
+      (prng_mul_valid_o == (prng_seq_ready_o && !half_q)));
+
+  // the decoder's two windows of a step: the sampling window, then bits of the keccak field, each
+  // taken once and by no other consumer
+  rm_draw_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_prng_draw_i |-> !any_draw);
+
+  rm_draw_when_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_prng_draw_i |-> prng_rm_valid_o);
+
+  rm_first_window_holds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rm_prng_draw_i && !half_q && !clear |=> half_q && $stable(core_rate));
+
+  rm_second_window_steps_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prng_seq_ready_o && half_q |=> !half_q && !$stable(core_rate));
+
+  second_window_only_to_rm_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      half_q |-> !prng_keccak_valid_o && (prng_keccak_rand_o == '0) && (prng_samp_rand_o == '0) &&
+      (prng_mul_rand_o == '0));
 
   fields_zero_when_invalid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !prng_keccak_valid_o |-> (prng_keccak_rand_o == '0) && (prng_samp_rand_o == '0) &&
       (prng_mul_rand_o == '0));
+
+  rm_field_zero_when_invalid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !prng_rm_valid_o |-> (prng_rm_rand_o == '0));
 
   // idle and step rules
   idle_no_enable_a :

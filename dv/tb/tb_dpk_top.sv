@@ -94,6 +94,7 @@ module tb_dpk_top;
   `include "tests/top_power.svh"
   `include "tests/top_reset_ports.svh"
   `include "tests/top_secret.svh"
+  `include "tests/top_steps.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -144,6 +145,7 @@ module tb_dpk_top;
       "top_power_steps": test_power_steps();
       "top_reset_ports": test_reset_ports();
       "top_secret_word": test_secret_word();
+      "top_decaps_steps": test_decaps_steps();
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
 

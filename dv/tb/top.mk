@@ -40,6 +40,9 @@ TOP_TESTS += test-top-power-steps
 # a one-word message (k = 8) through key generation, encapsulation and decapsulation
 TOP_TESTS += test-top-secret-word
 
+# prints the PRNG steps of an HQC-1 key generation, encapsulation and decapsulation
+TOP_TESTS += test-top-decaps-steps
+
 # an abort that lands while the sampler waits with a squeeze word on offer, on the seed that hit it
 TOP_TESTS += test-top-ctx-abort-seed8
 

@@ -26,6 +26,9 @@ module dpk_prng
     output logic          [   RandMulW-1:0] prng_mul_rand_o,
     output logic                            prng_mul_valid_o,
     input  logic                            mul_prng_draw_i,
+    output logic          [  RandSampW-1:0] prng_rm_rand_o,
+    output logic                            prng_rm_valid_o,
+    input  logic                            rm_prng_draw_i,
     input  logic                            seq_prng_draw_start_i,
     input  dpk_draw_cmd_t                   seq_prng_draw_cmd_i,
     output dpk_strm_t                       prng_draw_strm0_o,
@@ -39,6 +42,7 @@ module dpk_prng
   logic [StepCountW-1:0] step_count_d, step_count_q;
   logic due_d, due_q;
   logic pending_d, pending_q;
+  logic half_d, half_q;
   logic [WordW-1:0] capture_d, capture_q;
   logic capture_full_d, capture_full_q;
   logic err_d, err_q;
@@ -48,7 +52,7 @@ module dpk_prng
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic clear, live;
-  logic fields_valid, step_draw, step_warm, step, phase_last;
+  logic fields_valid, fields_open, rm_draw, step_draw, step_warm, step, phase_last;
   logic seed_trigger, seed_start;
   logic entropy_take, word_ok;
   logic seed_word, seed_last;
@@ -64,9 +68,14 @@ module dpk_prng
   assign clear = seq_prng_en_i && seq_prng_clear_i;
   assign live = seq_prng_en_i && !seq_prng_clear_i && !err_q;
 
-  // consumers
+  // consumers. The decoder takes the sampling window of a step and then a second window from the
+  // keccak field, so a step serves two of its draws. While the second window is pending, no other
+  // field is offered, and a cycle without a decoder draw steps the unit to drop that window.
   assign fields_valid = live && (mode_q == PrngRun);
-  assign step_draw = fields_valid && (keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i);
+  assign fields_open = fields_valid && !half_q;
+  assign rm_draw = fields_valid && rm_prng_draw_i;
+  assign step_draw = fields_valid && (keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i ||
+      half_q);
   assign step_warm = live && (mode_q == PrngWarm);
   assign step = step_draw || step_warm;
   assign phase_last = (phase_q == PhaseW'(Phases - 1));
@@ -143,6 +152,13 @@ module dpk_prng
   end
 
   always_comb begin
+    half_d = half_q;
+    if (clear || seed_start) half_d = 1'b0;
+    else if (rm_draw) half_d = !half_q;
+    else if (step_draw) half_d = 1'b0;
+  end
+
+  always_comb begin
     pending_d = pending_q;
     if (clear || seed_start) pending_d = 1'b0;
     else if (seed_trigger) pending_d = 1'b1;
@@ -160,6 +176,7 @@ module dpk_prng
     flop_en.step_count = clear || seed_start || (step_draw && !due_q);
     flop_en.due = flop_en.step_count;
     flop_en.pending = clear || seed_start || (seed_trigger && !pending_q);
+    flop_en.half = clear || seed_start || rm_draw || (step_draw && half_q);
     flop_en.capture = clear || entropy_take || (seq_prng_en_i && capture_full_q);
     flop_en.health = clear || (live && capture_full_q);
     flop_en.err = clear || (live && health_fail);
@@ -194,6 +211,11 @@ module dpk_prng
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) pending_q <= 1'b0;
     else if (flop_en.pending) pending_q <= pending_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) half_q <= 1'b0;
+    else if (flop_en.half) half_q <= half_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,14 +267,17 @@ module dpk_prng
     );
   end
 
-  // fields, zero unless valid
+  // fields, zero unless offered
   assign step_out = fields_valid ? core_rate : '0;
-  assign prng_keccak_rand_o = step_out[RandKeccakLsb+:RandKeccakW];
-  assign prng_samp_rand_o = step_out[RandSampLsb+:RandSampW];
-  assign prng_mul_rand_o = step_out[RandMulLsb+:RandMulW];
-  assign prng_keccak_valid_o = fields_valid;
-  assign prng_samp_valid_o = fields_valid;
-  assign prng_mul_valid_o = fields_valid;
+  assign prng_keccak_rand_o = fields_open ? step_out[RandKeccakLsb+:RandKeccakW] : '0;
+  assign prng_samp_rand_o = fields_open ? step_out[RandSampLsb+:RandSampW] : '0;
+  assign prng_mul_rand_o = fields_open ? step_out[RandMulLsb+:RandMulW] : '0;
+  assign prng_rm_rand_o = half_q ? step_out[RandRmLsb+:RandSampW]
+                                 : step_out[RandSampLsb+:RandSampW];
+  assign prng_keccak_valid_o = fields_open;
+  assign prng_samp_valid_o = fields_open;
+  assign prng_mul_valid_o = fields_open;
+  assign prng_rm_valid_o = fields_valid;
 
   assign prng_seq_ready_o = fields_valid;
   assign prng_seq_err_o = err_q;

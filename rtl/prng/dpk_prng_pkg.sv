@@ -52,6 +52,7 @@ package dpk_prng_pkg;
     logic step_count;
     logic due;
     logic pending;
+    logic half;
     logic capture;
     logic health;
     logic err;

@@ -453,6 +453,8 @@ module dpk_top
   logic prng_samp_valid, samp_prng_draw;
   logic [RandMulW-1:0] prng_mul_rand;
   logic prng_mul_valid, mul_prng_draw, mul_prng_boundary;
+  logic [RandSampW-1:0] prng_rm_rand;
+  logic prng_rm_valid;
 
   dpk_prng u_prng (
       .clk_i                (clk_i),
@@ -475,10 +477,13 @@ module dpk_top
       .keccak_prng_draw_i   (keccak_prng_draw),
       .prng_samp_rand_o     (prng_samp_rand),
       .prng_samp_valid_o    (prng_samp_valid),
-      .samp_prng_draw_i     (samp_prng_draw || rm_prng_draw || rs_prng_draw || cmp_prng_draw),
+      .samp_prng_draw_i     (samp_prng_draw || rs_prng_draw || cmp_prng_draw),
       .prng_mul_rand_o      (prng_mul_rand),
       .prng_mul_valid_o     (prng_mul_valid),
       .mul_prng_draw_i      (mul_prng_draw),
+      .prng_rm_rand_o       (prng_rm_rand),
+      .prng_rm_valid_o      (prng_rm_valid),
+      .rm_prng_draw_i       (rm_prng_draw),
       .seq_prng_draw_start_i(seq_all_start[UnitPrng]),
       .seq_prng_draw_cmd_i  (seq_prng_draw_cmd),
       .prng_draw_strm0_o    (prng_draw_strm0),
@@ -631,8 +636,8 @@ module dpk_top
       .rs_rm_sym0_i   (rs_rm_sym0),
       .rs_rm_sym1_i   (rs_rm_sym1),
       .rm_rs_ready_o  (rm_rs_ready),
-      .prng_rm_rand_i (prng_samp_rand),
-      .prng_rm_valid_i(prng_samp_valid),
+      .prng_rm_rand_i (prng_rm_rand),
+      .prng_rm_valid_i(prng_rm_valid),
       .rm_prng_draw_o (rm_prng_draw)
   );
 

@@ -29,6 +29,8 @@ module dpk_prng_tb;
   logic [RandMulW-1:0] mul_rand;
   logic keccak_valid, samp_valid, mul_valid;
   logic keccak_want, samp_want, mul_want;
+  logic [RandSampW-1:0] rm_rand;
+  logic rm_valid, rm_want, rm_draw;
   logic keccak_draw, samp_draw, mul_draw, any_draw;
   logic draw_start;
   dpk_draw_cmd_t draw_cmd;
@@ -38,6 +40,7 @@ module dpk_prng_tb;
   // consumers draw only while their field is valid
   assign keccak_draw = keccak_want && keccak_valid;
   assign samp_draw = samp_want && samp_valid;
+  assign rm_draw = rm_want && rm_valid;
   assign mul_draw = mul_want && mul_valid;
   assign any_draw = keccak_draw || samp_draw || mul_draw;
 
@@ -65,6 +68,9 @@ module dpk_prng_tb;
       .prng_mul_rand_o      (mul_rand),
       .prng_mul_valid_o     (mul_valid),
       .mul_prng_draw_i      (mul_draw),
+      .prng_rm_rand_o       (rm_rand),
+      .prng_rm_valid_o      (rm_valid),
+      .rm_prng_draw_i       (rm_draw),
       .seq_prng_draw_start_i(draw_start),
       .seq_prng_draw_cmd_i  (draw_cmd),
       .prng_draw_strm0_o    (strm0),
@@ -108,6 +114,29 @@ module dpk_prng_tb;
   int unsigned step_index;
   int unsigned steps_compared;
   int unsigned field_errors;
+
+  // the decoder takes the sampling field of a step and then the low bits of its keccak field
+  bit rm_second;
+  int unsigned rm_compared;
+
+  always @(posedge clk) begin
+    if (reseed) begin
+      rm_second <= 1'b0;
+    end else if (rm_valid && check_set >= 0 && step_index < VectorSteps) begin
+      if (rm_draw) begin
+        if (rm_rand !== expected_step[check_set*VectorSteps+step_index][
+            (rm_second ? RandRmLsb : RandSampLsb)+:RandSampW]) begin
+          $error("set %0d step %0d: decoder window %0d differs from the model", check_set,
+                 step_index, rm_second);
+          field_errors <= field_errors + 1;
+        end
+        rm_compared <= rm_compared + 1;
+      end
+      if (rm_draw) rm_second <= !rm_second;
+      else rm_second <= 1'b0;
+      if (rm_second) step_index <= step_index + 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (reseed) begin
@@ -225,6 +254,37 @@ module dpk_prng_tb;
       end
     end
     if (done != steps) fail("draws stalled");
+  endtask
+
+  // decoder draws against the model, two windows a step, with pauses that drop a second window
+  task automatic test_rm_vectors();
+    int unsigned took;
+    int unsigned waited;
+    int unsigned compared_before;
+    int unsigned flushes;
+    compared_before = rm_compared;
+    flushes = 0;
+    for (int w = 0; w < PrngSeedWords; w++) source_q.push_back(seed_word[w]);
+    check_set = -1;
+    run_reseed(took);
+    check_set = 0;
+    waited = 0;
+    while (step_index < VectorSteps && waited < Timeout) begin
+      rm_want = 1'($urandom_range(99) < 75);
+      if (dut.half_q && !rm_want) flushes++;
+      if (dut.half_q && (keccak_valid || samp_valid || mul_valid))
+        fail("field offered while the decoder holds a step");
+      tick();
+      waited++;
+    end
+    rm_want = 1'b0;
+    tick(2);
+    check_set = -1;
+    if (waited >= Timeout) fail("decoder draws stalled");
+    if (flushes == 0) fail("no pause after a first decoder window");
+    if (rm_compared - compared_before < VectorSteps)
+      fail($sformatf("%0d decoder draws compared over %0d steps", rm_compared - compared_before,
+                     VectorSteps));
   endtask
 
   // reset and the first cycle after it
@@ -655,6 +715,7 @@ module dpk_prng_tb;
     keccak_want = 1'b0;
     samp_want = 1'b0;
     mul_want = 1'b0;
+    rm_want = 1'b0;
     draw_start = 1'b0;
     draw_cmd = '0;
     strm_ready = 1'b0;
@@ -671,6 +732,7 @@ module dpk_prng_tb;
 
     test_reset();
     test_vectors();
+    test_rm_vectors();
     test_idle();
     test_due_reseed(1'b1);
     test_due_reseed(1'b0);
