@@ -1036,9 +1036,9 @@ word, and the transferred words are used in the order received. A job uses the w
 A secret of W words takes 2W + 1 consecutive words v_0 to v_(2W). Share 0 word j is v_j and share 1
 word j is v_(W+1+j), and the secret's word j is v_j XOR v_(W+1+j). Word v_W is a spacer that only the
 health test sees. It keeps the two shares of every word at least one entropy word apart, also for a
-one-word secret (k <= 8). The salt takes its words as they come, word 0 first. Message m is the first k bytes of its W words, seed_KEM and sigma the first seed_bytes
-bytes of their S words and the salt the first salt_bytes bytes of its words. Any further bytes are
-discarded.
+one-word secret (k <= 8). The salt takes its words as they come, word 0 first. Message m is the
+first k bytes of its W words, seed_KEM and sigma the first seed_bytes bytes of their S words and the
+salt the first salt_bytes bytes of its words. Any further bytes are discarded.
 Words are numbered from e0, the first word the job receives.
 
 Further reseeds of 24 words each are taken when RESEED_LIMIT PRNG steps have passed since the last
@@ -1051,15 +1051,15 @@ where w is the weight of the sparse operand (omega or omega_r), C the lane count
 hiding the descriptor's HIDING bit. The 16 covers the m + 12 cycles of a chunk and a margin of four
 steps for the rejection sampling of s_A^(1). When fewer than B steps are left, the PRNG is reseeded
 before the multiplier is started. A multiplication of more than RESEED_LIMIT steps still reseeds at
-its chunk boundaries.
-
-A PRNG step counts towards RESEED_LIMIT whenever a unit draws. The Reed-Muller decoder is the
-exception. It draws 640 bits on every advancing cycle, and one step serves two of its draws, the
-first from the sampling field and the second from the low 640 bits of the keccak field. No other
-unit is offered bits between the two. When the decoder does not draw again in the cycle after the
-first, the PRNG steps once on its own to drop the second half. Reseeds come after the draws in the table, consume words that only feed masks,
+its chunk boundaries. Reseeds come after the draws in the table, consume words that only feed masks,
 and so do not change any result. The entropy source in a test must supply words for as long as the
 job asks.
+
+Every PRNG step counts towards RESEED_LIMIT, and the PRNG steps once for each draw of a unit, with
+one exception. The Reed-Muller decoder draws 640 bits on every advancing cycle, and one step serves
+two of its draws, the first from the sampling field and the second from the low 640 bits of the
+keccak field. No other unit is offered bits between the two. When the decoder does not draw again in
+the cycle after the first, the PRNG steps once on its own to drop the second half.
 
 The health test counts runs of identical consecutive words over all words a job receives, the spacer
 words included. The run count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2)
