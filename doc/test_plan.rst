@@ -475,6 +475,10 @@ Encapsulation
      - Share 0 then share 1 with context and share tags, a zero cycle between them, beats held under
        backpressure, a beat withdrawn on abort and alarm, the port low in reset
      - backpressure on each share, abort and alarm on each share, back-to-back contexts
+   * - ``top_secret_word`` (``make test-top-secret-word``)
+     - Key generation, encapsulation and decapsulation with k = 8 against the model, a spacer word
+       between the two shares of every secret draw, checked by the PRNG checker
+     - one-word message, four-word seeds, entropy and memory stalls
 
 Decapsulation
 -------------
@@ -500,6 +504,11 @@ Decapsulation
        at HQC-1 with 56 errors: every tampered ciphertext took three or four more cycles, and its
        RAM requests and K write came later than in the valid run and in its twin.
      - each tampered field, m' kept and changed, salt kept and changed
+   * - ``top_decaps_steps`` (``make test-top-decaps-steps``)
+     - Key generation, encapsulation and decapsulation at HQC-1 with 4 lanes, with the PRNG steps of
+       each job printed, those while the decoder runs apart, and the decapsulated key equal to the
+       encapsulated one
+     - one step for every two Reed-Muller draws
    * - ``kem_cycles`` (``make test-kem-cycles``)
      - At the HQC-1 set with 4 lanes and zero-wait memory, at most 75,000 cycles from doorbell to
        completion (R6, R8)

@@ -37,11 +37,17 @@ TOP_TESTS += test-top-encaps
 
 TOP_TESTS += test-top-power-steps
 
+# a one-word message (k = 8) through key generation, encapsulation and decapsulation
+TOP_TESTS += test-top-secret-word
+
+# prints the PRNG steps of an HQC-1 key generation, encapsulation and decapsulation
+TOP_TESTS += test-top-decaps-steps
+
 # an abort that lands while the sampler waits with a squeeze word on offer, on the seed that hit it
 TOP_TESTS += test-top-ctx-abort-seed8
 
 TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
-  test-top-reset-ports
+  test-top-reset-ports test-top-secret-word
 TOP_TESTS_POWER := test-top-power test-top-power-steps
 TOP_TESTS_SEEDED := test-top-ctx-abort-seed8
 
@@ -96,11 +102,10 @@ tb-verilator:
 # recomputed outside the simulator with hashlib
 MUL_TOP_TESTS := test-top-mul-lanes test-top-mul-lanes-hiding test-top-mul-latency-noreseed
 MUL_TOP_TESTS += test-top-mul-stall test-top-mul-stall-hiding test-top-mul-param test-top-mul-sweep
+MUL_TOP_TESTS += test-top-mul-latency
 TOP_TESTS += $(MUL_TOP_TESTS)
 
-# at the reset value of RESEED_LIMIT a reseed opens the sweep and another falls inside it at n =
-# 17669, about 50 cycles each, and the average at four lanes is 5,100 cycles, 3.0% over 4,952
-MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
+MUL_TOP_TESTS_KNOWN_FAIL :=
 
 MUL_TOP_TESTS += test-top-mul-sweep-hqc5w
 TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)

@@ -41,6 +41,7 @@ package dpk_pkg;
   localparam int unsigned PrngRateW = 256;
   localparam int unsigned PrngStepW = PrngInstances * PrngRateW;
   localparam int unsigned PrngSeedWords = 24;
+  localparam int unsigned PrngCountW = 16;
   localparam int unsigned RandKeccakW = 800;
   localparam int unsigned RandSampW = 640;
   localparam int unsigned RandMulW = 81;
@@ -49,6 +50,8 @@ package dpk_pkg;
   localparam int unsigned RandKeccakLsb = 0;
   localparam int unsigned RandSampLsb = RandKeccakLsb + RandKeccakW;
   localparam int unsigned RandMulLsb = RandSampLsb + RandSampW;
+  // second window of the Reed-Muller decoder, inside the keccak field
+  localparam int unsigned RandRmLsb = RandKeccakLsb;
 
   // sponge
   localparam int unsigned KeccakStateW = 1600;

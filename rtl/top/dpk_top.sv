@@ -157,6 +157,7 @@ module dpk_top
   logic prng_seq_ready;
   logic seq_prng_boundary;
   logic prng_seq_err;
+  logic [PrngCountW-1:0] prng_seq_left;
   dpk_strm_t prng_draw_strm0, prng_draw_strm1;
   logic draw_prng_ready;
 
@@ -268,6 +269,7 @@ module dpk_top
       .prng_seq_ready_i     (prng_seq_ready),
       .seq_prng_boundary_o  (seq_prng_boundary),
       .prng_seq_err_i       (prng_seq_err),
+      .prng_seq_left_i      (prng_seq_left),
       .seq_dma_cmd_valid_o  (seq_dma_cmd_valid),
       .seq_dma_cmd_o        (seq_dma_cmd),
       .dma_seq_cmd_ready_i  (dma_seq_cmd_ready),
@@ -451,6 +453,8 @@ module dpk_top
   logic prng_samp_valid, samp_prng_draw;
   logic [RandMulW-1:0] prng_mul_rand;
   logic prng_mul_valid, mul_prng_draw, mul_prng_boundary;
+  logic [RandSampW-1:0] prng_rm_rand;
+  logic prng_rm_valid;
 
   dpk_prng u_prng (
       .clk_i                (clk_i),
@@ -465,6 +469,7 @@ module dpk_top
       .seq_prng_reseed_i    (seq_prng_reseed),
       .prng_seq_ready_o     (prng_seq_ready),
       .prng_seq_err_o       (prng_seq_err),
+      .prng_seq_left_o      (prng_seq_left),
       .seq_prng_boundary_i  (seq_prng_boundary),
       .mul_prng_boundary_i  (mul_prng_boundary),
       .prng_keccak_rand_o   (prng_keccak_rand),
@@ -472,10 +477,13 @@ module dpk_top
       .keccak_prng_draw_i   (keccak_prng_draw),
       .prng_samp_rand_o     (prng_samp_rand),
       .prng_samp_valid_o    (prng_samp_valid),
-      .samp_prng_draw_i     (samp_prng_draw || rm_prng_draw || rs_prng_draw || cmp_prng_draw),
+      .samp_prng_draw_i     (samp_prng_draw || rs_prng_draw || cmp_prng_draw),
       .prng_mul_rand_o      (prng_mul_rand),
       .prng_mul_valid_o     (prng_mul_valid),
       .mul_prng_draw_i      (mul_prng_draw),
+      .prng_rm_rand_o       (prng_rm_rand),
+      .prng_rm_valid_o      (prng_rm_valid),
+      .rm_prng_draw_i       (rm_prng_draw),
       .seq_prng_draw_start_i(seq_all_start[UnitPrng]),
       .seq_prng_draw_cmd_i  (seq_prng_draw_cmd),
       .prng_draw_strm0_o    (prng_draw_strm0),
@@ -628,8 +636,8 @@ module dpk_top
       .rs_rm_sym0_i   (rs_rm_sym0),
       .rs_rm_sym1_i   (rs_rm_sym1),
       .rm_rs_ready_o  (rm_rs_ready),
-      .prng_rm_rand_i (prng_samp_rand),
-      .prng_rm_valid_i(prng_samp_valid),
+      .prng_rm_rand_i (prng_rm_rand),
+      .prng_rm_valid_i(prng_rm_valid),
       .rm_prng_draw_o (rm_prng_draw)
   );
 

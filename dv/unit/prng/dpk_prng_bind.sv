@@ -20,6 +20,10 @@ bind dpk_prng dpk_prng_chk u_prng_chk (
     .prng_mul_rand_o      (prng_mul_rand_o),
     .prng_mul_valid_o     (prng_mul_valid_o),
     .mul_prng_draw_i      (mul_prng_draw_i),
+    .prng_rm_rand_o       (prng_rm_rand_o),
+    .prng_rm_valid_o      (prng_rm_valid_o),
+    .rm_prng_draw_i       (rm_prng_draw_i),
+    .half_q               (half_q),
     .seq_prng_draw_start_i(seq_prng_draw_start_i),
     .seq_prng_draw_cmd_i  (seq_prng_draw_cmd_i),
     .prng_draw_strm0_o    (prng_draw_strm0_o),
@@ -34,5 +38,7 @@ bind dpk_prng dpk_prng_chk u_prng_chk (
     .flop_en              (flop_en),
     .draw_fill            (draw_fill),
     .draw_idle            (u_draw.mode_q == dpk_prng_pkg::DrawIdle),
+    .draw_share0_word     (draw_word && u_draw.secret_q && (u_draw.share0_en != '0)),
+    .draw_share1_word     (draw_word && (u_draw.share1_en != '0)),
     .core_rate            (core_rate)
 );
