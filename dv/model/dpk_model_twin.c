@@ -86,8 +86,9 @@ static int decode_message(const uint64_t param[16], uint8_t *message)
   return dpk_decode(param, received, codeword, message);
 }
 
-/* The model's own encapsulation, on entropy words that draw m' as share 0 with a zero share 1 and
-   then the salt of c*. Bytes of the twin outside u, v and the salt are those of c*. */
+/* The model's own encapsulation, on entropy words that draw m' as share 0, a zero spacer word
+   and a zero share 1, and then the salt of c*. Bytes of the twin outside u, v and the salt are
+   those of c*. */
 int dpk_model_twin_run(const unsigned long long *param)
 {
   uint64_t param_words[16];
@@ -129,7 +130,7 @@ int dpk_model_twin_run(const unsigned long long *param)
   next = TWIN_RESEED_WORDS;
   for (unsigned i = 0; i < k; i++)
     entropy[next + i / 8] |= (uint64_t)twin_message[i] << (8 * (i % 8));
-  next += 2 * message_words;
+  next += 2 * message_words + 1;
   for (unsigned i = 0; i < salt_bytes; i++)
     entropy[next + i / 8] |= (uint64_t)salt[i] << (8 * (i % 8));
   next += salt_words;

@@ -584,9 +584,9 @@ def check_twin(model, checks, sets):
         for trial in range(2):
             params = base if trial == 0 else with_layout(base, stress_layout(base.n, base.l))
             lay = params.layout
-            entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8))
+            entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8) + 2)
             ek, dk, _ = ref.keygen(params, entropy)
-            draws = entropy_words(rng, 24 + 2 * ((params.k + 7) // 8) + (lay.salt_bytes + 7) // 8)
+            draws = entropy_words(rng, 24 + 2 * ((params.k + 7) // 8) + 1 + (lay.salt_bytes + 7) // 8)
             ct, key = ref.encaps(params, codes, ek, draws)
             for tamper in ["none", "salt", "v"]:
                 what = f"{name} layout {trial} {tamper}"
