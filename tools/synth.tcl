@@ -17,8 +17,9 @@ set macro_libs [list \
     $cell_dir/fakeram_512x8.lib \
     $cell_dir/fakeregfile_128x64.lib]
 
-# the platform's dont-use list
-read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [concat $cell_libs $macro_libs]
+# the platform's dont-use list, without its ICG* entry: the clock gate wrapper instantiates an ICG
+# cell, and sizing may pick another drive strength of it
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} [concat $cell_libs $macro_libs]
 
 # Equal registers stay apart, because the masked gadgets and the two share pipelines rely on their
 # registers as written and a joined register would feed both cones.
