@@ -30,6 +30,10 @@ module dpk_seq
     output dpk_cmp_cmd_t    seq_cmp_cmd_o,
     output dpk_draw_cmd_t   seq_prng_draw_cmd_o,
 
+    // clock gates
+    output dpk_unit_vec_t seq_all_gate_o,
+    output logic [MaxLanes-1:0] seq_mul_lane_gate_o,
+
     // prng
     output logic seq_prng_reseed_o,
     input  logic prng_seq_ready_i,
@@ -840,6 +844,42 @@ module dpk_seq
       };
     end
   end
+
+  // Clock gate enables are registered from the next state, so that each is high in exactly the
+  // cycles whose closing edge a unit enable needs. Zeroization, a drain and alarm handling open
+  // every gate and every lane.
+  dpk_unit_vec_t gate_d, gate_q, step_en_next;
+  logic [MaxLanes-1:0] lane_gate_d, lane_gate_q;
+  logic gate_all;
+
+  assign step_en_next = step_load ? step_next_q.en : step_q.en;
+  assign gate_all = (state_d == StDrain) || (state_d == StClear) || (state_d == StSweep)
+      || (state_d == StFlush);
+
+  always_comb begin
+    gate_d = '0;
+    unique case (state_d)
+      StSeed, StReseed: gate_d = dpk_unit_vec_t'(1) << UnitPrng;
+      StIssue, StWait, StLoad, StNext: gate_d = step_en_next;
+      StDrain, StClear, StSweep, StFlush: gate_d = BuiltUnits;
+      default: ;
+    endcase
+  end
+
+  assign lane_gate_d = gate_all ? '1 : (gate_d[UnitMul] ? lanes : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q <= '0;
+      lane_gate_q <= '0;
+    end else if ((gate_d != gate_q) || (lane_gate_d != lane_gate_q)) begin
+      gate_q <= gate_d;
+      lane_gate_q <= lane_gate_d;
+    end
+  end
+
+  assign seq_all_gate_o = gate_q;
+  assign seq_mul_lane_gate_o = lane_gate_q;
 
   // the commands carry the rest of the step
   logic unused_step;
