@@ -51,7 +51,16 @@ module dpk_dma_chk
     input logic         [       WordW-1:0] rd_ram_data0,
     input logic         [       WordW-1:0] rd_ram_data1,
     input logic         [   BufCountW-1:0] wr_count0,
-    input logic         [   BufCountW-1:0] wr_count1
+    input logic         [   BufCountW-1:0] wr_count1,
+
+    // clock gate and read buffer storage
+    input logic gate_open,
+    input dpk_dma_word_t cap_word0,
+    input dpk_dma_word_t cap_word1,
+    input logic [WordW-1:0] rd_mem0[RdBufDepth],
+    input logic [WordW-1:0] rd_mem1[RdBufDepth],
+    input logic [WordW+$bits(dpk_dma_frame_t)-1:0] rd_out0[RdOutDepth],
+    input logic [WordW+$bits(dpk_dma_frame_t)-1:0] rd_out1[RdOutDepth]
 );
 
   logic [767:0] state;
@@ -160,7 +169,49 @@ module dpk_dma_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alarm_i && !alarm_seen_q && seq_dma_en_i |=> drain_q);
 
+  // clock gate
+  buffer_gate_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_count0 != '0) || (rd_count1 != '0) || (wr_count0 != '0) || (wr_count1 != '0) |->
+      gate_open);
+
+  drain_gate_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_q || (rd_sweep != '0) |-> gate_open);
+
+  quiet_without_clock_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !gate_open |->
+      !cmd_ready_o && !done_o && !dma_rd_strm0_o.valid && !dma_rd_strm1_o.valid &&
+      !dma_wr_ready0_o && !dma_wr_ready1_o && !m_axi_rready_o && !m_axi_bready_o);
+
   /* verilator lint_on SYNCASYNCNET */
+
+  // every word the read buffers held is zero when a drain ends, after a job and after an alarm
+  int unsigned zero_checks = 0;
+  int unsigned zero_failures = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && drain_q && seq_dma_en_i && gate_open && idle) begin
+      int unsigned left;
+      left = 0;
+      for (int unsigned i = 0; i < RdBufDepth; i++) begin
+        if ((rd_mem0[i] !== '0) || (rd_mem1[i] !== '0)) left++;
+      end
+      for (int unsigned i = 0; i < RdOutDepth; i++) begin
+        if ((rd_out0[i] !== '0) || (rd_out1[i] !== '0)) left++;
+      end
+      if ((cap_word0 !== '0) || (cap_word1 !== '0)) left++;
+      zero_checks++;
+      if (left != 0) begin
+        zero_failures++;
+        $error("dma: %0d read buffer words not zero at the end of a drain", left);
+      end
+    end
+  end
+
+  final begin
+    if (zero_checks != 0)
+      $display("dma: read buffers zero at %0d drain ends, %0d failed", zero_checks, zero_failures);
+  end
 
   // read streams, released while a drain empties the buffers or the unit is disabled
   dpk_handshake_chk #(
@@ -234,5 +285,12 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .rd_ram_data0   (u_rd.g_capture[0].u_buf.data_rd_data),
     .rd_ram_data1   (u_rd.g_capture[1].u_buf.data_rd_data),
     .wr_count0      (u_wr.buf_count[0]),
-    .wr_count1      (u_wr.buf_count[1])
+    .wr_count1      (u_wr.buf_count[1]),
+    .gate_open      (gate_open),
+    .cap_word0      (u_rd.cap_word_q[0]),
+    .cap_word1      (u_rd.cap_word_q[1]),
+    .rd_mem0        (u_rd.g_capture[0].u_buf.u_data.g_macro.u_macro.mem),
+    .rd_mem1        (u_rd.g_capture[1].u_buf.u_data.g_macro.u_macro.mem),
+    .rd_out0        (u_rd.g_capture[0].u_buf.u_out.slot_q),
+    .rd_out1        (u_rd.g_capture[1].u_buf.u_out.slot_q)
 );

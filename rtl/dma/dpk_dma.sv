@@ -5,6 +5,7 @@ module dpk_dma
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        seq_dma_en_i,
+    input  logic                        seq_dma_gate_i,
     input  logic                        seq_dma_clear_i,
     input  logic                        alarm_i,
     // command port
@@ -66,6 +67,10 @@ module dpk_dma
 
   logic en;
 
+  // clock gate
+  logic unit_clk, gate_open, hold_d, hold_q;
+  logic req_busy, rd_busy, wr_busy;
+
   // drain control
   logic alarm_seen_q, drain_q;
   logic drain_start, stop, wipe, flush, idle, drain_en;
@@ -89,12 +94,34 @@ module dpk_dma
   // nothing is accepted in reset or in the first cycle after it
   logic live_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge unit_clk or negedge rst_ni) begin
     if (!rst_ni) live_q <= 1'b0;
     else if (!live_q) live_q <= 1'b1;
   end
 
-  assign en = seq_dma_en_i && live_q;
+  // The gate stays open past the step while the unit holds work, so that words still in a read
+  // buffer reach their sink or the drain. The hold flop runs on the free clock and looks one cycle
+  // ahead only through the command and write stream valids, so a new host command waits a cycle.
+  assign hold_d = cmd_valid_i || wr_strm0_i.valid || wr_strm1_i.valid || track_valid || req_busy
+      || rd_busy || wr_busy || drain_q || seq_dma_clear_i
+      || (seq_dma_en_i && (alarm_i != alarm_seen_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_q <= 1'b0;
+    else if (hold_d != hold_q) hold_q <= hold_d;
+  end
+
+  // both inputs are flops, and the cell latches the enable while the clock is high
+  assign gate_open = seq_dma_gate_i || hold_q;
+
+  dpk_clk_gate u_gate (
+      .clk_i(clk_i),
+      .en_i (gate_open),
+      .clk_o(unit_clk)
+  );
+
+  // nothing moves in a cycle whose edge the gate holds back
+  assign en = seq_dma_en_i && live_q && gate_open;
 
   // an alarm or a clear stops new requests, finishes what the bus has started, then empties the unit
   // and zeroes the read buffer rams
@@ -106,9 +133,9 @@ module dpk_dma
 
   // a drain keeps the unit enabled until the bus is quiet
   assign busy_o = drain_q;
-  assign drain_en = en && (drain_start || drain_q || (alarm_i != alarm_seen_q));
+  assign drain_en = en && (drain_start || drain_q || (seq_dma_en_i && (alarm_i != alarm_seen_q)));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge unit_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       alarm_seen_q <= 1'b0;
       drain_q <= 1'b0;
@@ -119,7 +146,7 @@ module dpk_dma
   end
 
   dpk_dma_req u_req (
-      .clk_i              (clk_i),
+      .clk_i              (unit_clk),
       .rst_ni             (rst_ni),
       .en_i               (en),
       .stop_i             (stop),
@@ -130,6 +157,7 @@ module dpk_dma
       .req_track_push_o   (track_push),
       .req_track_entry_o  (track_entry),
       .track_req_ready_i  (track_ready),
+      .req_busy_o         (req_busy),
       .rd_req_free_i      (rd_req_free),
       .rd_req_slot_ready_i(rd_req_slot_ready),
       .rd_req_idle_i      (rd_req_idle),
@@ -153,7 +181,7 @@ module dpk_dma
   );
 
   dpk_dma_rd u_rd (
-      .clk_i              (clk_i),
+      .clk_i              (unit_clk),
       .rst_ni             (rst_ni),
       .en_i               (en),
       .stop_i             (stop),
@@ -166,6 +194,7 @@ module dpk_dma
       .rd_req_slot_ready_o(rd_req_slot_ready),
       .rd_req_idle_o      (rd_req_idle),
       .rd_sweep_o         (rd_sweep),
+      .rd_busy_o          (rd_busy),
       .rd_req_share_o     (rd_req_share),
       .m_axi_rvalid_i     (m_axi_rvalid_i),
       .m_axi_rready_o     (m_axi_rready_o),
@@ -183,7 +212,7 @@ module dpk_dma
   );
 
   dpk_dma_wr u_wr (
-      .clk_i              (clk_i),
+      .clk_i              (unit_clk),
       .rst_ni             (rst_ni),
       .en_i               (en),
       .stop_i             (stop),
@@ -194,6 +223,7 @@ module dpk_dma
       .wr_req_avail_o     (wr_req_avail),
       .wr_req_slot_ready_o(wr_req_slot_ready),
       .wr_idle_o          (wr_idle),
+      .wr_busy_o          (wr_busy),
       .wr_strm0_i         (wr_strm0_i),
       .wr_strm1_i         (wr_strm1_i),
       .dma_wr_ready0_o    (dma_wr_ready0_o),
@@ -217,7 +247,7 @@ module dpk_dma
       .Depth(CmdSlots),
       .Width(TrackW)
   ) u_track (
-      .clk_i      (clk_i),
+      .clk_i      (unit_clk),
       .rst_ni     (rst_ni),
       .clear_i    (en && flush),
       .in_valid_i (track_push),

@@ -16,6 +16,7 @@ module dpk_dma_rd
     output logic                                    rd_req_slot_ready_o,
     output logic                                    rd_req_idle_o,
     output logic                                    rd_sweep_o,
+    output logic                                    rd_busy_o,
     output logic                                    rd_req_share_o,
     // read data channel
     input  logic                                    m_axi_rvalid_i,
@@ -211,12 +212,12 @@ module dpk_dma_rd
       .count_o    (done_count)
   );
 
+  // bursts outstanding, words on their way to or in a buffer, a sweep or a completion not yet taken
+  assign rd_busy_o = track_valid || (cap_valid_q != '0) || end_valid_q || rd_done_valid_o
+      || (buf_count[0] != '0) || (buf_count[1] != '0) || rd_sweep_o;
+
   // the tracker bounds outstanding commands, so these counts are not needed
   assign unused_done_count = ^{done_ready, done_count, track_count};
-
-  // buffer occupancy, read only by the checker
-  logic unused_buf_count;
-  assign unused_buf_count = ^{buf_count[0], buf_count[1]};
 
   // only the domain bit of the ID and the error bit of the response matter here
   logic unused_beat_bits;

@@ -15,6 +15,7 @@ module dpk_dma_req
     output logic                                       req_track_push_o,
     output dpk_dma_track_t                             req_track_entry_o,
     input  logic                                       track_req_ready_i,
+    output logic                                       req_busy_o,
     // read side state
     input  logic           [         1:0][ RdCountW:0] rd_req_free_i,
     input  logic                                       rd_req_slot_ready_i,
@@ -203,6 +204,9 @@ module dpk_dma_req
       end
     end
   end
+
+  // a command in the check stage, bursts left to issue or an address on the bus
+  assign req_busy_o = chk_valid_q || (gen_valid_q != '0) || ar_valid_q || aw_valid_q;
 
   assign m_axi_arvalid_o = ar_valid_q;
   assign m_axi_arid_o = ar_id_q;

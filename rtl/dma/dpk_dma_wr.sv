@@ -14,6 +14,7 @@ module dpk_dma_wr
     output logic           [       1:0][BufCountW:0] wr_req_avail_o,
     output logic           [       1:0]              wr_req_slot_ready_o,
     output logic                                     wr_idle_o,
+    output logic                                     wr_busy_o,
     // write buffers
     input  dpk_strm_t                                wr_strm0_i,
     input  dpk_strm_t                                wr_strm1_i,
@@ -256,6 +257,10 @@ module dpk_dma_wr
   end
 
   assign wr_idle_o = !queue_valid && !w_valid_q && !resp_valid[0] && !resp_valid[1];
+
+  // words in a buffer, a burst or response pending, or a completion not yet taken
+  assign wr_busy_o = !wr_idle_o || (buf_count[0] != '0) || (buf_count[1] != '0)
+      || (wr_done_valid_o != '0);
 
   // the command tracker bounds these, and the stream's last flag is not used
   assign unused_counts = ^{queue_count, resp_count[0], resp_count[1], done_count[0], done_count[1],

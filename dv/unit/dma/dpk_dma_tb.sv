@@ -87,6 +87,7 @@ module dpk_dma_tb;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .seq_dma_en_i   (en),
+      .seq_dma_gate_i (1'b0),
       .seq_dma_clear_i(clear),
       .alarm_i        (alarm),
       .cmd_valid_i    (cmd_valid),
@@ -341,7 +342,8 @@ module dpk_dma_tb;
 
   always @(posedge clk) begin
     cycle++;
-    if (rst_n && live && en && !rready) begin
+    // the unit's clock gate closes while no read is outstanding, so only a waiting beat counts
+    if (rst_n && live && en && rvalid && !rready) begin
       $error("read data channel stalled");
       errors++;
     end

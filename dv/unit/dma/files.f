@@ -1,6 +1,7 @@
 rtl/lib/dpk_pkg.sv
 rtl/lib/dpk_fifo.sv
 rtl/lib/dpk_ram_1r1w.sv
+rtl/lib/dpk_clk_gate.sv
 -f rtl/lib/macro/macro.f
 -f rtl/dma/dma.f
 dv/chk/dpk_handshake_chk.sv
