@@ -29,7 +29,10 @@ module dpk_mul
     input  logic             [   RandMulW-1:0] prng_mul_rand_i,
     input  logic                               prng_mul_valid_i,
     output logic                               mul_prng_draw_o,
-    output logic                               mul_prng_boundary_o
+    output logic                               mul_prng_boundary_o,
+
+    // lane clock gates
+    input logic [MaxLanes-1:0] seq_mul_lane_gate_i
 );
 
   dpk_mul_cmd_t ctrl_prep_cmd;
@@ -160,8 +163,16 @@ module dpk_mul
 
   // read branches, one per lane
   for (genvar r = 0; r < MaxLanes; r++) begin : g_lane
+    logic lane_clk;
+
+    dpk_clk_gate u_gate (
+        .clk_i(clk_i),
+        .en_i (seq_mul_lane_gate_i[r]),
+        .clk_o(lane_clk)
+    );
+
     dpk_mul_branch u_branch (
-        .clk_i              (clk_i),
+        .clk_i              (lane_clk),
         .rst_ni             (rst_ni),
         .seq_mul_en_i       (seq_mul_en_i),
         .seq_mul_clear_i    (seq_mul_clear_i),

@@ -136,7 +136,8 @@ module dpk_mul_fv
       .prng_mul_rand_i        (rand_in),
       .prng_mul_valid_i       (valid_in),
       .mul_prng_draw_o        (draw),
-      .mul_prng_boundary_o    (boundary)
+      .mul_prng_boundary_o    (boundary),
+      .seq_mul_lane_gate_i    ('1)
   );
 
   // the sweep checker sees the unit from inside

@@ -1,4 +1,5 @@
 dpk_pkg.sv
+dpk_clk_gate_fv.sv
 dpk_mul_pkg.sv
 dpk_mul_rot.sv
 dpk_mul_mask.sv

@@ -30,6 +30,7 @@ async2sync
 [files]
 dv/formal/mul/mul_fv.f
 rtl/lib/dpk_pkg.sv
+dv/formal/mul/dpk_clk_gate_fv.sv
 rtl/mul/dpk_mul_pkg.sv
 rtl/mul/dpk_mul_rot.sv
 rtl/mul/dpk_mul_mask.sv

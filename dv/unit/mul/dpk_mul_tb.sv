@@ -39,6 +39,13 @@ module dpk_mul_tb;
   logic mul_prng_draw;
   logic mul_prng_boundary;
 
+  // lane clocks run only in enabled cycles, on the active lanes or for a clear
+  logic [MaxLanes-1:0] lane_gate;
+  always_comb begin
+    for (int r = 0; r < MaxLanes; r++)
+    lane_gate[r] = seq_mul_en && ((r < (1 << seq_all_param.lanes_log2)) || seq_mul_clear);
+  end
+
   dpk_mul u_dut (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -67,7 +74,8 @@ module dpk_mul_tb;
       .prng_mul_rand_i        (prng_mul_rand),
       .prng_mul_valid_i       (prng_mul_valid),
       .mul_prng_draw_o        (mul_prng_draw),
-      .mul_prng_boundary_o    (mul_prng_boundary)
+      .mul_prng_boundary_o    (mul_prng_boundary),
+      .seq_mul_lane_gate_i    (lane_gate)
   );
 
   // ram ports, owned by the testbench outside the jobs
