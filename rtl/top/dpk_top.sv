@@ -93,6 +93,8 @@ module dpk_top
 
   dpk_param_t seq_all_param;
   dpk_unit_vec_t seq_all_unit_en;
+  dpk_unit_vec_t seq_all_gate;
+  logic [MaxLanes-1:0] seq_mul_lane_gate;
   dpk_unit_vec_t seq_all_start;
   dpk_unit_vec_t seq_all_clear;
   dpk_unit_vec_t all_seq_done;
@@ -257,6 +259,8 @@ module dpk_top
       .seq_all_start_o      (seq_all_start),
       .seq_all_clear_o      (seq_all_clear),
       .all_seq_done_i       (all_seq_done),
+      .seq_all_gate_o       (seq_all_gate),
+      .seq_mul_lane_gate_o  (seq_mul_lane_gate),
       .seq_keccak_cmd_o     (seq_keccak_cmd),
       .seq_samp_cmd_o       (seq_samp_cmd),
       .seq_mul_cmd_o        (seq_mul_cmd),
@@ -280,8 +284,68 @@ module dpk_top
       .seq_route_zero_addr_o(seq_route_zero_addr)
   );
 
+  // Unit clocks, each behind a gate opened by the sequencer. The host and the sequencer stay on the
+  // free clock to answer the register port and the alarm. The rams take the route's clock, because
+  // every ram port is driven through the route and every step that selects a ram enables it. The
+  // dma gates its own clock.
+  logic prng_clk, keccak_clk, conv_clk, samp_clk, mul_clk, rm_clk, rs_clk, cmp_clk, route_clk;
+
+  dpk_clk_gate u_prng_gate (
+      .clk_i(clk_i),
+      .en_i (seq_all_gate[UnitPrng]),
+      .clk_o(prng_clk)
+  );
+
+  dpk_clk_gate u_keccak_gate (
+      .clk_i(clk_i),
+      .en_i (seq_all_gate[UnitKeccak]),
+      .clk_o(keccak_clk)
+  );
+
+  dpk_clk_gate u_conv_gate (
+      .clk_i(clk_i),
+      .en_i (seq_all_gate[UnitConv]),
+      .clk_o(conv_clk)
+  );
+
+  dpk_clk_gate u_samp_gate (
+      .clk_i(clk_i),
+      .en_i (seq_all_gate[UnitSamp]),
+      .clk_o(samp_clk)
+  );
+
+  dpk_clk_gate u_mul_gate (
+      .clk_i(clk_i),
+      .en_i (seq_all_gate[UnitMul]),
+      .clk_o(mul_clk)
+  );
+
+  dpk_clk_gate u_rm_gate (
+      .clk_i(clk_i),
+      .en_i (seq_all_gate[UnitRm]),
+      .clk_o(rm_clk)
+  );
+
+  dpk_clk_gate u_rs_gate (
+      .clk_i(clk_i),
+      .en_i (seq_all_gate[UnitRs]),
+      .clk_o(rs_clk)
+  );
+
+  dpk_clk_gate u_cmp_gate (
+      .clk_i(clk_i),
+      .en_i (seq_all_gate[UnitCmp]),
+      .clk_o(cmp_clk)
+  );
+
+  dpk_clk_gate u_route_gate (
+      .clk_i(clk_i),
+      .en_i (seq_all_gate[UnitRoute]),
+      .clk_o(route_clk)
+  );
+
   dpk_route u_route (
-      .clk_i                   (clk_i),
+      .clk_i                   (route_clk),
       .rst_ni                  (rst_n),
       .seq_all_en_i            (seq_all_unit_en),
       .seq_route_start_i       (seq_all_start[UnitRoute]),
@@ -391,6 +455,7 @@ module dpk_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .seq_dma_en_i   (dma_en),
+      .seq_dma_gate_i (seq_all_gate[UnitDma]),
       .seq_dma_clear_i(seq_all_clear[UnitDma]),
       .alarm_i        (alarm),
       .cmd_valid_i    (route_dma_cmd_valid),
@@ -453,7 +518,7 @@ module dpk_top
   logic prng_mul_valid, mul_prng_draw, mul_prng_boundary;
 
   dpk_prng u_prng (
-      .clk_i                (clk_i),
+      .clk_i                (prng_clk),
       .rst_ni               (rst_n),
       .seq_prng_en_i        (seq_all_unit_en[UnitPrng]),
       .seq_prng_clear_i     (seq_all_clear[UnitPrng]),
@@ -486,7 +551,7 @@ module dpk_top
 
   // masked sponge
   dpk_keccak u_keccak (
-      .clk_i              (clk_i),
+      .clk_i              (keccak_clk),
       .rst_ni             (rst_n),
       .seq_keccak_en_i    (seq_all_unit_en[UnitKeccak]),
       .seq_keccak_clear_i (seq_all_clear[UnitKeccak]),
@@ -511,7 +576,7 @@ module dpk_top
   dpk_submodn_rsp_t conv_mul_submodn;
 
   dpk_mul u_mul (
-      .clk_i                  (clk_i),
+      .clk_i                  (mul_clk),
       .rst_ni                 (rst_n),
       .seq_mul_en_i           (seq_all_unit_en[UnitMul]),
       .seq_mul_clear_i        (seq_all_clear[UnitMul]),
@@ -538,7 +603,8 @@ module dpk_top
       .prng_mul_rand_i        (prng_mul_rand),
       .prng_mul_valid_i       (prng_mul_valid),
       .mul_prng_draw_o        (mul_prng_draw),
-      .mul_prng_boundary_o    (mul_prng_boundary)
+      .mul_prng_boundary_o    (mul_prng_boundary),
+      .seq_mul_lane_gate_i    (seq_mul_lane_gate)
   );
 
   // masking conversions
@@ -550,7 +616,7 @@ module dpk_top
   dpk_conv_pkg::dpk_conv_red_out_t conv_samp_red0, conv_samp_red1;
 
   dpk_conv u_conv (
-      .clk_i                  (clk_i),
+      .clk_i                  (conv_clk),
       .rst_ni                 (rst_n),
       .seq_conv_en_i          (seq_all_unit_en[UnitConv]),
       .seq_conv_clear_i       (seq_all_clear[UnitConv]),
@@ -574,7 +640,7 @@ module dpk_top
 
   // samplers
   dpk_samp u_samp (
-      .clk_i              (clk_i),
+      .clk_i              (samp_clk),
       .rst_ni             (rst_n),
       .seq_samp_en_i      (seq_all_unit_en[UnitSamp]),
       .seq_samp_clear_i   (seq_all_clear[UnitSamp]),
@@ -608,7 +674,7 @@ module dpk_top
 
   // reed-muller decoder and encoder
   dpk_rm u_rm (
-      .clk_i          (clk_i),
+      .clk_i          (rm_clk),
       .rst_ni         (rst_n),
       .seq_rm_en_i    (seq_all_unit_en[UnitRm]),
       .seq_rm_clear_i (seq_all_clear[UnitRm]),
@@ -635,7 +701,7 @@ module dpk_top
 
   // reed-solomon decoder and encoder
   dpk_rs u_rs (
-      .clk_i             (clk_i),
+      .clk_i             (rs_clk),
       .rst_ni            (rst_n),
       .seq_rs_en_i       (seq_all_unit_en[UnitRs]),
       .seq_rs_clear_i    (seq_all_clear[UnitRs]),
@@ -662,7 +728,7 @@ module dpk_top
 
   // compare, key select and key port
   dpk_cmp u_cmp (
-      .clk_i              (clk_i),
+      .clk_i              (cmp_clk),
       .rst_ni             (rst_n),
       .seq_cmp_en_i       (seq_all_unit_en[UnitCmp]),
       .seq_cmp_clear_i    (seq_all_clear[UnitCmp]),
@@ -697,7 +763,7 @@ module dpk_top
       .Depth(CoefDepth),
       .Width(CoefW)
   ) u_coef0 (
-      .clk_i  (clk_i),
+      .clk_i  (route_clk),
       .rst_ni (rst_n),
       .cs_i   (coef0_req.cs),
       .we_i   (coef0_req.we),
@@ -710,7 +776,7 @@ module dpk_top
       .Depth(CoefDepth),
       .Width(CoefW)
   ) u_coef1 (
-      .clk_i  (clk_i),
+      .clk_i  (route_clk),
       .rst_ni (rst_n),
       .cs_i   (coef1_req.cs),
       .we_i   (coef1_req.we),
@@ -724,7 +790,7 @@ module dpk_top
         .Depth(DenseDepth),
         .Width(WordW)
     ) u_dense (
-        .clk_i  (clk_i),
+        .clk_i  (route_clk),
         .rst_ni (rst_n),
         .cs_i   (dense_req[lane].cs),
         .we_i   (dense_req[lane].we),
@@ -738,7 +804,7 @@ module dpk_top
       .Depth(AccDepth),
       .Width(WordW)
   ) u_acc0 (
-      .clk_i    (clk_i),
+      .clk_i    (route_clk),
       .rst_ni   (rst_n),
       .rd_cs_i  (acc0_rd.cs),
       .rd_addr_i(acc0_rd.addr),
@@ -752,7 +818,7 @@ module dpk_top
       .Depth(AccDepth),
       .Width(WordW)
   ) u_acc1 (
-      .clk_i    (clk_i),
+      .clk_i    (route_clk),
       .rst_ni   (rst_n),
       .rd_cs_i  (acc1_rd.cs),
       .rd_addr_i(acc1_rd.addr),
@@ -766,7 +832,7 @@ module dpk_top
       .Depth(ScratchDepth),
       .Width(WordW)
   ) u_scratch0 (
-      .clk_i  (clk_i),
+      .clk_i  (route_clk),
       .rst_ni (rst_n),
       .cs_i   (scratch0_req.cs),
       .we_i   (scratch0_req.we),
@@ -779,7 +845,7 @@ module dpk_top
       .Depth(ScratchDepth),
       .Width(WordW)
   ) u_scratch1 (
-      .clk_i  (clk_i),
+      .clk_i  (route_clk),
       .rst_ni (rst_n),
       .cs_i   (scratch1_req.cs),
       .we_i   (scratch1_req.we),
@@ -792,7 +858,7 @@ module dpk_top
       .Depth(CtDepth),
       .Width(WordW)
   ) u_ct (
-      .clk_i  (clk_i),
+      .clk_i  (route_clk),
       .rst_ni (rst_n),
       .cs_i   (ct_req.cs),
       .we_i   (ct_req.we),
