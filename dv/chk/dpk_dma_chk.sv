@@ -186,27 +186,33 @@ module dpk_dma_chk
   /* verilator lint_on SYNCASYNCNET */
 
   // every word the read buffers held is zero when a drain ends, after a job and after an alarm
-  int unsigned zero_checks = 0;
-  int unsigned zero_failures = 0;
+  int unsigned zero_checks;
+  int unsigned zero_failures;
+  int unsigned zero_left;
+
+  always_comb begin
+    zero_left = 0;
+    for (int unsigned i = 0; i < RdBufDepth; i++) begin
+      if ((rd_mem0[i] !== '0) || (rd_mem1[i] !== '0)) zero_left++;
+    end
+    for (int unsigned i = 0; i < RdOutDepth; i++) begin
+      if ((rd_out0[i] !== '0) || (rd_out1[i] !== '0)) zero_left++;
+    end
+    if ((cap_word0 !== '0) || (cap_word1 !== '0)) zero_left++;
+  end
 
   always @(posedge clk_i) begin
     if (rst_ni && drain_q && seq_dma_en_i && gate_open && idle) begin
-      int unsigned left;
-      left = 0;
-      for (int unsigned i = 0; i < RdBufDepth; i++) begin
-        if ((rd_mem0[i] !== '0) || (rd_mem1[i] !== '0)) left++;
-      end
-      for (int unsigned i = 0; i < RdOutDepth; i++) begin
-        if ((rd_out0[i] !== '0) || (rd_out1[i] !== '0)) left++;
-      end
-      if ((cap_word0 !== '0) || (cap_word1 !== '0)) left++;
-      zero_checks++;
-      if (left != 0) begin
-        zero_failures++;
-        $error("dma: %0d read buffer words not zero at the end of a drain", left);
+      zero_checks <= zero_checks + 1;
+      if (zero_left != 0) begin
+        zero_failures <= zero_failures + 1;
+        $error("dma: %0d read buffer words not zero at the end of a drain", zero_left);
       end
     end
   end
+
+  initial zero_checks = 0;
+  initial zero_failures = 0;
 
   final begin
     if (zero_checks != 0)
