@@ -27,7 +27,9 @@ module dpk_power_chk
     input logic             rs_prng_draw,
     input logic             cmp_prng_draw,
     input logic             entropy_ready_o,
-    input logic             key_valid_o
+    input logic             key_valid_o,
+    input dpk_unit_vec_t    unit_clk,
+    input logic             lane_clk        [MaxLanes]
 );
 
   // selected rams, one bit per ram group
@@ -360,6 +362,125 @@ module dpk_power_chk
     units_prev_q <= seq_all_unit_en;
   end
 
+  // edges of every gated clock, the multiplier lanes apart
+  longint unsigned unit_edges[NumUnits];
+  longint unsigned lane_edges[MaxLanes];
+
+  for (genvar u = 0; u < NumUnits; u++) begin : g_unit_edges
+    initial unit_edges[u] = 0;
+    always @(posedge unit_clk[u]) unit_edges[u]++;
+  end
+
+  for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_edges
+    initial lane_edges[l] = 0;
+    always @(posedge lane_clk[l]) lane_edges[l]++;
+  end
+
+  function automatic longint unsigned gated_edges();
+    longint unsigned total;
+    total = 0;
+    foreach (unit_edges[u]) total += unit_edges[u];
+    foreach (lane_edges[l]) total += lane_edges[l];
+    return total;
+  endfunction
+
+  // The clocks that ticked at an edge are read half a cycle later and compared with the enables
+  // of the cycle that the edge closed. Every enabled unit has its edge. Within a job the other gates
+  // follow the step table: exactly the step's units, or every unit while a job is cleared, drained
+  // or zeroized. The dma may also run on its own gate, for its buffers and the host's transfers.
+  localparam dpk_unit_vec_t AllUnits = '1;
+  localparam dpk_unit_vec_t DmaUnit = dpk_unit_vec_t'(1) << UnitDma;
+
+  longint unsigned unit_seen_q[NumUnits];
+  longint unsigned lane_seen_q[MaxLanes];
+  dpk_unit_vec_t edge_en_q;
+  bit edge_job_q;
+  bit edge_live_q;
+  bit edge_ready_q;
+  int unsigned gate_cycles = 0;
+  string last_gate_error;
+
+  always @(posedge clk_i) begin
+    edge_en_q <= seq_all_unit_en;
+    edge_job_q <= job_q;
+    edge_live_q <= rst_ni;
+    edge_ready_q <= seq_host_ready;
+  end
+
+  // a unit set can belong to a step and to the zeroization as well (dma and route)
+  function automatic bit all_open_row(input dpk_unit_vec_t unit_set);
+    foreach (table_q[i]) begin
+      if ((table_q[i].unit_set == unit_set) && ((table_q[i].name == "clear")
+          || (table_q[i].name == "drain") || (table_q[i].name == "zeroize")))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk_i) begin
+    dpk_unit_vec_t ticked, expected;
+    logic [MaxLanes-1:0] lanes_ticked, lanes_expected;
+    string what;
+    for (int unsigned u = 0; u < NumUnits; u++) ticked[u] = unit_edges[u] != unit_seen_q[u];
+    for (int unsigned l = 0; l < MaxLanes; l++) lanes_ticked[l] = lane_edges[l] != lane_seen_q[l];
+    unit_seen_q = unit_edges;
+    lane_seen_q = lane_edges;
+    what = "";
+
+    if (rst_ni && edge_live_q && (check || check_steps)) begin
+      if ((edge_en_q & ~ticked) != '0)
+        what = {"units ", units_name(edge_en_q & ~ticked), " enabled without a clock edge"};
+    end
+
+    if (rst_ni && edge_live_q && check_steps && edge_job_q) begin
+      gate_cycles++;
+      expected = edge_en_q;
+      for (int unsigned l = 0; l < MaxLanes; l++) begin
+        lanes_expected[l] = expected[UnitMul] && (l < lanes_q);
+      end
+      if (all_open_row(edge_en_q) && ((ticked & ~DmaUnit) == (AllUnits & ~DmaUnit))) begin
+        expected = AllUnits;
+        lanes_expected = '1;
+      end
+      if ((ticked & ~DmaUnit) != (expected & ~DmaUnit))
+        what = {"units ", units_name(edge_en_q), " enabled, clocks of ", units_name(ticked)};
+      else if (lanes_ticked != lanes_expected)
+        what = $sformatf("units %s enabled, lane clocks %b", units_name(edge_en_q), lanes_ticked);
+    end
+
+    if (rst_ni && edge_live_q && check && !edge_job_q && edge_ready_q) begin
+      if (((ticked & ~DmaUnit) != '0) || (lanes_ticked != '0))
+        what = {"with no job, clocks of ", units_name(ticked), " running"};
+    end
+
+    if (what != "") begin
+      if (what != last_gate_error) fail($sformatf("opcode %0d: %s", host_seq_desc.opcode, what));
+    end
+    last_gate_error = what;
+  end
+
 endmodule
 
-bind dpk_top dpk_power_chk u_power_chk (.*);
+bind dpk_top dpk_power_chk u_power_chk (
+    .*,
+    .unit_clk({
+      route_clk,
+      cmp_clk,
+      rs_clk,
+      rm_clk,
+      mul_clk,
+      samp_clk,
+      conv_clk,
+      keccak_clk,
+      prng_clk,
+      u_dma.unit_clk
+    }),
+    .lane_clk(
+    '{
+        u_mul.g_lane[0].lane_clk,
+        u_mul.g_lane[1].lane_clk,
+        u_mul.g_lane[2].lane_clk,
+        u_mul.g_lane[3].lane_clk
+    }
+    )
+);

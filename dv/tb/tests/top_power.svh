@@ -41,6 +41,7 @@
     int unsigned taken;
     int unsigned mark;
     int unsigned beats;
+    longint unsigned gated_edges;
     cycle_budget = 1000000;
     load_cases();
     u_mem.cfg.backpressure(80);
@@ -52,6 +53,8 @@
     taken = u_entropy.cfg.taken.size();
     mark = bus_mark();
     beats = u_key.cfg.beats.size();
+    gated_edges = dut.u_power_chk.gated_edges();
+    if (gated_edges == 0) fail("the power checker counted no gated clock edges in the jobs");
     enabled_cycles = 0;
     cs_cycles = 0;
     repeat (10000) begin
@@ -62,6 +65,8 @@
         fail("a port active while idle");
     end
     if (enabled_cycles != 0) fail($sformatf("unit enables high in %0d idle cycles", enabled_cycles));
+    gated_edges = dut.u_power_chk.gated_edges() - gated_edges;
+    if (gated_edges != 0) fail($sformatf("%0d gated clock edges in the idle cycles", gated_edges));
     if (cs_cycles != 0) fail($sformatf("RAM chip selects high in %0d idle cycles", cs_cycles));
     if (u_entropy.cfg.taken.size() != taken) fail("entropy words taken while idle");
     if (bus_mark() != mark) fail("memory traffic while idle");
@@ -71,6 +76,7 @@
     if (dut.u_power_chk.errors != 0) fail("power checker errors");
     $display("power: %0d jobs, then %0d enabled and %0d chip select cycles in 10000 idle cycles",
              jobs_checked, enabled_cycles, cs_cycles);
+    $display("power: %0d gated clock edges in the idle cycles", gated_edges);
   endtask
 
   // the step checker compares every cycle of every job with the step table
@@ -91,7 +97,9 @@
     expect_cpl(cpl, 4, 32'hD0E1_0004, StAbort, OpKeygen, slot, "abort");
 
     if (dut.u_power_chk.job_cycles == 0) fail("the power checker saw no job cycles");
+    if (dut.u_power_chk.gate_cycles == 0) fail("the power checker compared no gated clocks");
     if (dut.u_power_chk.errors != 0)
       fail($sformatf("%0d step table violations", dut.u_power_chk.errors));
     $display("power: %0d job cycles compared with the step table", dut.u_power_chk.job_cycles);
+    $display("power: %0d cycles of gated clocks compared with it", dut.u_power_chk.gate_cycles);
   endtask
