@@ -997,7 +997,7 @@ of a job is checked against the context's window before it is issued.
        written. Zero on drained beats.
    * - RREADY
      - A read is issued only when its buffer has room for the whole burst. RREADY therefore stays
-       high under zero-wait memory.
+       high while a read is outstanding, under zero-wait memory too.
    * - Responses
      - SLVERR and DECERR give BUS (or a ring fault on ring accesses). EXOKAY is treated as OKAY.
 
@@ -1584,10 +1584,53 @@ Power and observability
 -----------------------
 
 With all rings empty, only the host logic and the reset and alarm synchronizers have enabled flops,
-the PRNG does not step and no RAM has its chip select high. Two signals in ``dpk_top`` show this to
-the idle test, ``seq_all_unit_en`` (one enable bit per unit under the sequencer) and ``ram_any_cs``
-(the OR of all RAM chip selects). Both are zero whenever no job runs and no zeroization is in
-progress. The idle test checks them over 10,000 cycles.
+the PRNG does not step, no RAM has its chip select high and no gated clock has an edge. Two signals
+in ``dpk_top`` show this to the idle test, ``seq_all_unit_en`` (one enable bit per unit under the
+sequencer) and ``ram_any_cs`` (the OR of all RAM chip selects). Both are zero whenever no job runs
+and no zeroization is in progress. The idle test checks them over 10,000 cycles.
+
+Every unit under the sequencer runs on a gated clock of its own. The gates are instances of the
+clock gate wrapper in ``rtl/lib``, which maps to the PDK's integrated clock gate cell. dpk_host,
+dpk_seq, the register port and the reset and alarm synchronizers stay on the free-running clock,
+because they must answer the register port and the alarm while no job runs. The RAMs run on the
+route's clock, because every RAM port is driven through dpk_route and every step that selects a RAM
+enables it. Each multiplier lane has a second gate behind the multiplier's own. The flops inside the
+units keep their explicit enables.
+
+.. list-table:: Clock gates
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Clock
+     - Enable
+     - Open in a cycle when
+   * - dpk_prng, dpk_keccak, dpk_conv, dpk_samp, dpk_mul, dpk_rm, dpk_rs, dpk_cmp
+     - the unit's bit of ``seq_all_gate_o``
+     - the unit is enabled, or the job is drained, cleared or zeroized
+   * - dpk_route and all RAMs
+     - the route's bit of ``seq_all_gate_o``
+     - as above
+   * - multiplier lane r
+     - bit r of ``seq_mul_lane_gate_o``
+     - the multiplier is enabled and r is below the lane count, or the job is drained, cleared or
+       zeroized
+   * - dpk_dma
+     - the DMA's bit of ``seq_all_gate_o``, or the DMA's own hold flop
+     - as above, or the DMA holds work
+
+Each enable is a flop in dpk_seq, loaded from the sequencer's next state, so a gate is open in the
+first cycle of a step and stays open through the cycle of the unit's last update. Drain, clear and
+zeroization open every gate, the lanes included, so that clears reach every flop. The gates are
+also open for the zeroization after reset and after an alarm.
+
+The DMA's hold flop runs on the free-running clock. It keeps the DMA's gate open in the cycle after
+one in which a command is offered or not yet complete, a burst or an address is outstanding, either
+read buffer or either write buffer holds a word, a write response is pending, a completion waits to
+be taken, a write word is offered, or a drain or its read buffer sweep runs. Because ek is read at
+the absorb rate, the last burst of a read lands long before its buffer drains, and the gate stays
+open until the last word has reached its sink. A host command waits one cycle for the gate to open.
+While the gate is closed the DMA takes no command, stream word or bus response, and all its ready
+outputs are low.
 
 During a job the sequencer enables, step by step, only the units that the step uses, and only the
 RAMs of the step have their chip select high. A lane that the descriptor does not ask for gets no

@@ -536,3 +536,20 @@ Idle power
      - With all rings empty, ``seq_all_unit_en`` and ``ram_any_cs`` stay zero and no flop outside
        dpk_host is enabled over 10,000 cycles (R7)
      - after the zeroization that follows reset, after a job, after an alarm is cleared
+   * - ``top_power`` (``make test-top-power``)
+     - After jobs of every operation at every lane count, with all rings empty, no port moves, no
+       enable or chip select is high and no gated clock (units, multiplier lanes, DMA) has an edge
+       over 10,000 cycles. Between jobs only the DMA's clock may run, for the host's transfers.
+       Every enabled unit has its clock edge in every cycle.
+     - 1, 2 and 4 lanes, each operation
+   * - ``top_power_steps`` (``make test-top-power-steps``)
+     - In every cycle of a job the enables and RAM selects match a row of the step table, and the
+       gated clocks that have an edge are exactly the row's units, with the active lanes for the
+       multiplier, or every unit and lane in the drain, clear and zeroization rows. The DMA may also
+       run on its own gate.
+     - each operation at each lane count, an abort part way
+   * - DMA checker (every test with the DMA)
+     - The DMA's gate is open whenever a read or write buffer holds a word and while a drain runs,
+       and nothing is handshaken while it is closed. At the end of every drain, after each job and
+       after an alarm, the read buffer RAMs, their output stages and the capture registers hold zero.
+     - ``kem_reads``, 40-cycle read latency with eight bursts in flight
