@@ -36,7 +36,7 @@ First review
      - high
      - One share domain outstanding on the read channel, the share-1 read issued after the share-0
        read's last beat and an idle cycle, and RID steering into per-domain capture registers. Share 1
-       word j of a W-word secret comes W entropy words after share 0 word j (four for the seeds),
+       word j of a W-word secret comes W + 1 entropy words after share 0 word j (five for the seeds),
        and the capture register clears between words. The
        interface specification states what remains for the integrator on the read data bus.
      - DMA and PRNG bound checkers in ``make test-dma``, ``make test-prng`` and ``make test-kg``,
@@ -219,7 +219,8 @@ Review of the closure revisions
 
 After the complete block was built, the plan was revised for the decapsulation address rule, an early
 reseed before a multiplication, unit clock gates, gated registers for the multiplier's arithmetic
-shares and one-word secrets. One reviewer read the requirements and the revised plan.
+shares and one-word secrets. One reviewer read the requirements and the revised plan. One-word
+secrets and the requirements' figures held in every case tried.
 
 .. list-table::
    :header-rows: 1
@@ -230,6 +231,28 @@ shares and one-word secrets. One reviewer read the requirements and the revised 
      - Severity
      - Fix
      - Covered by
+   * - U1
+     - ek is read at the absorb rate, so the DMA issues its last burst while up to 128 words still
+       wait in the read buffer. A DMA clock gate that closes when nothing is outstanding on the bus
+       stops the buffer's read pointer, H(ek) never finishes and the job hangs. The same gate leaves
+       dk share words in the buffers with no clock for zeroization.
+     - high
+     - The DMA's gate stays open while a command has undelivered words, a buffer holds data, a
+       write response is pending or zeroization runs. Every unit's gate is open during
+       zeroization, abort and alarm handling. The DMA checker asserts that the gate is open
+       whenever a buffer holds data.
+     - ``make test-kem-reads`` (encapsulation and decapsulation at 40 cycles of read latency),
+       ``make test-top-alarm`` and ``make test-top-alarm-run`` (read buffers zero at the end of each
+       drain, after a job and after an alarm), ``make test-top-power-steps``
+   * - U2
+     - An alarm arrives while the unmasking register drives s_2 - s_A^(1) and a gated holding
+       register holds s_0 - s_A^(1). Opening its gate to clear it loads s_2 - s_A^(1), and the
+       transition shows s_0 - s_2, a difference of two support indices (P3).
+     - high
+     - Abort and alarm clear the unmasking register first and open the holding gates a cycle later
+       on a zero bus. A holding gate opens only while the bus carries that register's own
+       conversion or zero, and a checker asserts it.
+     - MULGATE_TESTS
    * - U3
      - A ciphertext that differs only in its salt changes theta' and with it the dense RAM read
        addresses of the re-encryption. A comparison with the valid twin alone would hide that the
@@ -241,3 +264,16 @@ shares and one-word secrets. One reviewer read the requirements and the revised 
        literally. Against the valid twin, everything is.
      - ``make test-kem-reject`` (HQC-1) and ``make test-kem-reject-hqc5`` (HQC-5), both
        comparisons for each tampered class
+   * - U4
+     - The length of a multiplication varies with the rejection sampling of s_A^(1), and at one lane
+       and the largest sizes it exceeds any practical limit, so no reseed inside a multiplication
+       cannot be promised in general.
+     - low
+     - Before a multiplication the sequencer reseeds early when fewer steps are left than an upper
+       bound on the multiplication's steps. Longer multiplications still reseed at chunk
+       boundaries.
+     - ``make test-top-mul-latency`` (reset limit, four lanes, the three HQC pairs within 2%) and
+       ``make test-top-mul-stall`` (limits of 16 and 5 steps, reseeds at chunk boundaries with the
+       P4 checker on and every product checked). At the reset limit of 4,096 steps a four-lane
+       HQC-1 multiplication still needs about 4,950 steps, so one reseed falls inside it (interface
+       specification, known issues).
