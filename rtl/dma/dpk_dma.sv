@@ -1,7 +1,9 @@
 module dpk_dma
   import dpk_pkg::*;
   import dpk_dma_pkg::*;
-(
+#(
+    parameter int unsigned RdDepth = RdBufDepth
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        seq_dma_en_i,
@@ -152,7 +154,9 @@ module dpk_dma
       .m_axi_awlen_o      (m_axi_awlen_o)
   );
 
-  dpk_dma_rd u_rd (
+  dpk_dma_rd #(
+      .BufDepth(RdDepth)
+  ) u_rd (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .en_i               (en),

@@ -1,7 +1,9 @@
 module dpk_dma_rd
   import dpk_pkg::*;
   import dpk_dma_pkg::*;
-(
+#(
+    parameter int unsigned BufDepth = RdBufDepth
+) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    en_i,
@@ -145,7 +147,9 @@ module dpk_dma_rd
       end
     end
 
-    dpk_dma_rdbuf u_buf (
+    dpk_dma_rdbuf #(
+        .Depth(BufDepth)
+    ) u_buf (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .en_i         (en_i),
@@ -162,7 +166,7 @@ module dpk_dma_rd
     );
 
     // ram space left after the words already on their way to it
-    assign rd_req_free_o[d] = (RdCountW + 1)'(RdBufDepth) - (RdCountW + 1)'(buf_ram_count[d]) -
+    assign rd_req_free_o[d] = (RdCountW + 1)'(BufDepth) - (RdCountW + 1)'(buf_ram_count[d]) -
         (RdCountW + 1)'(cap_valid_q[d]) -
         ((rd_share_q == 1'(d)) ? (RdCountW + 1)'(reserved_q) : '0);
   end

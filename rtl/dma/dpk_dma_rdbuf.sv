@@ -1,7 +1,10 @@
 module dpk_dma_rdbuf
   import dpk_pkg::*;
   import dpk_dma_pkg::*;
-(
+#(
+    parameter  int unsigned Depth = RdBufDepth,
+    localparam int unsigned AddrW = $clog2(Depth)
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         en_i,
@@ -24,18 +27,18 @@ module dpk_dma_rdbuf
   localparam int unsigned FrameW = $bits(dpk_dma_frame_t);
 
   // ram pointers and count
-  logic [RdBufAddrW-1:0] wr_ptr_q, rd_ptr_q;
+  logic [AddrW-1:0] wr_ptr_q, rd_ptr_q;
   logic [RdCountW-1:0] ram_count_q;
   logic ram_push, ram_pop, ram_en;
 
   // zero sweep of the data ram
   logic sweep_q;
-  logic [RdBufAddrW-1:0] sweep_ptr_q;
+  logic [AddrW-1:0] sweep_ptr_q;
   logic sweep_last, sweep_en;
 
   // ram ports
   logic data_wr_cs, data_rd_cs;
-  logic [RdBufAddrW-1:0] data_wr_addr, data_rd_addr;
+  logic [AddrW-1:0] data_wr_addr, data_rd_addr;
   logic [WordW-1:0] data_wr_data, data_rd_data;
   dpk_dma_frame_t frame_in, frame_out;
 
@@ -74,7 +77,7 @@ module dpk_dma_rdbuf
 
   // a sweep writes zero over every data word, then reads one back so the macro's read register is
   // cleared as well
-  assign sweep_last = (sweep_ptr_q == RdBufAddrW'(RdBufDepth - 1));
+  assign sweep_last = (sweep_ptr_q == AddrW'(Depth - 1));
   assign sweep_en   = en_i && (sweep_start_i || sweep_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,7 +102,7 @@ module dpk_dma_rdbuf
   assign data_rd_addr = sweep_q ? '0 : rd_ptr_q;
 
   dpk_ram_1r1w #(
-      .Depth(RdBufDepth),
+      .Depth(Depth),
       .Width(WordW)
   ) u_data (
       .clk_i    (clk_i),
@@ -116,7 +119,7 @@ module dpk_dma_rdbuf
   assign frame_in = '{last: in_word_i.last, tail: tail_of(in_word_i.strb)};
 
   dpk_ram_1r1w #(
-      .Depth(RdBufDepth),
+      .Depth(Depth),
       .Width(FrameW)
   ) u_frame (
       .clk_i    (clk_i),
