@@ -317,3 +317,119 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind dpk_cmp dpk_cmp_chk u_cmp_chk (.*);
+
+// key port rules of the formal proof, as concurrent properties
+module dpk_cmp_key_chk
+  import dpk_pkg::*;
+  import dpk_cmp_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    seq_cmp_en_i,
+    input logic                    seq_cmp_clear_i,
+    input logic                    seq_cmp_start_i,
+    input dpk_cmp_cmd_t            seq_cmp_cmd_i,
+    input logic                    cmp_seq_done_o,
+    input logic                    cmp_scratch_ready_o,
+    input dpk_strm_t               scratch_cmp_strm0_i,
+    input dpk_strm_t               scratch_cmp_strm1_i,
+    input logic                    key_valid_o,
+    input logic                    key_ready_i,
+    input logic         [KeyW-1:0] key_data_o,
+    input logic         [CtxW-1:0] key_ctx_o,
+    input logic                    key_share_o,
+    input logic         [CtxW-1:0] host_cmp_ctx_i
+);
+
+  logic clear, start, give, key_mode_q, owed1_q, gave0_q, gave1_q, withdrawn_q;
+  logic [KeyIdxW-1:0] taken_q;
+  logic [KeyWords-1:0][WordW-1:0] share0_q, share1_q;
+  logic [CtxW-1:0] ctx_q;
+
+  assign clear = seq_cmp_en_i && seq_cmp_clear_i;
+  assign start = seq_cmp_en_i && !seq_cmp_clear_i && seq_cmp_start_i;
+  assign give  = key_valid_o && key_ready_i;
+
+  // key words as taken, and the beats given since the command started
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_mode_q <= 1'b0;
+      taken_q <= '0;
+      share0_q <= '0;
+      share1_q <= '0;
+      ctx_q <= '0;
+      owed1_q <= 1'b0;
+      gave0_q <= 1'b0;
+      gave1_q <= 1'b0;
+      withdrawn_q <= 1'b0;
+    end else if (clear) begin
+      key_mode_q <= 1'b0;
+      owed1_q <= 1'b0;
+      withdrawn_q <= 1'b1;
+    end else if (start) begin
+      key_mode_q <= (seq_cmp_cmd_i.mode == CmpKeyOut);
+      taken_q <= '0;
+      ctx_q <= host_cmp_ctx_i;
+      owed1_q <= 1'b0;
+      gave0_q <= 1'b0;
+      gave1_q <= 1'b0;
+      withdrawn_q <= 1'b0;
+    end else begin
+      if (key_mode_q && cmp_scratch_ready_o && scratch_cmp_strm0_i.valid) begin
+        share0_q[taken_q] <= scratch_cmp_strm0_i.data;
+        share1_q[taken_q] <= scratch_cmp_strm1_i.data;
+        taken_q <= taken_q + 1'b1;
+      end
+      if (give) begin
+        owed1_q <= !key_share_o;
+        gave0_q <= gave0_q || !key_share_o;
+        gave1_q <= gave1_q || key_share_o;
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  key_share1_owed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o |-> key_share_o == owed1_q && key_mode_q && key_ctx_o == ctx_q);
+
+  key_gap_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      give && !key_share_o |=> !key_valid_o && key_data_o == '0);
+
+  key_share0_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o && !key_share_o |-> key_data_o == share0_q);
+
+  key_share1_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o && key_share_o |-> key_data_o == share1_q);
+
+  key_held_unless_clear_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o && !key_ready_i ##1 seq_cmp_en_i && !seq_cmp_clear_i |->
+      key_valid_o && $stable(
+      key_data_o
+  ) && $stable(
+      key_ctx_o
+  ) && $stable(
+      key_share_o
+  ));
+
+  key_clear_withdraws_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear |-> !key_valid_o && key_data_o == '0);
+
+  key_none_after_clear_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) withdrawn_q |-> !key_valid_o);
+
+  key_done_after_both_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_seq_done_o && key_mode_q |-> gave0_q && gave1_q);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_cmp dpk_cmp_key_chk u_cmp_key_chk (.*);
