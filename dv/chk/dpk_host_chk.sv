@@ -291,3 +291,118 @@ bind dpk_host dpk_host_chk u_host_chk (
     .irq_i           (irq_o),
     .irq_status_i    (u_regs.irq_status)
 );
+
+// admission and completion rules of the formal proof, as concurrent properties
+module dpk_host_job_chk
+  import dpk_pkg::*;
+  import dpk_host_pkg::*;
+(
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic            [NumCtx-1:0] regs_job_eligible_i,
+    input logic            [NumCtx-1:0] regs_job_abort_i,
+    input dpk_host_event_t              job_regs_event_o,
+    input logic                         job_regs_busy_o,
+    input logic            [  CtxW-1:0] job_regs_ctx_o,
+    input logic                         host_seq_start_o,
+    input logic                         host_seq_abort_o,
+    input logic            [  CtxW-1:0] grant
+);
+
+  localparam int unsigned WaitW = CtxW + 1;
+
+  logic [CtxW-1:0] owner_q;
+  logic any_q, fetched_q, recorded_q, started_q;
+  logic [NumCtx-1:0][WaitW-1:0] waited_q;
+
+  // the job of the last admission
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= '0;
+      any_q <= 1'b0;
+      fetched_q <= 1'b0;
+      recorded_q <= 1'b0;
+      started_q <= 1'b0;
+    end else if (job_regs_event_o.admit) begin
+      owner_q <= grant;
+      any_q <= 1'b1;
+      fetched_q <= 1'b0;
+      recorded_q <= 1'b0;
+      started_q <= 1'b0;
+    end else begin
+      if (job_regs_event_o.desc_fetch) fetched_q <= 1'b1;
+      if (job_regs_event_o.cpl_written || (job_regs_event_o.ring_fault && fetched_q)) begin
+        recorded_q <= 1'b1;
+      end
+      if (host_seq_start_o) started_q <= 1'b1;
+    end
+  end
+
+  // admissions of other contexts while each context is eligible
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q <= '0;
+    end else begin
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        if (!regs_job_eligible_i[c] || (job_regs_event_o.admit && grant == CtxW'(c))) begin
+          waited_q[c] <= '0;
+        end else if (job_regs_event_o.admit) begin
+          waited_q[c] <= waited_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    admit_within_bound_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) waited_q[c] <= WaitW'(NumCtx - 1));
+  end
+
+  admit_when_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_regs_event_o.admit |-> !job_regs_busy_o && regs_job_eligible_i[grant]
+          && (!any_q || !fetched_q || recorded_q));
+
+  job_events_own_ctx_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_regs_event_o.desc_fetch || job_regs_event_o.cpl_written || job_regs_event_o.ring_fault
+      |-> job_regs_busy_o && job_regs_event_o.ctx == owner_q && job_regs_ctx_o == owner_q);
+
+  desc_taken_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_regs_event_o.desc_fetch |-> !fetched_q);
+
+  record_written_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_regs_event_o.cpl_written |-> fetched_q && !recorded_q);
+
+  record_before_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !job_regs_busy_o && any_q |-> !fetched_q || recorded_q);
+
+  abort_own_ctx_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_seq_abort_o |-> regs_job_abort_i[owner_q]);
+
+  start_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_seq_start_o |-> !started_q && fetched_q);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_host_job dpk_host_job_chk u_host_job_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .regs_job_eligible_i(regs_job_eligible_i),
+    .regs_job_abort_i   (regs_job_abort_i),
+    .job_regs_event_o   (job_regs_event_o),
+    .job_regs_busy_o    (job_regs_busy_o),
+    .job_regs_ctx_o     (job_regs_ctx_o),
+    .host_seq_start_o   (host_seq_start_o),
+    .host_seq_abort_o   (host_seq_abort_o),
+    .grant              (grant)
+);

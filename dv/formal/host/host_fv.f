@@ -1,0 +1,7 @@
+dpk_pkg.sv
+dpk_host_pkg.sv
+dpk_host_mul.sv
+dpk_host_layout_check.sv
+dpk_host_param_check.sv
+dpk_host_job.sv
+dpk_host_fv.sv
