@@ -1,7 +1,10 @@
 module dpk_seq
   import dpk_pkg::*;
   import dpk_seq_pkg::*;
-(
+#(
+    parameter int unsigned ZeroWords  = ZeroSweepWords,
+    parameter int unsigned ResetWords = ResetSweepWords
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic alarm_i,
@@ -238,8 +241,8 @@ module dpk_seq
   assign all_done = ((pending_q & ~all_seq_done_i) == '0);
 
   logic sweep_end;
-  assign sweep_end = sweep_all_q ? (sweep_q == (CtAddrW + 1)'(ResetSweepWords - 1))
-                                 : (sweep_q == (CtAddrW + 1)'(ZeroSweepWords - 1));
+  assign sweep_end = sweep_all_q ? (sweep_q == (CtAddrW + 1)'(ResetWords - 1))
+                                 : (sweep_q == (CtAddrW + 1)'(ZeroWords - 1));
 
   // next state
   always_comb begin
