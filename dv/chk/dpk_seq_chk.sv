@@ -1,22 +1,22 @@
 module dpk_seq_chk
   import dpk_pkg::*;
 (
-  input logic          clk_i,
-  input logic          rst_ni,
-  input dpk_unit_vec_t seq_all_en_o,
-  input dpk_unit_vec_t seq_all_start_o,
-  input dpk_unit_vec_t seq_all_clear_o,
-  input logic          seq_host_done_o,
-  input logic          seq_host_ready_o,
-  input logic          host_seq_start_i,
-  input logic [3:0]    state_q,
-  input logic          sweep_all_q,
-  input logic          seq_dma_cmd_valid_o,
-  input dpk_dma_cmd_t  seq_dma_cmd_o,
-  input dpk_desc_t     desc_q,
-  input dpk_param_t    param_q,
-  input dpk_seq_pkg::dpk_step_t step,
-  input dpk_cmp_cmd_t  seq_cmp_cmd_o
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input dpk_unit_vec_t                seq_all_en_o,
+    input dpk_unit_vec_t                seq_all_start_o,
+    input dpk_unit_vec_t                seq_all_clear_o,
+    input logic                         seq_host_done_o,
+    input logic                         seq_host_ready_o,
+    input logic                         host_seq_start_i,
+    input logic                   [3:0] state_q,
+    input logic                         sweep_all_q,
+    input logic                         seq_dma_cmd_valid_o,
+    input dpk_dma_cmd_t                 seq_dma_cmd_o,
+    input dpk_desc_t                    desc_q,
+    input dpk_param_t                   param_q,
+    input dpk_seq_pkg::dpk_step_t       step,
+    input dpk_cmp_cmd_t                 seq_cmp_cmd_o
 );
 
   // clear and sweep states of the sequencer
@@ -30,29 +30,36 @@ module dpk_seq_chk
     seq_all_en_o[UnitSamp], seq_all_en_o[UnitRm] || seq_all_en_o[UnitRs], seq_all_en_o[UnitCmp]
   };
 
-  a_samp_field_one: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !zeroizing |-> $onehot0(samp_field_users));
+  a_samp_field_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !zeroizing |-> $onehot0(
+      samp_field_users
+  ));
 
   // starts and clears reach enabled units only
-  a_start_enabled: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (seq_all_start_o & ~seq_all_en_o) == '0);
-  a_clear_enabled: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (seq_all_clear_o & ~seq_all_en_o) == '0);
+  a_start_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (seq_all_start_o & ~seq_all_en_o) == '0);
+  a_clear_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (seq_all_clear_o & ~seq_all_en_o) == '0);
 
   // admission only when ready, and no unit runs while ready
-  a_start_when_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    host_seq_start_i |-> seq_host_ready_o);
-  a_idle_quiet: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_start_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_seq_start_i |-> seq_host_ready_o);
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_host_ready_o |-> (seq_all_en_o == '0));
-  a_done_not_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_host_done_o |-> !seq_host_ready_o);
+  a_done_not_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_host_done_o |-> !seq_host_ready_o);
 
   // zeroization at job end stays within the 1,100 cycles of the architecture's budget, and the
   // sweep of every ram after reset or alarm covers the 2,048 words of the ciphertext ram
-  a_zeroize_budget: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $rose(zeroizing) && !sweep_all_q |-> ##[1:1100] !zeroizing);
-  a_zeroize_all_budget: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $rose(zeroizing) && sweep_all_q |-> ##[1:2100] !zeroizing);
+  a_zeroize_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      zeroizing
+  ) && !sweep_all_q |-> ##[1:1100] !zeroizing);
+  a_zeroize_all_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      zeroizing
+  ) && sweep_all_q |-> ##[1:2100] !zeroizing);
 
   // every dma command of a job covers whole words inside its buffer, whose extent is its layout
   // size rounded up to whole words
@@ -91,41 +98,119 @@ module dpk_seq_chk
     endcase
   end
 
-  a_dma_cmd_words: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_dma_cmd_words :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dma_cmd_valid_o |-> (seq_dma_cmd_o.addr[2:0] == '0) && (seq_dma_cmd_o.bytes[2:0] == '0)
         && (seq_dma_cmd_o.bytes != '0));
-  a_dma_cmd_in_buffer: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_dma_cmd_in_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dma_cmd_valid_o |-> (seq_dma_cmd_o.addr >= buffer_base) &&
         (longint'(seq_dma_cmd_o.addr) - longint'(buffer_base) + longint'(seq_dma_cmd_o.bytes)
          <= buffer_bytes));
 
   // memory traffic of each operation: encapsulation reads only ek and writes the ciphertext and
   // K, decapsulation writes only K and reads the ciphertext as one whole-buffer command
-  a_encaps_reads_ek: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_encaps_reads_ek :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dma_cmd_valid_o && (desc_q.opcode == OpEncaps) && !seq_dma_cmd_o.write
         |-> step.dma_buf == dpk_seq_pkg::BufEk);
-  a_encaps_writes: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_encaps_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dma_cmd_valid_o && (desc_q.opcode == OpEncaps) && seq_dma_cmd_o.write
         |-> step.dma_buf inside {dpk_seq_pkg::BufCt, dpk_seq_pkg::BufKey0, dpk_seq_pkg::BufKey1});
-  a_decaps_writes_key: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_decaps_writes_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dma_cmd_valid_o && (desc_q.opcode == OpDecaps) && seq_dma_cmd_o.write
         |-> step.dma_buf inside {dpk_seq_pkg::BufKey0, dpk_seq_pkg::BufKey1});
-  a_decaps_ct_whole: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_decaps_ct_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dma_cmd_valid_o && (desc_q.opcode == OpDecaps) && (step.dma_buf == dpk_seq_pkg::BufCt)
         |-> !seq_dma_cmd_o.write && (seq_dma_cmd_o.addr == desc_q.ct_addr)
-            && (longint'(seq_dma_cmd_o.bytes) == extent(param_q.layout.ct_bytes)));
+            && (longint'(seq_dma_cmd_o.bytes) == extent(
+      param_q.layout.ct_bytes
+  )));
 
   // key shares go out only when the descriptor asks for them
-  a_key_mem_asked: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_key_mem_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dma_cmd_valid_o && (step.dma_buf inside {dpk_seq_pkg::BufKey0, dpk_seq_pkg::BufKey1})
         |-> desc_q.key_mem);
-  a_key_port_asked: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_key_port_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_all_start_o[UnitCmp] && (seq_cmp_cmd_o.mode == CmpKeyOut) |-> desc_q.key_port);
 
 endmodule
 
 bind dpk_seq dpk_seq_chk u_dpk_seq_chk (
-  .*,
-  .state_q(4'(state_q)),
-  .step(step_q)
+    .*,
+    .state_q(4'(state_q)),
+    .step(step_q)
+);
+
+// zeroization before admission, the rule of the formal proof as concurrent properties
+module dpk_seq_sweep_chk
+  import dpk_pkg::*;
+#(
+    parameter int unsigned ZeroWords  = 1024,
+    parameter int unsigned ResetWords = 2048
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               host_seq_start_i,
+    input logic               seq_host_ready_o,
+    input logic               seq_route_zero_o,
+    input logic               seq_route_zero_all_o,
+    input logic [CtAddrW-1:0] seq_route_zero_addr_o
+);
+
+  logic admit, first_q;
+  logic [ ZeroWords-1:0] swept_q;
+  logic [ResetWords-1:0] swept_all_q;
+
+  assign admit = host_seq_start_i && seq_host_ready_o;
+
+  // addresses zeroed since the last admission, and since reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swept_q <= '0;
+      swept_all_q <= '0;
+      first_q <= 1'b1;
+    end else begin
+      if (admit) swept_q <= '0;
+      else if (seq_route_zero_o && 32'(seq_route_zero_addr_o) < ZeroWords) begin
+        swept_q[seq_route_zero_addr_o] <= 1'b1;
+      end
+      if (seq_route_zero_o && seq_route_zero_all_o && 32'(seq_route_zero_addr_o) < ResetWords) begin
+        swept_all_q[seq_route_zero_addr_o] <= 1'b1;
+      end
+      if (admit) first_q <= 1'b0;
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  admit_after_sweep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit |-> (&swept_q) && (!first_q || (&swept_all_q)));
+
+  sweep_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_route_zero_o |-> 32'(seq_route_zero_addr_o)
+      < (seq_route_zero_all_o ? ResetWords : ZeroWords));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_seq dpk_seq_sweep_chk #(
+    .ZeroWords (ZeroWords),
+    .ResetWords(ResetWords)
+) u_dpk_seq_sweep_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .host_seq_start_i     (host_seq_start_i),
+    .seq_host_ready_o     (seq_host_ready_o),
+    .seq_route_zero_o     (seq_route_zero_o),
+    .seq_route_zero_all_o (seq_route_zero_all_o),
+    .seq_route_zero_addr_o(seq_route_zero_addr_o)
 );

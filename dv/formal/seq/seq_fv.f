@@ -1,0 +1,5 @@
+dpk_pkg.sv
+dpk_seq_pkg.sv
+dpk_seq_rom.sv
+dpk_seq.sv
+dpk_seq_fv.sv
