@@ -193,3 +193,78 @@ module dpk_prng_chk
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
+
+// field use of the formal proof, as concurrent properties
+module dpk_prng_field_chk
+  import dpk_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic [RandKeccakW-1:0] prng_keccak_rand_o,
+    input logic                   prng_keccak_valid_o,
+    input logic                   keccak_prng_draw_i,
+    input logic [  RandSampW-1:0] prng_samp_rand_o,
+    input logic                   prng_samp_valid_o,
+    input logic                   samp_prng_draw_i,
+    input logic [   RandMulW-1:0] prng_mul_rand_o,
+    input logic                   prng_mul_valid_o,
+    input logic                   mul_prng_draw_i,
+    input logic                   step,
+    input logic                   step_draw
+);
+
+  logic valid, any_draw;
+
+  assign valid = prng_keccak_valid_o;
+  assign any_draw = keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i;
+
+  // each bit of a step belongs to one field at most
+  if (RandKeccakLsb + RandKeccakW > RandSampLsb || RandSampLsb + RandSampW > RandMulLsb
+      || RandMulLsb + RandMulW > PrngStepW) begin : gen_fields_apart
+    $error("prng: consumer fields overlap or exceed the step");
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  fields_one_offer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prng_samp_valid_o == valid && prng_mul_valid_o == valid);
+
+  fields_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !valid |-> prng_keccak_rand_o == '0 && prng_samp_rand_o == '0 && prng_mul_rand_o == '0);
+
+  draw_steps_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid && any_draw |-> step);
+
+  no_step_without_offer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_draw |-> valid);
+
+  offer_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid && !any_draw ##1 valid |-> $stable(
+      prng_keccak_rand_o
+  ) && $stable(
+      prng_samp_rand_o
+  ) && $stable(
+      prng_mul_rand_o
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_prng dpk_prng_field_chk u_dpk_prng_field_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .prng_keccak_rand_o (prng_keccak_rand_o),
+    .prng_keccak_valid_o(prng_keccak_valid_o),
+    .keccak_prng_draw_i (keccak_prng_draw_i),
+    .prng_samp_rand_o   (prng_samp_rand_o),
+    .prng_samp_valid_o  (prng_samp_valid_o),
+    .samp_prng_draw_i   (samp_prng_draw_i),
+    .prng_mul_rand_o    (prng_mul_rand_o),
+    .prng_mul_valid_o   (prng_mul_valid_o),
+    .mul_prng_draw_i    (mul_prng_draw_i),
+    .step               (step),
+    .step_draw          (step_draw)
+);

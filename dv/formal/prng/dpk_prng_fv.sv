@@ -1,0 +1,154 @@
+module dpk_prng_fv
+  import dpk_pkg::*;
+  import dpk_prng_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      en_in,
+    input logic                      clear_in,
+    input logic          [      7:0] cutoff_in,
+    input logic          [     15:0] reseed_limit_in,
+    input logic                      entropy_valid_in,
+    input logic          [WordW-1:0] entropy_data_in,
+    input logic                      reseed_in,
+    input logic                      seq_boundary_in,
+    input logic                      mul_boundary_in,
+    input logic                      keccak_draw_in,
+    input logic                      samp_draw_in,
+    input logic                      mul_draw_in,
+    input logic                      draw_start_in,
+    input dpk_draw_cmd_t             draw_cmd_in,
+    input logic                      draw_ready_in,
+    input logic          [     10:0] watch_in
+);
+
+  // reset for the first cycle; the proof starts from the declared value of the flag, which only the
+  // formal tools honour
+  /* verilator lint_off PROCASSINIT */
+  logic reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic rst_ni;
+
+  assign rst_ni = reset_done;
+
+  always @(posedge clk_i) reset_done <= 1'b1;
+
+  logic entropy_ready, seq_ready, seq_err;
+  logic [RandKeccakW-1:0] keccak_rand;
+  logic [RandSampW-1:0] samp_rand;
+  logic [RandMulW-1:0] mul_rand;
+  logic keccak_valid, samp_valid, mul_valid;
+  dpk_strm_t draw_strm0, draw_strm1;
+
+  dpk_prng u_dut (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .seq_prng_en_i        (en_in),
+      .seq_prng_clear_i     (clear_in),
+      .cfg_cutoff_i         (cutoff_in),
+      .cfg_reseed_limit_i   (reseed_limit_in),
+      .entropy_valid_i      (entropy_valid_in),
+      .entropy_data_i       (entropy_data_in),
+      .entropy_ready_o      (entropy_ready),
+      .seq_prng_reseed_i    (reseed_in),
+      .prng_seq_ready_o     (seq_ready),
+      .prng_seq_err_o       (seq_err),
+      .seq_prng_boundary_i  (seq_boundary_in),
+      .mul_prng_boundary_i  (mul_boundary_in),
+      .prng_keccak_rand_o   (keccak_rand),
+      .prng_keccak_valid_o  (keccak_valid),
+      .keccak_prng_draw_i   (keccak_draw_in),
+      .prng_samp_rand_o     (samp_rand),
+      .prng_samp_valid_o    (samp_valid),
+      .samp_prng_draw_i     (samp_draw_in),
+      .prng_mul_rand_o      (mul_rand),
+      .prng_mul_valid_o     (mul_valid),
+      .mul_prng_draw_i      (mul_draw_in),
+      .seq_prng_draw_start_i(draw_start_in),
+      .seq_prng_draw_cmd_i  (draw_cmd_in),
+      .prng_draw_strm0_o    (draw_strm0),
+      .prng_draw_strm1_o    (draw_strm1),
+      .draw_prng_ready_i    (draw_ready_in)
+  );
+
+  // one watched bit of the step, fixed for the whole run
+  logic [10:0] watch_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) watch_q <= watch_in;
+  end
+
+  always @(*) begin
+    if (rst_ni) assume (32'(watch_q) < PrngStepW);
+  end
+
+  // consumers whose field holds the watched bit
+  logic in_keccak, in_samp, in_mul;
+  logic [1:0] takers;
+
+  assign in_keccak = (32'(watch_q) >= RandKeccakLsb) && (32'(watch_q) < RandKeccakLsb + RandKeccakW);
+  assign in_samp = (32'(watch_q) >= RandSampLsb) && (32'(watch_q) < RandSampLsb + RandSampW);
+  assign in_mul = (32'(watch_q) >= RandMulLsb) && (32'(watch_q) < RandMulLsb + RandMulW);
+  assign takers = 2'(keccak_draw_in && keccak_valid && in_keccak)
+      + 2'(samp_draw_in && samp_valid && in_samp) + 2'(mul_draw_in && mul_valid && in_mul);
+
+  // offer and draw of the previous cycle
+  logic offered_q, drawn_q;
+  logic [RandKeccakW-1:0] keccak_rand_q;
+  logic [RandSampW-1:0] samp_rand_q;
+  logic [RandMulW-1:0] mul_rand_q;
+  logic any_draw, valid;
+
+  assign valid = keccak_valid;
+  assign any_draw = keccak_draw_in || samp_draw_in || mul_draw_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= 1'b0;
+      drawn_q <= 1'b0;
+      keccak_rand_q <= '0;
+      samp_rand_q <= '0;
+      mul_rand_q <= '0;
+    end else begin
+      offered_q <= valid;
+      drawn_q <= any_draw;
+      keccak_rand_q <= keccak_rand;
+      samp_rand_q <= samp_rand;
+      mul_rand_q <= mul_rand;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // each bit of a step goes to at most one consumer, and the bit it gets is that bit of the step
+      assert (takers <= 2'd1);
+      if (in_keccak) assert (keccak_rand[32'(watch_q)-RandKeccakLsb] == u_dut.step_out[watch_q]);
+      if (in_samp) assert (samp_rand[32'(watch_q)-RandSampLsb] == u_dut.step_out[watch_q]);
+      if (in_mul) assert (mul_rand[32'(watch_q)-RandMulLsb] == u_dut.step_out[watch_q]);
+
+      // all consumers see one offer, and nothing is offered while not valid
+      assert (samp_valid == valid && mul_valid == valid);
+      if (!valid) assert (keccak_rand == '0 && samp_rand == '0 && mul_rand == '0);
+
+      // a draw from an offer steps the generator, so the drawn bits are never offered again
+      if (valid && any_draw) assert (u_dut.step);
+
+      // a draw with nothing on offer moves nothing, and an offer waits unchanged for its draw
+      if (!valid) assert (!u_dut.step_draw);
+      if (offered_q && !drawn_q && valid) begin
+        assert (keccak_rand == keccak_rand_q && samp_rand == samp_rand_q && mul_rand == mul_rand_q);
+      end
+    end
+  end
+
+  // two consumers draw from one step, and an offer waits
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (valid && keccak_draw_in && mul_draw_in);
+      cover (offered_q && !drawn_q && valid);
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{entropy_ready, seq_ready, seq_err, draw_strm0, draw_strm1};
+
+endmodule

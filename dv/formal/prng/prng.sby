@@ -1,0 +1,28 @@
+[tasks]
+fields
+reach cover
+
+[options]
+fields: mode prove
+fields: depth 2
+cover: mode cover
+cover: depth 60
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top dpk_prng_fv -f prng_fv.f
+prep -top dpk_prng_fv
+async2sync
+
+[files]
+dv/formal/prng/prng_fv.f
+rtl/lib/dpk_pkg.sv
+rtl/prng/dpk_prng_pkg.sv
+rtl/prng/dpk_prng_round.sv
+rtl/prng/dpk_prng_core.sv
+rtl/prng/dpk_prng_health.sv
+rtl/prng/dpk_prng_draw.sv
+rtl/prng/dpk_prng.sv
+dv/formal/prng/dpk_prng_fv.sv

@@ -1,0 +1,8 @@
+dpk_pkg.sv
+dpk_prng_pkg.sv
+dpk_prng_round.sv
+dpk_prng_core.sv
+dpk_prng_health.sv
+dpk_prng_draw.sv
+dpk_prng.sv
+dpk_prng_fv.sv
