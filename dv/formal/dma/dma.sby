@@ -1,0 +1,44 @@
+[tasks]
+flight
+read
+write
+reach cover
+reach_read cover
+
+[options]
+flight: mode prove
+flight: depth 12
+read: mode bmc
+read: depth 18
+write: mode bmc
+write: depth 16
+reach: depth 24
+reach_read: depth 20
+cover: mode cover
+
+[engines]
+smtbmc yices
+
+[script]
+flight: read_slang -G CheckRead=0 -G CheckWrite=0 --top dpk_dma_fv -f dma_fv.f
+read: read_slang -G RdDepth=2 -G MaxWords=2 -G CheckFlight=0 -G CheckWrite=0 --top dpk_dma_fv -f dma_fv.f
+write: read_slang -G CheckFlight=0 -G CheckRead=0 --top dpk_dma_fv -f dma_fv.f
+reach: read_slang --top dpk_dma_fv -f dma_fv.f
+reach_read: read_slang -G RdDepth=2 -G MaxWords=2 --top dpk_dma_fv -f dma_fv.f
+prep -top dpk_dma_fv
+memory_map
+opt -full
+async2sync
+
+[files]
+dv/formal/dma/dma_fv.f
+rtl/lib/dpk_pkg.sv
+rtl/lib/dpk_fifo.sv
+rtl/lib/dpk_ram_1r1w.sv
+rtl/dma/dpk_dma_pkg.sv
+rtl/dma/dpk_dma_req.sv
+rtl/dma/dpk_dma_rdbuf.sv
+rtl/dma/dpk_dma_rd.sv
+rtl/dma/dpk_dma_wr.sv
+rtl/dma/dpk_dma.sv
+dv/formal/dma/dpk_dma_fv.sv
