@@ -80,7 +80,7 @@ module dpk_cmp_fv
 
   assign clear = en_in && clear_in;
   assign start = en_in && !clear_in && start_in;
-  assign give = key_valid && key_ready_in;
+  assign give  = key_valid && key_ready_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

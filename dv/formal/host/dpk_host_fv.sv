@@ -109,7 +109,7 @@ module dpk_host_fv
   // admissions of other contexts while the watched one is eligible
   localparam int unsigned WaitW = CtxW + 1;
   logic [WaitW-1:0] waited_q;
-  logic [CtxW-1:0] ahead;
+  logic [ CtxW-1:0] ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

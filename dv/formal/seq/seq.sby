@@ -4,7 +4,7 @@ reach cover
 
 [options]
 sweep: mode prove
-sweep: depth 4
+sweep: depth 30
 cover: mode cover
 cover: depth 40
 
