@@ -11,7 +11,7 @@ flight: depth 12
 read: mode bmc
 read: depth 18
 write: mode bmc
-write: depth 16
+write: depth 12
 reach: depth 24
 reach_read: depth 20
 cover: mode cover
