@@ -536,3 +536,103 @@ Idle power
      - With all rings empty, ``seq_all_unit_en`` and ``ram_any_cs`` stay zero and no flop outside
        dpk_host is enabled over 10,000 cycles (R7)
      - after the zeroization that follows reset, after a job, after an alarm is cleared
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below with SymbiYosys, two tasks at a time, and fails on any task
+that is not proved, including one that ends undecided or runs out of time. Each proof has a harness
+in ``dv/formal`` that drives the shipped RTL, at other parameter values where a reduction is stated,
+and writes its properties as immediate assertions on auxiliary counters and shadow registers. The
+same properties are also written as concurrent assertions in the bound checkers, which run in the
+unit tests and the top-level tests. A cover task per proof shows that the antecedent of each
+property is reached from reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 40 28
+
+   * - Target
+     - Unit and reduction
+     - Properties
+     - Method
+   * - ``formal-dma``
+     - dpk_dma always enabled, with no alarm, no clear, no window check, OKAY responses and commands
+       of at most 8 words in the first 8 KB. Read buffer of 8 words per domain (128 shipped), 2 words
+       and commands of at most 2 words for the read order
+     - At most 8 reads in flight and none lost by the burst tracker, and a read of the other ID only
+       after the last beat of the current one and an idle cycle (k-induction). Each R beat held in
+       exactly one place between the bus and its stream, no slot written before it is released, and
+       each word leaving its stream once and in arrival order, for one symbolic watched beat (bounded).
+       W beats follow the offered AW bursts with WLAST on the last beat, W idle between domains, and
+       each B response taken once by the tracker of its ID (bounded)
+     - k-induction, length 12, 8 s. Read order bounded to depth 18, 85 s, and write bursts to depth
+       12, 11 s. Covers to depth 24 and 20, 25 s and 19 s
+   * - ``formal-cmp``
+     - dpk_cmp, with the enable held through the key beats and the context fixed during a command,
+       as the sequencer and dpk_host provide
+     - Share 0, then a cycle with ``key_valid_o`` low and ``key_data_o`` zero, then share 1 of the
+       same command. Each beat is exactly the share taken from the scratch, so the two shares never
+       meet on the port. Data, context and share are held while the beat waits, unless a clear
+       withdraws it at once. No beat after a clear until a new command, and a key command is done
+       only after both transfers
+     - k-induction, length 6, 25 s; cover to depth 24, 8 s
+   * - ``formal-host``
+     - dpk_host_job, 16 contexts, no reduction
+     - A context that stays eligible is admitted within 15 admissions of others. One job at a
+       time. Each descriptor is fetched once per admission, each fetched descriptor gets exactly one
+       completion record (or the ring fault of its record write) before the next admission, events
+       carry the context of the job, and an abort reaches only the job of its own context
+     - k-induction, length 8, 5 s; cover to depth 30, 8 s
+   * - ``formal-seq``
+     - dpk_seq with sweeps of 4 words after a job and 8 words after reset or alarm (1,024 and 2,048
+       shipped)
+     - No admission before the sweep has zeroed every address since the last admission, and the
+       first admission after reset waits for the full sweep
+     - k-induction, length 30, 7 s; cover to depth 40, 11 s
+   * - ``formal-prng``
+     - dpk_prng, no reduction
+     - Each bit of a step goes to at most one consumer, and the bit a consumer gets is that bit of
+       the step. A draw from an offer steps the generator, so drawn bits are never offered again. A
+       draw with nothing on offer moves nothing, and an offer waits unchanged until it is drawn
+     - k-induction, length 2, 48 s; cover to depth 60, 42 s
+
+Run times are wall-clock on 2 cores, and the five targets take about 3 minutes together. The
+reductions keep the shipped RTL and set parameters that default to the shipped values (``RdDepth`` of
+dpk_dma, ``ZeroWords`` and ``ResetWords`` of dpk_seq). The sweep reduction keeps every branch of the
+sweep control, because only the two end compares depend on the lengths. The consumers' side of a
+stall on randomness (a draw only with valid) is asserted in their own checkers, not proved here.
+
+The two bounded DMA proofs did not close by k-induction or by abc pdr in runs of up to 12 minutes.
+Their depths reach every case of their covers from reset. With a 2-word buffer the word held in a
+reused slot leaves its stream at step 16 of 18, after a full buffer and a change of read ID at step
+9. The write proof sees a multi-beat burst end at step 8 and a response of one ID while the other
+owes one at step 6, both within 12. The 8 reads in flight (step 17) fall in the inductive part.
+Disabling the unit while it is busy is excluded because the sequencer never does it (its checker
+asserts so), and the alarm and clear drains are left to the unit test.
+
+Each proof was shown to fail on a copy of the tree with one planted line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Target
+     - Planted fault
+     - Result
+   * - ``formal-cmp``
+     - The share-1 key register loads share 1 whenever it is enabled, also beside share 0
+     - Fails at step 5, share 0 not alone on the port
+   * - ``formal-host``
+     - An abort of any context counts as an abort of the running job
+     - Fails at step 5, abort seen without one of the job's context
+   * - ``formal-dma``
+     - A read of the other ID no longer waits for the reads in flight to finish
+     - Fails at step 8, a read of the other ID issued with a read owed
+   * - ``formal-seq``
+     - The short sweep ends one word early
+     - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
+   * - ``formal-prng``
+     - The multiplier's field is taken from the sampler's bits
+     - Undecided at length 2 (the induction step fails on the field of the watched bit), which fails
+       the target. The base case ends before the first offer at step 56

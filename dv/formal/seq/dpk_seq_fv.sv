@@ -5,19 +5,19 @@ module dpk_seq_fv
     parameter int unsigned ZeroWords  = 4,
     parameter int unsigned ResetWords = 8
 ) (
-    input logic                       clk_i,
-    input logic                       alarm_in,
-    input logic                       start_in,
-    input dpk_desc_t                  desc_in,
-    input dpk_param_t                 param_in,
-    input logic          [  CtxW-1:0] ctx_in,
-    input logic                       abort_in,
-    input dpk_unit_vec_t              done_in,
-    input logic                       prng_ready_in,
-    input logic                       prng_err_in,
-    input logic                       dma_ready_in,
-    input logic                       dma_done_in,
-    input logic          [       1:0] dma_err_in
+    input logic                     clk_i,
+    input logic                     alarm_in,
+    input logic                     start_in,
+    input dpk_desc_t                desc_in,
+    input dpk_param_t               param_in,
+    input logic          [CtxW-1:0] ctx_in,
+    input logic                     abort_in,
+    input dpk_unit_vec_t            done_in,
+    input logic                     prng_ready_in,
+    input logic                     prng_err_in,
+    input logic                     dma_ready_in,
+    input logic                     dma_done_in,
+    input logic          [     1:0] dma_err_in
 );
 
   // reset for the first cycle; the proof starts from the declared value of the flag, which only the
