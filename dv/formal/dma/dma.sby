@@ -36,6 +36,7 @@ rtl/lib/dpk_pkg.sv
 rtl/lib/dpk_fifo.sv
 rtl/lib/dpk_ram_1r1w.sv
 rtl/dma/dpk_dma_pkg.sv
+dv/formal/dma/dpk_clk_gate_fv.sv
 rtl/dma/dpk_dma_req.sv
 rtl/dma/dpk_dma_rdbuf.sv
 rtl/dma/dpk_dma_rd.sv

@@ -2,6 +2,7 @@ dpk_pkg.sv
 dpk_fifo.sv
 dpk_ram_1r1w.sv
 dpk_dma_pkg.sv
+dpk_clk_gate_fv.sv
 dpk_dma_req.sv
 dpk_dma_rdbuf.sv
 dpk_dma_rd.sv

@@ -21,5 +21,6 @@ dv/formal/seq/seq_fv.f
 rtl/lib/dpk_pkg.sv
 rtl/seq/dpk_seq_pkg.sv
 rtl/seq/dpk_seq_rom.sv
+rtl/seq/dpk_seq_reseed.sv
 rtl/seq/dpk_seq.sv
 dv/formal/seq/dpk_seq_fv.sv

@@ -1,5 +1,6 @@
 dpk_pkg.sv
 dpk_seq_pkg.sv
 dpk_seq_rom.sv
+dpk_seq_reseed.sv
 dpk_seq.sv
 dpk_seq_fv.sv
