@@ -2,7 +2,11 @@
 
 SIM := tools/sim.sh
 MACRO_MODELS := $(shell cat rtl/lib/macro/macro.f)
-ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) -f $(2)
+# the integrated clock gate cell is a latch by nature; it stays a black box and every other latch
+# is still refused
+CLOCK_GATE_CELL := ICGx2_ASAP7_75t_R
+ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches --blackbox $(CLOCK_GATE_CELL) \
+  $(addprefix --ours ,$(MACRO_MODELS)) -f $(2)
 
 # synthesis at the slow corner; reports and netlist in $(4), old ones removed first
 SYNTH_THREADS ?= 2
