@@ -33,8 +33,14 @@ module dpk_mul_prep
     PrepSample,
     PrepIssue,
     PrepWait,
+    PrepLoad,
     PrepReady
   } prep_state_e;
+
+  // converted values of an entry, each in its own register
+  localparam int unsigned EntryShares = 2;
+  localparam int unsigned ShareRot = 0;
+  localparam int unsigned SharePos = 1;
 
   prep_state_e state_q, state_d;
   logic state_en;
@@ -64,7 +70,14 @@ module dpk_mul_prep
   dpk_mul_slot_t rsp_slot;
   logic count_en;
 
-  dpk_mul_entry_t [MaxLanes-1:0] entry_q;
+  logic [MaxLanes-1:0] dummy_q;
+  logic [MaxLanes-1:0] insert_q;
+  logic flags_en;
+  logic wipe;
+  logic [NW-1:0] result_q;
+  logic [MaxLanes-1:0][EntryShares-1:0] share_open;
+  logic [MaxLanes-1:0][EntryShares-1:0][NW-1:0] share_q;
+  dpk_mul_entry_t [MaxLanes-1:0] entry;
   logic [CoefAddrW-1:0] coef_addr;
 
   // entries left for this chunk
@@ -90,7 +103,8 @@ module dpk_mul_prep
       PrepIdle: if (ctrl_prep_start_i) state_d = PrepSample;
       PrepSample: if (ctrl_prep_go_i && cand_ok) state_d = PrepIssue;
       PrepIssue: if (req_fire && slot_last) state_d = PrepWait;
-      PrepWait: if (rsp_fire && (rsp_count_q + SlotCountW'(1) == req_count_q)) state_d = PrepReady;
+      PrepWait: if (rsp_fire && (rsp_count_q + SlotCountW'(1) == req_count_q)) state_d = PrepLoad;
+      PrepLoad: state_d = PrepReady;
       PrepReady: if (ctrl_prep_take_i) state_d = PrepIdle;
       default: state_d = PrepIdle;
     endcase
@@ -217,36 +231,56 @@ module dpk_mul_prep
   assign rsp_slot = tag_q[rsp_count_q[SlotW-1:0]];
 
   // staging entries for the next chunk
-  for (genvar r = 0; r < MaxLanes; r++) begin : g_entry
-    logic entry_en;
-    logic entry_rsp;
+  assign flags_en = seq_mul_en_i && (seq_mul_clear_i || ctrl_prep_start_i);
 
-    assign entry_rsp = rsp_fire && (rsp_slot.lane == LaneW'(r));
-    assign entry_en  = seq_mul_en_i && (seq_mul_clear_i || ctrl_prep_start_i || entry_rsp);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        entry_q[r] <= '0;
-      end else if (entry_en) begin
-        if (seq_mul_clear_i) begin
-          entry_q[r] <= '0;
-        end else if (ctrl_prep_start_i) begin
-          entry_q[r] <= '{
-              dummy: ((LaneW + 1)'(r) >= real_lanes),
-              insert: ctrl_prep_cmd_i.insert,
-              rot: '0,
-              pos: '0
-          };
-        end else if (rsp_slot.second) begin
-          entry_q[r].pos <= conv_mul_submodn_i.sa0;
-        end else begin
-          entry_q[r].rot <= conv_mul_submodn_i.sa0;
-        end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dummy_q  <= '0;
+      insert_q <= '0;
+    end else if (flags_en) begin
+      for (int r = 0; r < MaxLanes; r++) begin
+        dummy_q[r]  <= !seq_mul_clear_i && ((LaneW + 1)'(r) >= real_lanes);
+        insert_q[r] <= !seq_mul_clear_i && ctrl_prep_cmd_i.insert;
       end
     end
   end
 
-  assign prep_branch_entry_o = entry_q;
+  // The arithmetic shares of a chunk all carry the same s_A^(1), so no register input may see two
+  // of them. Each share register therefore sits on its own clock gate with the result copy straight
+  // on its data input, and its gate opens only in the cycle after that copy took its own result.
+  // A clear or a chunk start zeroes the copy first and opens every gate one cycle later.
+  assign wipe = seq_mul_clear_i || ctrl_prep_start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) result_q <= '0;
+    else if (seq_mul_en_i) result_q <= wipe ? '0 : conv_mul_submodn_i.sa0;
+  end
+
+  for (genvar r = 0; r < MaxLanes; r++) begin : g_entry
+    for (genvar f = 0; f < EntryShares; f++) begin : g_share
+      assign share_open[r][f] = seq_mul_en_i && (wipe || (rsp_fire
+                              && (rsp_slot.lane == LaneW'(r)) && (rsp_slot.second == (f == SharePos))));
+
+      dpk_mul_gated_reg #(
+          .Width(NW)
+      ) u_share (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .open_i(share_open[r][f]),
+          .data_i(result_q),
+          .data_o(share_q[r][f])
+      );
+    end
+
+    assign entry[r] = '{
+            dummy: dummy_q[r],
+            insert: insert_q[r],
+            rot: share_q[r][ShareRot],
+            pos: share_q[r][SharePos]
+        };
+  end
+
+  assign prep_branch_entry_o = entry;
   assign prep_wr_rot_o = rot_q;
   assign prep_ctrl_ready_o = (state_q == PrepReady);
 
