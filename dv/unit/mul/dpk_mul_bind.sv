@@ -35,10 +35,10 @@ bind dpk_mul dpk_mul_chk u_mul_chk (
     .prep_expects_result((u_prep.state_q == u_prep.PrepIssue) || (u_prep.state_q == u_prep.PrepWait)),
     .conv_result(conv_mul_submodn_i),
     .stage_rot({
-      u_prep.entry_q[3].rot, u_prep.entry_q[2].rot, u_prep.entry_q[1].rot, u_prep.entry_q[0].rot
+      u_prep.entry[3].rot, u_prep.entry[2].rot, u_prep.entry[1].rot, u_prep.entry[0].rot
     }),
     .stage_pos({
-      u_prep.entry_q[3].pos, u_prep.entry_q[2].pos, u_prep.entry_q[1].pos, u_prep.entry_q[0].pos
+      u_prep.entry[3].pos, u_prep.entry[2].pos, u_prep.entry[1].pos, u_prep.entry[0].pos
     }),
     .state_digest(256'({
       u_ctrl.state_q,
@@ -109,4 +109,27 @@ bind dpk_mul_branch dpk_p5_chk u_p5_chk (
     .lane_enable(entry_en || (read_en != '0) || tag_en || g_win[0].win_en || g_win[1].win_en
                  || g_head_seg[0].g_head[0].head_en || g_head_seg[0].g_head[1].head_en
                  || g_head_seg[1].g_head[0].head_en || g_head_seg[1].g_head[1].head_en || stage_en)
+);
+
+bind dpk_mul_prep dpk_mul_gate_chk u_gate_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .seq_mul_en_i(seq_mul_en_i),
+    .seq_mul_clear_i(seq_mul_clear_i),
+    .ctrl_prep_start_i(ctrl_prep_start_i),
+    .ctrl_prep_go_i(ctrl_prep_go_i),
+    .insert(ctrl_prep_cmd_i.insert),
+    .conv_mul_submodn_i(conv_mul_submodn_i),
+    .result_q(result_q),
+    .gate_open({
+      g_entry[3].g_share[1].u_share.open_q,
+      g_entry[3].g_share[0].u_share.open_q,
+      g_entry[2].g_share[1].u_share.open_q,
+      g_entry[2].g_share[0].u_share.open_q,
+      g_entry[1].g_share[1].u_share.open_q,
+      g_entry[1].g_share[0].u_share.open_q,
+      g_entry[0].g_share[1].u_share.open_q,
+      g_entry[0].g_share[0].u_share.open_q
+    }),
+    .share_q(share_q)
 );

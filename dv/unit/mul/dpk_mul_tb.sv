@@ -160,6 +160,8 @@ module dpk_mul_tb;
   int unsigned stall_mode;
   int unsigned jobs;
   int unsigned clear_mid;
+  int unsigned abort_chunk;
+  logic abort_each;
   int unsigned then_lanes;
   logic relane;
   logic aux_forced;
@@ -493,6 +495,106 @@ module dpk_mul_tb;
     tick(2);
   endtask
 
+  // clears at every cycle offset of one chunk's conversions, from its first request to two cycles
+  // after its last result is staged, with the enable held or dropped right after the clear pulse
+  int unsigned prep_starts;
+  int unsigned since_first_req;
+  logic first_req_seen;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_starts <= 0;
+      since_first_req <= 0;
+      first_req_seen <= 1'b0;
+    end else if (seq_mul_start) begin
+      prep_starts <= 0;
+      since_first_req <= 0;
+      first_req_seen <= 1'b0;
+    end else begin
+      if (seq_mul_en && u_dut.ctrl_prep_start) begin
+        prep_starts <= prep_starts + 1;
+        first_req_seen <= 1'b0;
+        since_first_req <= 0;
+      end else if (first_req_seen) begin
+        since_first_req <= since_first_req + 1;
+      end else if (mul_conv_submodn.valid && prep_starts == abort_chunk + 1) begin
+        first_req_seen <= 1'b1;
+      end
+    end
+  end
+
+  // returns one step after an edge, once the counters have settled
+  task automatic wait_first_request();
+    int unsigned wait_cycles = 0;
+    #1;
+    while (!(first_req_seen && prep_starts == abort_chunk + 1)) begin
+      tick();
+      #1;
+      wait_cycles++;
+      if (wait_cycles > 20 * (m + 200)) $fatal(1, "no conversion request of chunk %0d", abort_chunk);
+    end
+  endtask
+
+  task automatic check_cleared(int unsigned offset, string kind);
+    logic dirty;
+    dirty = (u_dut.u_prep.result_q != '0) || (conv_rtl_rsp.sa0 != '0);
+    for (int r = 0; r < MaxLanes; r++) begin
+      if (u_dut.u_prep.entry[r] != '0) dirty = 1'b1;
+    end
+    if (u_dut.g_lane[0].u_branch.entry_q != '0 || u_dut.g_lane[1].u_branch.entry_q != '0
+        || u_dut.g_lane[2].u_branch.entry_q != '0 || u_dut.g_lane[3].u_branch.entry_q != '0
+        || u_dut.u_prep.rot_q != '0 || u_dut.u_ctrl.state_q != u_dut.u_ctrl.CtrlIdle) begin
+      dirty = 1'b1;
+    end
+    if (dirty) begin
+      $error("%s at offset %0d left share registers set", kind, offset);
+      errors++;
+    end
+  endtask
+
+  task automatic abort_sweep(output int unsigned span);
+    int unsigned cycles;
+    // an undisturbed job gives the span of the chunk's conversions
+    span = 0;
+    run_en = 1'b1;
+    seq_mul_start <= 1'b1;
+    tick();
+    seq_mul_start <= 1'b0;
+    wait_first_request();
+    while (u_dut.u_prep.state_q != u_dut.u_prep.PrepReady) begin
+      tick();
+      #1;
+      span++;
+    end
+    span += 3;
+    while (!mul_seq_done) tick();
+    tick();
+    run_en = 1'b0;
+    tick(2);
+    for (int unsigned offset = 0; offset <= span; offset++) begin
+      for (int variant = 0; variant < 2; variant++) begin
+        run_en = 1'b1;
+        seq_mul_start <= 1'b1;
+        tick();
+        seq_mul_start <= 1'b0;
+        wait_first_request();
+        tick(offset);
+        seq_mul_clear <= 1'b1;
+        tick();
+        seq_mul_clear <= 1'b0;
+        if (variant == 1) run_en <= 1'b0;
+        tick(2);
+        #1;
+        check_cleared(offset, variant == 0 ? "clear with the enable held" :
+                                             "clear with the enable dropped");
+        run_en = 1'b0;
+        tick(2);
+      end
+    end
+    // the next job runs as if nothing had happened
+    run_job(0, cycles);
+    check_product(0);
+  endtask
+
   int unsigned target;
   int unsigned chunks;
   longint unsigned total_cycles;
@@ -505,6 +607,7 @@ module dpk_mul_tb;
     if (!$value$plusargs("stall=%d", stall_mode)) stall_mode = 0;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 1;
     if (!$value$plusargs("clear_mid=%d", clear_mid)) clear_mid = 0;
+    abort_each = $value$plusargs("abort_chunk=%d", abort_chunk);
     use_conv_rtl = $test$plusargs("conv_rtl");
     relane = $value$plusargs("then_lanes=%d", then_lanes);
     aux_forced = $value$plusargs("aux=%d", aux_value);
@@ -556,6 +659,17 @@ module dpk_mul_tb;
     if (clear_mid != 0) begin
       load_rams();
       clear_in_flight();
+    end
+
+    if (abort_each) begin
+      int unsigned span;
+      load_rams();
+      abort_sweep(span);
+      errors += conv_errors + conv_mismatches;
+      if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
+      $display("PASS dpk_mul clears at %0d offsets of chunk %0d, each with the enable held and dropped",
+               span + 1, abort_chunk);
+      $finish;
     end
 
     total_cycles = 0;
