@@ -194,10 +194,11 @@ module dpk_mul_fv
       assert (u_dut.u_prep.rot_q < NW'(N));
       assert (u_dut.u_wr0.rot_q < NW'(N));
       assert (u_dut.u_wr1.rot_q < NW'(N));
-      assert (u_dut.u_prep.entry_q[0].rot < NW'(N));
-      assert (u_dut.u_prep.entry_q[1].rot < NW'(N));
-      assert (u_dut.u_prep.entry_q[2].rot < NW'(N));
-      assert (u_dut.u_prep.entry_q[3].rot < NW'(N));
+      assert (u_dut.u_prep.result_q < NW'(N));
+      assert (u_dut.u_prep.entry[0].rot < NW'(N));
+      assert (u_dut.u_prep.entry[1].rot < NW'(N));
+      assert (u_dut.u_prep.entry[2].rot < NW'(N));
+      assert (u_dut.u_prep.entry[3].rot < NW'(N));
       assert (u_dut.g_lane[0].u_branch.entry_q.rot < NW'(N));
       assert (u_dut.g_lane[1].u_branch.entry_q.rot < NW'(N));
       assert (u_dut.g_lane[2].u_branch.entry_q.rot < NW'(N));
