@@ -378,6 +378,13 @@ Multiplier
    * - ``unit_mul_lanes4``
      - Products and latency at 4 lanes
      - each parameter set
+   * - ``unit_mul_gate_clear``
+     - A clear at every cycle offset of one chunk's conversions, with the unit enable held and
+       dropped after it, leaves every staged share, the result copy and the branch entries at zero
+       two cycles later. The bound gate checker asserts that a staged share's gate opens only while
+       the result copy is zero or holds that register's own result, and the next job's product is
+       checked.
+     - chunk 0 at 2 lanes, chunk 1 at 4 lanes, with hiding and randomness stalls
    * - ``unit_mul_hiding_sweep``
      - The hidden sweep visits each word once and adds at most 5 cycles per chunk, with t1 = m - 1
        and the jitter wrapping, also as a proof in ``make formal`` at m = 16 and 17 (R5)
@@ -508,10 +515,16 @@ Decapsulation
      - The elaborated netlist of dpk_rm, labelled bit by bit with the share domains each value
        depends on: no register or output depends on both shares outside the HPC2 gadgets and the
        opening of x - r in the bit conversion, gadget inputs keep to their domains, and no
-       address, handshake or done depends on either share. A register enable is seen only through
-       the register's data, so a share-dependent enable of a register of the same share domain,
-       and the gadgets' own enables, are not checked.
+       address, handshake or done depends on either share. No register enable, hold multiplexer
+       select or gadget enable depends on a share, also of the register's own domain.
      - every register of the unit
+   * - ``unit_domains`` (``make check-domains``)
+     - The same netlist check, with the same enable rule, for dpk_keccak, dpk_conv, dpk_samp,
+       dpk_mul, dpk_rs, the draw path of dpk_prng, dpk_rm and dpk_cmp. In dpk_mul each staged
+       arithmetic share of a chunk is an entry of its own and the SubModN result bus and its copy
+       carry all of them, and no register input cone may reach two entries. dpk_keccak and
+       dpk_prng fail and are kept in ``make test-known-fail``.
+     - every register of each unit
    * - ``unit_rm_encode``
      - Sharewise Reed-Muller encoding XORed into the accumulator against the same model, the XOR of
        the two shares in every one of the 1,024 words, and no randomness drawn
