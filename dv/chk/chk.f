@@ -9,6 +9,7 @@ dv/chk/dpk_hpc3_chk.sv
 dv/chk/dpk_keccak_chk.sv
 dv/chk/dpk_mul_chk.sv
 dv/chk/dpk_mul_rand_chk.sv
+dv/chk/dpk_mul_gate_chk.sv
 dv/chk/dpk_p2_chk.sv
 dv/chk/dpk_p4_chk.sv
 dv/chk/dpk_p5_chk.sv
