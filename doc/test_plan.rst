@@ -540,7 +540,10 @@ Decapsulation
        dpk_mul, dpk_rs, the draw path of dpk_prng, dpk_rm and dpk_cmp. In dpk_mul each staged
        arithmetic share of a chunk is an entry of its own and the SubModN result bus and its copy
        carry all of them, and no register input cone may reach two entries. dpk_keccak and
-       dpk_prng fail and are kept in ``make test-known-fail``.
+       dpk_prng fail and are kept in ``make test-known-fail``. Two faults were planted on copies
+       of the tree (deliberate test bugs, not rows of the mutant table): a hold multiplexer on a
+       gated share register of dpk_mul and a share-dependent enable of a share-0 register of
+       dpk_rs. Both fail the check and pass the rule without the enable check.
      - every register of each unit
    * - ``unit_rm_encode``
      - Sharewise Reed-Muller encoding XORed into the accumulator against the same model, the XOR of
