@@ -252,7 +252,9 @@ secrets and the requirements' figures held in every case tried.
      - Abort and alarm clear the unmasking register first and open the holding gates a cycle later
        on a zero bus. A holding gate opens only while the bus carries that register's own
        conversion or zero, and a checker asserts it.
-     - MULGATE_TESTS
+     - ``make test-mul`` (a clear at every cycle offset of one chunk's conversions, with and
+       without hiding, the share register gate checker on and a full product checked after) and
+       ``make check-domains-mul`` (no register input cone reaches two staged shares of a chunk)
    * - U3
      - A ciphertext that differs only in its salt changes theta' and with it the dense RAM read
        addresses of the re-encryption. A comparison with the valid twin alone would hide that the
