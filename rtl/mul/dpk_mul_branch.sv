@@ -41,23 +41,29 @@ module dpk_mul_branch
     end
   end
 
-  // read address of each segment
+  // read address of each segment. The segment of a read is a controller flop, and each segment's
+  // own address tells whether it is at the last word, so an address register loads its increment
+  // or zero with no compare behind the segment select.
   logic [1:0][DenseAddrW-1:0] read_addr_q;
   logic [1:0] read_wrap_q;
   logic [1:0] read_en;
   logic [1:0][StepW-1:0] setup_sum;
+  logic [1:0] last_word;
   dpk_mul_tag_t read_tag_q;
   logic read_issue;
   logic read_last_word;
   logic [DenseAddrW-1:0] read_addr;
+  logic [StepW-1:0] last_addr;
   logic tag_en;
 
   assign read_issue = ctrl_branch_lane_i && ctrl_branch_rd_i.read && !entry_q.dummy;
   assign read_addr = read_addr_q[ctrl_branch_rd_i.read_seg];
-  assign read_last_word = (StepW'(read_addr) == StepW'(ctrl_branch_m_i) - StepW'(1));
+  assign last_addr = StepW'(ctrl_branch_m_i) - StepW'(1);
+  assign read_last_word = last_word[ctrl_branch_rd_i.read_seg];
 
   for (genvar x = 0; x < 2; x++) begin : g_read
     assign setup_sum[x] = StepW'(start_bit_q[NW-1:BitW]) + StepW'(ctrl_branch_start_i[x]);
+    assign last_word[x] = (StepW'(read_addr_q[x]) == last_addr);
     assign read_en[x] = seq_mul_en_i && (seq_mul_clear_i || (ctrl_branch_lane_i
                       && (ctrl_branch_setup_i || (read_issue && (ctrl_branch_rd_i.read_seg == x)))));
 
@@ -79,8 +85,8 @@ module dpk_mul_branch
           end
         end else begin
           // the position wrap takes the sweep back to its first source word
-          read_addr_q[x] <= read_last_word ? '0 : read_addr_q[x] + DenseAddrW'(1);
-          read_wrap_q[x] <= !ctrl_branch_rd_i.read_pos_last && (read_wrap_q[x] || read_last_word);
+          read_addr_q[x] <= last_word[x] ? '0 : read_addr_q[x] + DenseAddrW'(1);
+          read_wrap_q[x] <= !ctrl_branch_rd_i.read_pos_last && (read_wrap_q[x] || last_word[x]);
         end
       end
     end

@@ -187,11 +187,15 @@ module dpk_mul_ctrl
     end
   end
 
-  // buffer of segment select bits, refilled from the auxiliary bits when nothing else takes them
+  // buffer of segment select bits, refilled from the auxiliary bits when nothing else takes them;
+  // the pick registered ahead reads the first bit the buffer will hold in the next cycle
   logic [SelBufW-1:0] sel_q;
   logic [SelCountW-1:0] sel_count_q;
   logic [SelBufW-1:0] sel_shifted;
   logic [SelCountW-1:0] sel_count_shifted;
+  logic [SelBufW-1:0] sel_load;
+  logic [SelCountW-1:0] sel_count_load;
+  logic sel_next_first;
   logic sel_refill;
   logic sel_take;
   logic sel_en;
@@ -203,21 +207,28 @@ module dpk_mul_ctrl
   assign sel_shifted = sel_take ? (sel_q >> 1) : sel_q;
   assign sel_count_shifted = sel_take ? sel_count_q - SelCountW'(1) : sel_count_q;
 
+  always_comb begin
+    if (seq_mul_clear_i || start) begin
+      sel_load = '0;
+      sel_count_load = '0;
+    end else if (sel_refill) begin
+      sel_load = sel_shifted | (SelBufW'(prng_aux_word_i) << sel_count_shifted);
+      sel_count_load = sel_count_shifted + SelCountW'(RandMulAuxW);
+    end else begin
+      sel_load = sel_shifted;
+      sel_count_load = sel_count_shifted;
+    end
+  end
+
+  assign sel_next_first = sel_en ? sel_load[0] : sel_q[0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_q <= '0;
       sel_count_q <= '0;
     end else if (sel_en) begin
-      if (seq_mul_clear_i || start) begin
-        sel_q <= '0;
-        sel_count_q <= '0;
-      end else if (sel_refill) begin
-        sel_q <= sel_shifted | (SelBufW'(prng_aux_word_i) << sel_count_shifted);
-        sel_count_q <= sel_count_shifted + SelCountW'(RandMulAuxW);
-      end else begin
-        sel_q <= sel_shifted;
-        sel_count_q <= sel_count_shifted;
-      end
+      sel_q <= sel_load;
+      sel_count_q <= sel_count_load;
     end
   end
 
@@ -339,49 +350,134 @@ module dpk_mul_ctrl
     end
   end
 
-  // token issue
+  // token issue. A segment issues its reads, then two read-head and two write-head tokens. Head
+  // token h of either window takes word h of the other segment, so it waits until the other
+  // segment has issued its token h (read window) or h + 2 (write window), unless the other segment
+  // has no word h. With d = index - len, in 0..3 for the head tokens, h = d mod 2 and both waits
+  // read: the other segment has issued more than d tokens. A segment is eligible when
+  //   index < total and (index < len or other_issued > index - len or h >= other_len).
+  // The lookahead takes this for one more token of the segment or of the other from three
+  // differences of the counters, each compared with 0 or 1.
+  localparam int unsigned DiffW = StepW + 2;
+
+  function automatic logic above_0(input logic [DiffW-1:0] v);
+    return !v[DiffW-1] && (v != '0);
+  endfunction
+
+  function automatic logic above_1(input logic [DiffW-1:0] v);
+    return !v[DiffW-1] && (v[DiffW-2:1] != '0);
+  endfunction
+
   logic [1:0][StepW-1:0] issued_q;
   logic [1:0][PosW-1:0] pos_q;
   logic [1:0] seg_left;
-  logic [1:0] seg_ready;
-  logic [1:0] seg_eligible;
+  logic [1:0] seg_reads;
   logic both;
-  dpk_mul_seg_e pick;
   logic issue;
+  logic read;
   logic all_issued;
   logic [2:0] drain_q;
   logic sweep_en;
   dpk_mul_tok_t tok;
   dpk_mul_tok_t [SweepDrain:1] tok_q;
 
+  // The eligibility of both segments, the pick and whether each segment's position is the last
+  // word are registered one cycle ahead, from the counters as they will be: unchanged, one more
+  // token of the segment or one more of the other, or the start of a sweep. They are loaded at the
+  // setup and in every enabled sweep cycle, so during a sweep they follow the counters and the
+  // select buffer; outside a sweep they are not used.
+  logic [1:0] elig_q;
+  dpk_mul_seg_e pick_q;
+  logic [1:0] pos_last_q;
+  logic [1:0] elig_d;
+  dpk_mul_seg_e pick_d;
+  logic [1:0] pos_last_d;
+  logic ahead_en;
+  logic [PosW-1:0] last_pos;
+
+  assign last_pos = PosW'(StepW'(m_q) - StepW'(1));
+
   always_comb begin
     for (int x = 0; x < 2; x++) begin
       logic [StepW-1:0] index;
-      logic [StepW-1:0] head;
+      logic [StepW-1:0] len;
       logic [StepW-1:0] other_len;
-      logic [StepW-1:0] other_issued;
+      logic [DiffW-1:0] to_len;
+      logic [DiffW-1:0] to_total;
+      logic [DiffW-1:0] to_other;
+      logic head_odd;
+      logic head_free;
+      logic head_free_next;
+      logic elig_keep;
+      logic elig_own;
+      logic elig_other;
+      logic elig_setup;
       index = issued_q[x];
-      head = '0;
+      len = seg_len_q[x];
       other_len = seg_len_q[1-x];
-      other_issued = issued_q[1-x];
-      seg_left[x] = (index < seg_total_q[x]);
-      seg_ready[x] = 1'b1;
-      if (index >= seg_len_q[x] + StepW'(2)) begin
-        head = index - seg_len_q[x] - StepW'(2);
-        seg_ready[x] = (head >= other_len) || (other_issued > head + StepW'(2));
-      end else if (index >= seg_len_q[x]) begin
-        head = index - seg_len_q[x];
-        seg_ready[x] = (head >= other_len) || (other_issued > head);
+      // len - index, total - index and other_issued - (index - len)
+      to_len = DiffW'(len) - DiffW'(index);
+      to_total = DiffW'(seg_total_q[x]) - DiffW'(index);
+      to_other = DiffW'(issued_q[1-x]) + DiffW'(len) - DiffW'(index);
+      head_odd = index[0] ^ len[0];
+      head_free = head_odd ? (other_len <= StepW'(1)) : (other_len == '0);
+      head_free_next = head_odd ? (other_len == '0) : (other_len <= StepW'(1));
+      elig_keep = above_0(to_total) && (above_0(to_len) || above_0(to_other) || head_free);
+      elig_own = above_1(to_total) && (above_1(to_len) || above_1(to_other) || head_free_next);
+      elig_other = above_0(to_total) && (above_0(to_len) || !to_other[DiffW-1] || head_free);
+      elig_setup = (seg_total_q[x] != '0) && ((len != '0) || (other_len == '0));
+      if (seq_mul_en_i && seq_mul_clear_i) begin
+        elig_d[x] = 1'b0;
+        pos_last_d[x] = 1'b0;
+      end else if (seq_mul_en_i && (state_q == CtrlSetup)) begin
+        elig_d[x] = elig_setup;
+        pos_last_d[x] = (seg_start_q[x] == last_pos);
+      end else if (issue && (pick_q == dpk_mul_seg_e'(x))) begin
+        elig_d[x] = elig_own;
+        pos_last_d[x] = (pos_next(pos_q[x], m_q) == last_pos);
+      end else if (issue) begin
+        elig_d[x] = elig_other;
+        pos_last_d[x] = (pos_q[x] == last_pos);
+      end else begin
+        elig_d[x] = elig_keep;
+        pos_last_d[x] = (pos_q[x] == last_pos);
       end
-      seg_eligible[x] = seg_left[x] && seg_ready[x];
+    end
+    pick_d = (elig_d[SegA] && elig_d[SegB]) ? dpk_mul_seg_e'(sel_next_first)
+           : elig_d[SegA] ? SegA : SegB;
+  end
+
+  assign ahead_en = seq_mul_en_i && (seq_mul_clear_i || (state_q == CtrlSetup)
+                                  || (state_q == CtrlSweep));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elig_q <= '0;
+      pick_q <= SegA;
+      pos_last_q <= '0;
+    end else if (ahead_en) begin
+      elig_q <= elig_d;
+      pick_q <= pick_d;
+      pos_last_q <= pos_last_d;
     end
   end
 
-  assign both = seg_eligible[SegA] && seg_eligible[SegB];
-  assign pick = both ? dpk_mul_seg_e'(sel_q[0]) : seg_eligible[SegA] ? SegA : SegB;
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      seg_left[x] = (issued_q[x] < seg_total_q[x]);
+      seg_reads[x] = (issued_q[x] < seg_len_q[x]);
+    end
+  end
+
+  assign both = elig_q[SegA] && elig_q[SegB];
   assign all_issued = !seg_left[SegA] && !seg_left[SegB];
   assign advance = go && (state_q == CtrlSweep) && !(both && (sel_count_q == '0));
-  assign issue = advance && (seg_eligible != '0);
+  // The pick is eligible whenever any segment is. Eligibility implies tokens left and a read
+  // implies reads left; both are also taken from the token counters of the picked segment, so
+  // the token stream and the reads follow the counters from any register state, as the sweep proof
+  // needs, and the registered eligibility decides only the order.
+  assign issue = advance && elig_q[pick_q] && seg_left[pick_q];
+  assign read = advance && elig_q[pick_q] && seg_reads[pick_q];
   assign sel_take = advance && both;
   assign sweep_end = advance && all_issued && (drain_q == 3'(SweepDrain - 1));
 
@@ -389,13 +485,13 @@ module dpk_mul_ctrl
     logic [StepW-1:0] index;
     logic [StepW-1:0] len;
     logic [ PosW-1:0] rpos;
-    index = issued_q[pick];
-    len   = seg_len_q[pick];
-    rpos  = pos_q[pick];
+    index = issued_q[pick_q];
+    len   = seg_len_q[pick_q];
+    rpos  = pos_q[pick_q];
     tok   = '0;
     if (issue) begin
       tok.kind = (index < len) ? TokRead : (index < len + StepW'(2)) ? TokRHead : TokWHead;
-      tok.seg = pick;
+      tok.seg = pick_q;
       tok.head = index[0] ^ len[0];
       tok.extract = (index >= StepW'(2)) && (index < len + StepW'(2));
       tok.write = (index >= StepW'(4));
@@ -431,8 +527,8 @@ module dpk_mul_ctrl
         tok_q <= '0;
       end else begin
         if (issue) begin
-          issued_q[pick] <= issued_q[pick] + StepW'(1);
-          pos_q[pick] <= pos_next(pos_q[pick], m_q);
+          issued_q[pick_q] <= issued_q[pick_q] + StepW'(1);
+          pos_q[pick_q] <= pos_next(pos_q[pick_q], m_q);
         end
         if (all_issued) drain_q <= drain_q + 3'd1;
         tok_q <= {tok_q[SweepDrain-1:1], tok};
@@ -455,17 +551,14 @@ module dpk_mul_ctrl
     end
   end
 
-  // stage controls
-  logic [PosW-1:0] last_pos;
-
-  assign last_pos = PosW'(StepW'(m_q) - StepW'(1));
-
+  // stage controls; the read stage takes the registered pick, so that the read addresses of the
+  // branches load from flops. Segment and last position are read only with a read.
   always_comb begin
     ctrl_rd_o = '0;
     ctrl_rd_o.advance = advance;
-    ctrl_rd_o.read = advance && (tok.kind == TokRead);
-    ctrl_rd_o.read_seg = tok.seg;
-    ctrl_rd_o.read_pos_last = (tok.rpos == last_pos);
+    ctrl_rd_o.read = read;
+    ctrl_rd_o.read_seg = pick_q;
+    ctrl_rd_o.read_pos_last = pos_last_q[pick_q];
     ctrl_rd_o.shift = advance && ((tok_q[1].kind == TokRead) || (tok_q[1].kind == TokRHead));
     ctrl_rd_o.shift_seg = tok_q[1].seg;
     ctrl_rd_o.shift_head = (tok_q[1].kind == TokRHead);
