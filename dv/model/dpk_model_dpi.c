@@ -7,33 +7,46 @@
 
 #define DEFAULT_ENTROPY_CUTOFF 16u
 
+/* Every array crosses one word per call: open arrays do not build in Verilator. The testbench
+   stages the inputs, runs the job, then reads the results back by index. */
+
+struct word_list {
+  uint64_t *words;
+  size_t count;
+  size_t capacity;
+};
+
 static struct dpk_model_setup next_setup = {0, 0, 0, 0, 0, DEFAULT_ENTROPY_CUTOFF};
+static struct word_list staged_image_addr;
+static struct word_list staged_image_data;
+static struct word_list staged_entropy;
+static struct dpk_model_write *folded_writes;
+static size_t folded_count;
 static struct dpk_model_write *last_writes;
 static size_t last_count;
 
-static size_t open_size(const svOpenArrayHandle handle)
+static int list_push(struct word_list *list, uint64_t word)
 {
-  return handle ? (size_t)svSize(handle, 1) : 0;
+  if (list->count == list->capacity) {
+    size_t capacity = list->capacity ? 2 * list->capacity : 1024;
+    uint64_t *words = realloc(list->words, capacity * sizeof(*words));
+    if (!words)
+      return DPK_MODEL_ERR_ARG;
+    list->words = words;
+    list->capacity = capacity;
+  }
+  list->words[list->count++] = word;
+  return DPK_MODEL_OK;
 }
 
-static uint64_t *open_element(const svOpenArrayHandle handle, size_t index)
+static void clear_results(void)
 {
-  return (uint64_t *)svGetArrElemPtr1(handle, svLow(handle, 1) + (int)index);
-}
-
-static uint32_t *open_strb(const svOpenArrayHandle handle, size_t index)
-{
-  return (uint32_t *)svGetArrElemPtr1(handle, svLow(handle, 1) + (int)index);
-}
-
-static uint64_t *copy_open(const svOpenArrayHandle handle, size_t count)
-{
-  uint64_t *copy = malloc((count ? count : 1) * sizeof(uint64_t));
-  if (!copy)
-    return NULL;
-  for (size_t i = 0; i < count; i++)
-    copy[i] = *open_element(handle, i);
-  return copy;
+  free(folded_writes);
+  free(last_writes);
+  folded_writes = NULL;
+  last_writes = NULL;
+  folded_count = 0;
+  last_count = 0;
 }
 
 /* settings for the next job only, the descriptor index and window come from the context registers
@@ -48,26 +61,39 @@ void dpk_model_setup(unsigned int desc_index, unsigned int win_base, unsigned in
   next_setup.entropy_cutoff = entropy_cutoff;
 }
 
+/* staged inputs of the next job */
+void dpk_model_clear(void)
+{
+  staged_image_addr.count = 0;
+  staged_image_data.count = 0;
+  staged_entropy.count = 0;
+}
+
+int dpk_model_put_image(unsigned long long addr, unsigned long long data)
+{
+  if (list_push(&staged_image_addr, addr) != DPK_MODEL_OK)
+    return DPK_MODEL_ERR_ARG;
+  return list_push(&staged_image_data, data);
+}
+
+int dpk_model_put_entropy(unsigned long long word)
+{
+  return list_push(&staged_entropy, word);
+}
+
 /* Each share-0 buffer word is returned as share 0 xor share 1 and share-1 buffer words are left
    out, because the block's own split is random. The key beats keep the model's split. The strobe
-   of a word marks the bytes the job writes, the others must keep their old value. */
-int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
-                      const unsigned long long *param, const svOpenArrayHandle image_addr,
-                      const svOpenArrayHandle image_data, const svOpenArrayHandle entropy,
-                      const svOpenArrayHandle write_addr, const svOpenArrayHandle write_data,
-                      const svOpenArrayHandle write_strb, unsigned int *write_count,
-                      unsigned long long *cpl,
-                      unsigned long long *key_words, unsigned int *key_count)
+   of a word marks the bytes the job writes, the others must keep their old value. At most
+   capacity folded words are kept, as the testbench sized its arrays. */
+int dpk_model_start(unsigned int ctx, const unsigned long long *desc,
+                    const unsigned long long *param, unsigned int capacity,
+                    unsigned int *write_count, unsigned long long *cpl,
+                    unsigned long long *key_words, unsigned int *key_count)
 {
   struct dpk_model_input input;
   struct dpk_model_output output;
   uint64_t desc_words[16];
   uint64_t param_words[16];
-  size_t capacity = open_size(write_addr);
-  size_t image_count = open_size(image_addr);
-  uint64_t *addresses = NULL;
-  uint64_t *data = NULL;
-  uint64_t *entropy_words = NULL;
   size_t kept = 0;
   int result;
 
@@ -80,10 +106,12 @@ int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
   *key_count = 0;
   memset(cpl, 0, 2 * sizeof(*cpl));
   memset(key_words, 0, 8 * sizeof(*key_words));
+  clear_results();
 
-  if (ctx > 15 || open_size(image_data) != image_count || open_size(write_data) < capacity ||
-      open_size(write_strb) < capacity)
+  if (ctx > 15) {
+    dpk_model_clear();
     return DPK_MODEL_ERR_ARG;
+  }
 
   for (unsigned i = 0; i < 16; i++) {
     desc_words[i] = desc[i];
@@ -91,26 +119,20 @@ int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
   }
   input.desc = desc_words;
   input.param = param_words;
+  input.image_count = staged_image_addr.count;
+  input.image_addr = staged_image_addr.words;
+  input.image_data = staged_image_data.words;
+  input.entropy_count = staged_entropy.count;
+  input.entropy = staged_entropy.words;
 
-  input.image_count = image_count;
-  input.entropy_count = open_size(entropy);
-  addresses = copy_open(image_addr, image_count);
-  data = copy_open(image_data, image_count);
-  entropy_words = copy_open(entropy, input.entropy_count);
-  output.write_capacity = 2 * capacity;
+  output.write_capacity = 2 * (size_t)capacity;
   output.writes = malloc((output.write_capacity ? output.write_capacity : 1) *
                          sizeof(*output.writes));
-  if (!addresses || !data || !entropy_words || !output.writes) {
+  folded_writes = malloc((capacity ? capacity : 1) * sizeof(*folded_writes));
+  if (!output.writes || !folded_writes) {
     result = DPK_MODEL_ERR_ARG;
     goto done;
   }
-  input.image_addr = addresses;
-  input.image_data = data;
-  input.entropy = entropy_words;
-
-  free(last_writes);
-  last_writes = NULL;
-  last_count = 0;
 
   result = dpk_model_job(&input, &output);
   if (result != DPK_MODEL_OK)
@@ -119,21 +141,19 @@ int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
   /* fold the share-1 word of the same offset into each share-0 word */
   for (size_t i = 0; i < output.write_count; i++) {
     const struct dpk_model_write *write = &output.writes[i];
-    uint64_t value = write->data;
     if (write->kind == DPK_MODEL_SHARE1)
       continue;
-    if (write->kind == DPK_MODEL_SHARE0)
-      value ^= output.writes[write->partner].data;
     if (kept == capacity) {
       result = DPK_MODEL_ERR_CAPACITY;
       goto done;
     }
-    *open_element(write_addr, kept) = write->addr;
-    *open_element(write_data, kept) = value;
-    *open_strb(write_strb, kept) = write->strb;
+    folded_writes[kept] = *write;
+    if (write->kind == DPK_MODEL_SHARE0)
+      folded_writes[kept].data ^= output.writes[write->partner].data;
     kept++;
   }
 
+  folded_count = kept;
   last_writes = output.writes;
   last_count = output.write_count;
   output.writes = NULL;
@@ -147,33 +167,40 @@ int dpk_model_run_job(unsigned int ctx, const unsigned long long *desc,
   *key_count = output.key_beats;
 
 done:
-  free(addresses);
-  free(data);
-  free(entropy_words);
+  if (result != DPK_MODEL_OK)
+    clear_results();
   free(output.writes);
+  dpk_model_clear();
   return result;
+}
+
+/* one folded write of the last job */
+int dpk_model_get_write(unsigned int index, unsigned long long *addr, unsigned long long *data,
+                        unsigned int *strb)
+{
+  if (index >= folded_count)
+    return DPK_MODEL_ERR_ARG;
+  *addr = folded_writes[index].addr;
+  *data = folded_writes[index].data;
+  *strb = folded_writes[index].strb;
+  return DPK_MODEL_OK;
 }
 
 /* the last job's writes with both shares as the model holds them, kind 0 public, 1 share 0 and
    2 share 1 */
-int dpk_model_last_writes(const svOpenArrayHandle write_addr, const svOpenArrayHandle write_data,
-                          const svOpenArrayHandle write_strb, const svOpenArrayHandle write_kind,
-                          unsigned int *write_count)
+unsigned int dpk_model_last_count(void)
 {
-  size_t capacity = open_size(write_addr);
+  return (unsigned int)last_count;
+}
 
-  *write_count = 0;
-  if (open_size(write_data) < capacity || open_size(write_strb) < capacity ||
-      open_size(write_kind) < capacity)
+int dpk_model_get_last_write(unsigned int index, unsigned long long *addr,
+                             unsigned long long *data, unsigned int *strb, unsigned int *kind)
+{
+  if (index >= last_count)
     return DPK_MODEL_ERR_ARG;
-  if (last_count > capacity)
-    return DPK_MODEL_ERR_CAPACITY;
-  for (size_t i = 0; i < last_count; i++) {
-    *open_element(write_addr, i) = last_writes[i].addr;
-    *open_element(write_data, i) = last_writes[i].data;
-    *open_strb(write_strb, i) = last_writes[i].strb;
-    *(uint32_t *)svGetArrElemPtr1(write_kind, svLow(write_kind, 1) + (int)i) = last_writes[i].kind;
-  }
-  *write_count = (unsigned int)last_count;
+  *addr = last_writes[index].addr;
+  *data = last_writes[index].data;
+  *strb = last_writes[index].strb;
+  *kind = last_writes[index].kind;
   return DPK_MODEL_OK;
 }

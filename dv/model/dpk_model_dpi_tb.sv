@@ -1,35 +1,6 @@
 module dpk_model_dpi_tb;
 
-  import "DPI-C" function int dpk_model_run_job(
-    input  int unsigned     ctx,
-    input  longint unsigned desc[16],
-    input  longint unsigned param[16],
-    input  longint unsigned image_addr[],
-    input  longint unsigned image_data[],
-    input  longint unsigned entropy[],
-    output longint unsigned write_addr[],
-    output longint unsigned write_data[],
-    output int unsigned     write_strb[],
-    output int unsigned     write_count,
-    output longint unsigned cpl[2],
-    output longint unsigned key_words[8],
-    output int unsigned     key_count
-  );
-
-  import "DPI-C" function void dpk_model_setup(
-    input int unsigned desc_index,
-    input int unsigned win_base,
-    input int unsigned win_end,
-    input int unsigned entropy_cutoff
-  );
-
-  import "DPI-C" function int dpk_model_last_writes(
-    output longint unsigned write_addr[],
-    output longint unsigned write_data[],
-    output int unsigned     write_strb[],
-    output int unsigned     write_kind[],
-    output int unsigned     write_count
-  );
+  `include "dpk_tb_model.svh"
 
   typedef longint unsigned word_t;
 

@@ -32,5 +32,6 @@ $(MODEL_OUT)/dpk_model_dpi.so: $(MODEL_DPI_C) $(MODEL_H) $(MODEL_OUT)/proto/Vdpk
 test-model: venv $(MODEL_OUT)/libdpk_model.so $(MODEL_OUT)/dpk_model_dpi.so
 	$(PYTHON) dv/model/test_model.py --lib $(MODEL_OUT)/libdpk_model.so \
 		--dpi-cases $(MODEL_OUT)/dpi_cases.txt
-	$(SIM) $(MODEL_OUT)/sim dpk_model_dpi_tb $(SEED) dv/model/dpk_model_dpi_tb.sv $(MODEL_DPI_C) \
+	$(SIM) $(MODEL_OUT)/sim dpk_model_dpi_tb $(SEED) +define+DPK_MODEL +incdir+dv/tb dv/model/dpk_model_dpi_tb.sv \
+		$(MODEL_DPI_C) \
 		+cases=$(MODEL_OUT)/dpi_cases.txt
