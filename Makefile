@@ -19,6 +19,7 @@ MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp seq
 -include dv/model/model.mk
 -include dv/tb/top.mk
 -include dv/tb/kg/kg.mk
+-include dv/tb/vl.mk
 
 
 .PHONY: ci all lint lint-verilator lint-slang test elab synth formal mutants venv clean

@@ -8,7 +8,7 @@ MODEL_SVDPI = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
 UNIT_TESTS += test-model
 
-.PHONY: test-model model-lib model-dpi
+.PHONY: test-model model-lib model-dpi model-dpi-archive
 
 model-lib: $(MODEL_OUT)/libdpk_model.so
 
@@ -35,3 +35,17 @@ test-model: venv $(MODEL_OUT)/libdpk_model.so $(MODEL_OUT)/dpk_model_dpi.so
 	$(SIM) $(MODEL_OUT)/sim dpk_model_dpi_tb $(SEED) +define+DPK_MODEL +incdir+dv/tb dv/model/dpk_model_dpi_tb.sv \
 		$(MODEL_DPI_C) \
 		+cases=$(MODEL_OUT)/dpi_cases.txt
+
+# the same wrapper as an archive for the Verilator build, which would compile C sources as C++
+MODEL_DPI_A := $(MODEL_OUT)/vl/libdpk_model_dpi.a
+
+model-dpi-archive: $(MODEL_DPI_A)
+
+$(MODEL_DPI_A): $(MODEL_DPI_C) $(MODEL_H) $(MODEL_OUT)/proto/Vdpk_model_proto__Dpi.h
+	rm -rf $(MODEL_OUT)/vl
+	mkdir -p $(MODEL_OUT)/vl
+	for file in $(MODEL_DPI_C); do \
+	  gcc $(MODEL_CFLAGS) -I$(MODEL_SVDPI) -include $(MODEL_OUT)/proto/Vdpk_model_proto__Dpi.h \
+	    -c -o $(MODEL_OUT)/vl/$$(basename $$file .c).o $$file || exit 1; \
+	done
+	ar rcs $@ $(MODEL_OUT)/vl/*.o

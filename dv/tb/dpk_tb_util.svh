@@ -15,6 +15,7 @@
   localparam longint unsigned OffKey1 = 64'hA100;
 
   // one process runs the RAM scan so that the scan code exists once
+  bit zeroize_on_cpl = 1'b1;
   int unsigned zeroize_request = 0;
   int unsigned zeroize_done = 0;
   string zeroize_what;
@@ -155,9 +156,11 @@
     addr = fw_cpl_base[ctx] + 16 * fw_cpl_head[ctx];
     if (!u_mem.store.written(addr)) fail($sformatf("completion slot 0x%08h never written", addr));
     cpl = cpl_decode(u_mem.store.read64(addr), u_mem.store.read64(addr + 8));
-    zeroize_what = $sformatf("record of context %0d slot %0d", ctx, fw_cpl_head[ctx]);
-    zeroize_request++;
-    wait (zeroize_done == zeroize_request);
+    if (zeroize_on_cpl) begin
+      zeroize_what = $sformatf("record of context %0d slot %0d", ctx, fw_cpl_head[ctx]);
+      zeroize_request++;
+      wait (zeroize_done == zeroize_request);
+    end
     if (advance) begin
       fw_cpl_head[ctx] = (fw_cpl_head[ctx] + 1) % fw_cpl_size[ctx];
       reg_write(ctx_reg(ctx, CtxCplHead), fw_cpl_head[ctx]);

@@ -1,4 +1,5 @@
 +incdir+dv/tb
++incdir+dv/tb/kg
 -f dv/chk/chk.f
 dv/tb/dpk_tb_pkg.sv
 dv/tb/dpk_tb_axil_driver.sv
@@ -6,3 +7,4 @@ dv/tb/dpk_tb_axi_mem.sv
 dv/tb/dpk_tb_entropy.sv
 dv/tb/dpk_tb_key_sink.sv
 dv/tb/tb_dpk_top.sv
++define+DPK_MODEL

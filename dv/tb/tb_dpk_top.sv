@@ -10,6 +10,8 @@ module tb_dpk_top;
   longint unsigned cycle = 0;
   longint unsigned cycle_budget = 200000;
   string test_name = "";
+  bit test_ready = 1'b0;
+  bit test_matched = 1'b0;
   string case_dir = "dv/tests/cases";
   int unsigned tb_errors = 0;
   int unsigned jobs_checked = 0;
@@ -21,15 +23,18 @@ module tb_dpk_top;
     if (cycle > cycle_budget) $fatal(1, "watchdog: %s ran past %0d cycles", test_name, cycle_budget);
   end
 
-  // the reset process owns rst_n, tests request pulses through reset_at and reset_len
+  // the reset process owns rst_n, tests request pulses through reset_at and reset_len, or hold
+  // it with reset_enter and reset_leave where they act inside the reset
   longint unsigned reset_at = 0;
   int unsigned reset_len = 8;
   int unsigned reset_count = 0;
+  bit reset_held = 1'b0;
 
   initial begin
     rst_n = 1'b0;
     forever begin
       @(negedge clk);
+      if (reset_held) continue;
       if (!rst_n && reset_len != 0) reset_len--;
       if (!rst_n && reset_len == 0) begin
         rst_n = 1'b1;
@@ -42,15 +47,49 @@ module tb_dpk_top;
     end
   end
 
+  task automatic reset_enter();
+    reset_held = 1'b1;
+    @(negedge clk);
+    #2;
+    rst_n = 1'b0;
+  endtask
+
+  task automatic reset_leave();
+    rst_n = 1'b1;
+    reset_count++;
+    reset_held = 1'b0;
+  endtask
+
   `include "dpk_tb_harness.svh"
+
+  logic model_entropy_valid, script_entropy_valid;
+  logic [63:0] model_entropy_data, script_entropy_data;
 
   dpk_tb_entropy u_entropy (
     .clk_i  (clk),
     .rst_ni (rst_n),
-    .valid_o(entropy_valid),
-    .ready_i(entropy_ready),
-    .data_o (entropy_data)
+    .valid_o(model_entropy_valid),
+    .ready_i(entropy_ready && !kg_script_on),
+    .data_o (model_entropy_data)
   );
+
+  // scripted entropy words, for jobs that need the same secrets under other masks
+  logic [63:0] kg_script[$];
+  bit kg_script_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      script_entropy_valid <= 1'b0;
+      script_entropy_data <= '0;
+    end else begin
+      if (script_entropy_valid && entropy_ready) void'(kg_script.pop_front());
+      script_entropy_valid <= kg_script_on && kg_script.size() != 0;
+      script_entropy_data <= (kg_script_on && kg_script.size() != 0) ? kg_script[0] : '0;
+    end
+  end
+
+  assign entropy_valid = kg_script_on ? script_entropy_valid : model_entropy_valid;
+  assign entropy_data = kg_script_on ? script_entropy_data : model_entropy_data;
 
   dpk_tb_key_sink u_key (
     .clk_i  (clk),
@@ -62,19 +101,19 @@ module tb_dpk_top;
     .share_i(key_share)
   );
 
-  // ports that must be quiet while in reset
+  // no port accepts or offers a transfer in reset and for the two rising edges after rst_ni rises
   int unsigned reset_port_errors = 0;
   int unsigned since_release = 0;
 
-  // the block leaves reset two rising edges after rst_ni rises
   always @(posedge clk) begin
     if (!rst_n) since_release <= 0;
     else if (since_release < 3) since_release <= since_release + 1;
     if ((!rst_n || since_release < 2) && cycle > 2
         && (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid
-            || m_axi_rready || m_axi_bready || irq)) begin
+            || m_axi_rready || m_axi_bready || entropy_ready || m_axi_awvalid || m_axi_wvalid
+            || m_axi_arvalid || key_valid || irq)) begin
       reset_port_errors++;
-      $error("port ready or valid, or irq_o, high while in reset");
+      $error("port active %s reset (cycle %0d)", rst_n ? "in the release of" : "in", cycle);
     end
   end
 
@@ -93,59 +132,59 @@ module tb_dpk_top;
   `include "tests/top_keyport.svh"
   `include "tests/top_power.svh"
   `include "tests/top_reset_ports.svh"
+  `include "dpk_tb_monitor.svh"
+  `include "dpk_tb_zero.svh"
+  `include "dpk_tb_scoreboard.svh"
+  `include "kg_tests.svh"
+  `include "kem_tests.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("cases=%s", case_dir));
+    // the key generation and KEM tests check zeroization at each record write themselves, and
+    // their scripted entropy source takes over in reset, because a switch while the model offers
+    // a word would withdraw that word without a handshake
+    if (test_name.substr(0, 2) == "kg_" || test_name.substr(0, 3) == "kem_") begin
+      u_entropy.cfg.seed = {$urandom, $urandom};
+      zeroize_on_cpl = 1'b0;
+    end
+    if (test_name == "kg_masks") kg_script_on = 1'b1;
     wait (reset_count == 1);
     repeat (2) @(posedge clk);
 
+`ifdef VERILATOR
+    test_ready = 1'b1;
+    repeat (2) @(posedge clk);
+    if (!test_matched) $fatal(1, "unknown test '%s'", test_name);
+  end
+
+  // Each test runs in a process of its own in Verilator: one process that holds every test makes
+  // a single C++ function of some 900,000 lines, which the compiler does not finish.
+`define DPK_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_ready); \
+    if (test_name == NAME) begin \
+      test_matched = 1'b1; \
+      CALL; \
+      test_end(); \
+    end \
+  end
+  `include "dpk_tb_tests.svh"
+`else
+`define DPK_TEST(NAME, CALL) NAME: CALL;
     case (test_name)
-      "top_regs": test_regs();
-      "top_desc_err": test_desc_err();
-      "top_param_err": test_param_err();
-      "top_window": test_window();
-      "top_ring_fault": test_ring_fault();
-      "top_bus_err": test_bus_err();
-      "top_abort": test_abort_idle();
-      "top_abort_run": test_abort_run();
-      "top_alarm": test_alarm_idle();
-      "top_alarm_run": test_alarm_run();
-      "top_rr": test_round_robin();
-      "top_rings": test_rings();
-      "top_cpl_full": test_cpl_full();
-      "top_reset": test_reset();
-      "top_idle": test_idle();
-      "top_keygen": test_keygen();
-      "top_entropy": test_entropy();
-      "top_keygen_equiv": test_keygen_equiv(1'b0);
-      "top_keygen_hiding": test_keygen_equiv(1'b1);
-      "top_bus_job": test_bus_job();
-      "top_snapshot": test_snapshot();
-      "top_encaps": test_encaps();
-      "top_alarm_record": test_alarm_record(1'b0);
-      "top_alarm_response": test_alarm_record(1'b1);
-      "top_param_layout": test_param_layout();
-      "top_mul_lanes": test_mul_lanes(1'b0);
-      "top_mul_lanes_hiding": test_mul_lanes(1'b1);
-      "top_mul_latency": test_mul_latency(MulResetReseedLimit);
-      "top_mul_latency_noreseed": test_mul_latency(0);
-      "top_mul_sweep": test_mul_sweep(1'b0);
-      "top_mul_sweep_hqc5w": test_mul_sweep(1'b1);
-      "top_mul_stall": test_mul_stall(1'b0);
-      "top_mul_stall_hiding": test_mul_stall(1'b1);
-      "top_mul_param": test_mul_param();
-      "top_ctx_mix": test_ctx_mix();
-      "top_ctx_abort_steps": test_ctx_abort_steps();
-      "top_keyport": test_keyport();
-      "top_keyport_stop": test_keyport_stop();
-      "top_power": test_power();
-      "top_power_steps": test_power_steps();
-      "top_reset_ports": test_reset_ports();
+      `include "dpk_tb_tests.svh"
       default: $fatal(1, "unknown test '%s'", test_name);
     endcase
-
-    finish_test();
+    test_end();
   end
+`endif
+`undef DPK_TEST
+
+  task automatic test_end();
+    if (test_name.substr(0, 3) == "kem_") kem_finish();
+    else if (test_name.substr(0, 2) == "kg_") kg_finish();
+    else finish_test();
+  endtask
 
 endmodule

@@ -1,5 +1,6 @@
 TB_OUT := $(BUILD)/tb
-TB_SOURCES := -f $(RTL_LIST) -f dv/tb/tb.f
+# one build for every top-level test, the reference model always linked in
+TB_SOURCES := -f $(RTL_LIST) -f dv/tb/tb.f $(MODEL_DPI_C)
 
 TOP_TESTS += test-top-regs
 TOP_TESTS += test-top-desc-err
@@ -45,7 +46,7 @@ TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport te
 TOP_TESTS_POWER := test-top-power test-top-power-steps
 TOP_TESTS_SEEDED := test-top-ctx-abort-seed8
 
-.PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
+.PHONY: test-known-fail top-cases $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
 
 
 $(filter-out test-top-keygen test-top-keygen-model test-top-encaps $(TOP_TESTS_MODEL) \
@@ -60,20 +61,20 @@ test-top-keygen: venv
 
 # the same job against the reference model over DPI
 test-top-keygen-model:
-	$(SIM) $(TB_OUT)/keygen-model tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/keygen-model tb_dpk_top $(SEED) $(TB_SOURCES) \
 	  +test=top_keygen
 
 test-top-encaps:
-	$(SIM) $(TB_OUT)/encaps tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/encaps tb_dpk_top $(SEED) $(TB_SOURCES) \
 	  +test=top_encaps
 
 # tests that compare every job with the reference model
 $(TOP_TESTS_MODEL): test-top-%:
-	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) \
 	  +test=top_$(subst -,_,$*)
 
 test-top-ctx-abort-seed8:
-	$(SIM) $(TB_OUT)/ctx-abort-seed8 tb_dpk_top 8 $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/ctx-abort-seed8 tb_dpk_top 8 $(TB_SOURCES) \
 	  +test=top_ctx_abort_steps
 
 # tests with the power checker on, the step table compared only by test-top-power-steps
@@ -86,11 +87,6 @@ test-top-power-steps:
 
 top-cases: venv
 	$(PYTHON) dv/tb/gen_cases.py dv/tests/cases
-
-# the coverage build; loops are kept rolled to hold the generated code small
-tb-verilator:
-	verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-	  --top-module tb_dpk_top -Mdir $(TB_OUT)/verilator $(TB_SOURCES)
 
 # multiplier at the top level, every job checked against the reference model over DPI and
 # recomputed outside the simulator with hashlib
@@ -110,7 +106,7 @@ TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
 $(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL): test-top-mul-%:
 	rm -f $(TB_OUT)/mul-$*/jobs.dump
 	status=0; \
-	$(SIM) $(TB_OUT)/mul-$* tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/mul-$* tb_dpk_top $(SEED) $(TB_SOURCES) \
 	  +test=top_mul_$(subst -,_,$*) +dump=$(TB_OUT)/mul-$*/jobs.dump || status=1; \
 	python3 dv/tb/kg/kg_check.py $(TB_OUT)/mul-$*/jobs.dump || status=1; \
 	exit $$status

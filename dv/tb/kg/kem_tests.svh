@@ -699,13 +699,11 @@
   // reset in the idle time between jobs, the scripted entropy source taking over while the block
   // is in reset, then the same context opened again at ring slot 0
   task automatic kem_restart(input int unsigned ctx, input logic [63:0] words[$]);
-    @(negedge clk);
-    #2;
-    rst_n = 1'b0;
+    reset_enter();
     repeat (4) @(negedge clk);
     kg_script_on = 1'b1;
     kg_script = words;
-    rst_n = 1'b1;
+    reset_leave();
     repeat (3) @(posedge clk);
     reg_poll(RegStatus, 32'h8, 32'h0, 100000, "zeroization after reset");
     u_mem.cfg.zero_wait();

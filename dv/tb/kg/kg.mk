@@ -1,8 +1,6 @@
 KG_BUILD := $(BUILD)/kg
 KG_SEED := 1
-KG_MODEL := dv/model/dpk_model_code.c dv/model/dpk_model_dpi.c dv/model/dpk_model_job.c \
-	dv/model/dpk_model_keccak.c dv/model/dpk_model_ring.c dv/model/dpk_model_samp.c
-KG_SOURCES := -f $(RTL_LIST) -f dv/tb/kg/kg.f $(KG_MODEL) +define+DPK_MODEL
+KG_SOURCES := $(TB_SOURCES)
 KG_CHECKED := basic basic-hqc5 basic-hqc5w layout
 KG_PLAIN := back-to-back backpressure reseed bus-err bus-drain abort alarm reset masks
 KG_PASSING := $(KG_CHECKED) $(KG_PLAIN)
@@ -12,7 +10,7 @@ KG_FAILING :=
 TOP_TESTS += $(addprefix test-kg-,$(KG_PASSING))
 TOP_TESTS_KNOWN_FAIL += $(addprefix test-kg-,$(KG_FAILING))
 
-.PHONY: test-kg kg-cases tb-kg-verilator $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN) $(KG_FAILING))
+.PHONY: test-kg kg-cases $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN) $(KG_FAILING))
 
 test-kg: $(addprefix test-kg-,$(KG_CHECKED) $(KG_PLAIN))
 
@@ -25,25 +23,20 @@ KG_SEEDS_reset := 1 2
 
 $(addprefix test-kg-,$(KG_PLAIN)): test-kg-%:
 	for seed in $(or $(KG_SEEDS_$*),$(KG_SEED)); do \
-	  $(SIM) $(KG_BUILD)/$* tb_dpk_kg $$seed $(KG_SOURCES) +test=kg_$(subst -,_,$*) || exit 1; \
+	  $(SIM) $(KG_BUILD)/$* tb_dpk_top $$seed $(KG_SOURCES) +test=kg_$(subst -,_,$*) || exit 1; \
 	done
 
 # these jobs are also recomputed outside the simulator with hashlib
 $(addprefix test-kg-,$(KG_CHECKED) $(KG_FAILING)): test-kg-%:
 	rm -f $(KG_BUILD)/$*/jobs.dump
 	status=0; \
-	$(SIM) $(KG_BUILD)/$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kg_$(subst -,_,$*) \
+	$(SIM) $(KG_BUILD)/$* tb_dpk_top $(KG_SEED) $(KG_SOURCES) +test=kg_$(subst -,_,$*) \
 	  +dump=$(KG_BUILD)/$*/jobs.dump || status=1; \
 	python3 dv/tb/kg/kg_check.py $(KG_BUILD)/$*/jobs.dump || status=1; \
 	exit $$status
 
 kg-cases: venv
 	$(PYTHON) dv/tb/kg/kg_cases.py dv/tests/cases
-
-# coverage build; the model's open-array import does not build there, so scoring fails in it
-tb-kg-verilator:
-	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-	  --top-module tb_dpk_kg -Mdir $(KG_BUILD)/verilator -f $(RTL_LIST) -f dv/tb/kg/kg.f
 
 # encapsulation and decapsulation through the real ports, against the model over DPI and, from
 # the dump, against the Python recomputation
@@ -76,12 +69,12 @@ TOP_TESTS_KNOWN_FAIL += $(addprefix test-kem-,$(KEM_FAILING))
 test-kem: $(addprefix test-kem-,basic once layout cycles)
 
 $(addprefix test-kem-,$(KEM_PLAIN)): test-kem-%:
-	$(SIM) $(KG_BUILD)/kem-$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kem_$(subst -,_,$*)
+	$(SIM) $(KG_BUILD)/kem-$* tb_dpk_top $(KG_SEED) $(KG_SOURCES) +test=kem_$(subst -,_,$*)
 
 $(addprefix test-kem-,$(KEM_CHECKED)): test-kem-%: venv
 	rm -f $(KG_BUILD)/kem-$*/jobs.dump
 	status=0; \
-	$(SIM) $(KG_BUILD)/kem-$* tb_dpk_kg $(KG_SEED) $(KG_SOURCES) +test=kem_$(subst -,_,$*) \
+	$(SIM) $(KG_BUILD)/kem-$* tb_dpk_top $(KG_SEED) $(KG_SOURCES) +test=kem_$(subst -,_,$*) \
 	  +dump=$(KG_BUILD)/kem-$*/jobs.dump || status=1; \
 	if [ -f $(KG_BUILD)/kem-$*/jobs.dump ]; then \
 	  $(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_JOBS_$*) $(KG_BUILD)/kem-$*/jobs.dump || status=1; \

@@ -365,11 +365,9 @@
       if (round == 0 && kg_secret_words(counts) == 0)
         fail("no secret RAM word nonzero in the sweep before the reset");
 
-      @(negedge clk);
-      #2;
-      rst_n = 1'b0;
+      reset_enter();
       repeat (4 + 3 * round) @(negedge clk);
-      rst_n = 1'b1;
+      reset_leave();
       if (round == 0) begin
         u_axil.read32(RegId, data, resp, 1'b1);
         if (resp !== RespOkay || data !== BlockId)

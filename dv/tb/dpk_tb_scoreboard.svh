@@ -67,7 +67,7 @@
   endtask
 
   task automatic kg_open(input int unsigned ctx, input int unsigned size = 8);
-    ctx_open(ctx, size);
+    ctx_open(ctx, size, size);
     kg_write_ranges.push_back('{fw_cpl_base[ctx], fw_cpl_base[ctx] + 16 * size, 0});
     kg_read_ranges.push_back('{fw_desc_base[ctx], fw_desc_base[ctx] + 128 * size, 0});
   endtask

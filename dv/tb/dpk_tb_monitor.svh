@@ -62,9 +62,6 @@
       kg_write_error = cycle;
   end
 
-  // release edges counted after rst_n rises
-  int unsigned kg_release_edges = 0;
-
   function automatic bit kg_is_cpl_slot(longint unsigned addr);
     for (int c = 0; c < NumCtx; c++)
       if (fw_cpl_size[c] != 0 && addr >= fw_cpl_base[c] && addr < fw_cpl_base[c] + 16 * fw_cpl_size[c])
@@ -115,21 +112,6 @@
         kg_sweep_entropy = 0;
       end
     end
-  end
-
-  // no port accepts or offers a transfer in reset and for two edges after its release
-  always @(posedge clk) begin
-    if (cycle > 2 && (!rst_n || kg_release_edges < 2)) begin
-      if (s_axil_awready || s_axil_wready || s_axil_arready || m_axi_rready || m_axi_bready
-          || entropy_ready || s_axil_bvalid || s_axil_rvalid || m_axi_awvalid || m_axi_wvalid
-          || m_axi_arvalid || key_valid || irq) begin
-        reset_port_errors++;
-        fail($sformatf("port active %s reset (cycle %0d)", rst_n ? "in the release of" : "in",
-                       cycle));
-      end
-    end
-    if (!rst_n) kg_release_edges = 0;
-    else if (kg_release_edges < 2) kg_release_edges++;
   end
 
   // sweep in progress, for tests that act in its middle

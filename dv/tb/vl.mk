@@ -1,0 +1,78 @@
+# top-level testbench in Verilator, for line, branch and cover-point coverage
+
+VL_OUT := $(BUILD)/vl
+VL_OBJ := $(VL_OUT)/obj
+VL_BIN := $(VL_OBJ)/Vtb_dpk_top
+VL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+VL_CFLAGS := -O1 -fno-var-tracking
+VL_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
+  -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 --unroll-stmts 64 \
+  --output-split 20000 --output-split-cfuncs 2000 -j $(VL_JOBS) \
+  -CFLAGS "$(VL_CFLAGS)" --top-module tb_dpk_top
+VL_SOURCES := -f $(RTL_LIST) -f dv/tb/tb.f $(abspath $(MODEL_DPI_A))
+
+.PHONY: vl-build
+
+vl-build: $(VL_BIN)
+
+$(VL_BIN): $(shell find rtl dv/tb dv/chk dv/cov -name '*.sv*' -o -name '*.f' 2>/dev/null) \
+  $(MODEL_DPI_A) dv/tb/vl.mk
+	rm -rf $(VL_OBJ)
+	mkdir -p $(VL_OBJ)
+	echo "compiler flags: $(VL_CFLAGS), model: $(MODEL_CFLAGS)"
+	start=$$(date +%s); \
+	verilator $(VL_FLAGS) -Mdir $(VL_OBJ) $(VL_SOURCES) > $(VL_OUT)/build.log 2>&1; rc=$$?; \
+	echo "verilator build: exit $$rc, $$(( $$(date +%s) - start )) s on $(VL_JOBS) jobs" \
+	  | tee -a $(VL_OUT)/build.log; \
+	if [ $$rc -ne 0 ]; then tail -n 40 $(VL_OUT)/build.log; exit 1; fi
+	if grep -q -- '-march=native' $(VL_OUT)/build.log $(VL_OBJ)/*.mk; then \
+	  echo "FAIL -march=native in the C++ flags"; exit 1; fi
+
+# tests run in Verilator, each with its coverage file; NAME is the simulator target's name without
+# its test- prefix, and top- in front for the key generation and KEM tests
+VL_TOP_TESTS :=
+VL_COV := $(BUILD)/cov
+
+# shell and error tests, no job runs to its end
+VL_SHELL := regs desc-err param-err window ring-fault bus-err abort alarm rr rings cpl-full reset idle
+# every job checked against the model over DPI, and the keygen job recomputed from its dump
+VL_JOBS_TOP := keygen keygen-hiding abort-run alarm-run bus-job ctx-mix keyport encaps
+VL_MUL := mul-lanes mul-lanes-hiding
+VL_KG := kg-basic kg-abort kg-alarm kg-reset kg-bus-err kg-masks
+VL_KEM := kem-basic kem-once
+VL_KEM_PLAIN := kem-cycles
+
+VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_SHELL) $(VL_JOBS_TOP) $(VL_MUL) $(VL_KG) $(VL_KEM) $(VL_KEM_PLAIN))
+
+.PHONY: vl-test $(VL_TOP_TESTS)
+
+vl-test: $(VL_TOP_TESTS)
+
+VL_RUN = dv/tb/vl_run.sh $(VL_BIN) $(VL_OUT)/$(1) $(SEED) $(VL_COV)/top-$(1).dat $(2)
+
+$(addprefix vl-test-top-,$(VL_SHELL)): vl-test-top-%: $(VL_BIN)
+	$(call VL_RUN,$*,0) +test=top_$(subst -,_,$*)
+
+$(addprefix vl-test-top-,$(VL_JOBS_TOP)): vl-test-top-%: $(VL_BIN) venv
+	rm -f $(VL_OUT)/$*/jobs.dump
+	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*) +dump=$(VL_OUT)/$*/jobs.dump
+	if [ "$*" = keygen ]; then $(PYTHON) dv/tb/check_keygen.py $(VL_OUT)/$*/jobs.dump; fi
+
+$(addprefix vl-test-top-,$(VL_MUL)): vl-test-top-%: $(VL_BIN)
+	rm -f $(VL_OUT)/$*/jobs.dump
+	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*) +dump=$(VL_OUT)/$*/jobs.dump
+	python3 dv/tb/kg/kg_check.py $(VL_OUT)/$*/jobs.dump
+
+$(addprefix vl-test-top-,$(VL_KG)): vl-test-top-%: $(VL_BIN)
+	rm -f $(VL_OUT)/$*/jobs.dump
+	$(call VL_RUN,$*,1) +test=$(subst -,_,$*) +dump=$(VL_OUT)/$*/jobs.dump
+	if [ -f $(VL_OUT)/$*/jobs.dump ]; then python3 dv/tb/kg/kg_check.py $(VL_OUT)/$*/jobs.dump; fi
+
+$(addprefix vl-test-top-,$(VL_KEM_PLAIN)): vl-test-top-%: $(VL_BIN)
+	$(call VL_RUN,$*,1) +test=$(subst -,_,$*)
+
+$(addprefix vl-test-top-,$(VL_KEM)): vl-test-top-%: $(VL_BIN) venv
+	rm -f $(VL_OUT)/$*/jobs.dump
+	$(call VL_RUN,$*,1) +test=$(subst -,_,$*) +dump=$(VL_OUT)/$*/jobs.dump
+	if [ -f $(VL_OUT)/$*/jobs.dump ]; then \
+	  $(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_JOBS_$(*:kem-%=%)) $(VL_OUT)/$*/jobs.dump; fi
