@@ -56,7 +56,10 @@ package dpk_tb_pkg;
   } dpk_tb_param_t;
 
   // words w12 to w15 of the default layout
+  // the wide functions are called rather than inlined in Verilator, which would copy their bodies
+  // into every test
   function automatic logic [3:0][63:0] default_layout(input int unsigned n, input int unsigned l);
+    /*verilator no_inline_task*/
     logic [3:0][63:0] w;
     int unsigned s_bytes;
     s_bytes = (n + 7) / 8;
@@ -69,6 +72,7 @@ package dpk_tb_pkg;
   endfunction
 
   function automatic dpk_tb_block_t param_block(input dpk_tb_param_t p);
+    /*verilator no_inline_task*/
     dpk_tb_block_t w;
     w = '0;
     w[0][15:0] = 16'(p.n);
@@ -94,6 +98,7 @@ package dpk_tb_pkg;
 
   // barrett constant and threshold for n
   function automatic void set_barrett(inout dpk_tb_param_t p);
+    /*verilator no_inline_task*/
     p.n_mu = (1 << 24) / p.n;
     p.threshold = p.n_mu * p.n;
   endfunction
@@ -107,6 +112,7 @@ package dpk_tb_pkg;
   } dpk_tb_desc_t;
 
   function automatic dpk_tb_block_t desc_block(input dpk_tb_desc_t d);
+    /*verilator no_inline_task*/
     dpk_tb_block_t w;
     w = '0;
     w[0][7:0] = 8'(d.opcode);
@@ -135,6 +141,7 @@ package dpk_tb_pkg;
   } dpk_tb_cpl_t;
 
   function automatic dpk_tb_cpl_t cpl_decode(input logic [63:0] w0, input logic [63:0] w1);
+    /*verilator no_inline_task*/
     dpk_tb_cpl_t c;
     c.tag = w0[31:0];
     c.status = w0[39:32];
@@ -148,6 +155,7 @@ package dpk_tb_pkg;
   endfunction
 
   function automatic string status_name(input int unsigned s);
+    /*verilator no_inline_task*/
     case (s)
       0: return "OK";
       1: return "DESC";
@@ -168,6 +176,7 @@ package dpk_tb_pkg;
 
   // deterministic word streams
   function automatic logic [63:0] mix64(input logic [63:0] x);
+    /*verilator no_inline_task*/
     logic [63:0] z;
     z = x + 64'h9E37_79B9_7F4A_7C15;
     z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;

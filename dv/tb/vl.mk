@@ -4,12 +4,13 @@ VL_OUT := $(BUILD)/vl
 VL_OBJ := $(VL_OUT)/obj
 VL_BIN := $(VL_OBJ)/Vtb_dpk_top
 VL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
-VL_CFLAGS := -O1 -fno-var-tracking
+VL_CFLAGS := -fno-var-tracking
+VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 --unroll-stmts 64 \
   --output-split 20000 --output-split-cfuncs 2000 -j $(VL_JOBS) \
-  -CFLAGS "$(VL_CFLAGS)" --top-module tb_dpk_top
-VL_SOURCES := -f $(RTL_LIST) -f dv/tb/tb.f $(abspath $(MODEL_DPI_A))
+  -CFLAGS "$(VL_CFLAGS)" -MAKEFLAGS "$(VL_OPT)" --top-module tb_dpk_top
+VL_SOURCES := dv/tb/vl.vlt -f $(RTL_LIST) -f dv/tb/tb.f $(abspath $(MODEL_DPI_A))
 
 .PHONY: vl-build
 
@@ -19,10 +20,11 @@ $(VL_BIN): $(shell find rtl dv/tb dv/chk dv/cov -name '*.sv*' -o -name '*.f' 2>/
   $(MODEL_DPI_A) dv/tb/vl.mk
 	rm -rf $(VL_OBJ)
 	mkdir -p $(VL_OBJ)
-	echo "compiler flags: $(VL_CFLAGS), model: $(MODEL_CFLAGS)"
-	start=$$(date +%s); \
-	verilator $(VL_FLAGS) -Mdir $(VL_OBJ) $(VL_SOURCES) > $(VL_OUT)/build.log 2>&1; rc=$$?; \
-	echo "verilator build: exit $$rc, $$(( $$(date +%s) - start )) s on $(VL_JOBS) jobs" \
+	echo "compiler flags: $(VL_OPT) $(VL_CFLAGS), model: $(MODEL_CFLAGS)"
+	/usr/bin/time -f '%e %U %S' -o $(VL_OUT)/build.time \
+	  verilator $(VL_FLAGS) -Mdir $(VL_OBJ) $(VL_SOURCES) > $(VL_OUT)/build.log 2>&1; rc=$$?; \
+	tail -n 1 $(VL_OUT)/build.time | awk -v rc=$$rc -v jobs=$(VL_JOBS) '{printf \
+	  "verilator build: exit %d, %d s, %d s of CPU, %d jobs\n", rc, $$1, $$2 + $$3, jobs}' \
 	  | tee -a $(VL_OUT)/build.log; \
 	if [ $$rc -ne 0 ]; then tail -n 40 $(VL_OUT)/build.log; exit 1; fi
 	if grep -q -- '-march=native' $(VL_OUT)/build.log $(VL_OBJ)/*.mk; then \
