@@ -28,7 +28,7 @@ module dpk_axil_chk
 
   logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
   logic [CountW-1:0] aw_count_q, w_count_q, b_count_q, ar_count_q, r_count_q;
-  logic in_reset_q;
+  logic in_reset_q = 1'b0;
 
   assign aw_hs = s_axil_awvalid_i && s_axil_awready_o;
   assign w_hs  = s_axil_wvalid_i && s_axil_wready_o;
@@ -56,7 +56,10 @@ module dpk_axil_chk
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
 
-  always_ff @(posedge clk_i) in_reset_q <= !rst_ni;
+  // The flag starts low from its declaration, so that random initial state cannot arm the check
+  // at the first edge. It is a plain always block because Verilator refuses an initial value on a
+  // register of an always_ff block.
+  always @(posedge clk_i) in_reset_q <= !rst_ni;
 
   // subordinate responses hold until taken
   b_held_a :
