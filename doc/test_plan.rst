@@ -546,33 +546,37 @@ consumer and every bound checker. The C reference model is always linked in over
 call passes each array one word per call. Tests are listed once, in the test list file of the
 testbench, and each test's make target names its test with ``+test``.
 
-Each job is checked when its completion record is read. The scoreboard runs the same job in the
-reference model from the descriptor, the parameter block, the input image and the entropy words the
+Each job that runs to its end is checked when its completion record is read. The testbench runs
+the same job in the reference model from the descriptor, the parameter block, the input image and the entropy words the
 block took, and compares the record, every byte written to the job's buffers (share 0 xor share 1
 for a two-share buffer) and the key-port beats. With ``+dump`` it also writes the job's inputs and
 outputs, and ``kg_check.py``, ``kem_check.py`` or ``check_keygen.py`` recompute them with
 ``hashlib`` outside the simulator. A test passes only if the simulator exits 0, the testbench
 prints its PASS line and, where a dump is written, the recomputation agrees.
 
-The unit testbenches of dpk_host and dpk_cmp are kept. The first drives every admission error
-class, each parameter-block rule and the ring faults against a scripted sequencer and DMA, which
-reach corners a top-level job would need hundreds of descriptors to hit. The second places an
-abort and a reset at each beat of the key-out command and tampers each word of the compare, timing
-that the top level does not control.
+The unit testbenches of dpk_host and dpk_cmp are kept. The dpk_host testbench runs the unit
+against a scripted sequencer and DMA, which return every sequencer status and bus error at a chosen
+cycle, and it checks each parameter-block rule and window fault with a block of its own. The real
+units do not produce these outcomes on demand at the top level. The dpk_cmp testbench aborts the
+key-out command before and between the two shares, resets with a beat on the key port and tampers
+padding bits and single words of the compare, which a top-level decapsulation does not control.
 
 Verilator
 ---------
 
 ``make vl-build`` builds ``tb_dpk_top`` in Verilator with ``--assert``, ``--coverage-line`` and
-``--coverage-user``, the generated C++ split into files of about 20,000 statements and compiled
-with at most four jobs at ``-O1``. Each ``make vl-test-top-NAME`` runs one test from random
-initial register state and writes its coverage to ``build/cov/top-NAME.dat``. It passes on the
-same rule as in the simulator, and the PASS line must count at least one checked record for a
-test that runs jobs. ``VL_TOP_TESTS`` lists them all.
+``--coverage-user``. The generated C++ is split into files of about 20,000 statements in 16 groups,
+compiled by at most four jobs without optimization, and the testbench files carry no line coverage.
+Each ``make vl-test-top-NAME`` runs one test from random initial register state and writes its
+coverage to ``build/cov/top-NAME.dat``. It passes on the same rule as in the simulator, the PASS
+line must count at least one checked record for a test that runs jobs, and a dump, where the test
+writes one, must pass its recomputation. ``VL_TOP_TESTS`` lists them all.
 
-In Verilator each test runs in an initial block of its own. A single block that called every test
-made one C++ function of about 900,000 lines, because Verilator inlines every task at each call.
-The simulator keeps the single block, which leaves the random stream of each test as it was.
+In Verilator each test runs in an initial block of its own, because a single block that called
+every test made one C++ function of about 900,000 lines (Verilator inlines every task at each call).
+The simulator keeps the single block, which leaves the random stream of each test as it was. Only
+the tests listed with ``DPK_TEST`` in the test list are built in Verilator, and those listed with
+``DPK_SIM_TEST`` run in the simulator alone.
 
 Verilator accepts the sequence operators ``or``, ``within`` and ``[->N]`` without checking them.
 No bound checker uses them. It also stops on a register that is set both by an ``initial`` and by

@@ -159,7 +159,9 @@ module tb_dpk_top;
   end
 
   // Each test runs in a process of its own in Verilator: one process that holds every test makes
-  // a single C++ function of some 900,000 lines, which the compiler does not finish.
+  // a single C++ function of some 900,000 lines, which the compiler does not finish. Only the
+  // tests listed with DPK_TEST are built there, to hold the compile time down.
+`define DPK_SIM_TEST(NAME, CALL)
 `define DPK_TEST(NAME, CALL) \
   initial begin \
     wait (test_ready); \
@@ -172,6 +174,7 @@ module tb_dpk_top;
   `include "dpk_tb_tests.svh"
 `else
 `define DPK_TEST(NAME, CALL) NAME: CALL;
+`define DPK_SIM_TEST(NAME, CALL) NAME: CALL;
     case (test_name)
       `include "dpk_tb_tests.svh"
       default: $fatal(1, "unknown test '%s'", test_name);
@@ -180,6 +183,7 @@ module tb_dpk_top;
   end
 `endif
 `undef DPK_TEST
+`undef DPK_SIM_TEST
 
   task automatic test_end();
     if (test_name.substr(0, 3) == "kem_") kem_finish();

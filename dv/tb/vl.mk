@@ -5,10 +5,10 @@ VL_OBJ := $(VL_OUT)/obj
 VL_BIN := $(VL_OBJ)/Vtb_dpk_top
 VL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 VL_CFLAGS := -fno-var-tracking
-VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VL_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 --unroll-stmts 64 \
-  --output-split 20000 --output-split-cfuncs 2000 -j $(VL_JOBS) \
+  --output-split 20000 --output-split-cfuncs 2000 --output-groups 16 -j $(VL_JOBS) \
   -CFLAGS "$(VL_CFLAGS)" -MAKEFLAGS "$(VL_OPT)" --top-module tb_dpk_top
 VL_SOURCES := dv/tb/vl.vlt -f $(RTL_LIST) -f dv/tb/tb.f $(abspath $(MODEL_DPI_A))
 
