@@ -30,7 +30,11 @@ module tb_dpk_top;
   int unsigned reset_count = 0;
   bit reset_held = 1'b0;
 
+  // rst_n falls at 1 ns rather than at time zero, so that the asynchronous resets see a falling
+  // edge in two-state simulation as well
   initial begin
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     forever begin
       @(negedge clk);

@@ -44,9 +44,14 @@ VL_KG := kg-basic kg-abort kg-alarm kg-reset kg-bus-err kg-masks
 VL_KEM := kem-basic kem-once
 VL_KEM_PLAIN := kem-cycles
 
-VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_SHELL) $(VL_JOBS_TOP) $(VL_MUL) $(VL_KG) $(VL_KEM) $(VL_KEM_PLAIN))
+# each of these takes over ten minutes in Verilator, so they are built but left out of the list
+VL_LONG := kg-basic kem-basic kem-once
 
-.PHONY: vl-test $(VL_TOP_TESTS)
+VL_TOP_TESTS += $(addprefix vl-test-top-,$(filter-out $(VL_LONG),$(VL_SHELL) $(VL_JOBS_TOP) $(VL_MUL) \
+  $(VL_KG) $(VL_KEM) $(VL_KEM_PLAIN)))
+VL_TOP_TESTS_LONG := $(addprefix vl-test-top-,$(VL_LONG))
+
+.PHONY: vl-test $(VL_TOP_TESTS) $(VL_TOP_TESTS_LONG)
 
 vl-test: $(VL_TOP_TESTS)
 
