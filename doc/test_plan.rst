@@ -578,6 +578,10 @@ The simulator keeps the single block, which leaves the random stream of each tes
 the tests listed with ``DPK_TEST`` in the test list are built in Verilator, and those listed with
 ``DPK_SIM_TEST`` run in the simulator alone.
 
+Verilator starts every register from a random two-state value, so the testbench holds rst_n high
+until 1 ns and then pulls it low, which gives the asynchronous resets an edge. The reset flag of
+the register-port checker starts low from its declaration for the same reason.
+
 Verilator accepts the sequence operators ``or``, ``within`` and ``[->N]`` without checking them.
 No bound checker uses them. It also stops on a register that is set both by an ``initial`` and by
 an ``always_ff`` block, and no checker does that.
