@@ -21,6 +21,7 @@ MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp seq
 -include dv/tb/kg/kg.mk
 include dv/formal/formal.mk
 include dv/lib/domains.mk
+-include dv/tb/vl.mk
 
 
 .PHONY: ci all lint lint-verilator lint-slang test elab synth formal mutants venv clean
