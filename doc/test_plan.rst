@@ -625,17 +625,27 @@ property is reached from reset.
        first admission after reset waits for the full sweep
      - k-induction, length 30, 7 s; cover to depth 40, 11 s
    * - ``formal-prng``
-     - dpk_prng, no reduction
-     - Each bit of a step goes to at most one consumer, and the bit a consumer gets is that bit of
-       the step. A draw from an offer steps the generator, so drawn bits are never offered again. A
-       draw with nothing on offer moves nothing, and an offer waits unchanged until it is drawn
-     - k-induction, length 2, 48 s; cover to depth 60, 42 s
+     - dpk_prng, no reduction. The decoder draws alone while the other fields are offered, as the
+       sequencer provides (``rm_draw_alone_a`` asserts it in simulation)
+     - Each bit of a step goes to at most one consumer and at most once, and the bit a consumer gets
+       is that bit of the step. The decoder counts as a consumer of the sampling field and, in its
+       second window, of the low 640 bits of the keccak field. The second window is offered exactly
+       when the decoder took the first window of the same step, and no other field is offered while
+       it is pending. A step comes only from a draw from an open offer or at the end of a second
+       window, drawn or dropped. An open offer waits unchanged until it is drawn, and a field is zero
+       while it is not offered
+     - k-induction, length 2, 46 s; cover to depth 60, 32 s
 
 Run times are wall-clock on 2 cores, and the five targets take about 3 minutes together. The
 reductions keep the shipped RTL and set parameters that default to the shipped values (``RdDepth`` of
 dpk_dma, ``ZeroWords`` and ``ResetWords`` of dpk_seq). The sweep reduction keeps every branch of the
 sweep control, because only the two end compares depend on the lengths. The consumers' side of a
 stall on randomness (a draw only with valid) is asserted in their own checkers, not proved here.
+The PRNG proof marks one symbolic watched bit as given once a consumer draws it, and clears the
+mark whenever the generator state is written. Its induction closes at length 2 with three auxiliary
+invariants: the pending second window matches the harness's record of the decoder's first draw in
+the step, the watched bit is marked only while that window is pending and lies in the sampling
+field, and a pending window occurs only in the run mode.
 
 The two bounded DMA proofs did not close by k-induction or by abc pdr in runs of up to 12 minutes.
 Their depths reach every case of their covers from reset. With a 2-word buffer the word held in a
@@ -667,6 +677,8 @@ Each proof was shown to fail on a copy of the tree with one planted line:
      - The short sweep ends one word early
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
    * - ``formal-prng``
-     - The multiplier's field is taken from the sampler's bits
-     - Undecided at length 2 (the induction step fails on the field of the watched bit), which fails
-       the target. The base case ends before the first offer at step 56
+     - The decoder's draw of its second window no longer steps the unit, so the keccak field is
+       offered again with the bits the decoder took
+     - Undecided at length 2 (the induction step fails on the step that ends a second window), which
+       fails the target in 17 s. The base case ends before the first offer at step 56, and a bounded
+       run to depth 60 did not finish within 15 minutes

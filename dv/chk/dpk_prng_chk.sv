@@ -122,11 +122,15 @@ module dpk_prng_chk
 
   rm_first_window_holds_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rm_prng_draw_i && !half_q && !clear |=> half_q && $stable(core_rate));
+      rm_prng_draw_i && !half_q && !clear |=> half_q && $stable(
+      core_rate
+  ));
 
   rm_second_window_steps_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prng_seq_ready_o && half_q |=> !half_q && !$stable(core_rate));
+      prng_seq_ready_o && half_q |=> !half_q && !$stable(
+      core_rate
+  ));
 
   second_window_only_to_rm_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -261,44 +265,95 @@ module dpk_prng_field_chk
     input logic [   RandMulW-1:0] prng_mul_rand_o,
     input logic                   prng_mul_valid_o,
     input logic                   mul_prng_draw_i,
+    input logic [  RandSampW-1:0] prng_rm_rand_o,
+    input logic                   prng_rm_valid_o,
+    input logic                   rm_prng_draw_i,
+    input logic                   core_update,
     input logic                   step,
     input logic                   step_draw
 );
 
-  logic valid, any_draw;
+  logic valid, second, any_draw, rm_first;
 
   assign valid = prng_keccak_valid_o;
+  assign second = prng_rm_valid_o && !valid;
   assign any_draw = keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i;
+  assign rm_first = valid && rm_prng_draw_i;
 
-  // each bit of a step belongs to one field at most
+  // each bit of a step belongs to one field at most, and the second window lies in the keccak field
   if (RandKeccakLsb + RandKeccakW > RandSampLsb || RandSampLsb + RandSampW > RandMulLsb
       || RandMulLsb + RandMulW > PrngStepW) begin : gen_fields_apart
     $error("prng: consumer fields overlap or exceed the step");
+  end
+
+  if (RandRmLsb < RandKeccakLsb || RandRmLsb + RandSampW > RandKeccakLsb + RandKeccakW)
+  begin : gen_rm_in_keccak
+    $error("prng: second decoder window leaves the keccak field");
+  end
+
+  // decoder took the first window of the current step, and the keccak bits it is owed
+  logic first_q;
+  logic [RandSampW-1:0] keccak_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) first_q <= 1'b0;
+    else if (core_update) first_q <= 1'b0;
+    else if (rm_first) first_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) keccak_low_q <= '0;
+    else if (rm_first) keccak_low_q <= prng_keccak_rand_o[RandRmLsb-RandKeccakLsb+:RandSampW];
   end
 
   /* verilator lint_off SYNCASYNCNET */
 
   fields_one_offer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prng_samp_valid_o == valid && prng_mul_valid_o == valid);
+      prng_samp_valid_o == valid && prng_mul_valid_o == valid && (!valid || prng_rm_valid_o));
 
   fields_quiet_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !valid |-> prng_keccak_rand_o == '0 && prng_samp_rand_o == '0 && prng_mul_rand_o == '0);
 
+  rm_field_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !prng_rm_valid_o |-> prng_rm_rand_o == '0);
+
+  // decoder windows
+  samp_field_one_taker_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rm_first && samp_prng_draw_i));
+
+  rm_second_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_q |-> !valid);
+
+  rm_window_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prng_rm_valid_o |-> first_q == second);
+
+  rm_second_window_bits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      second |-> prng_rm_rand_o == keccak_low_q);
+
   draw_steps_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid && any_draw |-> step);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid && any_draw) || second |-> step);
+
+  rm_first_holds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_first && !any_draw |-> !step);
 
   no_step_without_offer_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_draw |-> valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_draw |-> (valid && any_draw) || second);
 
   offer_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid && !any_draw ##1 valid |-> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid && !any_draw && !rm_prng_draw_i ##1 valid |-> $stable(
       prng_keccak_rand_o
   ) && $stable(
       prng_samp_rand_o
   ) && $stable(
       prng_mul_rand_o
+  ) && $stable(
+      prng_rm_rand_o
   ));
 
   /* verilator lint_on SYNCASYNCNET */
@@ -317,6 +372,10 @@ bind dpk_prng dpk_prng_field_chk u_dpk_prng_field_chk (
     .prng_mul_rand_o    (prng_mul_rand_o),
     .prng_mul_valid_o   (prng_mul_valid_o),
     .mul_prng_draw_i    (mul_prng_draw_i),
+    .prng_rm_rand_o     (prng_rm_rand_o),
+    .prng_rm_valid_o    (prng_rm_valid_o),
+    .rm_prng_draw_i     (rm_prng_draw_i),
+    .core_update        (flop_en.core),
     .step               (step),
     .step_draw          (step_draw)
 );

@@ -15,6 +15,7 @@ module dpk_prng_fv
     input logic                      keccak_draw_in,
     input logic                      samp_draw_in,
     input logic                      mul_draw_in,
+    input logic                      rm_draw_in,
     input logic                      draw_start_in,
     input dpk_draw_cmd_t             draw_cmd_in,
     input logic                      draw_ready_in,
@@ -36,7 +37,8 @@ module dpk_prng_fv
   logic [RandKeccakW-1:0] keccak_rand;
   logic [RandSampW-1:0] samp_rand;
   logic [RandMulW-1:0] mul_rand;
-  logic keccak_valid, samp_valid, mul_valid;
+  logic [RandSampW-1:0] rm_rand;
+  logic keccak_valid, samp_valid, mul_valid, rm_valid;
   dpk_strm_t draw_strm0, draw_strm1;
 
   dpk_prng u_dut (
@@ -63,6 +65,9 @@ module dpk_prng_fv
       .prng_mul_rand_o      (mul_rand),
       .prng_mul_valid_o     (mul_valid),
       .mul_prng_draw_i      (mul_draw_in),
+      .prng_rm_rand_o       (rm_rand),
+      .prng_rm_valid_o      (rm_valid),
+      .rm_prng_draw_i       (rm_draw_in),
       .seq_prng_draw_start_i(draw_start_in),
       .seq_prng_draw_cmd_i  (draw_cmd_in),
       .prng_draw_strm0_o    (draw_strm0),
@@ -81,25 +86,52 @@ module dpk_prng_fv
     if (rst_ni) assume (32'(watch_q) < PrngStepW);
   end
 
-  // consumers whose field holds the watched bit
-  logic in_keccak, in_samp, in_mul;
-  logic [1:0] takers;
+  // the decoder draws alone while the other fields are open, as the sequencer guarantees
+  logic any_draw, valid, second;
+
+  assign valid = keccak_valid;
+  assign any_draw = keccak_draw_in || samp_draw_in || mul_draw_in;
+  assign second = rm_valid && !valid;
+
+  always @(*) begin
+    if (rst_ni && valid && rm_draw_in) assume (!any_draw);
+  end
+
+  // consumers whose window holds the watched bit
+  logic in_keccak, in_samp, in_mul, in_rm_second, in_rm;
+  logic [2:0] takers;
+  int unsigned rm_lsb;
 
   assign in_keccak = (32'(watch_q) >= RandKeccakLsb) && (32'(watch_q) < RandKeccakLsb + RandKeccakW);
   assign in_samp = (32'(watch_q) >= RandSampLsb) && (32'(watch_q) < RandSampLsb + RandSampW);
   assign in_mul = (32'(watch_q) >= RandMulLsb) && (32'(watch_q) < RandMulLsb + RandMulW);
-  assign takers = 2'(keccak_draw_in && keccak_valid && in_keccak)
-      + 2'(samp_draw_in && samp_valid && in_samp) + 2'(mul_draw_in && mul_valid && in_mul);
+  assign in_rm_second = (32'(watch_q) >= RandRmLsb) && (32'(watch_q) < RandRmLsb + RandSampW);
+  assign in_rm = second ? in_rm_second : in_samp;
+  assign rm_lsb = second ? RandRmLsb : RandSampLsb;
+  assign takers = 3'(keccak_draw_in && valid && in_keccak) + 3'(samp_draw_in && valid && in_samp)
+      + 3'(mul_draw_in && valid && in_mul) + 3'(rm_draw_in && rm_valid && in_rm);
+
+  // watched bit taken and decoder's first window taken, both within the current step
+  logic taken_q, first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= 1'b0;
+      first_q <= 1'b0;
+    end else if (u_dut.flop_en.core) begin
+      taken_q <= 1'b0;
+      first_q <= 1'b0;
+    end else begin
+      if (takers != '0) taken_q <= 1'b1;
+      if (valid && rm_draw_in) first_q <= 1'b1;
+    end
+  end
 
   // offer and draw of the previous cycle
   logic offered_q, drawn_q;
   logic [RandKeccakW-1:0] keccak_rand_q;
-  logic [RandSampW-1:0] samp_rand_q;
+  logic [RandSampW-1:0] samp_rand_q, rm_rand_q;
   logic [RandMulW-1:0] mul_rand_q;
-  logic any_draw, valid;
-
-  assign valid = keccak_valid;
-  assign any_draw = keccak_draw_in || samp_draw_in || mul_draw_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,43 +140,64 @@ module dpk_prng_fv
       keccak_rand_q <= '0;
       samp_rand_q <= '0;
       mul_rand_q <= '0;
+      rm_rand_q <= '0;
     end else begin
       offered_q <= valid;
-      drawn_q <= any_draw;
+      drawn_q <= any_draw || rm_draw_in;
       keccak_rand_q <= keccak_rand;
       samp_rand_q <= samp_rand;
       mul_rand_q <= mul_rand;
+      rm_rand_q <= rm_rand;
     end
   end
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      // each bit of a step goes to at most one consumer, and the bit it gets is that bit of the step
-      assert (takers <= 2'd1);
-      if (in_keccak) assert (keccak_rand[32'(watch_q)-RandKeccakLsb] == u_dut.step_out[watch_q]);
-      if (in_samp) assert (samp_rand[32'(watch_q)-RandSampLsb] == u_dut.step_out[watch_q]);
-      if (in_mul) assert (mul_rand[32'(watch_q)-RandMulLsb] == u_dut.step_out[watch_q]);
-
-      // all consumers see one offer, and nothing is offered while not valid
-      assert (samp_valid == valid && mul_valid == valid);
-      if (!valid) assert (keccak_rand == '0 && samp_rand == '0 && mul_rand == '0);
-
-      // a draw from an offer steps the generator, so the drawn bits are never offered again
-      if (valid && any_draw) assert (u_dut.step);
-
-      // a draw with nothing on offer moves nothing, and an offer waits unchanged for its draw
-      if (!valid) assert (!u_dut.step_draw);
-      if (offered_q && !drawn_q && valid) begin
-        assert (keccak_rand == keccak_rand_q && samp_rand == samp_rand_q && mul_rand == mul_rand_q);
+      // each bit of a step goes to at most one consumer, once, and is that bit of the step
+      assert (takers <= 3'd1);
+      if (takers != '0) assert (!taken_q);
+      if (valid) begin
+        if (in_keccak) assert (keccak_rand[32'(watch_q)-RandKeccakLsb] == u_dut.step_out[watch_q]);
+        if (in_samp) assert (samp_rand[32'(watch_q)-RandSampLsb] == u_dut.step_out[watch_q]);
+        if (in_mul) assert (mul_rand[32'(watch_q)-RandMulLsb] == u_dut.step_out[watch_q]);
       end
+      if (rm_valid && in_rm) assert (rm_rand[32'(watch_q)-rm_lsb] == u_dut.step_out[watch_q]);
+
+      // one offer for the open fields, and zeros where nothing is offered
+      assert (samp_valid == valid && mul_valid == valid);
+      if (valid) assert (rm_valid);
+      if (!valid) assert (keccak_rand == '0 && samp_rand == '0 && mul_rand == '0);
+      if (!rm_valid) assert (rm_rand == '0);
+
+      // the decoder is offered the second window exactly when it took the first of this step
+      if (rm_valid) assert (first_q == second);
+
+      // a draw from an open offer steps, except the decoder's first window, and the step after a
+      // second window ends it whether drawn or not
+      if ((valid && any_draw) || second) assert (u_dut.step);
+      if (valid && rm_draw_in) assert (!u_dut.step);
+
+      // nothing else steps the unit, and an open offer waits unchanged until it is drawn
+      if (u_dut.step_draw) assert ((valid && any_draw) || second);
+      if (offered_q && !drawn_q && valid) begin
+        assert (keccak_rand == keccak_rand_q && samp_rand == samp_rand_q && mul_rand == mul_rand_q
+                && rm_rand == rm_rand_q);
+      end
+
+      // auxiliary invariants for the induction
+      assert (first_q == u_dut.half_q);
+      assert (taken_q == (first_q && in_samp));
+      if (u_dut.half_q) assert (u_dut.mode_q == PrngRun);
     end
   end
 
-  // two consumers draw from one step, and an offer waits
+  // two consumers draw from one step, an offer waits, and the second window is drawn or dropped
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover (valid && keccak_draw_in && mul_draw_in);
       cover (offered_q && !drawn_q && valid);
+      cover (second && rm_draw_in && in_rm_second);
+      cover (second && !rm_draw_in);
     end
   end
 
