@@ -28,11 +28,16 @@ include dv/lib/domains.mk
 
 all: lint test elab
 
+# each stage prints its wall time; simulations and proofs run as many at once as there are cores
+JOBS ?= $(shell nproc)
+CI_STAGE = @start=$$(date +%s); $(2) || { echo "stage $(1): FAIL after $$(( $$(date +%s) - start )) s"; \
+  exit 1; }; echo "stage $(1): $$(( $$(date +%s) - start )) s"
+
 ci: venv
-	$(MAKE) lint elab
-	$(MAKE) -j2 test
-	$(MAKE) formal
-	$(MAKE) mutants
+	$(call CI_STAGE,lint and elab,$(MAKE) lint elab)
+	$(call CI_STAGE,test,$(MAKE) -j$(JOBS) test)
+	$(call CI_STAGE,formal,$(MAKE) -j$(JOBS) formal)
+	$(call CI_STAGE,mutants,MUTANT_JOBS=$(JOBS) $(MAKE) mutants)
 
 formal: formal-mul
 

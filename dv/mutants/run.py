@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Apply each mutant of the given units to a copy of the tree and run its catching test."""
+import os
 import shutil
 from concurrent.futures import ThreadPoolExecutor
 import subprocess
@@ -11,7 +12,7 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVED = ROOT / "dv/mutants/waived.tsv"
 WORK = ROOT / "build/mutants"
 COPY = ["rtl", "dv", "tools", "Makefile"]
-WORKERS = 2
+WORKERS = int(os.environ.get("MUTANT_JOBS", "2"))
 TIMEOUT = 1200
 
 
@@ -71,6 +72,16 @@ def run_one(row, waived):
     return mid, killed or (status == "waived")
 
 
+def run_baseline(test):
+    tree = make_tree(f"baseline-{test}")
+    result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout[-3000:], result.stderr[-3000:], flush=True)
+        return test, False
+    shutil.rmtree(tree)
+    return test, True
+
+
 def main():
     units = sys.argv[1:]
     rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
@@ -81,13 +92,11 @@ def main():
     if units and not rows:
         sys.exit(f"no mutants in the table for {' '.join(units)}")
     # every catching test must pass on an unchanged copy first
-    for test in sorted({r[8] for r in rows}):
-        tree = make_tree(f"baseline-{test}")
-        result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True)
-        if result.returncode != 0:
-            print(result.stdout[-3000:], result.stderr[-3000:])
-            sys.exit(f"baseline {test} fails on an unchanged copy")
-        shutil.rmtree(tree)
+    with ThreadPoolExecutor(max_workers=WORKERS) as pool:
+        baselines = list(pool.map(run_baseline, sorted({r[8] for r in rows})))
+    failed = [test for test, ok in baselines if not ok]
+    if failed:
+        sys.exit(f"baseline {' '.join(failed)} fails on an unchanged copy")
 
     with ThreadPoolExecutor(max_workers=WORKERS) as pool:
         results = list(pool.map(lambda row: run_one(row, waived), rows))
