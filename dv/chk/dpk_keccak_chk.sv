@@ -26,6 +26,7 @@ module dpk_keccak_chk
     input logic               [     RoundW-1:0] round_q,
     input dpk_strm_t                            sqz0_q,
     input dpk_strm_t                            sqz1_q,
+    input logic               [KeccakLaneW-1:0] sqz_open_q,
     input dpk_keccak_state_t                    state0,
     input dpk_keccak_state_t                    state1
 );
@@ -36,8 +37,9 @@ module dpk_keccak_chk
   logic enable, clear, restart, abs_fire, sqz_fire, chi_issue;
   logic rand_stall, abs_waiting, sqz_waiting;
   logic [2*StateW+PhaseW+RoundW-1:0] frozen;
-  logic [2*StrmW-1:0] results, absorbed, outputs;
-  logic [2*StateW+2*KeccakLaneW+ControlW+2*StrmW-1:0] everything;
+  logic [2*StrmW+KeccakLaneW-1:0] results;
+  logic [2*StrmW-1:0] absorbed, outputs;
+  logic [2*StateW+3*KeccakLaneW+ControlW+2*StrmW-1:0] everything;
 
   assign enable = seq_keccak_en_i;
   assign clear = enable && seq_keccak_clear_i;
@@ -47,12 +49,12 @@ module dpk_keccak_chk
   assign chi_issue = sponge_q == SpongePerm && phase_q != PhaseLinear;
 
   // grouped for the stability checks
-  assign results = {sqz0_q, sqz1_q};
+  assign results = {sqz0_q, sqz1_q, sqz_open_q};
   assign absorbed = {abs_strm0_i, abs_strm1_i};
   assign outputs = {keccak_sqz_strm0_o, keccak_sqz_strm1_o};
   assign frozen = {state0, state1, phase_q, round_q};
   assign everything = {
-    state0, state1, acc0_q, acc1_q, sponge_q, lane_q, phase_q, round_q, sqz0_q, sqz1_q
+    state0, state1, acc0_q, acc1_q, sponge_q, lane_q, phase_q, round_q, sqz0_q, sqz1_q, sqz_open_q
   };
 
   assign rand_stall = chi_issue && !prng_keccak_valid_i && !restart;
@@ -85,7 +87,7 @@ module dpk_keccak_chk
   clear_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear |=> state0 == '0 && state1 == '0 && acc0_q == '0 && acc1_q == '0
-           && sqz0_q == '0 && sqz1_q == '0 && sponge_q == SpongeIdle);
+           && sqz0_q == '0 && sqz1_q == '0 && sqz_open_q == '0 && sponge_q == SpongeIdle);
 
   // held bytes never outlive the absorb
   held_bytes_zero_a :
@@ -143,9 +145,16 @@ module dpk_keccak_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     public_q |-> keccak_sqz_strm1_o.data == '0);
 
+  // a public result lives in the opening register alone, a secret one never reaches it
+  sqz_open_public_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) public_q |-> sqz0_q.data == '0);
+
+  sqz_open_secret_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !public_q |-> sqz_open_q == '0);
+
   sqz_idle_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !sqz0_q.valid |-> sqz0_q.data == '0 && sqz1_q.data == '0);
+    !sqz0_q.valid |-> sqz0_q.data == '0 && sqz1_q.data == '0 && sqz_open_q == '0);
 
   /* verilator lint_on SYNCASYNCNET */
 

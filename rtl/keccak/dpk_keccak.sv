@@ -38,6 +38,7 @@ module dpk_keccak
   logic [RoundW-1:0] round_q, round_d, iota_round;
   logic done_q, done_d;
   dpk_strm_t sqz0_q, sqz0_d, sqz1_q, sqz1_d;
+  logic [KeccakLaneW-1:0] sqz_open_q, sqz_open_d;
 
   logic abs_fire, abs_done, block_full;
   logic [StrbW-1:0] abs_strb;
@@ -52,7 +53,7 @@ module dpk_keccak
   logic writeback_valid;
   logic [GroupW-1:0] writeback_group, issue_group;
   logic [StrbW-1:0] sqz_strb;
-  logic [KeccakLaneW-1:0] sqz_mask, lane0, lane1;
+  logic [KeccakLaneW-1:0] sqz_mask, lane0, lane1, open0, open1;
   logic [RateW-1:0] rate_xor0, rate_xor1;
   dpk_keccak_share_op_e share_op;
   dpk_keccak_state_t state0, state1;
@@ -385,30 +386,38 @@ module dpk_keccak
       .chi1_o  (chi1)
   );
 
-  // squeeze stage; share 1 reaches the recombining xor only for public results
+  // Squeeze stage. A public result is recombined into its own opening register, so the share
+  // registers never see the other share. Both lanes are gated by the public flag ahead of the xor
+  // to keep a secret squeeze off it.
   assign lane0 = rate_lane(state0, lane_q);
   assign lane1 = rate_lane(state1, lane_q);
+  assign open0 = lane0 & {KeccakLaneW{public_q}};
+  assign open1 = lane1 & {KeccakLaneW{public_q}};
   assign sqz_strb = sqz_final && sqz_tail_q != '0 ? tail_strb(sqz_tail_q) : '1;
   assign sqz_mask = strb_mask(sqz_strb);
 
   always_comb begin
     sqz0_d = sqz0_q;
     sqz1_d = sqz1_q;
+    sqz_open_d = sqz_open_q;
     if (clear || start) begin
       sqz0_d = '0;
       sqz1_d = '0;
+      sqz_open_d = '0;
     end else if (sqz_load) begin
       sqz0_d.valid = 1'b1;
       sqz0_d.last  = sqz_final;
       sqz0_d.strb  = sqz_strb;
-      sqz0_d.data  = (lane0 ^ (lane1 & {KeccakLaneW{public_q}})) & sqz_mask;
+      sqz0_d.data  = lane0 & {KeccakLaneW{!public_q}} & sqz_mask;
       sqz1_d.valid = 1'b1;
       sqz1_d.last  = sqz_final;
       sqz1_d.strb  = sqz_strb;
       sqz1_d.data  = lane1 & {KeccakLaneW{!public_q}} & sqz_mask;
+      sqz_open_d   = (open0 ^ open1) & sqz_mask;
     end else if (sqz_fire) begin
       sqz0_d = '0;
       sqz1_d = '0;
+      sqz_open_d = '0;
     end
   end
 
@@ -416,14 +425,17 @@ module dpk_keccak
     if (!rst_ni) begin
       sqz0_q <= '0;
       sqz1_q <= '0;
+      sqz_open_q <= '0;
     end else if (enable) begin
       sqz0_q <= sqz0_d;
       sqz1_q <= sqz1_d;
+      sqz_open_q <= sqz_open_d;
     end
   end
 
   always_comb begin
     keccak_sqz_strm0_o = sqz0_q;
+    keccak_sqz_strm0_o.data = sqz0_q.data | sqz_open_q;
     keccak_sqz_strm1_o = sqz1_q;
     keccak_sqz_strm0_o.valid = enable && sqz0_q.valid;
     keccak_sqz_strm1_o.valid = enable && sqz1_q.valid;

@@ -16,6 +16,7 @@ OUTPUTS = {
 
 GADGET = "dpk_hpc3_and"
 
-OPENINGS = ()
+# public squeezes (H(ek), h) are recombined in a register of their own on the way out
+OPENINGS = ("$driver$sqz_open_q",)
 
 MERGE_OUTPUT = None
