@@ -250,8 +250,9 @@ Entropy
      - Checks
      - Cover points
    * - ``unit_prng_draw``
-     - Secret draws take share 0 word j from v_j and share 1 word j from v_(W+j), the salt takes two
-       words in order, the capture register clears between words (R2)
+     - Secret draws take share 0 word j from v_j and share 1 word j from v_(W+1+j), the salt takes
+       two words in order, the capture register clears between words, and a draw slot's gate opens
+       only while the capture register holds that slot's own word or zero (R2)
      - W = 2, 3 and 4, salt, entropy stall between the two shares
    * - ``unit_prng_health``
      - The repetition count fails at max(cutoff, 2) identical words and restarts at each job
@@ -539,11 +540,13 @@ Decapsulation
      - The same netlist check, with the same enable rule, for dpk_keccak, dpk_conv, dpk_samp,
        dpk_mul, dpk_rs, the draw path of dpk_prng, dpk_rm and dpk_cmp. In dpk_mul each staged
        arithmetic share of a chunk is an entry of its own and the SubModN result bus and its copy
-       carry all of them, and no register input cone may reach two entries. dpk_keccak and
-       dpk_prng fail and are kept in ``make test-known-fail``. Two faults were planted on copies
-       of the tree (deliberate test bugs, not rows of the mutant table): a hold multiplexer on a
-       gated share register of dpk_mul and a share-dependent enable of a share-0 register of
-       dpk_rs. Both fail the check and pass the rule without the enable check.
+       carry all of them, and no register input cone may reach two entries. In the draw path of
+       dpk_prng the slots of each share form one entry and the capture bus carries both. The
+       opening register of dpk_keccak, which recombines public results, is the only register of
+       that unit that sees both shares. Two faults were planted on copies of the tree (deliberate
+       test bugs, not rows of the mutant table): a hold multiplexer on a gated share register of
+       dpk_mul and a share-dependent enable of a share-0 register of dpk_rs. Both fail the check
+       and pass the rule without the enable check.
      - every register of each unit
    * - ``unit_rm_encode``
      - Sharewise Reed-Muller encoding XORed into the accumulator against the same model, the XOR of

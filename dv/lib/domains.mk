@@ -21,9 +21,7 @@ DOM_FILES_rs := rtl/rs/rs.f
 DOM_TOP_prng := dpk_prng_draw
 DOM_FILES_prng := rtl/prng/prng.f
 
-# the draw buffers of dpk_prng hold a share-0 word behind a hold multiplexer whose other input is
-# the capture bus, which later carries the share-1 words; it stays listed until the RTL changes
-DOM_UNITS_KNOWN_FAIL := prng
+DOM_UNITS_KNOWN_FAIL :=
 
 .PHONY: check-domains $(addprefix check-domains-,$(DOM_UNITS))
 UNIT_TESTS += check-domains

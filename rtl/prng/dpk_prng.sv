@@ -56,7 +56,7 @@ module dpk_prng
   logic seed_trigger, seed_start;
   logic entropy_take, word_ok;
   logic seed_word, seed_last;
-  logic draw_word, draw_fill, draw_flop_en;
+  logic draw_take, draw_word, draw_fill, draw_flop_en;
   logic health_fail;
   logic [PrngInstances-1:0][WordsPerInstance-1:0] core_word_en;
   logic [PrngInstances-1:0][PrngRateW-1:0] core_rate;
@@ -91,6 +91,7 @@ module dpk_prng
   assign word_ok = live && capture_full_q && !health_fail;
   assign seed_word = word_ok && (mode_q == PrngSeed);
   assign seed_last = seed_word && (seed_count_q == SeedCountW'(PrngSeedWords - 1));
+  assign draw_take = entropy_take && (mode_q != PrngSeed);
   assign draw_word = word_ok && (mode_q != PrngSeed) && draw_fill;
 
   always_comb begin
@@ -290,6 +291,7 @@ module dpk_prng
       .ctrl_draw_clear_i    (clear),
       .seq_prng_draw_start_i(seq_prng_draw_start_i),
       .seq_prng_draw_cmd_i  (seq_prng_draw_cmd_i),
+      .ctrl_draw_take_i     (draw_take),
       .ctrl_draw_word_en_i  (draw_word),
       .capture_draw_word_i  (capture_q),
       .draw_ctrl_fill_o     (draw_fill),

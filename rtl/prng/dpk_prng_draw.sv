@@ -8,6 +8,7 @@ module dpk_prng_draw
     input  logic                      ctrl_draw_clear_i,
     input  logic                      seq_prng_draw_start_i,
     input  dpk_draw_cmd_t             seq_prng_draw_cmd_i,
+    input  logic                      ctrl_draw_take_i,
     input  logic                      ctrl_draw_word_en_i,
     input  logic          [WordW-1:0] capture_draw_word_i,
     output logic                      draw_ctrl_fill_o,
@@ -17,6 +18,8 @@ module dpk_prng_draw
     input  logic                      draw_prng_ready_i
 );
 
+  localparam int unsigned SlotW = $clog2(DrawMaxWords);
+
   typedef logic [DrawMaxWords-1:0][WordW-1:0] buffer_t;
 
   draw_mode_e mode_d, mode_q;
@@ -24,14 +27,14 @@ module dpk_prng_draw
   logic secret_d, secret_q;
   logic [DrawFillW-1:0] fill_d, fill_q;
   logic [DrawIndexW-1:0] left_d, left_q;
-  buffer_t share0_d, share0_q;
-  buffer_t share1_d, share1_q;
+  buffer_t share0_q, share1_q;
   logic [DrawFillW-1:0] fill_total;
   logic fill_share1;
   logic fill_spacer;
   logic start, beat_valid, beat_take;
-  logic [DrawFillW-1:0] fill_slot;
-  logic [DrawMaxWords-1:0] share0_en, share1_en;
+  logic [ DrawFillW-1:0] fill_slot;
+  logic [DrawIndexW-1:0] emit_slot;
+  logic [DrawMaxWords-1:0] share0_open, share1_open, slot_wipe;
   logic ctrl_en;
 
   assign start = ctrl_draw_en_i && seq_prng_draw_start_i && (mode_q == DrawIdle);
@@ -76,39 +79,7 @@ module dpk_prng_draw
     end
   end
 
-  assign ctrl_en   = ctrl_draw_clear_i || start || ctrl_draw_word_en_i || beat_take;
-
-  // each slot has its own enable and takes zero on its data input unless written, so no data net
-  // moves from a held share-0 word straight to a share-1 word or back
-  assign fill_slot = fill_share1 ? fill_q - DrawFillW'(words_q) - 1'b1 : fill_q;
-
-  always_comb begin
-    share0_d  = '0;
-    share1_d  = '0;
-    share0_en = '0;
-    share1_en = '0;
-    for (int j = 0; j < DrawMaxWords; j++) begin
-      if (ctrl_draw_clear_i) begin
-        share0_en[j] = 1'b1;
-        share1_en[j] = 1'b1;
-      end else if (ctrl_draw_word_en_i && !fill_spacer && (fill_slot == DrawFillW'(j))) begin
-        if (fill_share1) begin
-          share1_en[j] = 1'b1;
-          share1_d[j]  = capture_draw_word_i;
-        end else begin
-          share0_en[j] = 1'b1;
-          share0_d[j]  = capture_draw_word_i;
-        end
-      end else if (beat_take) begin
-        share0_en[j] = 1'b1;
-        share1_en[j] = 1'b1;
-        if (j + 1 < DrawMaxWords) begin
-          share0_d[j] = share0_q[j+1];
-          share1_d[j] = share1_q[j+1];
-        end
-      end
-    end
-  end
+  assign ctrl_en = ctrl_draw_clear_i || start || ctrl_draw_word_en_i || beat_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,16 +97,44 @@ module dpk_prng_draw
     end
   end
 
-  for (genvar j = 0; j < DrawMaxWords; j++) begin : g_slot
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) share0_q[j] <= '0;
-      else if (share0_en[j]) share0_q[j] <= share0_d[j];
-    end
+  // The capture bus carries share 0, a spacer and share 1 of a secret in turn, so no slot input
+  // may also see another slot. Each slot therefore sits on its own clock gate with the bus straight
+  // on its data input. Its gate opens in the cycle after a word is taken for it, while the bus
+  // holds that word, and on a wipe, which zeroes the slot one cycle after a clear or its beat.
+  assign fill_slot = fill_share1 ? fill_q - DrawFillW'(words_q) - 1'b1 : fill_q;
+  assign emit_slot = words_q - left_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) share1_q[j] <= '0;
-      else if (share1_en[j]) share1_q[j] <= share1_d[j];
+  always_comb begin
+    share0_open = '0;
+    share1_open = '0;
+    slot_wipe   = '0;
+    for (int j = 0; j < DrawMaxWords; j++) begin
+      if (ctrl_draw_take_i && !fill_spacer && (fill_slot == DrawFillW'(j))) begin
+        share0_open[j] = !fill_share1;
+        share1_open[j] = fill_share1;
+      end
+      slot_wipe[j] = ctrl_draw_clear_i || (beat_take && (emit_slot == DrawIndexW'(j)));
     end
+  end
+
+  for (genvar j = 0; j < DrawMaxWords; j++) begin : g_slot
+    dpk_prng_draw_slot u_share0 (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .open_i(share0_open[j]),
+        .wipe_i(slot_wipe[j]),
+        .data_i(capture_draw_word_i),
+        .data_o(share0_q[j])
+    );
+
+    dpk_prng_draw_slot u_share1 (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .open_i(share1_open[j]),
+        .wipe_i(slot_wipe[j]),
+        .data_i(capture_draw_word_i),
+        .data_o(share1_q[j])
+    );
   end
 
   // output beats
@@ -146,15 +145,16 @@ module dpk_prng_draw
       prng_draw_strm0_o.valid = 1'b1;
       prng_draw_strm0_o.last  = (left_q == DrawIndexW'(1));
       prng_draw_strm0_o.strb  = '1;
-      prng_draw_strm0_o.data  = share0_q[0];
+      prng_draw_strm0_o.data  = share0_q[emit_slot[SlotW-1:0]];
       prng_draw_strm1_o.valid = 1'b1;
       prng_draw_strm1_o.last  = (left_q == DrawIndexW'(1));
       prng_draw_strm1_o.strb  = '1;
-      prng_draw_strm1_o.data  = share1_q[0];
+      prng_draw_strm1_o.data  = share1_q[emit_slot[SlotW-1:0]];
     end
   end
 
   assign draw_ctrl_fill_o = (mode_q == DrawFill);
-  assign draw_ctrl_flop_en_o = ctrl_en || (share0_en != '0) || (share1_en != '0);
+  assign draw_ctrl_flop_en_o = ctrl_en || (share0_open != '0) || (share1_open != '0)
+      || (slot_wipe != '0);
 
 endmodule

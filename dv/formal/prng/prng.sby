@@ -23,6 +23,7 @@ rtl/prng/dpk_prng_pkg.sv
 rtl/prng/dpk_prng_round.sv
 rtl/prng/dpk_prng_core.sv
 rtl/prng/dpk_prng_health.sv
+dv/formal/prng/dpk_prng_draw_slot_fv.sv
 rtl/prng/dpk_prng_draw.sv
 rtl/prng/dpk_prng.sv
 dv/formal/prng/dpk_prng_fv.sv

@@ -4,7 +4,7 @@ TOP = "dpk_prng_draw"
 WORD_W = 64
 
 # the capture bus brings the share-0 words of a secret and then its share-1 words, so it has no
-# domain of its own: each buffer is an entry and the bus is checked against both
+# domain of its own: the slots of one share are an entry, and the bus is checked against both
 SHARE_INPUTS = {}
 
 OUTPUTS = {}
@@ -15,9 +15,11 @@ OPENINGS = ()
 
 MERGE_OUTPUT = None
 
+SLOTS = 4
+
 ENTRY_REGISTERS = {
-    "$driver$share0_q": "share 0 buffer",
-    "$driver$share1_q": "share 1 buffer",
+    f"g_slot[{slot}].u_share{share}.$driver$data_q": f"share {share} buffer"
+    for slot in range(SLOTS) for share in range(2)
 }
 
 ENTRY_BUSES = {

@@ -38,7 +38,48 @@ bind dpk_prng dpk_prng_chk u_prng_chk (
     .flop_en              (flop_en),
     .draw_fill            (draw_fill),
     .draw_idle            (u_draw.mode_q == dpk_prng_pkg::DrawIdle),
-    .draw_share0_word     (draw_word && u_draw.secret_q && (u_draw.share0_en != '0)),
-    .draw_share1_word     (draw_word && (u_draw.share1_en != '0)),
+    .draw_share0_word     (draw_word && u_draw.secret_q && (u_draw.fill_q < u_draw.words_q)),
+    .draw_share1_word     (draw_word && u_draw.fill_share1),
     .core_rate            (core_rate)
+);
+
+// the gated draw slots, four of each share
+bind dpk_prng_draw dpk_prng_gate_chk u_gate_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .ctrl_draw_clear_i(ctrl_draw_clear_i),
+    .start(start),
+    .seq_prng_draw_cmd_i(seq_prng_draw_cmd_i),
+    .ctrl_draw_take_i(ctrl_draw_take_i),
+    .capture_draw_word_i(capture_draw_word_i),
+    .gate_load({
+      g_slot[3].u_share1.open_q && !g_slot[3].u_share1.wipe_q,
+      g_slot[3].u_share0.open_q && !g_slot[3].u_share0.wipe_q,
+      g_slot[2].u_share1.open_q && !g_slot[2].u_share1.wipe_q,
+      g_slot[2].u_share0.open_q && !g_slot[2].u_share0.wipe_q,
+      g_slot[1].u_share1.open_q && !g_slot[1].u_share1.wipe_q,
+      g_slot[1].u_share0.open_q && !g_slot[1].u_share0.wipe_q,
+      g_slot[0].u_share1.open_q && !g_slot[0].u_share1.wipe_q,
+      g_slot[0].u_share0.open_q && !g_slot[0].u_share0.wipe_q
+    }),
+    .gate_wipe({
+      g_slot[3].u_share1.wipe_q,
+      g_slot[3].u_share0.wipe_q,
+      g_slot[2].u_share1.wipe_q,
+      g_slot[2].u_share0.wipe_q,
+      g_slot[1].u_share1.wipe_q,
+      g_slot[1].u_share0.wipe_q,
+      g_slot[0].u_share1.wipe_q,
+      g_slot[0].u_share0.wipe_q
+    }),
+    .slot_q({
+      g_slot[3].u_share1.data_q,
+      g_slot[3].u_share0.data_q,
+      g_slot[2].u_share1.data_q,
+      g_slot[2].u_share0.data_q,
+      g_slot[1].u_share1.data_q,
+      g_slot[1].u_share0.data_q,
+      g_slot[0].u_share1.data_q,
+      g_slot[0].u_share0.data_q
+    })
 );

@@ -83,6 +83,15 @@ module dpk_prng_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // draw slot gates that load the capture bus in this cycle
+  logic [DrawMaxWords-1:0] slot_load0, slot_load1;
+  for (genvar j = 0; j < DrawMaxWords; j++) begin : g_slot_probe
+    assign slot_load0[j] = dut.u_draw.g_slot[j].u_share0.open_q
+        && !dut.u_draw.g_slot[j].u_share0.wipe_q;
+    assign slot_load1[j] = dut.u_draw.g_slot[j].u_share1.open_q
+        && !dut.u_draw.g_slot[j].u_share1.wipe_q;
+  end
+
   // entropy source, holds a word until it is taken
   logic [WordW-1:0] source_q[$];
   logic [WordW-1:0] taken_word[TakenDepth];
@@ -508,17 +517,15 @@ module dpk_prng_tb;
     while (beats < words && waited < Timeout) begin
       strm_ready = 1'($urandom_range(99) < 60);
       set_wants(1'($urandom_range(1)), 1'($urandom_range(1)), 1'($urandom_range(1)));
-      // buffers shift out word 0, so slot j holds word beats + j
+      // slot j holds word j until one cycle after its beat
       for (int j = 0; j < DrawMaxWords; j++) begin
         logic [WordW-1:0] slot0, slot1;
-        int unsigned index;
         slot0 = dut.u_draw.share0_q[j];
         slot1 = dut.u_draw.share1_q[j];
-        index = beats + j;
-        if (slot0 != '0 && !(index < words && slot0 == w[index])) begin
+        if (slot0 != '0 && !(j < words && slot0 == w[j])) begin
           fail("share-0 buffer holds a word that is not share 0");
         end
-        if (slot1 != '0 && !(secret && index < words && slot1 == w[words+1+index])) begin
+        if (slot1 != '0 && !(secret && j < words && slot1 == w[words+1+j])) begin
           fail("share-1 buffer holds a word that is not share 1");
         end
       end
@@ -532,15 +539,12 @@ module dpk_prng_tb;
         end
         captured++;
       end
+      // an open slot gate sees its own word or zero on the capture bus
       for (int j = 0; j < DrawMaxWords; j++) begin
-        logic in0, in1;
-        in0 = (dut.u_draw.share0_d[j] == '0);
-        in1 = (dut.u_draw.share1_d[j] == '0);
-        for (int k = 0; k < words; k++) begin
-          in0 = in0 || (dut.u_draw.share0_d[j] == w[k]);
-          in1 = in1 || (secret && dut.u_draw.share1_d[j] == w[words+1+k]);
-        end
-        if (!in0 || !in1) fail("share buffer data input carries the other domain");
+        logic own0, own1;
+        own0  = (dut.capture_q == '0) || (j < words && dut.capture_q == w[j]);
+        own1  = (dut.capture_q == '0) || (secret && j < words && dut.capture_q == w[words+1+j]);
+        if ((slot_load0[j] && !own0) || (slot_load1[j] && !own1)) fail("slot gate open on another word");
       end
       if (strm0.valid && strm_ready) begin
         if (strm0.data != w[beats]) fail($sformatf("draw %0d share 0 word %0d", words, beats));
@@ -651,7 +655,7 @@ module dpk_prng_tb;
     limit = '0;
   endtask
 
-  // zeroize in one cycle
+  // zeroize in one cycle, the draw slots in two
   task automatic test_clear();
     reseed_random();
     draw_steps(7, 1'b1);
@@ -670,8 +674,11 @@ module dpk_prng_tb;
         dut.g_core[4].u_core.state_q != '0 || dut.g_core[5].u_core.state_q != '0) begin
       fail("instance state survived the clear");
     end
-    if (dut.capture_q != '0 || dut.u_draw.share0_q != '0 || dut.u_draw.share1_q != '0) begin
-      fail("capture or draw buffer survived the clear");
+    if (dut.capture_q != '0) fail("capture survived the clear");
+    // the draw slots clear one cycle later, behind their own gates
+    tick();
+    if (dut.u_draw.share0_q != '0 || dut.u_draw.share1_q != '0) begin
+      fail("draw buffer survived the clear");
     end
     if (dut.u_health.last_q != '0 || dut.u_health.run_q != '0) fail("health state survived");
     if (dut.step_count_q != '0 || dut.phase_q != '0 || dut.mode_q != PrngIdle) begin

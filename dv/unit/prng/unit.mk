@@ -1,6 +1,7 @@
 PRNG_BUILD := $(BUILD)/prng
-PRNG_SOURCES := rtl/lib/dpk_pkg.sv -f rtl/prng/prng.f dv/chk/dpk_handshake_chk.sv \
-	dv/chk/dpk_prng_chk.sv dv/unit/prng/dpk_prng_bind.sv dv/unit/prng/dpk_prng_tb.sv
+PRNG_SOURCES := rtl/lib/dpk_pkg.sv rtl/lib/dpk_clk_gate.sv rtl/lib/macro/ICGx2_ASAP7_75t_R.sv \
+	-f rtl/prng/prng.f dv/chk/dpk_handshake_chk.sv \
+	dv/chk/dpk_prng_chk.sv dv/chk/dpk_prng_gate_chk.sv dv/unit/prng/dpk_prng_bind.sv dv/unit/prng/dpk_prng_tb.sv
 
 UNIT_TESTS += test-prng
 
