@@ -4,19 +4,18 @@
 lint_off -rule UNUSEDPARAM -file "*/dpk_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
-// the sequencer keeps the context and the descriptor flags for the key port and the
-// encapsulation programs, which are not built yet
+// the compare unit takes the job's context from the host, so the sequencer's copy has no reader
 lint_off -rule UNUSEDSIGNAL -file "*/dpk_seq.sv" -match "*host_seq_ctx_i*"
+// the sequencer reads the opcode, key flags and buffer addresses of its descriptor copy. Lanes and
+// hiding arrive with the parameter snapshot, and the host fetches the parameter block and writes the
+// tag into the record from its own copy.
 lint_off -rule UNUSEDSIGNAL -file "*/dpk_seq.sv" -match "*desc_q*"
 
-// the key port, the ciphertext ram readers and the decoder and compare units are not built yet,
-// so their enables, starts, clears and the key handshake have no reader
-lint_off -rule UNUSEDSIGNAL -file "*/dpk_top.sv" -match "*key_ready_i*"
-lint_off -rule UNUSEDSIGNAL -file "*/dpk_top.sv" -match "*ct_rdata*"
 // the dma takes its commands on its command port and the conversions have no start, so those
-// start bits have no reader either
+// start bits have no reader
 lint_off -rule UNUSEDSIGNAL -file "*/dpk_top.sv" -match "*seq_all_start*"
-lint_off -rule UNUSEDSIGNAL -file "*/dpk_top.sv" -match "*seq_all_clear*"
+// the router switches ram ports for the dma, sampler, multiplier and reed-muller units only, so
+// the other units' enables have no reader there
 lint_off -rule UNUSEDSIGNAL -file "*/dpk_route.sv" -match "*seq_all_en_i*"
 
 // the scratch writer stores whole words and takes valid and last from share 0, because the two
