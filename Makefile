@@ -19,6 +19,7 @@ MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp seq
 -include dv/model/model.mk
 -include dv/tb/top.mk
 -include dv/tb/kg/kg.mk
+include dv/cov/cov.mk
 
 
 .PHONY: ci all lint lint-verilator lint-slang test elab synth formal mutants venv clean
@@ -28,6 +29,7 @@ all: lint test elab
 ci: venv
 	$(MAKE) lint elab
 	$(MAKE) -j2 test
+	$(MAKE) -j2 coverage
 	$(MAKE) formal
 	$(MAKE) mutants
 
