@@ -536,3 +536,75 @@ Idle power
      - With all rings empty, ``seq_all_unit_en`` and ``ram_any_cs`` stay zero and no flop outside
        dpk_host is enabled over 10,000 cycles (R7)
      - after the zeroization that follows reset, after a job, after an alarm is cleared
+
+Coverage
+--------
+
+``make coverage`` runs the unit testbenches and the top-level tests in Verilator with line, branch and
+user coverage, merges the data of every run, and fails when the shipped RTL (``rtl/dpk.f`` without the
+macro models) falls below 90% of its lines or 90% of its branches, when a data file or a report line is
+missing or cannot be read, or when a cover point below has no hit. The figures are printed for each
+unit and in total. Lines that cannot be reached are excluded in ``dv/cov/exclusions.txt``, each with
+its reason.
+
+The cover points are bound into the units by the modules under ``dv/cov``, apart from the tampered
+ciphertext classes, which only the key-exchange testbench knows. They run in the simulator as well, but
+are counted from the Verilator data only, because the simulator writes no coverage data.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - Point
+     - Event
+     - Test
+   * - ``cg_job.kind.<op>_<set>``
+     - The sequencer starts a key generation, encapsulation or decapsulation at each of the six
+       parameter sets (18 bins)
+     - ``top_keygen``, ``kg_basic``, ``kem_basic`` and their HQC-5 runs
+   * - ``cg_mul.lanes.lanes<C>``, ``cg_mul.lanes.lanes<C>_hiding``
+     - A multiplication starts at 1, 2 and 4 lanes, with hiding off and on
+     - ``unit_mul_product``, ``unit_mul_lanes4``, ``unit_mul_hiding_sweep``
+   * - ``dpk_cov_submodn.cov_share_zero``, ``cov_share_top``
+     - SubModN returns a rotation share of 0 and of n - 1
+     - ``unit_conv_submodn``
+   * - ``dpk_cov_samp.cov_block_exhausted``
+     - Duplicates use up every stored sample of a squeezed block before the vector is complete, so
+       another block is squeezed
+     - ``unit_samp_rej``
+   * - ``dpk_cov_mul_ctrl.cov_t1_last_wrap``
+     - A hidden chunk starts at t1 = m - 1 and its second segment wraps to word 0
+     - ``unit_mul_hiding_sweep`` (t1 = 15, j = 7)
+   * - ``dpk_cov_kem.cov_tamper_<field>``
+     - A decapsulation of each tampered ciphertext class ends with its record (last bit of u, last bit
+       of v, the salt, a padding bit of u, v past the decoding radius)
+     - ``kem_reject``
+   * - ``dpk_cov_top.cov_alarm_in_sweep``
+     - The synchronized alarm rises between the setup and the end of a multiplier sweep
+     - ``top_mul_sweep``
+   * - ``dpk_cov_top.cov_entropy_stall_in_sweep``
+     - The PRNG asks for an entropy word that is not offered during a multiplier sweep
+     - ``top_mul_stall``
+   * - ``dpk_cov_dma.cov_reads_8``
+     - Eight AXI4 reads are in flight
+     - ``unit_dma_domains``, ``kem_reads``
+   * - ``dpk_cov_host.cov_desc_ring_full``, ``cov_cpl_ring_full``
+     - A context's descriptor ring and a context's completion ring are full
+     - ``top_rings``, ``top_cpl_full``
+   * - ``cg_record.status.<code>``
+     - A completion record is written with each status code (OK, DESC, PARAM, WINDOW, BUS, ENTROPY,
+       ABORT, ALARM)
+     - ``top_keygen``, ``top_desc_err``, ``top_param_err``, ``top_window``, ``top_bus_err``,
+       ``top_entropy``, ``top_abort_run``, ``top_alarm_run``
+   * - ``dpk_cov_top.cov_reset_<traffic>``
+     - ``rst_ni`` falls while a job runs, during the zeroization, with an AXI4-Lite write or read
+       accepted and not answered, with AXI4 writes or reads outstanding, with a key beat offered and
+       with the PRNG asking for entropy
+     - ``top_reset``, ``top_reset_ports``
+   * - ``dpk_cov_top.cov_first_<port>``
+     - A request on AW, W, AR, the entropy port and the key port's ready in the first cycle after
+       ``rst_ni`` rises
+     - ``top_reset``, ``top_reset_ports``
+   * - ``dpk_cov_cmp.cov_key_stall_share0``, ``cov_key_stall_share1``
+     - The key consumer holds off a beat of share 0 and of share 1
+     - ``unit_cmp``, ``top_keyport``

@@ -1,0 +1,8 @@
+dv/cov/dpk_cov_top.sv
+dv/cov/dpk_cov_host.sv
+dv/cov/dpk_cov_mul.sv
+dv/cov/dpk_cov_mul_ctrl.sv
+dv/cov/dpk_cov_samp.sv
+dv/cov/dpk_cov_submodn.sv
+dv/cov/dpk_cov_dma.sv
+dv/cov/dpk_cov_cmp.sv
