@@ -548,7 +548,7 @@ unit and in total. Lines that cannot be reached are excluded in ``dv/cov/exclusi
 its reason.
 
 The cover points are bound into the units by the modules under ``dv/cov``, apart from the tampered
-ciphertext classes, which only the key-exchange testbench knows. They run in the simulator as well, but
+ciphertext classes, which only the testbench knows. They run in the simulator as well, but
 are counted from the Verilator data only, because the simulator writes no coverage data.
 
 .. list-table:: Cover points

@@ -6,3 +6,4 @@ dv/cov/dpk_cov_samp.sv
 dv/cov/dpk_cov_submodn.sv
 dv/cov/dpk_cov_dma.sv
 dv/cov/dpk_cov_cmp.sv
+dv/cov/dpk_cov_kem.sv

@@ -1,8 +1,9 @@
 COV_OUT := $(BUILD)/cov
 COV_MIN_LINES := 90
 COV_MIN_BRANCHES := 90
+# the generated code compiles faster at -O1, and its one-time setup code at -O0
 COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user -j 2 \
-  -Wno-fatal -Wno-lint -Wno-style
+  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 COV_UNITS := host dma prng keccak conv samp mul rm rs cmp route
 VL_UNIT_TESTS := $(addprefix vl-test-unit-,$(COV_UNITS))
 
@@ -12,15 +13,21 @@ VL_UNIT_TESTS := $(addprefix vl-test-unit-,$(COV_UNITS))
 COV_SUBMODN := dv/cov/dpk_cov_submodn.sv
 
 # build: unit, top module, sources
-COV_BUILD = mkdir -p $(COV_OUT)/unit/$(1) && rm -f $(COV_OUT)/unit/$(1)/$(2).*.dat \
-  && $(COV_VERILATOR) --top-module $(2) -Mdir $(COV_OUT)/unit/$(1)/$(2) $(3) \
-  > $(COV_OUT)/unit/$(1)/$(2).build.log 2>&1 || (tail -n 30 $(COV_OUT)/unit/$(1)/$(2).build.log; exit 1)
+COV_BUILD = mkdir -p $(COV_OUT)/unit/$(1) && rm -f $(COV_OUT)/unit/$(1)/$(2).*.dat && \
+  if ! $(COV_VERILATOR) --top-module $(2) -Mdir $(COV_OUT)/unit/$(1)/$(2) $(3) \
+    > $(COV_OUT)/unit/$(1)/$(2).build.log 2>&1; then \
+    tail -n 30 $(COV_OUT)/unit/$(1)/$(2).build.log; exit 1; \
+  fi; \
+  if grep -q -- '-march=native' $(COV_OUT)/unit/$(1)/$(2)/*.mk; then \
+    echo "FAIL -march=native in the build of $(2)"; exit 1; \
+  fi
 
 # run: unit, top module, seed, plusargs; passes on exit 0 and a PASS line, as in the simulator
-COV_RUN = $(COV_OUT)/unit/$(1)/$(2)/V$(2) +verilator+seed+$(3) \
-  +verilator+coverage+file+$(COV_OUT)/unit/$(1)/$(2).$(3).dat $(4) \
-  > $(COV_OUT)/unit/$(1)/$(2).$(3).log 2>&1 && grep -q '^PASS' $(COV_OUT)/unit/$(1)/$(2).$(3).log \
-  || (tail -n 30 $(COV_OUT)/unit/$(1)/$(2).$(3).log; echo "FAIL $(2) seed $(3)"; exit 1)
+COV_RUN = if ! $(COV_OUT)/unit/$(1)/$(2)/V$(2) +verilator+seed+$(3) \
+    +verilator+coverage+file+$(COV_OUT)/unit/$(1)/$(2).$(3).dat $(4) \
+    > $(COV_OUT)/unit/$(1)/$(2).$(3).log 2>&1 || ! grep -q '^PASS' $(COV_OUT)/unit/$(1)/$(2).$(3).log; then \
+    tail -n 30 $(COV_OUT)/unit/$(1)/$(2).$(3).log; echo "FAIL $(2) seed $(3)"; exit 1; \
+  fi
 
 # merge of a unit's runs into $(COV_OUT)/unit-NAME.dat
 COV_MERGE = verilator_coverage --write $(COV_OUT)/unit-$(1).dat $(COV_OUT)/unit/$(1)/*.dat

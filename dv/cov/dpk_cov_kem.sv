@@ -19,7 +19,7 @@ module dpk_cov_kem
 
 endmodule
 
-bind tb_dpk_kg dpk_cov_kem u_cov_kem (
+bind tb_dpk_top dpk_cov_kem u_cov_kem (
     .clk_i         (clk),
     .tamper_class  (kem_tamper_class),
     .record_written(dut.u_host.u_job.job_regs_event_o.cpl_written),
