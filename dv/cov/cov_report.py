@@ -166,7 +166,8 @@ def main():
     for source in shipped:
         with open(source) as handle:
             body = handle.read()
-        if re.search(r"\b(always_ff|always_comb|always|function)\b", body) and source not in line_hits:
+        has_code = re.search(r"\bmodule\b", body) and re.search(r"\b(always_ff|always_comb|always)\b", body)
+        if has_code and source not in line_hits:
             no_data.append(source)
 
     units = defaultdict(lambda: [0, 0, 0, 0])
