@@ -81,6 +81,7 @@ module dpk_prng_tb;
   logic [WordW-1:0] taken_word[TakenDepth];
   longint unsigned taken_cycle[TakenDepth];
   int unsigned handshakes;
+  int unsigned draw_taken;
   int unsigned stall_pct;
 
   always @(posedge clk) begin
@@ -89,6 +90,9 @@ module dpk_prng_tb;
       taken_cycle[handshakes%TakenDepth] <= cycle;
       handshakes <= handshakes + 1;
     end
+    // words of a draw, from the cycle its start is sampled
+    if (draw_start) draw_taken <= 0;
+    else if (ent_valid && ent_ready && dut.mode_q != PrngSeed) draw_taken <= draw_taken + 1;
     if (!ent_valid || ent_ready) begin
       if (source_q.size() != 0 && $urandom_range(99) >= stall_pct) begin
         ent_valid <= 1'b1;
@@ -439,9 +443,8 @@ module dpk_prng_tb;
   // entropy draw, share j from words j and N + j
   task automatic collect_draw(input int unsigned words, input bit secret,
                               input logic [WordW-1:0] w[8]);
-    int unsigned beats, waited, captured;
+    int unsigned beats, waited;
     beats = 0;
-    captured = 0;
     waited = 0;
     while (beats < words && waited < Timeout) begin
       strm_ready = 1'($urandom_range(99) < 60);
@@ -460,11 +463,11 @@ module dpk_prng_tb;
           fail("share-1 buffer holds a word that is not share 1");
         end
       end
-      if (dut.capture_full_q && dut.mode_q != PrngSeed) begin
-        if (secret && captured == words && dut.u_health.previous != '0) begin
-          fail("health comparator sees both share domains of a secret");
-        end
-        captured++;
+      // the capture register holds the last word taken, counted from the draw's start because
+      // some words may be taken before this loop begins
+      if (dut.capture_full_q && dut.mode_q != PrngSeed && secret && draw_taken == words + 1
+          && dut.u_health.previous != '0) begin
+        fail("health comparator sees both share domains of a secret");
       end
       for (int j = 0; j < DrawMaxWords; j++) begin
         logic in0, in1;
