@@ -330,10 +330,13 @@ module tb_conv_submodn;
 
   task automatic run_wide(input int unsigned count);
     int unsigned gap;
+    int unsigned pick;
     wide_sent = 0;
     wide_pass2_gaps = 0;
     for (int unsigned k = 0; k < count; k++) begin
-      unique case ($urandom() % 4)
+      // drawn before the case, because Verilator evaluates the selector again for its uniqueness check
+      pick = $urandom() % 4;
+      unique case (pick)
         0: gap = Pass2Gap;
         1: gap = 2 + $urandom() % 80;
         2: gap = 2 + 2 * ($urandom() % 40);
