@@ -581,7 +581,7 @@ are counted from the Verilator data only, because the simulator writes no covera
      - ``kem_reject``
    * - ``dpk_cov_top.cov_alarm_in_sweep``
      - The synchronized alarm rises between the setup and the end of a multiplier sweep
-     - ``top_mul_sweep``
+     - ``kg_alarm``, ``top_mul_sweep``
    * - ``dpk_cov_top.cov_entropy_stall_in_sweep``
      - The PRNG asks for an entropy word that is not offered during a multiplier sweep
      - ``top_mul_stall``
