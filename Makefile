@@ -22,6 +22,7 @@ MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp seq
 include dv/formal/formal.mk
 include dv/lib/domains.mk
 -include dv/tb/vl.mk
+include dv/cov/cov.mk
 
 
 .PHONY: ci all lint lint-verilator lint-slang test elab synth formal mutants venv clean
@@ -36,6 +37,7 @@ CI_STAGE = @start=$$(date +%s); $(2) || { echo "stage $(1): FAIL after $$(( $$(d
 ci: venv
 	$(call CI_STAGE,lint and elab,$(MAKE) lint elab)
 	$(call CI_STAGE,test,$(MAKE) -j$(JOBS) test)
+	$(call CI_STAGE,coverage,$(MAKE) -j$(JOBS) coverage)
 	$(call CI_STAGE,formal,$(MAKE) -j$(JOBS) formal)
 	$(call CI_STAGE,mutants,MUTANT_JOBS=$(JOBS) $(MAKE) mutants)
 

@@ -97,6 +97,7 @@ module dpk_prng_tb;
   logic [WordW-1:0] taken_word[TakenDepth];
   longint unsigned taken_cycle[TakenDepth];
   int unsigned handshakes;
+  int unsigned draw_taken;
   int unsigned stall_pct;
 
   always @(posedge clk) begin
@@ -105,6 +106,9 @@ module dpk_prng_tb;
       taken_cycle[handshakes%TakenDepth] <= cycle;
       handshakes <= handshakes + 1;
     end
+    // words of a draw, from the cycle its start is sampled
+    if (draw_start) draw_taken <= 0;
+    else if (ent_valid && ent_ready && dut.mode_q != PrngSeed) draw_taken <= draw_taken + 1;
     if (!ent_valid || ent_ready) begin
       if (source_q.size() != 0 && $urandom_range(99) >= stall_pct) begin
         ent_valid <= 1'b1;
@@ -512,7 +516,6 @@ module dpk_prng_tb;
                               input logic [WordW-1:0] w[DrawSpan]);
     int unsigned beats, waited, captured;
     beats = 0;
-    captured = 0;
     waited = 0;
     while (beats < words && waited < Timeout) begin
       strm_ready = 1'($urandom_range(99) < 60);
