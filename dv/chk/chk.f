@@ -25,6 +25,7 @@ dv/chk/dpk_route_align_chk.sv
 dv/chk/dpk_route_chk.sv
 dv/chk/dpk_seq_chk.sv
 dv/unit/mul/dpk_mul_bind.sv
+dv/chk/dpk_prng_gate_chk.sv
 dv/unit/prng/dpk_prng_bind.sv
 dv/chk/dpk_power_chk.sv
 dv/chk/dpk_top_chk.sv

@@ -16,6 +16,7 @@ module dpk_cov_kem
   cov_tamper_salt : cover property (@(posedge clk_i) done_ok && tamper_class == 3);
   cov_tamper_u_padding : cover property (@(posedge clk_i) done_ok && tamper_class == 4);
   cov_tamper_v_beyond_radius : cover property (@(posedge clk_i) done_ok && tamper_class == 5);
+  cov_tamper_u_message : cover property (@(posedge clk_i) done_ok && tamper_class == 6);
 
 endmodule
 

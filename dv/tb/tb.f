@@ -7,4 +7,5 @@ dv/tb/dpk_tb_axi_mem.sv
 dv/tb/dpk_tb_entropy.sv
 dv/tb/dpk_tb_key_sink.sv
 dv/tb/tb_dpk_top.sv
+-f dv/cov/cov.f
 +define+DPK_MODEL

@@ -257,7 +257,9 @@
         fail({name, ": the twin should ", c == KemRejectSalt || !same_message ? "differ from"
               : "equal", " the original"});
 
+      kem_tamper_class = c;
       kem_reject_run(keys, ct, words, name, run);
+      kem_tamper_class = 0;
       kem_reject_run(keys, twin, words, {"twin_", name}, run + 1);
       if (kem_reject_results[run + 1].key !== twin_key)
         fail($sformatf("%s: the twin gave 0x%064h, encapsulation of m' 0x%064h", name,

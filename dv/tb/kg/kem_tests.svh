@@ -91,6 +91,7 @@
   // trace from the doorbell to the record's write address, both cycles included, with the
   // multiplier enable of the sequencer's step in each cycle
   bit kem_trace_on = 1'b0;
+  int unsigned kem_tamper_class = 0;
   kem_ram_trace_t kem_trace[$];
   bit kem_sweep[$];
 
