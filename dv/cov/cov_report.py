@@ -151,6 +151,8 @@ def main():
     parser.add_argument("--min-lines", type=float, required=True)
     parser.add_argument("--min-branches", type=float, required=True)
     parser.add_argument("--uncovered", help="write the uncovered lines and branches here")
+    parser.add_argument("--points-not-required", action="store_true",
+                        help="report cover points without failing on one with no hit")
     args = parser.parse_args()
 
     for path in args.inputs:
@@ -236,7 +238,12 @@ def main():
     if branch_pct < args.min_branches:
         print(f"coverage: branches {branch_pct:.1f}% below {args.min_branches}%")
         status = 1
-    if missed or unlisted:
+    if unlisted:
+        status = 1
+    if missed and args.points_not_required:
+        print(f"coverage: {len(missed)} cover points with no hit, not required by this target")
+    elif missed:
+        print(f"coverage: {len(missed)} cover points with no hit")
         status = 1
     return status
 
