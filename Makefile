@@ -19,6 +19,10 @@ MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp seq
 -include dv/model/model.mk
 -include dv/tb/top.mk
 -include dv/tb/kg/kg.mk
+include dv/formal/formal.mk
+include dv/lib/domains.mk
+-include dv/tb/vl.mk
+include dv/cov/cov.mk
 include syn/pnr.mk
 include syn/eq.mk
 include dv/gate/gate.mk
@@ -28,11 +32,17 @@ include dv/gate/gate.mk
 
 all: lint test elab
 
+# each stage prints its wall time; simulations and proofs run as many at once as there are cores
+JOBS ?= $(shell nproc)
+CI_STAGE = @start=$$(date +%s); $(2) || { echo "stage $(1): FAIL after $$(( $$(date +%s) - start )) s"; \
+  exit 1; }; echo "stage $(1): $$(( $$(date +%s) - start )) s"
+
 ci: venv
-	$(MAKE) lint elab
-	$(MAKE) -j2 test
-	$(MAKE) formal
-	$(MAKE) mutants
+	$(call CI_STAGE,lint and elab,$(MAKE) lint elab)
+	$(call CI_STAGE,test,$(MAKE) -j$(JOBS) test)
+	$(call CI_STAGE,coverage,$(MAKE) -j$(JOBS) coverage-lines)
+	$(call CI_STAGE,formal,$(MAKE) -j$(JOBS) formal)
+	$(call CI_STAGE,mutants,MUTANT_JOBS=$(JOBS) $(MAKE) mutants)
 
 formal: formal-mul
 
@@ -66,4 +76,4 @@ clean:
 	rm -rf $(BUILD)
 
 # every list is complete only once all includes are read
-test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
+test-known-fail: $(TOP_TESTS_KNOWN_FAIL) coverage

@@ -997,7 +997,7 @@ of a job is checked against the context's window before it is issued.
        written. Zero on drained beats.
    * - RREADY
      - A read is issued only when its buffer has room for the whole burst. RREADY therefore stays
-       high under zero-wait memory.
+       high while a read is outstanding, under zero-wait memory too.
    * - Responses
      - SLVERR and DECERR give BUS (or a ring fault on ring accesses). EXOKAY is treated as OKAY.
 
@@ -1025,29 +1025,46 @@ word, and the transferred words are used in the order received. A job uses the w
    * - Any job that passes admission
      - e0 to e23, the PRNG reseed
    * - Key generation
-     - e24 to e(23 + 2S) for seed_KEM with S = ceil(seed_bytes/8), then the next 2S words for sigma
+     - e24 to e(24 + 2S) for seed_KEM with S = ceil(seed_bytes/8), then the next 2S + 1 words for
+       sigma
    * - Encapsulation
-     - e24 to e(23 + 2W) for m with W = ceil(k/8), then the next ceil(salt_bytes/8) words for the
+     - e24 to e(24 + 2W) for m with W = ceil(k/8), then the next ceil(salt_bytes/8) words for the
        salt
    * - Decapsulation
      - No draws
 
-A secret of W words takes 2W consecutive words v_0 to v_(2W-1). Share 0 word j is v_j and share 1
-word j is v_(W+j), and the secret's word j is v_j XOR v_(W+j). The salt takes its words as they come,
-word 0 first. Message m is the first k bytes of its W words, seed_KEM and sigma the first seed_bytes
-bytes of their S words and the salt the first salt_bytes bytes of its words. Any further bytes are
-discarded.
+A secret of W words takes 2W + 1 consecutive words v_0 to v_(2W). Share 0 word j is v_j and share 1
+word j is v_(W+1+j), and the secret's word j is v_j XOR v_(W+1+j). Word v_W is a spacer that only the
+health test sees. It keeps the two shares of every word at least one entropy word apart, also for a
+one-word secret (k <= 8). The salt takes its words as they come, word 0 first. Message m is the
+first k bytes of its W words, seed_KEM and sigma the first seed_bytes bytes of their S words and the
+salt the first salt_bytes bytes of its words. Any further bytes are discarded.
 Words are numbered from e0, the first word the job receives.
 
 Further reseeds of 24 words each are taken when RESEED_LIMIT PRNG steps have passed since the last
-one, at the next step or multiplier chunk boundary. They come after the draws in the table, consume
-words that only feed masks, and so do not change any result. The entropy source in a test must
-supply words for as long as the job asks.
+one, at the next step or multiplier chunk boundary. Before a multiplication starts, the sequencer
+also compares the steps left before RESEED_LIMIT with an upper bound on the multiplication's steps,
 
-The health test counts runs of identical consecutive words over all words a job receives. The run
-count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2) words, the job stops with
-ENTROPY. The first share-1 word of a secret draw (word W of the draw) is not compared with the word
-before it and starts a new run, so the test never holds words of both share domains at once.
+  B = ceil(w / C) * (m + 16 + 5 * hiding) + 4 * C + 40,
+
+where w is the weight of the sparse operand (omega or omega_r), C the lane count, m = ceil(n/64) and
+hiding the descriptor's HIDING bit. The 16 covers the m + 12 cycles of a chunk and a margin of four
+steps for the rejection sampling of s_A^(1). When fewer than B steps are left, the PRNG is reseeded
+before the multiplier is started. A multiplication of more than RESEED_LIMIT steps still reseeds at
+its chunk boundaries. Reseeds come after the draws in the table, consume words that only feed masks,
+and so do not change any result. The entropy source in a test must supply words for as long as the
+job asks.
+
+Every PRNG step counts towards RESEED_LIMIT, and the PRNG steps once for each draw of a unit, with
+one exception. The Reed-Muller decoder draws 640 bits on every advancing cycle, and one step serves
+two of its draws, the first from the sampling field and the second from the low 640 bits of the
+keccak field. No other unit is offered bits between the two. When the decoder does not draw again in
+the cycle after the first, the PRNG steps once on its own to drop the second half.
+
+The health test counts runs of identical consecutive words over all words a job receives, the spacer
+words included. The run count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2)
+words, the job stops with ENTROPY. Because of the spacer, every word is compared with the word before
+it and the test never holds words of both share domains of a secret at once.
 
 Key port
 --------
@@ -1597,10 +1614,53 @@ Power and observability
 -----------------------
 
 With all rings empty, only the host logic and the reset and alarm synchronizers have enabled flops,
-the PRNG does not step and no RAM has its chip select high. Two signals in ``dpk_top`` show this to
-the idle test, ``seq_all_unit_en`` (one enable bit per unit under the sequencer) and ``ram_any_cs``
-(the OR of all RAM chip selects). Both are zero whenever no job runs and no zeroization is in
-progress. The idle test checks them over 10,000 cycles.
+the PRNG does not step, no RAM has its chip select high and no gated clock has an edge. Two signals
+in ``dpk_top`` show this to the idle test, ``seq_all_unit_en`` (one enable bit per unit under the
+sequencer) and ``ram_any_cs`` (the OR of all RAM chip selects). Both are zero whenever no job runs
+and no zeroization is in progress. The idle test checks them over 10,000 cycles.
+
+Every unit under the sequencer runs on a gated clock of its own. The gates are instances of the
+clock gate wrapper in ``rtl/lib``, which maps to the PDK's integrated clock gate cell. dpk_host,
+dpk_seq, the register port and the reset and alarm synchronizers stay on the free-running clock,
+because they must answer the register port and the alarm while no job runs. The RAMs run on the
+route's clock, because every RAM port is driven through dpk_route and every step that selects a RAM
+enables it. Each multiplier lane has a second gate behind the multiplier's own. The flops inside the
+units keep their explicit enables.
+
+.. list-table:: Clock gates
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Clock
+     - Enable
+     - Open in a cycle when
+   * - dpk_prng, dpk_keccak, dpk_conv, dpk_samp, dpk_mul, dpk_rm, dpk_rs, dpk_cmp
+     - the unit's bit of ``seq_all_gate_o``
+     - the unit is enabled, or the job is drained, cleared or zeroized
+   * - dpk_route and all RAMs
+     - the route's bit of ``seq_all_gate_o``
+     - as above
+   * - multiplier lane r
+     - bit r of ``seq_mul_lane_gate_o``
+     - the multiplier is enabled and r is below the lane count, or the job is drained, cleared or
+       zeroized
+   * - dpk_dma
+     - the DMA's bit of ``seq_all_gate_o``, or the DMA's own hold flop
+     - as above, or the DMA holds work
+
+Each enable is a flop in dpk_seq, loaded from the sequencer's next state, so a gate is open in the
+first cycle of a step and stays open through the cycle of the unit's last update. Drain, clear and
+zeroization open every gate, the lanes included, so that clears reach every flop. The gates are
+also open for the zeroization after reset and after an alarm.
+
+The DMA's hold flop runs on the free-running clock. It keeps the DMA's gate open in the cycle after
+one in which a command is offered or not yet complete, a burst or an address is outstanding, either
+read buffer or either write buffer holds a word, a write response is pending, a completion waits to
+be taken, a write word is offered, or a drain or its read buffer sweep runs. Because ek is read at
+the absorb rate, the last burst of a read lands long before its buffer drains, and the gate stays
+open until the last word has reached its sink. A host command waits one cycle for the gate to open.
+While the gate is closed the DMA takes no command, stream word or bus response, and all its ready
+outputs are low.
 
 During a job the sequencer enables, step by step, only the units that the step uses, and only the
 RAMs of the step have their chip select high. A lane that the descriptor does not ask for gets no
@@ -1760,5 +1820,7 @@ and ciphertext RAMs hold public data and are cleared only after reset and after 
 Known issues
 ------------
 
-* For k <= 8 the message is drawn as W = 1 word, and its two shares come from adjacent entropy words.
-  The HQC parameter sets use k of 16 or more.
+* A four-lane multiplication at the HQC-1 size takes about 4,950 PRNG steps, more than the reset
+  value of RESEED_LIMIT (4,096), so one reseed still falls inside it, and the larger sizes have
+  several. The reseed before the multiplication only keeps their number to the fewest that the
+  limit allows.

@@ -250,8 +250,9 @@ Entropy
      - Checks
      - Cover points
    * - ``unit_prng_draw``
-     - Secret draws take share 0 word j from v_j and share 1 word j from v_(W+j), the salt takes two
-       words in order, the capture register clears between words (R2)
+     - Secret draws take share 0 word j from v_j and share 1 word j from v_(W+1+j), the salt takes
+       two words in order, the capture register clears between words, and a draw slot's gate opens
+       only while the capture register holds that slot's own word or zero (R2)
      - W = 2, 3 and 4, salt, entropy stall between the two shares
    * - ``unit_prng_health``
      - The repetition count fails at max(cutoff, 2) identical words and restarts at each job
@@ -378,6 +379,13 @@ Multiplier
    * - ``unit_mul_lanes4``
      - Products and latency at 4 lanes
      - each parameter set
+   * - ``unit_mul_gate_clear``
+     - A clear at every cycle offset of one chunk's conversions, with the unit enable held and
+       dropped after it, leaves every staged share, the result copy and the branch entries at zero
+       two cycles later. The bound gate checker asserts that a staged share's gate opens only while
+       the result copy is zero or holds that register's own result, and the next job's product is
+       checked.
+     - chunk 0 at 2 lanes, chunk 1 at 4 lanes, with hiding and randomness stalls
    * - ``unit_mul_hiding_sweep``
      - The hidden sweep visits each word once and adds at most 5 cycles per chunk, with t1 = m - 1
        and the jitter wrapping, also as a proof in ``make formal`` at m = 16 and 17 (R5)
@@ -475,6 +483,10 @@ Encapsulation
      - Share 0 then share 1 with context and share tags, a zero cycle between them, beats held under
        backpressure, a beat withdrawn on abort and alarm, the port low in reset
      - backpressure on each share, abort and alarm on each share, back-to-back contexts
+   * - ``top_secret_word`` (``make test-top-secret-word``)
+     - Key generation, encapsulation and decapsulation with k = 8 against the model, a spacer word
+       between the two shares of every secret draw, checked by the PRNG checker
+     - one-word message, four-word seeds, entropy and memory stalls
 
 Decapsulation
 -------------
@@ -500,6 +512,11 @@ Decapsulation
        at HQC-1 with 56 errors: every tampered ciphertext took three or four more cycles, and its
        RAM requests and K write came later than in the valid run and in its twin.
      - each tampered field, m' kept and changed, salt kept and changed
+   * - ``top_decaps_steps`` (``make test-top-decaps-steps``)
+     - Key generation, encapsulation and decapsulation at HQC-1 with 4 lanes, with the PRNG steps of
+       each job printed, those while the decoder runs apart, and the decapsulated key equal to the
+       encapsulated one
+     - one step for every two Reed-Muller draws
    * - ``kem_cycles`` (``make test-kem-cycles``)
      - At the HQC-1 set with 4 lanes and zero-wait memory, at most 75,000 cycles from doorbell to
        completion (R6, R8)
@@ -516,10 +533,21 @@ Decapsulation
      - The elaborated netlist of dpk_rm, labelled bit by bit with the share domains each value
        depends on: no register or output depends on both shares outside the HPC2 gadgets and the
        opening of x - r in the bit conversion, gadget inputs keep to their domains, and no
-       address, handshake or done depends on either share. A register enable is seen only through
-       the register's data, so a share-dependent enable of a register of the same share domain,
-       and the gadgets' own enables, are not checked.
+       address, handshake or done depends on either share. No register enable, hold multiplexer
+       select or gadget enable depends on a share, also of the register's own domain.
      - every register of the unit
+   * - ``unit_domains`` (``make check-domains``)
+     - The same netlist check, with the same enable rule, for dpk_keccak, dpk_conv, dpk_samp,
+       dpk_mul, dpk_rs, the draw path of dpk_prng, dpk_rm and dpk_cmp. In dpk_mul each staged
+       arithmetic share of a chunk is an entry of its own and the SubModN result bus and its copy
+       carry all of them, and no register input cone may reach two entries. In the draw path of
+       dpk_prng the slots of each share form one entry and the capture bus carries both. The
+       opening register of dpk_keccak, which recombines public results, is the only register of
+       that unit that sees both shares. Two faults were planted on copies of the tree (deliberate
+       test bugs, not rows of the mutant table): a hold multiplexer on a gated share register of
+       dpk_mul and a share-dependent enable of a share-0 register of dpk_rs. Both fail the check
+       and pass the rule without the enable check.
+     - every register of each unit
    * - ``unit_rm_encode``
      - Sharewise Reed-Muller encoding XORed into the accumulator against the same model, the XOR of
        the two shares in every one of the 1,024 words, and no randomness drawn
@@ -544,3 +572,253 @@ Idle power
      - With all rings empty, ``seq_all_unit_en`` and ``ram_any_cs`` stay zero and no flop outside
        dpk_host is enabled over 10,000 cycles (R7)
      - after the zeroization that follows reset, after a job, after an alarm is cleared
+   * - ``top_power`` (``make test-top-power``)
+     - After jobs of every operation at every lane count, with all rings empty, no port moves, no
+       enable or chip select is high and no gated clock (units, multiplier lanes, DMA) has an edge
+       over 10,000 cycles. Between jobs only the DMA's clock may run, for the host's transfers.
+       Every enabled unit has its clock edge in every cycle.
+     - 1, 2 and 4 lanes, each operation
+   * - ``top_power_steps`` (``make test-top-power-steps``)
+     - In every cycle of a job the enables and RAM selects match a row of the step table, and the
+       gated clocks that have an edge are exactly the row's units, with the active lanes for the
+       multiplier, or every unit and lane in the drain, clear and zeroization rows. The DMA may also
+       run on its own gate.
+     - each operation at each lane count, an abort part way
+   * - DMA checker (every test with the DMA)
+     - The DMA's gate is open whenever a read or write buffer holds a word and while a drain runs,
+       and nothing is handshaken while it is closed. At the end of every drain, after each job and
+       after an alarm, the read buffer RAMs, their output stages and the capture registers hold zero.
+     - ``kem_reads``, 40-cycle read latency with eight bursts in flight
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below with SymbiYosys, two tasks at a time, and fails on any task
+that is not proved, including one that ends undecided or runs out of time. Each proof has a harness
+in ``dv/formal`` that drives the shipped RTL, at other parameter values where a reduction is stated,
+and writes its properties as immediate assertions on auxiliary counters and shadow registers. The
+same properties are also written as concurrent assertions in the bound checkers, which run in the
+unit tests and the top-level tests. A cover task per proof shows that the antecedent of each
+property is reached from reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 40 28
+
+   * - Target
+     - Unit and reduction
+     - Properties
+     - Method
+   * - ``formal-dma``
+     - dpk_dma always enabled, with no alarm, no clear, no window check, OKAY responses and commands
+       of at most 8 words in the first 8 KB. Read buffer of 8 words per domain (128 shipped), 2 words
+       and commands of at most 2 words for the read order
+     - At most 8 reads in flight and none lost by the burst tracker, and a read of the other ID only
+       after the last beat of the current one and an idle cycle (k-induction). Each R beat held in
+       exactly one place between the bus and its stream, no slot written before it is released, and
+       each word leaving its stream once and in arrival order, for one symbolic watched beat (bounded).
+       W beats follow the offered AW bursts with WLAST on the last beat, W idle between domains, and
+       each B response taken once by the tracker of its ID (bounded)
+     - k-induction, length 12, 8 s. Read order bounded to depth 18, 85 s, and write bursts to depth
+       12, 11 s. Covers to depth 24 and 20, 25 s and 19 s
+   * - ``formal-cmp``
+     - dpk_cmp, with the enable held through the key beats and the context fixed during a command,
+       as the sequencer and dpk_host provide
+     - Share 0, then a cycle with ``key_valid_o`` low and ``key_data_o`` zero, then share 1 of the
+       same command. Each beat is exactly the share taken from the scratch, so the two shares never
+       meet on the port. Data, context and share are held while the beat waits, unless a clear
+       withdraws it at once. No beat after a clear until a new command, and a key command is done
+       only after both transfers
+     - k-induction, length 6, 25 s; cover to depth 24, 8 s
+   * - ``formal-host``
+     - dpk_host_job, 16 contexts, no reduction
+     - A context that stays eligible is admitted within 15 admissions of others. One job at a
+       time. Each descriptor is fetched once per admission, each fetched descriptor gets exactly one
+       completion record (or the ring fault of its record write) before the next admission, events
+       carry the context of the job, and an abort reaches only the job of its own context
+     - k-induction, length 8, 5 s; cover to depth 30, 8 s
+   * - ``formal-seq``
+     - dpk_seq with sweeps of 4 words after a job and 8 words after reset or alarm (1,024 and 2,048
+       shipped)
+     - No admission before the sweep has zeroed every address since the last admission, and the
+       first admission after reset waits for the full sweep
+     - k-induction, length 30, 7 s; cover to depth 40, 11 s
+   * - ``formal-prng``
+     - dpk_prng, no reduction. The decoder draws alone while the other fields are offered, as the
+       sequencer provides (``rm_draw_alone_a`` asserts it in simulation)
+     - Each bit of a step goes to at most one consumer and at most once, and the bit a consumer gets
+       is that bit of the step. The decoder counts as a consumer of the sampling field and, in its
+       second window, of the low 640 bits of the keccak field. The second window is offered exactly
+       when the decoder took the first window of the same step, and no other field is offered while
+       it is pending. A step comes only from a draw from an open offer or at the end of a second
+       window, drawn or dropped. An open offer waits unchanged until it is drawn, and a field is zero
+       while it is not offered
+     - k-induction, length 2, 46 s; cover to depth 60, 32 s
+
+Run times are wall-clock on 2 cores, and the five targets take about 3 minutes together. The
+reductions keep the shipped RTL and set parameters that default to the shipped values (``RdDepth`` of
+dpk_dma, ``ZeroWords`` and ``ResetWords`` of dpk_seq). The sweep reduction keeps every branch of the
+sweep control, because only the two end compares depend on the lengths. The consumers' side of a
+stall on randomness (a draw only with valid) is asserted in their own checkers, not proved here.
+The PRNG proof marks one symbolic watched bit as given once a consumer draws it, and clears the
+mark whenever the generator state is written. Its induction closes at length 2 with three auxiliary
+invariants: the pending second window matches the harness's record of the decoder's first draw in
+the step, the watched bit is marked only while that window is pending and lies in the sampling
+field, and a pending window occurs only in the run mode.
+
+The two bounded DMA proofs did not close by k-induction or by abc pdr in runs of up to 12 minutes.
+Their depths reach every case of their covers from reset. With a 2-word buffer the word held in a
+reused slot leaves its stream at step 16 of 18, after a full buffer and a change of read ID at step
+9. The write proof sees a multi-beat burst end at step 8 and a response of one ID while the other
+owes one at step 6, both within 12. The 8 reads in flight (step 17) fall in the inductive part.
+Disabling the unit while it is busy is excluded because the sequencer never does it (its checker
+asserts so), and the alarm and clear drains are left to the unit test.
+
+Each proof was shown to fail on a copy of the tree with one planted line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Target
+     - Planted fault
+     - Result
+   * - ``formal-cmp``
+     - The share-1 key register loads share 1 whenever it is enabled, also beside share 0
+     - Fails at step 5, share 0 not alone on the port
+   * - ``formal-host``
+     - An abort of any context counts as an abort of the running job
+     - Fails at step 5, abort seen without one of the job's context
+   * - ``formal-dma``
+     - A read of the other ID no longer waits for the reads in flight to finish
+     - Fails at step 8, a read of the other ID issued with a read owed
+   * - ``formal-seq``
+     - The short sweep ends one word early
+     - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
+   * - ``formal-prng``
+     - The decoder's draw of its second window no longer steps the unit, so the keccak field is
+       offered again with the bits the decoder took
+     - Undecided at length 2 (the induction step fails on the step that ends a second window), which
+       fails the target in 17 s. The base case ends before the first offer at step 56, and a bounded
+       run to depth 60 did not finish within 15 minutes
+
+Testbench
+---------
+
+Every top-level test runs in ``tb_dpk_top``. The harness instantiates ``dpk_top`` with the register
+driver, the AXI4 memory, the entropy source (or a scripted word list in its place), the key-port
+consumer and every bound checker. The C reference model is always linked in over DPI, and its job
+call passes each array one word per call. Tests are listed once, in the test list file of the
+testbench, and each test's make target names its test with ``+test``.
+
+Each job that runs to its end is checked when its completion record is read. The testbench runs
+the same job in the reference model from the descriptor, the parameter block, the input image and the entropy words the
+block took, and compares the record, every byte written to the job's buffers (share 0 xor share 1
+for a two-share buffer) and the key-port beats. With ``+dump`` it also writes the job's inputs and
+outputs, and ``kg_check.py``, ``kem_check.py`` or ``check_keygen.py`` recompute them with
+``hashlib`` outside the simulator. A test passes only if the simulator exits 0, the testbench
+prints its PASS line and, where a dump is written, the recomputation agrees.
+
+The unit testbenches of dpk_host and dpk_cmp are kept. The dpk_host testbench runs the unit
+against a scripted sequencer and DMA, which return every sequencer status and bus error at a chosen
+cycle, and it checks each parameter-block rule and window fault with a block of its own. The real
+units do not produce these outcomes on demand at the top level. The dpk_cmp testbench aborts the
+key-out command before and between the two shares, resets with a beat on the key port and tampers
+padding bits and single words of the compare, which a top-level decapsulation does not control.
+
+Verilator
+---------
+
+``make vl-build`` builds ``tb_dpk_top`` in Verilator with ``--assert``, ``--coverage-line`` and
+``--coverage-user``. The generated C++ is split into files of about 20,000 statements in 16 groups,
+compiled by at most four jobs without optimization, and the testbench files carry no line coverage.
+Each ``make vl-test-top-NAME`` runs one test from random initial register state and writes its
+coverage to ``build/cov/top-NAME.dat``. It passes on the same rule as in the simulator, the PASS
+line must count at least one checked record for a test that runs jobs, and a dump, where the test
+writes one, must pass its recomputation. ``VL_TOP_TESTS`` lists them all.
+
+In Verilator each test runs in an initial block of its own, because a single block that called
+every test made one C++ function of about 900,000 lines (Verilator inlines every task at each call).
+The simulator keeps the single block, which leaves the random stream of each test as it was. Only
+the tests listed with ``DPK_TEST`` in the test list are built in Verilator, and those listed with
+``DPK_SIM_TEST`` run in the simulator alone.
+
+Verilator starts every register from a random two-state value, so the testbench holds rst_n high
+until 1 ns and then pulls it low, which gives the asynchronous resets an edge. The reset flag of
+the register-port checker starts low from its declaration for the same reason.
+
+Verilator accepts the sequence operators ``or``, ``within`` and ``[->N]`` without checking them.
+No bound checker uses them. It also stops on a register that is set both by an ``initial`` and by
+an ``always_ff`` block, and no checker does that.
+
+Coverage
+--------
+
+``make coverage`` runs the unit testbenches and the top-level tests in Verilator with line, branch and
+user coverage, merges the data of every run, and fails when the shipped RTL (``rtl/dpk.f`` without the
+macro models) falls below 90% of its lines or 90% of its branches, when a data file or a report line is
+missing or cannot be read, or when a cover point below has no hit. The figures are printed for each
+unit and in total. Lines that cannot be reached are excluded in ``dv/cov/exclusions.txt``, each with
+its reason.
+
+The cover points are bound into the units by the modules under ``dv/cov``, apart from the tampered
+ciphertext classes, which only the testbench knows. They run in the simulator as well, but
+are counted from the Verilator data only, because the simulator writes no coverage data.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - Point
+     - Event
+     - Test
+   * - ``cg_job.kind.<op>_<set>``
+     - The sequencer starts a key generation, encapsulation or decapsulation at each of the six
+       parameter sets (18 bins)
+     - ``top_keygen``, ``kg_basic``, ``kem_basic`` and their HQC-5 runs
+   * - ``cg_mul.lanes.lanes<C>``, ``cg_mul.lanes.lanes<C>_hiding``
+     - A multiplication starts at 1, 2 and 4 lanes, with hiding off and on
+     - ``unit_mul_product``, ``unit_mul_lanes4``, ``unit_mul_hiding_sweep``
+   * - ``dpk_cov_submodn.cov_share_zero``, ``cov_share_top``
+     - SubModN returns a rotation share of 0 and of n - 1
+     - ``unit_conv_submodn``
+   * - ``dpk_cov_samp.cov_block_exhausted``
+     - Duplicates use up every stored sample of a squeezed block before the vector is complete, so
+       another block is squeezed
+     - ``unit_samp_rej``
+   * - ``dpk_cov_mul_ctrl.cov_t1_last_wrap``
+     - A hidden chunk starts at t1 = m - 1 and its second segment wraps to word 0
+     - ``unit_mul_hiding_sweep`` (t1 = 15, j = 7)
+   * - ``dpk_cov_kem.cov_tamper_<field>``
+     - A decapsulation of each tampered ciphertext class ends with its record (last bit of u, last bit
+       of v, the salt, a padding bit of u, v past the decoding radius)
+     - ``kem_reject``
+   * - ``dpk_cov_top.cov_alarm_in_sweep``
+     - The synchronized alarm rises between the setup and the end of a multiplier sweep
+     - ``kg_alarm``, ``top_mul_sweep``
+   * - ``dpk_cov_top.cov_entropy_stall_in_sweep``
+     - The PRNG asks for an entropy word that is not offered during a multiplier sweep
+     - ``top_mul_stall``
+   * - ``dpk_cov_dma.cov_reads_8``
+     - Eight AXI4 reads are in flight
+     - ``unit_dma_domains``, ``kem_reads``
+   * - ``dpk_cov_host.cov_desc_ring_full``, ``cov_cpl_ring_full``
+     - A context's descriptor ring and a context's completion ring are full
+     - ``top_rings``, ``top_cpl_full``
+   * - ``cg_record.status.<code>``
+     - A completion record is written with each status code (OK, DESC, PARAM, WINDOW, BUS, ENTROPY,
+       ABORT, ALARM)
+     - ``top_keygen``, ``top_desc_err``, ``top_param_err``, ``top_window``, ``top_bus_err``,
+       ``top_entropy``, ``top_abort_run``, ``top_alarm_run``
+   * - ``dpk_cov_top.cov_reset_<traffic>``
+     - ``rst_ni`` falls while a job runs, during the zeroization, with an AXI4-Lite write or read
+       accepted and not answered, with AXI4 writes or reads outstanding, with a key beat offered and
+       with the PRNG asking for entropy
+     - ``top_reset``, ``top_reset_ports``
+   * - ``dpk_cov_top.cov_first_<port>``
+     - A request on AW, W, AR, the entropy port and the key port's ready in the first cycle after
+       ``rst_ni`` rises
+     - ``top_reset``, ``top_reset_ports``
+   * - ``dpk_cov_cmp.cov_key_stall_share0``, ``cov_key_stall_share1``
+     - The key consumer holds off a beat of share 0 and of share 1
+     - ``unit_cmp``, ``top_keyport``

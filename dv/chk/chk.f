@@ -9,6 +9,7 @@ dv/chk/dpk_hpc3_chk.sv
 dv/chk/dpk_keccak_chk.sv
 dv/chk/dpk_mul_chk.sv
 dv/chk/dpk_mul_rand_chk.sv
+dv/chk/dpk_mul_gate_chk.sv
 dv/chk/dpk_p2_chk.sv
 dv/chk/dpk_p4_chk.sv
 dv/chk/dpk_p5_chk.sv
@@ -24,6 +25,7 @@ dv/chk/dpk_route_align_chk.sv
 dv/chk/dpk_route_chk.sv
 dv/chk/dpk_seq_chk.sv
 dv/unit/mul/dpk_mul_bind.sv
+dv/chk/dpk_prng_gate_chk.sv
 dv/unit/prng/dpk_prng_bind.sv
 dv/chk/dpk_power_chk.sv
 dv/chk/dpk_top_chk.sv

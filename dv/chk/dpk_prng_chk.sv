@@ -25,6 +25,10 @@ module dpk_prng_chk
     input logic          [               RandMulW-1:0] prng_mul_rand_o,
     input logic                                        prng_mul_valid_o,
     input logic                                        mul_prng_draw_i,
+    input logic          [              RandSampW-1:0] prng_rm_rand_o,
+    input logic                                        prng_rm_valid_o,
+    input logic                                        rm_prng_draw_i,
+    input logic                                        half_q,
     input logic                                        seq_prng_draw_start_i,
     input dpk_draw_cmd_t                               seq_prng_draw_cmd_i,
     input dpk_strm_t                                   prng_draw_strm0_o,
@@ -39,6 +43,8 @@ module dpk_prng_chk
     input prng_flop_en_t                               flop_en,
     input logic                                        draw_fill,
     input logic                                        draw_idle,
+    input logic                                        draw_share0_word,
+    input logic                                        draw_share1_word,
     input logic          [PrngInstances*PrngRateW-1:0] core_rate
 );
 
@@ -54,7 +60,8 @@ module dpk_prng_chk
   assign stream_live = rst_ni && seq_prng_en_i && !seq_prng_clear_i && !prng_seq_err_o;
 
   // nothing that can move the unit
-  assign quiet = seq_prng_en_i && !seq_prng_clear_i && !any_draw && !seq_prng_reseed_i &&
+  assign quiet = seq_prng_en_i && !seq_prng_clear_i && !any_draw && !rm_prng_draw_i && !half_q &&
+      !seq_prng_reseed_i &&
       !(due_q && (seq_prng_boundary_i || mul_prng_boundary_i)) && !pending_q &&
       ((mode_q == PrngIdle) || (mode_q == PrngRun) || prng_seq_err_o) && !capture_full_q &&
       !(entropy_valid_i && entropy_ready_o) && draw_idle && !seq_prng_draw_start_i;
@@ -102,12 +109,42 @@ module dpk_prng_chk
   valids_agree_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (prng_keccak_valid_o == prng_samp_valid_o) && (prng_samp_valid_o == prng_mul_valid_o) &&
-      (prng_mul_valid_o == prng_seq_ready_o));
+      (prng_rm_valid_o == prng_seq_ready_o) &&
+      (prng_mul_valid_o == (prng_seq_ready_o && !half_q)));
+
+  // the decoder's two windows of a step: the sampling window, then bits of the keccak field, each
+  // taken once and by no other consumer
+  rm_draw_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_prng_draw_i |-> !any_draw);
+
+  rm_draw_when_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_prng_draw_i |-> prng_rm_valid_o);
+
+  rm_first_window_holds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rm_prng_draw_i && !half_q && !clear |=> half_q && $stable(
+      core_rate
+  ));
+
+  rm_second_window_steps_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prng_seq_ready_o && half_q |=> !half_q && !$stable(
+      core_rate
+  ));
+
+  second_window_only_to_rm_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      half_q |-> !prng_keccak_valid_o && (prng_keccak_rand_o == '0) && (prng_samp_rand_o == '0) &&
+      (prng_mul_rand_o == '0));
 
   fields_zero_when_invalid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !prng_keccak_valid_o |-> (prng_keccak_rand_o == '0) && (prng_samp_rand_o == '0) &&
       (prng_mul_rand_o == '0));
+
+  rm_field_zero_when_invalid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !prng_rm_valid_o |-> (prng_rm_rand_o == '0));
 
   // idle and step rules
   idle_no_enable_a :
@@ -146,6 +183,25 @@ module dpk_prng_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear |=> (mode_q == PrngIdle) && (core_rate == '0) && (capture_q == '0) && !prng_seq_err_o &&
       !due_q && draw_idle);
+
+  // the word before a share-1 word of a secret is never a share-0 word of it
+  logic word_used, share0_last_q;
+
+  assign word_used = seq_prng_en_i && !clear && capture_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) share0_last_q <= 1'b0;
+    else if (clear) share0_last_q <= 1'b0;
+    else if (word_used) share0_last_q <= draw_share0_word;
+  end
+
+  secret_shares_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_used && draw_share1_word |-> !share0_last_q);
+
+  share_words_are_draw_words_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      draw_share0_word || draw_share1_word |-> word_used && draw_fill);
 
   // entropy draw stream
   draw_start_when_idle_a :
@@ -193,3 +249,133 @@ module dpk_prng_chk
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
+
+// field use of the formal proof, as concurrent properties
+module dpk_prng_field_chk
+  import dpk_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic [RandKeccakW-1:0] prng_keccak_rand_o,
+    input logic                   prng_keccak_valid_o,
+    input logic                   keccak_prng_draw_i,
+    input logic [  RandSampW-1:0] prng_samp_rand_o,
+    input logic                   prng_samp_valid_o,
+    input logic                   samp_prng_draw_i,
+    input logic [   RandMulW-1:0] prng_mul_rand_o,
+    input logic                   prng_mul_valid_o,
+    input logic                   mul_prng_draw_i,
+    input logic [  RandSampW-1:0] prng_rm_rand_o,
+    input logic                   prng_rm_valid_o,
+    input logic                   rm_prng_draw_i,
+    input logic                   core_update,
+    input logic                   step,
+    input logic                   step_draw
+);
+
+  logic valid, second, any_draw, rm_first;
+
+  assign valid = prng_keccak_valid_o;
+  assign second = prng_rm_valid_o && !valid;
+  assign any_draw = keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i;
+  assign rm_first = valid && rm_prng_draw_i;
+
+  // each bit of a step belongs to one field at most, and the second window lies in the keccak field
+  if (RandKeccakLsb + RandKeccakW > RandSampLsb || RandSampLsb + RandSampW > RandMulLsb
+      || RandMulLsb + RandMulW > PrngStepW) begin : gen_fields_apart
+    $error("prng: consumer fields overlap or exceed the step");
+  end
+
+  if (RandRmLsb < RandKeccakLsb || RandRmLsb + RandSampW > RandKeccakLsb + RandKeccakW)
+  begin : gen_rm_in_keccak
+    $error("prng: second decoder window leaves the keccak field");
+  end
+
+  // decoder took the first window of the current step, and the keccak bits it is owed
+  logic first_q;
+  logic [RandSampW-1:0] keccak_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) first_q <= 1'b0;
+    else if (core_update) first_q <= 1'b0;
+    else if (rm_first) first_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) keccak_low_q <= '0;
+    else if (rm_first) keccak_low_q <= prng_keccak_rand_o[RandRmLsb-RandKeccakLsb+:RandSampW];
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  fields_one_offer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prng_samp_valid_o == valid && prng_mul_valid_o == valid && (!valid || prng_rm_valid_o));
+
+  fields_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !valid |-> prng_keccak_rand_o == '0 && prng_samp_rand_o == '0 && prng_mul_rand_o == '0);
+
+  rm_field_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !prng_rm_valid_o |-> prng_rm_rand_o == '0);
+
+  // decoder windows
+  samp_field_one_taker_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rm_first && samp_prng_draw_i));
+
+  rm_second_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_q |-> !valid);
+
+  rm_window_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prng_rm_valid_o |-> first_q == second);
+
+  rm_second_window_bits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      second |-> prng_rm_rand_o == keccak_low_q);
+
+  draw_steps_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid && any_draw) || second |-> step);
+
+  rm_first_holds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_first && !any_draw |-> !step);
+
+  no_step_without_offer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_draw |-> (valid && any_draw) || second);
+
+  offer_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid && !any_draw && !rm_prng_draw_i ##1 valid |-> $stable(
+      prng_keccak_rand_o
+  ) && $stable(
+      prng_samp_rand_o
+  ) && $stable(
+      prng_mul_rand_o
+  ) && $stable(
+      prng_rm_rand_o
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_prng dpk_prng_field_chk u_dpk_prng_field_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .prng_keccak_rand_o (prng_keccak_rand_o),
+    .prng_keccak_valid_o(prng_keccak_valid_o),
+    .keccak_prng_draw_i (keccak_prng_draw_i),
+    .prng_samp_rand_o   (prng_samp_rand_o),
+    .prng_samp_valid_o  (prng_samp_valid_o),
+    .samp_prng_draw_i   (samp_prng_draw_i),
+    .prng_mul_rand_o    (prng_mul_rand_o),
+    .prng_mul_valid_o   (prng_mul_valid_o),
+    .mul_prng_draw_i    (mul_prng_draw_i),
+    .prng_rm_rand_o     (prng_rm_rand_o),
+    .prng_rm_valid_o    (prng_rm_valid_o),
+    .rm_prng_draw_i     (rm_prng_draw_i),
+    .core_update        (flop_en.core),
+    .step               (step),
+    .step_draw          (step_draw)
+);

@@ -1,5 +1,6 @@
 TB_OUT := $(BUILD)/tb
-TB_SOURCES := -f $(RTL_LIST) -f dv/tb/tb.f
+# one build for every top-level test, the reference model always linked in
+TB_SOURCES := -f $(RTL_LIST) -f dv/tb/tb.f $(MODEL_DPI_C)
 
 TOP_TESTS += test-top-regs
 TOP_TESTS += test-top-desc-err
@@ -37,15 +38,21 @@ TOP_TESTS += test-top-encaps
 
 TOP_TESTS += test-top-power-steps
 
+# a one-word message (k = 8) through key generation, encapsulation and decapsulation
+TOP_TESTS += test-top-secret-word
+
+# prints the PRNG steps of an HQC-1 key generation, encapsulation and decapsulation
+TOP_TESTS += test-top-decaps-steps
+
 # an abort that lands while the sampler waits with a squeeze word on offer, on the seed that hit it
 TOP_TESTS += test-top-ctx-abort-seed8
 
 TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
-  test-top-reset-ports
+  test-top-reset-ports test-top-secret-word
 TOP_TESTS_POWER := test-top-power test-top-power-steps
 TOP_TESTS_SEEDED := test-top-ctx-abort-seed8
 
-.PHONY: test-known-fail top-cases tb-verilator $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
+.PHONY: test-known-fail top-cases $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
 
 
 $(filter-out test-top-keygen test-top-keygen-model test-top-encaps $(TOP_TESTS_MODEL) \
@@ -60,20 +67,20 @@ test-top-keygen: venv
 
 # the same job against the reference model over DPI
 test-top-keygen-model:
-	$(SIM) $(TB_OUT)/keygen-model tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/keygen-model tb_dpk_top $(SEED) $(TB_SOURCES) \
 	  +test=top_keygen
 
 test-top-encaps:
-	$(SIM) $(TB_OUT)/encaps tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/encaps tb_dpk_top $(SEED) $(TB_SOURCES) \
 	  +test=top_encaps
 
 # tests that compare every job with the reference model
 $(TOP_TESTS_MODEL): test-top-%:
-	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/$* tb_dpk_top $(SEED) $(TB_SOURCES) \
 	  +test=top_$(subst -,_,$*)
 
 test-top-ctx-abort-seed8:
-	$(SIM) $(TB_OUT)/ctx-abort-seed8 tb_dpk_top 8 $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/ctx-abort-seed8 tb_dpk_top 8 $(TB_SOURCES) \
 	  +test=top_ctx_abort_steps
 
 # tests with the power checker on, the step table compared only by test-top-power-steps
@@ -87,20 +94,14 @@ test-top-power-steps:
 top-cases: venv
 	$(PYTHON) dv/tb/gen_cases.py dv/tests/cases
 
-# the coverage build; loops are kept rolled to hold the generated code small
-tb-verilator:
-	verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-	  --top-module tb_dpk_top -Mdir $(TB_OUT)/verilator $(TB_SOURCES)
-
 # multiplier at the top level, every job checked against the reference model over DPI and
 # recomputed outside the simulator with hashlib
 MUL_TOP_TESTS := test-top-mul-lanes test-top-mul-lanes-hiding test-top-mul-latency-noreseed
 MUL_TOP_TESTS += test-top-mul-stall test-top-mul-stall-hiding test-top-mul-param test-top-mul-sweep
+MUL_TOP_TESTS += test-top-mul-latency
 TOP_TESTS += $(MUL_TOP_TESTS)
 
-# at the reset value of RESEED_LIMIT a reseed opens the sweep and another falls inside it at n =
-# 17669, about 50 cycles each, and the average at four lanes is 5,100 cycles, 3.0% over 4,952
-MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
+MUL_TOP_TESTS_KNOWN_FAIL :=
 
 MUL_TOP_TESTS += test-top-mul-sweep-hqc5w
 TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
@@ -110,7 +111,7 @@ TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
 $(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL): test-top-mul-%:
 	rm -f $(TB_OUT)/mul-$*/jobs.dump
 	status=0; \
-	$(SIM) $(TB_OUT)/mul-$* tb_dpk_top $(SEED) $(TB_SOURCES) $(MODEL_DPI_C) +define+DPK_MODEL \
+	$(SIM) $(TB_OUT)/mul-$* tb_dpk_top $(SEED) $(TB_SOURCES) \
 	  +test=top_mul_$(subst -,_,$*) +dump=$(TB_OUT)/mul-$*/jobs.dump || status=1; \
 	python3 dv/tb/kg/kg_check.py $(TB_OUT)/mul-$*/jobs.dump || status=1; \
 	exit $$status

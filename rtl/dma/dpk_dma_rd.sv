@@ -1,7 +1,9 @@
 module dpk_dma_rd
   import dpk_pkg::*;
   import dpk_dma_pkg::*;
-(
+#(
+    parameter int unsigned BufDepth = RdBufDepth
+) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    en_i,
@@ -16,6 +18,7 @@ module dpk_dma_rd
     output logic                                    rd_req_slot_ready_o,
     output logic                                    rd_req_idle_o,
     output logic                                    rd_sweep_o,
+    output logic                                    rd_busy_o,
     output logic                                    rd_req_share_o,
     // read data channel
     input  logic                                    m_axi_rvalid_i,
@@ -145,7 +148,9 @@ module dpk_dma_rd
       end
     end
 
-    dpk_dma_rdbuf u_buf (
+    dpk_dma_rdbuf #(
+        .Depth(BufDepth)
+    ) u_buf (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .en_i         (en_i),
@@ -162,7 +167,7 @@ module dpk_dma_rd
     );
 
     // ram space left after the words already on their way to it
-    assign rd_req_free_o[d] = (RdCountW + 1)'(RdBufDepth) - (RdCountW + 1)'(buf_ram_count[d]) -
+    assign rd_req_free_o[d] = (RdCountW + 1)'(BufDepth) - (RdCountW + 1)'(buf_ram_count[d]) -
         (RdCountW + 1)'(cap_valid_q[d]) -
         ((rd_share_q == 1'(d)) ? (RdCountW + 1)'(reserved_q) : '0);
   end
@@ -211,12 +216,12 @@ module dpk_dma_rd
       .count_o    (done_count)
   );
 
+  // bursts outstanding, words on their way to or in a buffer, a sweep or a completion not yet taken
+  assign rd_busy_o = track_valid || (cap_valid_q != '0) || end_valid_q || rd_done_valid_o
+      || (buf_count[0] != '0) || (buf_count[1] != '0) || rd_sweep_o;
+
   // the tracker bounds outstanding commands, so these counts are not needed
   assign unused_done_count = ^{done_ready, done_count, track_count};
-
-  // buffer occupancy, read only by the checker
-  logic unused_buf_count;
-  assign unused_buf_count = ^{buf_count[0], buf_count[1]};
 
   // only the domain bit of the ID and the error bit of the response matter here
   logic unused_beat_bits;

@@ -14,6 +14,7 @@ module dpk_prng
     input  logic                            seq_prng_reseed_i,
     output logic                            prng_seq_ready_o,
     output logic                            prng_seq_err_o,
+    output logic          [ PrngCountW-1:0] prng_seq_left_o,
     input  logic                            seq_prng_boundary_i,
     input  logic                            mul_prng_boundary_i,
     output logic          [RandKeccakW-1:0] prng_keccak_rand_o,
@@ -25,6 +26,9 @@ module dpk_prng
     output logic          [   RandMulW-1:0] prng_mul_rand_o,
     output logic                            prng_mul_valid_o,
     input  logic                            mul_prng_draw_i,
+    output logic          [  RandSampW-1:0] prng_rm_rand_o,
+    output logic                            prng_rm_valid_o,
+    input  logic                            rm_prng_draw_i,
     input  logic                            seq_prng_draw_start_i,
     input  dpk_draw_cmd_t                   seq_prng_draw_cmd_i,
     output dpk_strm_t                       prng_draw_strm0_o,
@@ -38,6 +42,7 @@ module dpk_prng
   logic [StepCountW-1:0] step_count_d, step_count_q;
   logic due_d, due_q;
   logic pending_d, pending_q;
+  logic half_d, half_q;
   logic [WordW-1:0] capture_d, capture_q;
   logic capture_full_d, capture_full_q;
   logic err_d, err_q;
@@ -47,11 +52,11 @@ module dpk_prng
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic clear, live;
-  logic fields_valid, step_draw, step_warm, step, phase_last;
+  logic fields_valid, fields_open, rm_draw, step_draw, step_warm, step, phase_last;
   logic seed_trigger, seed_start;
   logic entropy_take, word_ok;
   logic seed_word, seed_last;
-  logic draw_word, draw_fill, draw_pair, draw_flop_en;
+  logic draw_take, draw_word, draw_fill, draw_flop_en;
   logic health_fail;
   logic [PrngInstances-1:0][WordsPerInstance-1:0] core_word_en;
   logic [PrngInstances-1:0][PrngRateW-1:0] core_rate;
@@ -63,9 +68,14 @@ module dpk_prng
   assign clear = seq_prng_en_i && seq_prng_clear_i;
   assign live = seq_prng_en_i && !seq_prng_clear_i && !err_q;
 
-  // consumers
+  // consumers. The decoder takes the sampling window of a step and then a second window from the
+  // keccak field, so a step serves two of its draws. While the second window is pending, no other
+  // field is offered, and a cycle without a decoder draw steps the unit to drop that window.
   assign fields_valid = live && (mode_q == PrngRun);
-  assign step_draw = fields_valid && (keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i);
+  assign fields_open = fields_valid && !half_q;
+  assign rm_draw = fields_valid && rm_prng_draw_i;
+  assign step_draw = fields_valid && (keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i ||
+      half_q);
   assign step_warm = live && (mode_q == PrngWarm);
   assign step = step_draw || step_warm;
   assign phase_last = (phase_q == PhaseW'(Phases - 1));
@@ -81,6 +91,7 @@ module dpk_prng
   assign word_ok = live && capture_full_q && !health_fail;
   assign seed_word = word_ok && (mode_q == PrngSeed);
   assign seed_last = seed_word && (seed_count_q == SeedCountW'(PrngSeedWords - 1));
+  assign draw_take = entropy_take && (mode_q != PrngSeed);
   assign draw_word = word_ok && (mode_q != PrngSeed) && draw_fill;
 
   always_comb begin
@@ -131,6 +142,23 @@ module dpk_prng
     end
   end
 
+  // steps left before the limit, all ones while reseeding within a job is off
+  always_comb begin
+    prng_seq_left_o = '1;
+    if (cfg_reseed_limit_i != '0) begin
+      prng_seq_left_o = '0;
+      if (!due_q && (step_count_q < cfg_reseed_limit_i))
+        prng_seq_left_o = cfg_reseed_limit_i - step_count_q;
+    end
+  end
+
+  always_comb begin
+    half_d = half_q;
+    if (clear || seed_start) half_d = 1'b0;
+    else if (rm_draw) half_d = !half_q;
+    else if (step_draw) half_d = 1'b0;
+  end
+
   always_comb begin
     pending_d = pending_q;
     if (clear || seed_start) pending_d = 1'b0;
@@ -149,6 +177,7 @@ module dpk_prng
     flop_en.step_count = clear || seed_start || (step_draw && !due_q);
     flop_en.due = flop_en.step_count;
     flop_en.pending = clear || seed_start || (seed_trigger && !pending_q);
+    flop_en.half = clear || seed_start || rm_draw || (step_draw && half_q);
     flop_en.capture = clear || entropy_take || (seq_prng_en_i && capture_full_q);
     flop_en.health = clear || (live && capture_full_q);
     flop_en.err = clear || (live && health_fail);
@@ -186,6 +215,11 @@ module dpk_prng
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) half_q <= 1'b0;
+    else if (flop_en.half) half_q <= half_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_q <= '0;
       capture_full_q <= 1'b0;
@@ -206,7 +240,6 @@ module dpk_prng
       .rst_ni               (rst_ni),
       .ctrl_health_clear_i  (clear),
       .ctrl_health_word_i   (live && capture_full_q),
-      .ctrl_health_pair_i   (draw_pair && (mode_q != PrngSeed)),
       .capture_health_word_i(capture_q),
       .cfg_cutoff_i         (cfg_cutoff_i),
       .health_ctrl_fail_o   (health_fail)
@@ -235,14 +268,17 @@ module dpk_prng
     );
   end
 
-  // fields, zero unless valid
+  // fields, zero unless offered
   assign step_out = fields_valid ? core_rate : '0;
-  assign prng_keccak_rand_o = step_out[RandKeccakLsb+:RandKeccakW];
-  assign prng_samp_rand_o = step_out[RandSampLsb+:RandSampW];
-  assign prng_mul_rand_o = step_out[RandMulLsb+:RandMulW];
-  assign prng_keccak_valid_o = fields_valid;
-  assign prng_samp_valid_o = fields_valid;
-  assign prng_mul_valid_o = fields_valid;
+  assign prng_keccak_rand_o = fields_open ? step_out[RandKeccakLsb+:RandKeccakW] : '0;
+  assign prng_samp_rand_o = fields_open ? step_out[RandSampLsb+:RandSampW] : '0;
+  assign prng_mul_rand_o = fields_open ? step_out[RandMulLsb+:RandMulW] : '0;
+  assign prng_rm_rand_o = half_q ? step_out[RandRmLsb+:RandSampW]
+                                 : step_out[RandSampLsb+:RandSampW];
+  assign prng_keccak_valid_o = fields_open;
+  assign prng_samp_valid_o = fields_open;
+  assign prng_mul_valid_o = fields_open;
+  assign prng_rm_valid_o = fields_valid;
 
   assign prng_seq_ready_o = fields_valid;
   assign prng_seq_err_o = err_q;
@@ -255,10 +291,10 @@ module dpk_prng
       .ctrl_draw_clear_i    (clear),
       .seq_prng_draw_start_i(seq_prng_draw_start_i),
       .seq_prng_draw_cmd_i  (seq_prng_draw_cmd_i),
+      .ctrl_draw_take_i     (draw_take),
       .ctrl_draw_word_en_i  (draw_word),
       .capture_draw_word_i  (capture_q),
       .draw_ctrl_fill_o     (draw_fill),
-      .draw_ctrl_pair_o     (draw_pair),
       .draw_ctrl_flop_en_o  (draw_flop_en),
       .prng_draw_strm0_o    (prng_draw_strm0_o),
       .prng_draw_strm1_o    (prng_draw_strm1_o),

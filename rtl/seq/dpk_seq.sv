@@ -1,7 +1,10 @@
 module dpk_seq
   import dpk_pkg::*;
   import dpk_seq_pkg::*;
-(
+#(
+    parameter int unsigned ZeroWords  = ZeroSweepWords,
+    parameter int unsigned ResetWords = ResetSweepWords
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic alarm_i,
@@ -30,11 +33,16 @@ module dpk_seq
     output dpk_cmp_cmd_t    seq_cmp_cmd_o,
     output dpk_draw_cmd_t   seq_prng_draw_cmd_o,
 
+    // clock gates
+    output dpk_unit_vec_t seq_all_gate_o,
+    output logic [MaxLanes-1:0] seq_mul_lane_gate_o,
+
     // prng
-    output logic seq_prng_reseed_o,
-    input  logic prng_seq_ready_i,
-    output logic seq_prng_boundary_o,
-    input  logic prng_seq_err_i,
+    output logic                  seq_prng_reseed_o,
+    input  logic                  prng_seq_ready_i,
+    output logic                  seq_prng_boundary_o,
+    input  logic                  prng_seq_err_i,
+    input  logic [PrngCountW-1:0] prng_seq_left_i,
 
     // dma
     output logic               seq_dma_cmd_valid_o,
@@ -64,7 +72,8 @@ module dpk_seq
     StReport,
     StSeed,
     StFlush,
-    StLoad
+    StLoad,
+    StEarly
   } dpk_seq_state_e;
 
   localparam dpk_unit_vec_t BuiltUnits = (dpk_unit_vec_t'(1) << UnitDma)
@@ -229,17 +238,38 @@ module dpk_seq
 
   logic in_step;
   assign in_step = (state_q == StIssue) || (state_q == StWait) || (state_q == StReseed)
-      || (state_q == StNext) || (state_q == StSeed) || (state_q == StLoad);
+      || (state_q == StNext) || (state_q == StSeed) || (state_q == StLoad) || (state_q == StEarly);
 
   logic stop_now;
   assign stop_now = in_step && (stop_alarm || stop_abort || stop_entropy || stop_dma);
+
+  // a multiplication that would reach the reseed limit reseeds before it starts
+  logic near, near_r, early;
+
+  dpk_seq_reseed u_reseed (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .seq_reseed_chunks_i    (state_q == StSeed),
+      .seq_reseed_bound_i     (state_q == StReseed),
+      .seq_reseed_sample_i    (state_q == StNext),
+      .seq_reseed_omega_i     (param_q.omega),
+      .seq_reseed_omega_r_i   (param_q.omega_r),
+      .seq_reseed_m_i         (param_q.m),
+      .seq_reseed_lanes_log2_i(param_q.lanes_log2),
+      .seq_reseed_hiding_i    (param_q.hiding),
+      .prng_seq_left_i        (prng_seq_left_i),
+      .reseed_seq_near_o      (near),
+      .reseed_seq_near_r_o    (near_r)
+  );
+
+  assign early = step_next_q.en[UnitMul] && (step_next_q.mul_weight_r ? near_r : near);
 
   logic all_done;
   assign all_done = ((pending_q & ~all_seq_done_i) == '0);
 
   logic sweep_end;
-  assign sweep_end = sweep_all_q ? (sweep_q == (CtAddrW + 1)'(ResetSweepWords - 1))
-                                 : (sweep_q == (CtAddrW + 1)'(ZeroSweepWords - 1));
+  assign sweep_end = sweep_all_q ? (sweep_q == (CtAddrW + 1)'(ResetWords - 1))
+                                 : (sweep_q == (CtAddrW + 1)'(ZeroWords - 1));
 
   // next state
   always_comb begin
@@ -264,7 +294,11 @@ module dpk_seq
         if (stop_now) state_d = StDrain;
         else state_d = step_q.last ? StClear : StLoad;
       end
-      StLoad:   state_d = stop_now ? StDrain : StIssue;
+      StLoad: begin
+        if (stop_now) state_d = StDrain;
+        else state_d = early ? StEarly : StIssue;
+      end
+      StEarly:  state_d = stop_now ? StDrain : StReseed;
       StDrain:  state_d = StClear;
       StClear:  if (clear_count_q == 3'(ClearCycles - 1)) state_d = StSweep;
       StSweep:  if (sweep_end) state_d = StFlush;
@@ -674,7 +708,7 @@ module dpk_seq
     seq_all_start_o = '0;
     seq_all_clear_o = '0;
     unique case (state_q)
-      StSeed, StReseed: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
+      StSeed, StReseed, StEarly: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
       StIssue: begin
         seq_all_en_o = step_q.en;
         seq_all_start_o = step_q.start & ~(dpk_unit_vec_t'(1) << UnitDma);
@@ -699,10 +733,10 @@ module dpk_seq
     endcase
   end
 
-  assign seq_prng_reseed_o   = (state_q == StSeed);
+  assign seq_prng_reseed_o   = (state_q == StSeed) || (state_q == StEarly);
   // a due reseed opens at the boundary before a step that draws, never before a step without the
   // prng, where it would take an entropy word and then wait
-  assign seq_prng_boundary_o = (state_q == StLoad) && step_next_q.en[UnitPrng];
+  assign seq_prng_boundary_o = (state_q == StLoad) && step_next_q.en[UnitPrng] && !early;
 
   // unit commands
   function automatic logic [CoefAddrW-1:0] coef_base(
@@ -840,6 +874,42 @@ module dpk_seq
       };
     end
   end
+
+  // Clock gate enables are registered from the next state, so that each is high in exactly the
+  // cycles whose closing edge a unit enable needs. Zeroization, a drain and alarm handling open
+  // every gate and every lane.
+  dpk_unit_vec_t gate_d, gate_q, step_en_next;
+  logic [MaxLanes-1:0] lane_gate_d, lane_gate_q;
+  logic gate_all;
+
+  assign step_en_next = step_load ? step_next_q.en : step_q.en;
+  assign gate_all = (state_d == StDrain) || (state_d == StClear) || (state_d == StSweep)
+      || (state_d == StFlush);
+
+  always_comb begin
+    gate_d = '0;
+    unique case (state_d)
+      StSeed, StReseed: gate_d = dpk_unit_vec_t'(1) << UnitPrng;
+      StIssue, StWait, StLoad, StNext: gate_d = step_en_next;
+      StDrain, StClear, StSweep, StFlush: gate_d = BuiltUnits;
+      default: ;
+    endcase
+  end
+
+  assign lane_gate_d = gate_all ? '1 : (gate_d[UnitMul] ? lanes : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q <= '0;
+      lane_gate_q <= '0;
+    end else if ((gate_d != gate_q) || (lane_gate_d != lane_gate_q)) begin
+      gate_q <= gate_d;
+      lane_gate_q <= lane_gate_d;
+    end
+  end
+
+  assign seq_all_gate_o = gate_q;
+  assign seq_mul_lane_gate_o = lane_gate_q;
 
   // the commands carry the rest of the step
   logic unused_step;

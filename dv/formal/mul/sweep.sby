@@ -30,11 +30,13 @@ async2sync
 [files]
 dv/formal/mul/mul_fv.f
 rtl/lib/dpk_pkg.sv
+dv/formal/mul/dpk_clk_gate_fv.sv
 rtl/mul/dpk_mul_pkg.sv
 rtl/mul/dpk_mul_rot.sv
 rtl/mul/dpk_mul_mask.sv
 rtl/mul/dpk_mul_branch.sv
 rtl/mul/dpk_mul_wr.sv
+dv/formal/mul/dpk_mul_gated_reg_fv.sv
 rtl/mul/dpk_mul_prep.sv
 rtl/mul/dpk_mul_ctrl.sv
 rtl/mul/dpk_mul.sv

@@ -7,6 +7,7 @@ module dpk_prng_tb;
   localparam int unsigned FieldW = RandMulLsb + RandMulW;
   localparam int unsigned TakenDepth = 4096;
   localparam int unsigned Timeout = 4000;
+  localparam int unsigned DrawSpan = 2 * DrawMaxWords + 1;
 
   logic clk;
   logic rst_n;
@@ -28,6 +29,8 @@ module dpk_prng_tb;
   logic [RandMulW-1:0] mul_rand;
   logic keccak_valid, samp_valid, mul_valid;
   logic keccak_want, samp_want, mul_want;
+  logic [RandSampW-1:0] rm_rand;
+  logic rm_valid, rm_want, rm_draw;
   logic keccak_draw, samp_draw, mul_draw, any_draw;
   logic draw_start;
   dpk_draw_cmd_t draw_cmd;
@@ -37,6 +40,7 @@ module dpk_prng_tb;
   // consumers draw only while their field is valid
   assign keccak_draw = keccak_want && keccak_valid;
   assign samp_draw = samp_want && samp_valid;
+  assign rm_draw = rm_want && rm_valid;
   assign mul_draw = mul_want && mul_valid;
   assign any_draw = keccak_draw || samp_draw || mul_draw;
 
@@ -64,6 +68,9 @@ module dpk_prng_tb;
       .prng_mul_rand_o      (mul_rand),
       .prng_mul_valid_o     (mul_valid),
       .mul_prng_draw_i      (mul_draw),
+      .prng_rm_rand_o       (rm_rand),
+      .prng_rm_valid_o      (rm_valid),
+      .rm_prng_draw_i       (rm_draw),
       .seq_prng_draw_start_i(draw_start),
       .seq_prng_draw_cmd_i  (draw_cmd),
       .prng_draw_strm0_o    (strm0),
@@ -76,11 +83,21 @@ module dpk_prng_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // draw slot gates that load the capture bus in this cycle
+  logic [DrawMaxWords-1:0] slot_load0, slot_load1;
+  for (genvar j = 0; j < DrawMaxWords; j++) begin : g_slot_probe
+    assign slot_load0[j] = dut.u_draw.g_slot[j].u_share0.open_q
+        && !dut.u_draw.g_slot[j].u_share0.wipe_q;
+    assign slot_load1[j] = dut.u_draw.g_slot[j].u_share1.open_q
+        && !dut.u_draw.g_slot[j].u_share1.wipe_q;
+  end
+
   // entropy source, holds a word until it is taken
   logic [WordW-1:0] source_q[$];
   logic [WordW-1:0] taken_word[TakenDepth];
   longint unsigned taken_cycle[TakenDepth];
   int unsigned handshakes;
+  int unsigned draw_taken;
   int unsigned stall_pct;
 
   always @(posedge clk) begin
@@ -89,6 +106,9 @@ module dpk_prng_tb;
       taken_cycle[handshakes%TakenDepth] <= cycle;
       handshakes <= handshakes + 1;
     end
+    // words of a draw, from the cycle its start is sampled
+    if (draw_start) draw_taken <= 0;
+    else if (ent_valid && ent_ready && dut.mode_q != PrngSeed) draw_taken <= draw_taken + 1;
     if (!ent_valid || ent_ready) begin
       if (source_q.size() != 0 && $urandom_range(99) >= stall_pct) begin
         ent_valid <= 1'b1;
@@ -107,6 +127,29 @@ module dpk_prng_tb;
   int unsigned step_index;
   int unsigned steps_compared;
   int unsigned field_errors;
+
+  // the decoder takes the sampling field of a step and then the low bits of its keccak field
+  bit rm_second;
+  int unsigned rm_compared;
+
+  always @(posedge clk) begin
+    if (reseed) begin
+      rm_second <= 1'b0;
+    end else if (rm_valid && check_set >= 0 && step_index < VectorSteps) begin
+      if (rm_draw) begin
+        if (rm_rand !== expected_step[check_set*VectorSteps+step_index][
+            (rm_second ? RandRmLsb : RandSampLsb)+:RandSampW]) begin
+          $error("set %0d step %0d: decoder window %0d differs from the model", check_set,
+                 step_index, rm_second);
+          field_errors <= field_errors + 1;
+        end
+        rm_compared <= rm_compared + 1;
+      end
+      if (rm_draw) rm_second <= !rm_second;
+      else rm_second <= 1'b0;
+      if (rm_second) step_index <= step_index + 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (reseed) begin
@@ -224,6 +267,37 @@ module dpk_prng_tb;
       end
     end
     if (done != steps) fail("draws stalled");
+  endtask
+
+  // decoder draws against the model, two windows a step, with pauses that drop a second window
+  task automatic test_rm_vectors();
+    int unsigned took;
+    int unsigned waited;
+    int unsigned compared_before;
+    int unsigned flushes;
+    compared_before = rm_compared;
+    flushes = 0;
+    for (int w = 0; w < PrngSeedWords; w++) source_q.push_back(seed_word[w]);
+    check_set = -1;
+    run_reseed(took);
+    check_set = 0;
+    waited = 0;
+    while (step_index < VectorSteps && waited < Timeout) begin
+      rm_want = 1'($urandom_range(99) < 75);
+      if (dut.half_q && !rm_want) flushes++;
+      if (dut.half_q && (keccak_valid || samp_valid || mul_valid))
+        fail("field offered while the decoder holds a step");
+      tick();
+      waited++;
+    end
+    rm_want = 1'b0;
+    tick(2);
+    check_set = -1;
+    if (waited >= Timeout) fail("decoder draws stalled");
+    if (flushes == 0) fail("no pause after a first decoder window");
+    if (rm_compared - compared_before < VectorSteps)
+      fail($sformatf("%0d decoder draws compared over %0d steps", rm_compared - compared_before,
+                     VectorSteps));
   endtask
 
   // reset and the first cycle after it
@@ -382,18 +456,17 @@ module dpk_prng_tb;
     end
   endtask
 
-  // the last share-0 word and the first share-1 word of a secret are not compared, other
-  // neighbours are
+  // every neighbour in a secret draw is compared, the spacer word between the shares included
   task automatic health_pair_case(input int unsigned words, input int unsigned first,
                                   input bit expect_fail);
-    logic [WordW-1:0] w[8];
+    logic [WordW-1:0] w[DrawSpan];
     int unsigned waited;
     pulse_clear();
     cutoff = 8'd2;
     reseed_random();
-    for (int i = 0; i < 8; i++) w[i] = random_word();
-    w[first+1] = w[first];
-    for (int i = 0; i < 2 * words; i++) source_q.push_back(w[i]);
+    for (int i = 0; i < DrawSpan; i++) w[i] = random_word();
+    if (expect_fail) w[first+1] = w[first];
+    for (int i = 0; i <= 2 * words; i++) source_q.push_back(w[i]);
     tick();
     draw_start = 1'b1;
     draw_cmd   = '{words: 3'(words), secret: 1'b1};
@@ -412,8 +485,7 @@ module dpk_prng_tb;
       if (ent_valid) reseed_random();
     end else begin
       collect_draw(words, 1'b1, w);
-      if (err) fail("the two share domains of a secret were compared");
-      if (words == 1 && dut.u_health.last_q != '0) fail("health register kept the second share");
+      if (err) fail($sformatf("a %0d-word draw without a repeat failed the health test", words));
     end
   endtask
 
@@ -427,58 +499,59 @@ module dpk_prng_tb;
     health_case(8'd1, 2, 1'b1);
     health_case(8'd2, 2, 1'b1);
     health_pair_case(1, 0, 1'b0);
-    health_pair_case(2, 1, 1'b0);
-    health_pair_case(2, 0, 1'b1);
-    health_pair_case(4, 3, 1'b0);
-    health_pair_case(4, 1, 1'b1);
-    health_pair_case(4, 5, 1'b1);
+    health_pair_case(1, 0, 1'b1);
+    health_pair_case(1, 1, 1'b1);
+    health_pair_case(2, 1, 1'b1);
+    health_pair_case(2, 2, 1'b1);
+    health_pair_case(4, 3, 1'b1);
+    health_pair_case(4, 4, 1'b1);
+    health_pair_case(4, 6, 1'b1);
+    health_pair_case(4, 0, 1'b0);
     cutoff = 8'd16;
     pulse_clear();
   endtask
 
-  // entropy draw, share j from words j and N + j
+  // entropy draw, share j from words j and N + 1 + j
   task automatic collect_draw(input int unsigned words, input bit secret,
-                              input logic [WordW-1:0] w[8]);
+                              input logic [WordW-1:0] w[DrawSpan]);
     int unsigned beats, waited, captured;
     beats = 0;
-    captured = 0;
     waited = 0;
     while (beats < words && waited < Timeout) begin
       strm_ready = 1'($urandom_range(99) < 60);
       set_wants(1'($urandom_range(1)), 1'($urandom_range(1)), 1'($urandom_range(1)));
-      // buffers shift out word 0, so slot j holds word beats + j
+      // slot j holds word j until one cycle after its beat
       for (int j = 0; j < DrawMaxWords; j++) begin
         logic [WordW-1:0] slot0, slot1;
-        int unsigned index;
         slot0 = dut.u_draw.share0_q[j];
         slot1 = dut.u_draw.share1_q[j];
-        index = beats + j;
-        if (slot0 != '0 && !(index < words && slot0 == w[index])) begin
+        if (slot0 != '0 && !(j < words && slot0 == w[j])) begin
           fail("share-0 buffer holds a word that is not share 0");
         end
-        if (slot1 != '0 && !(secret && index < words && slot1 == w[words+index])) begin
+        if (slot1 != '0 && !(secret && j < words && slot1 == w[words+1+j])) begin
           fail("share-1 buffer holds a word that is not share 1");
         end
       end
       if (dut.capture_full_q && dut.mode_q != PrngSeed) begin
-        if (secret && captured == words && dut.u_health.previous != '0) begin
-          fail("health comparator sees both share domains of a secret");
+        if (secret && captured > words && captured <= 2 * words) begin
+          for (int k = 0; k < words; k++) begin
+            if (dut.u_health.previous == w[k]) begin
+              fail("health comparator sees both share domains of a secret");
+            end
+          end
         end
         captured++;
       end
+      // an open slot gate sees its own word or zero on the capture bus
       for (int j = 0; j < DrawMaxWords; j++) begin
-        logic in0, in1;
-        in0 = (dut.u_draw.share0_d[j] == '0);
-        in1 = (dut.u_draw.share1_d[j] == '0);
-        for (int k = 0; k < words; k++) begin
-          in0 = in0 || (dut.u_draw.share0_d[j] == w[k]);
-          in1 = in1 || (secret && dut.u_draw.share1_d[j] == w[words+k]);
-        end
-        if (!in0 || !in1) fail("share buffer data input carries the other domain");
+        logic own0, own1;
+        own0  = (dut.capture_q == '0) || (j < words && dut.capture_q == w[j]);
+        own1  = (dut.capture_q == '0) || (secret && j < words && dut.capture_q == w[words+1+j]);
+        if ((slot_load0[j] && !own0) || (slot_load1[j] && !own1)) fail("slot gate open on another word");
       end
       if (strm0.valid && strm_ready) begin
         if (strm0.data != w[beats]) fail($sformatf("draw %0d share 0 word %0d", words, beats));
-        if (strm1.data != (secret ? w[words+beats] : '0)) begin
+        if (strm1.data != (secret ? w[words+1+beats] : '0)) begin
           fail($sformatf("draw %0d share 1 word %0d", words, beats));
         end
         if (strm0.last != (beats == words - 1)) fail("draw last flag");
@@ -497,10 +570,10 @@ module dpk_prng_tb;
   endtask
 
   task automatic draw_case(input int unsigned words, input bit secret);
-    logic [WordW-1:0] w[8];
+    logic [WordW-1:0] w[DrawSpan];
     int unsigned total;
-    total = secret ? 2 * words : words;
-    for (int i = 0; i < 8; i++) w[i] = random_word();
+    total = secret ? 2 * words + 1 : words;
+    for (int i = 0; i < DrawSpan; i++) w[i] = random_word();
     for (int i = 0; i < total; i++) source_q.push_back(w[i]);
     tick();
     draw_start = 1'b1;
@@ -521,15 +594,15 @@ module dpk_prng_tb;
   // a reseed and a draw that meet take the entropy words in a fixed order
   task automatic test_overlap();
     logic [WordW-1:0] seed[PrngSeedWords];
-    logic [WordW-1:0] w[8];
+    logic [WordW-1:0] w[DrawSpan];
     int unsigned start, waited;
     reseed_random();
     for (int i = 0; i < PrngSeedWords; i++) seed[i] = random_word();
-    for (int i = 0; i < 8; i++) w[i] = random_word();
+    for (int i = 0; i < DrawSpan; i++) w[i] = random_word();
 
     // reseed first, then the draw
     for (int i = 0; i < PrngSeedWords; i++) source_q.push_back(seed[i]);
-    for (int i = 0; i < 8; i++) source_q.push_back(w[i]);
+    for (int i = 0; i < DrawSpan; i++) source_q.push_back(w[i]);
     start = handshakes;
     tick();
     reseed = 1'b1;
@@ -553,9 +626,9 @@ module dpk_prng_tb;
     reseed_random();
     draw_steps(2, 1'b0);
     if (!dut.due_q) fail("reseed not due at the limit");
-    for (int i = 0; i < 8; i++) w[i] = random_word();
+    for (int i = 0; i < DrawSpan; i++) w[i] = random_word();
     for (int i = 0; i < PrngSeedWords; i++) seed[i] = random_word();
-    for (int i = 0; i < 8; i++) source_q.push_back(w[i]);
+    for (int i = 0; i < DrawSpan; i++) source_q.push_back(w[i]);
     for (int i = 0; i < PrngSeedWords; i++) source_q.push_back(seed[i]);
     stall_pct = 50;
     start = handshakes;
@@ -576,20 +649,20 @@ module dpk_prng_tb;
       tick();
       waited++;
     end
-    if (handshakes - start != 8 + PrngSeedWords) fail("draw and reseed word count");
+    if (handshakes - start != DrawSpan + PrngSeedWords) fail("draw and reseed word count");
     for (int i = 0; i < PrngSeedWords; i++) begin
-      if (taken_word[(start+8+i)%TakenDepth] != seed[i]) fail("seed word out of order");
+      if (taken_word[(start+DrawSpan+i)%TakenDepth] != seed[i]) fail("seed word out of order");
     end
     if (dut.due_q || dut.pending_q) fail("held reseed not taken");
     stall_pct = 0;
     limit = '0;
   endtask
 
-  // zeroize in one cycle
+  // zeroize in one cycle, the draw slots in two
   task automatic test_clear();
     reseed_random();
     draw_steps(7, 1'b1);
-    repeat (5) source_q.push_back(random_word());
+    repeat (DrawMaxWords + 2) source_q.push_back(random_word());
     tick();
     draw_start = 1'b1;
     draw_cmd   = '{words: 3'd4, secret: 1'b1};
@@ -604,8 +677,11 @@ module dpk_prng_tb;
         dut.g_core[4].u_core.state_q != '0 || dut.g_core[5].u_core.state_q != '0) begin
       fail("instance state survived the clear");
     end
-    if (dut.capture_q != '0 || dut.u_draw.share0_q != '0 || dut.u_draw.share1_q != '0) begin
-      fail("capture or draw buffer survived the clear");
+    if (dut.capture_q != '0) fail("capture survived the clear");
+    // the draw slots clear one cycle later, behind their own gates
+    tick();
+    if (dut.u_draw.share0_q != '0 || dut.u_draw.share1_q != '0) begin
+      fail("draw buffer survived the clear");
     end
     if (dut.u_health.last_q != '0 || dut.u_health.run_q != '0) fail("health state survived");
     if (dut.step_count_q != '0 || dut.phase_q != '0 || dut.mode_q != PrngIdle) begin
@@ -649,6 +725,7 @@ module dpk_prng_tb;
     keccak_want = 1'b0;
     samp_want = 1'b0;
     mul_want = 1'b0;
+    rm_want = 1'b0;
     draw_start = 1'b0;
     draw_cmd = '0;
     strm_ready = 1'b0;
@@ -665,6 +742,7 @@ module dpk_prng_tb;
 
     test_reset();
     test_vectors();
+    test_rm_vectors();
     test_idle();
     test_due_reseed(1'b1);
     test_due_reseed(1'b0);
