@@ -24,15 +24,16 @@ gate-xstart: gate-netlist-check
 	  dv/gate/tb_dpk_xstart.sv
 
 # Keygen, encapsulation and decapsulation at HQC-1 through the ports, against the reference model
-# and the recomputation from the dump. The checkers are not bound and the testbench reads no
-# internal signal, so the zero check of the RAMs and the idle check of the unit enables are left out.
+# and the recomputation from the dump. The checkers and cover points are not bound and the
+# testbench reads no internal signal, so the zero check of the RAMs and the idle check of the unit
+# enables are left out.
 GATE_TEST_OUT := $(GATE_OUT)/kem-basic
 gate-test: gate-netlist-check venv
 	mkdir -p $(GATE_TEST_OUT)
-	grep -v 'dv/chk/chk.f' dv/tb/kg/kg.f > $(GATE_TEST_OUT)/tb.f
+	grep -v -e 'dv/chk/chk.f' -e 'dv/cov/cov.f' dv/tb/tb.f > $(GATE_TEST_OUT)/tb.f
 	rm -f $(GATE_TEST_OUT)/jobs.dump
 	status=0; \
-	$(GATE_SIM) $(GATE_TEST_OUT) tb_dpk_kg $(SEED) $(GATE_TEST_LIMIT) $(GATE_SOURCES) \
+	$(GATE_SIM) $(GATE_TEST_OUT) tb_dpk_top $(SEED) $(GATE_TEST_LIMIT) $(GATE_SOURCES) \
 	  -f $(GATE_TEST_OUT)/tb.f $(MODEL_DPI_C) +define+DPK_MODEL +define+DPK_NETLIST \
 	  +test=kem_basic +first_set +dump=$(GATE_TEST_OUT)/jobs.dump || status=1; \
 	if [ -f $(GATE_TEST_OUT)/jobs.dump ]; then \

@@ -312,6 +312,9 @@
 
   // secret RAMs read zero once a record is written, whatever its status
   task automatic check_zeroized(input string what);
+`ifdef DPK_NETLIST
+    fail($sformatf("%s: RAM contents are not visible in a netlist", what));
+`else
     int unsigned words;
     words = 0;
     for (int a = 0; a < CoefDepth; a++) begin
@@ -347,6 +350,7 @@
         || dut.u_acc1.rd_data_o != '0 || dut.u_scratch0.rdata_o != '0
         || dut.u_scratch1.rdata_o != '0)
       fail($sformatf("%s: secret RAM read data not zero", what));
+`endif
   endtask
 
   initial begin

@@ -123,6 +123,8 @@ module tb_dpk_top;
 
   `include "dpk_tb_model.svh"
   `include "dpk_tb_util.svh"
+  // the shell tests read internal signals, so a netlist build leaves them out
+`ifndef DPK_NETLIST
   `include "tests/top_regs.svh"
   `include "tests/top_errors.svh"
   `include "tests/top_control.svh"
@@ -138,6 +140,7 @@ module tb_dpk_top;
   `include "tests/top_reset_ports.svh"
   `include "tests/top_secret.svh"
   `include "tests/top_steps.svh"
+`endif
   `include "dpk_tb_monitor.svh"
   `include "dpk_tb_zero.svh"
   `include "dpk_tb_scoreboard.svh"
@@ -179,6 +182,13 @@ module tb_dpk_top;
     end \
   end
   `include "dpk_tb_tests.svh"
+`elsif DPK_NETLIST
+    case (test_name)
+      "kem_basic": test_kem_basic(0);
+      default: $fatal(1, "test '%s' does not run on a netlist", test_name);
+    endcase
+    test_end();
+  end
 `else
 `define DPK_TEST(NAME, CALL) NAME: CALL;
 `define DPK_SIM_TEST(NAME, CALL) NAME: CALL;
