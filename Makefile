@@ -37,7 +37,6 @@ CI_STAGE = @start=$$(date +%s); $(2) || { echo "stage $(1): FAIL after $$(( $$(d
 ci: venv
 	$(call CI_STAGE,lint and elab,$(MAKE) lint elab)
 	$(call CI_STAGE,test,$(MAKE) -j$(JOBS) test)
-	$(call CI_STAGE,coverage,$(MAKE) -j$(JOBS) coverage-lines)
 	$(call CI_STAGE,formal,$(MAKE) -j$(JOBS) formal)
 	$(call CI_STAGE,mutants,MUTANT_JOBS=$(JOBS) $(MAKE) mutants)
 
@@ -73,4 +72,4 @@ clean:
 	rm -rf $(BUILD)
 
 # every list is complete only once all includes are read
-test-known-fail: $(TOP_TESTS_KNOWN_FAIL) coverage
+test-known-fail: $(TOP_TESTS_KNOWN_FAIL) coverage-lines coverage

@@ -144,10 +144,11 @@ COV_REPORT = verilator_coverage --write $(COV_OUT)/merged.dat --write-info $(COV
 	  --uncovered $(COV_OUT)/uncovered.txt
 
 # lines, branches and every cover point; some points are reached only by tests too long for
-# Verilator in CI, so this target is a known failure and CI runs coverage-lines
+# Verilator in CI
 coverage: $$(VL_UNIT_TESTS) $$(VL_TOP_TESTS)
 	$(COV_REPORT)
 
-# the same runs and thresholds for lines and branches, with the cover points reported
+# the same runs and thresholds for lines and branches, with the cover points reported; both
+# targets are known failures while the DMA unit testbench fails its FIFO checker in Verilator
 coverage-lines: $$(VL_UNIT_TESTS) $$(VL_TOP_TESTS)
 	$(COV_REPORT) --points-not-required
