@@ -759,7 +759,15 @@ user coverage, merges the data of every run, and fails when the shipped RTL (``r
 macro models) falls below 90% of its lines or 90% of its branches, when a data file or a report line is
 missing or cannot be read, or when a cover point below has no hit. The figures are printed for each
 unit and in total. Lines that cannot be reached are excluded in ``dv/cov/exclusions.txt``, each with
-its reason.
+its reason. ``make coverage-lines`` takes the same runs and thresholds and reports the cover points
+without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
+runs, which take the full-width ones, because they take over 40 minutes there.
+
+Both targets fail at present and are kept in ``make test-known-fail``, outside CI. The DMA unit
+testbench fails its capture FIFO's count checker in Verilator near the end of its run, although it
+passes in the simulator, so its data file is missing. The cover points of every operation at HQC-3
+and HQC-5, of the tampered classes and of the resets in ``top_reset_ports`` are reached only by
+tests that Verilator does not run in CI time.
 
 The cover points are bound into the units by the modules under ``dv/cov``, apart from the tampered
 ciphertext classes, which only the testbench knows. They run in the simulator as well, but
