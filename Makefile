@@ -23,6 +23,9 @@ include dv/formal/formal.mk
 include dv/lib/domains.mk
 -include dv/tb/vl.mk
 include dv/cov/cov.mk
+include syn/pnr.mk
+include syn/eq.mk
+include dv/gate/gate.mk
 
 
 .PHONY: ci all lint lint-verilator lint-slang test elab synth formal mutants venv clean
