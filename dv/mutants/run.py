@@ -11,7 +11,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVED = ROOT / "dv/mutants/waived.tsv"
 WORK = ROOT / "build/mutants"
-COPY = ["rtl", "dv", "tools", "Makefile"]
+COPY = ["rtl", "dv", "syn", "tools", "Makefile"]
 WORKERS = int(os.environ.get("MUTANT_JOBS", "2"))
 TIMEOUT = 1200
 
