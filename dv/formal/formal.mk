@@ -1,28 +1,32 @@
 FORMAL_OUT := $(BUILD)/formal
 
-# proof name, sby file, tasks; two tasks at a time, and a task that is not proved fails the target
+# One make job per task, so that make -j shares the cores among the tasks of every proof. A task
+# passes only if SymbiYosys ends it with PASS, and an undecided or timed-out task fails the target.
+# (proof, sby file, output folder, tasks)
 define FORMAL_template
-.PHONY: formal-$(1)
+.PHONY: formal-$(1) $(addprefix formal-$(1)-,$(4))
 formal: formal-$(1)
+formal-$(1): $(addprefix formal-$(1)-,$(4))
 
-formal-$(1):
-	mkdir -p $$(FORMAL_OUT)/$(1)
-	rm -f $$(FORMAL_OUT)/$(1)/*.rc
-	@echo $(3) | tr ' ' '\n' | xargs -P 2 -I{} sh -c \
-	  'start=$$$$(date +%s); \
-	   sby -f -d $$(FORMAL_OUT)/$(1)/{} $(2) {} > $$(FORMAL_OUT)/$(1)/{}.log 2>&1; \
-	   rc=$$$$?; echo "{}: exit $$$$rc, $$$$(( $$$$(date +%s) - start )) s" > $$(FORMAL_OUT)/$(1)/{}.rc'
-	@fail=0; \
-	for task in $(3); do \
-	  grep -h "DONE" $$(FORMAL_OUT)/$(1)/$$$$task.log || echo "$(1) $$$$task: no result"; \
-	  cat $$(FORMAL_OUT)/$(1)/$$$$task.rc 2>/dev/null; \
-	  grep -q "exit 0," $$(FORMAL_OUT)/$(1)/$$$$task.rc || fail=1; \
-	done; \
-	exit $$$$fail
+$(addprefix formal-$(1)-,$(4)): formal-$(1)-%:
+	@mkdir -p $(3)
+	@rm -f $(3)/$$*.rc
+	@start=$$$$(date +%s); \
+	sby -f -d $(3)/$$* $(2) $$* > $(3)/$$*.log 2>&1; \
+	rc=$$$$?; \
+	result=$$$$(grep -o "DONE ([A-Z]*" $(3)/$$*.log | tail -n 1 | cut -c7-); \
+	echo "formal-$(1) $$*: $$$${result:-no result}, exit $$$$rc, $$$$(( $$$$(date +%s) - start )) s" \
+	  | tee $(3)/$$*.rc; \
+	test $$$$rc -eq 0 && test "$$$$result" = PASS
 endef
 
-$(eval $(call FORMAL_template,dma,dv/formal/dma/dma.sby,flight read write reach reach_read))
-$(eval $(call FORMAL_template,cmp,dv/formal/cmp/cmp.sby,keyport reach))
-$(eval $(call FORMAL_template,host,dv/formal/host/host.sby,admit reach))
-$(eval $(call FORMAL_template,seq,dv/formal/seq/seq.sby,sweep reach))
-$(eval $(call FORMAL_template,prng,dv/formal/prng/prng.sby,fields reach))
+# the longest tasks first, so that make -j starts them first
+formal: formal-mul-hide_m17 formal-mul-reach_hide formal-prng-fields formal-mul-hide_m16_wrap \
+  formal-mul-hide_m16 formal-prng-reach formal-dma-read formal-cmp-keyport formal-dma-reach
+
+$(eval $(call FORMAL_template,mul,dv/formal/mul/sweep.sby,$(BUILD)/mul/formal,$(MUL_FORMAL_TASKS)))
+$(eval $(call FORMAL_template,dma,dv/formal/dma/dma.sby,$(FORMAL_OUT)/dma,flight read write reach reach_read))
+$(eval $(call FORMAL_template,cmp,dv/formal/cmp/cmp.sby,$(FORMAL_OUT)/cmp,keyport reach))
+$(eval $(call FORMAL_template,host,dv/formal/host/host.sby,$(FORMAL_OUT)/host,admit reach))
+$(eval $(call FORMAL_template,seq,dv/formal/seq/seq.sby,$(FORMAL_OUT)/seq,sweep reach))
+$(eval $(call FORMAL_template,prng,dv/formal/prng/prng.sby,$(FORMAL_OUT)/prng,fields reach))
