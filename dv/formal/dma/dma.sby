@@ -17,7 +17,9 @@ reach_read: depth 20
 cover: mode cover
 
 [engines]
-smtbmc yices
+# bit-level BMC checks the same 18 steps of the read order in about a third of the time
+read: abc bmc3
+~read: smtbmc yices
 
 [script]
 flight: read_slang -G CheckRead=0 -G CheckWrite=0 --top dpk_dma_fv -f dma_fv.f

@@ -12,6 +12,8 @@ reach_hide cover
 ~cover: depth 2
 cover: mode cover
 cover: depth 100
+# traces are simulated from the witness, because the solver takes minutes to dump every net
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
