@@ -1,8 +1,7 @@
 FORMAL_OUT := $(BUILD)/formal
 
-# One make job per task, so that make -j shares the cores among the tasks of every proof. A task
-# passes only if SymbiYosys ends it with PASS, and an undecided or timed-out task fails the target.
-# (proof, sby file, output folder, tasks)
+# (proof, sby file, output folder, tasks), one make job per task so that make -j spreads the tasks
+# a task passes only if SymbiYosys ends it with PASS, and an undecided or timed-out one fails the target
 define FORMAL_template
 .PHONY: formal-$(1) $(addprefix formal-$(1)-,$(4))
 formal: formal-$(1)

@@ -1,7 +1,7 @@
 MUL_OUT := $(BUILD)/mul
 MUL_DIR := dv/unit/mul
 MUL_LATENCY_SEEDS := 1 2 3 4 5 7 32 33 34
-# sweep proofs by k-induction, so each holds for sweeps of any length; rules in the formal make file
+# sweep proofs by k-induction, so that each holds for sweeps of any length, run by dv/formal/formal.mk
 MUL_FORMAL_TASKS := plain_m4 plain_m6 plain_m16 hide_m16 hide_m16_wrap hide_m17 reach_hide
 
 .PHONY: test-mul
