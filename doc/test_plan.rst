@@ -593,13 +593,16 @@ Idle power
 Formal proofs
 -------------
 
-``make formal`` runs the proofs below with SymbiYosys, two tasks at a time, and fails on any task
-that is not proved, including one that ends undecided or runs out of time. Each proof has a harness
-in ``dv/formal`` that drives the shipped RTL, at other parameter values where a reduction is stated,
-and writes its properties as immediate assertions on auxiliary counters and shadow registers. The
-same properties are also written as concurrent assertions in the bound checkers, which run in the
-unit tests and the top-level tests. A cover task per proof shows that the antecedent of each
-property is reached from reset.
+``make formal`` runs the proofs below with SymbiYosys. Every task of a proof is a make target of its
+own, named after the proof and the task (``formal-dma-read``), and ``formal-dma`` runs all the tasks
+of that proof. ``make -jN formal`` therefore keeps N tasks running and starts the longest ones first.
+A task passes only if SymbiYosys ends it with PASS, so a task that fails, ends undecided or runs out
+of time fails the target. A k-induction task runs its base case and its induction step as two
+processes. Each proof has a harness in ``dv/formal`` that drives the shipped RTL, at other parameter
+values where a reduction is stated, and writes its properties as immediate assertions on auxiliary
+counters and shadow registers. The same properties are also written as concurrent assertions in the
+bound checkers, which run in the unit tests and the top-level tests. A cover task per proof shows
+that the antecedent of each property is reached from reset.
 
 .. list-table::
    :header-rows: 1
@@ -619,8 +622,8 @@ property is reached from reset.
        each word leaving its stream once and in arrival order, for one symbolic watched beat (bounded).
        W beats follow the offered AW bursts with WLAST on the last beat, W idle between domains, and
        each B response taken once by the tracker of its ID (bounded)
-     - k-induction, length 12, 8 s. Read order bounded to depth 18, 85 s, and write bursts to depth
-       12, 11 s. Covers to depth 24 and 20, 25 s and 19 s
+     - k-induction, length 12. Read order bounded to depth 18 and write bursts to depth 12. Covers to
+       depth 24 and 20
    * - ``formal-cmp``
      - dpk_cmp, with the enable held through the key beats and the context fixed during a command,
        as the sequencer and dpk_host provide
@@ -629,20 +632,20 @@ property is reached from reset.
        meet on the port. Data, context and share are held while the beat waits, unless a clear
        withdraws it at once. No beat after a clear until a new command, and a key command is done
        only after both transfers
-     - k-induction, length 6, 25 s; cover to depth 24, 8 s
+     - k-induction, length 6. Cover to depth 24
    * - ``formal-host``
      - dpk_host_job, 16 contexts, no reduction
      - A context that stays eligible is admitted within 15 admissions of others. One job at a
        time. Each descriptor is fetched once per admission, each fetched descriptor gets exactly one
        completion record (or the ring fault of its record write) before the next admission, events
        carry the context of the job, and an abort reaches only the job of its own context
-     - k-induction, length 8, 5 s; cover to depth 30, 8 s
+     - k-induction, length 8. Cover to depth 30
    * - ``formal-seq``
      - dpk_seq with sweeps of 4 words after a job and 8 words after reset or alarm (1,024 and 2,048
        shipped)
      - No admission before the sweep has zeroed every address since the last admission, and the
        first admission after reset waits for the full sweep
-     - k-induction, length 30, 7 s; cover to depth 40, 11 s
+     - k-induction, length 30. Cover to depth 40
    * - ``formal-prng``
      - dpk_prng, no reduction. The decoder draws alone while the other fields are offered, as the
        sequencer provides (``rm_draw_alone_a`` asserts it in simulation)
@@ -653,13 +656,24 @@ property is reached from reset.
        it is pending. A step comes only from a draw from an open offer or at the end of a second
        window, drawn or dropped. An open offer waits unchanged until it is drawn, and a field is zero
        while it is not offered
-     - k-induction, length 2, 46 s; cover to depth 60, 32 s
+     - k-induction, length 2. Cover to depth 60
+   * - ``formal-mul``
+     - dpk_mul at 1, 2 or 4 lanes and weights of at most 3, with a conversion stand-in of latency 2
+       that returns any value below n. Tasks at m = 4, 6 and 16 without hiding and at m = 16 and 17
+       with hiding, m = 16 also with t1 = 15 and j = 7, where t2 wraps. The cover task keeps the unit
+       enabled, the randomness valid and no clear, with one lane and weights of at most 2
+     - On each lane's dense read port and on the accumulator read and write ports in use, each
+       segment's accesses go to consecutive words mod m from its first word, the two segments make m
+       accesses between them, and the second starts where the first ends, so a sweep visits each word
+       exactly once. The share-1 accumulator ports follow share 0
+     - k-induction, length 2, for each m. Cover to depth 100: the first hidden sweep ends at step 49
+       and a later one at step 81
 
-Run times are wall-clock on 2 cores, and the five targets take about 3 minutes together. The
-reductions keep the shipped RTL and set parameters that default to the shipped values (``RdDepth`` of
-dpk_dma, ``ZeroWords`` and ``ResetWords`` of dpk_seq). The sweep reduction keeps every branch of the
-sweep control, because only the two end compares depend on the lengths. The consumers' side of a
-stall on randomness (a draw only with valid) is asserted in their own checkers, not proved here.
+The reductions keep the shipped RTL and set parameters that default to the shipped values
+(``RdDepth`` of dpk_dma, ``ZeroWords`` and ``ResetWords`` of dpk_seq). The sequencer's reduction keeps
+every branch of the sweep control, because only the two end compares depend on the lengths.
+The consumers' side of a stall on randomness (a draw only with valid) is asserted in their own
+checkers, not proved here.
 The PRNG proof marks one symbolic watched bit as given once a consumer draws it, and clears the
 mark whenever the generator state is written. Its induction closes at length 2 with three auxiliary
 invariants: the pending second window matches the harness's record of the decoder's first draw in
@@ -674,7 +688,105 @@ owes one at step 6, both within 12. The 8 reads in flight (step 17) fall in the 
 Disabling the unit while it is busy is excluded because the sequencer never does it (its checker
 asserts so), and the alarm and clear drains are left to the unit test.
 
-Each proof was shown to fail on a copy of the tree with one planted line:
+The tasks, their engines and their run times are listed below in the order in which ``make -j``
+starts them. The times come from one run of ``make -j4 formal`` on the 8-core development machine
+while other jobs held its load average between 19 and 24, and the run took 358 s. CPU time is that
+of SymbiYosys and its solvers, which depends less on the load than the wall time does. The DMA read
+order runs on abc bmc3, which unrolls the same 18 steps in about half the CPU time that yices takes.
+The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
+every net of the 50-step cover trace and 17 minutes for the 81-step one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 20 20
+
+   * - Task
+     - Engine
+     - Wall time (s)
+     - CPU time (s)
+   * - ``formal-mul-hide_m17``
+     - smtbmc bitwuzla
+     - 300
+     - 125
+   * - ``formal-mul-reach_hide``
+     - smtbmc bitwuzla
+     - 233
+     - 107
+   * - ``formal-prng-fields``
+     - smtbmc yices
+     - 118
+     - 52
+   * - ``formal-mul-hide_m16_wrap``
+     - smtbmc bitwuzla
+     - 88
+     - 39
+   * - ``formal-mul-hide_m16``
+     - smtbmc bitwuzla
+     - 61
+     - 32
+   * - ``formal-prng-reach``
+     - smtbmc yices
+     - 59
+     - 35
+   * - ``formal-dma-read``
+     - abc bmc3
+     - 74
+     - 33
+   * - ``formal-cmp-keyport``
+     - smtbmc yices
+     - 78
+     - 31
+   * - ``formal-dma-reach``
+     - smtbmc yices
+     - 64
+     - 28
+   * - ``formal-mul-plain_m4``
+     - smtbmc bitwuzla
+     - 47
+     - 16
+   * - ``formal-mul-plain_m6``
+     - smtbmc bitwuzla
+     - 53
+     - 18
+   * - ``formal-mul-plain_m16``
+     - smtbmc bitwuzla
+     - 49
+     - 17
+   * - ``formal-dma-flight``
+     - smtbmc yices
+     - 16
+     - 6
+   * - ``formal-dma-write``
+     - smtbmc yices
+     - 21
+     - 9
+   * - ``formal-dma-reach_read``
+     - smtbmc yices
+     - 38
+     - 17
+   * - ``formal-cmp-reach``
+     - smtbmc yices
+     - 14
+     - 8
+   * - ``formal-host-admit``
+     - smtbmc yices
+     - 11
+     - 4
+   * - ``formal-host-reach``
+     - smtbmc yices
+     - 14
+     - 7
+   * - ``formal-seq-sweep``
+     - smtbmc yices
+     - 13
+     - 6
+   * - ``formal-seq-reach``
+     - smtbmc yices
+     - 19
+     - 13
+
+Each proof was shown to fail on a copy of the tree with one planted line, and a task that ends
+undecided or out of time was shown to fail its target:
 
 .. list-table::
    :header-rows: 1
@@ -692,6 +804,10 @@ Each proof was shown to fail on a copy of the tree with one planted line:
    * - ``formal-dma``
      - A read of the other ID no longer waits for the reads in flight to finish
      - Fails at step 8, a read of the other ID issued with a read owed
+   * - ``formal-dma-read``
+     - An assertion that the word held in a reused slot never leaves its stream
+     - Fails at step 16 under abc bmc3, the step at which ``formal-dma-reach_read`` first covers that
+       case, and ``make -j4 formal`` fails
    * - ``formal-seq``
      - The short sweep ends one word early
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
@@ -701,6 +817,12 @@ Each proof was shown to fail on a copy of the tree with one planted line:
      - Undecided at length 2 (the induction step fails on the step that ends a second window), which
        fails the target in 17 s. The base case ends before the first offer at step 56, and a bounded
        run to depth 60 did not finish within 15 minutes
+   * - ``formal-cmp-keyport``
+     - A time-out of 5 s in the task's options
+     - Ends TIMEOUT, which fails the target
+   * - ``formal-cmp-keyport``
+     - Induction length 1 in place of 6
+     - Ends UNKNOWN (the induction step fails), which fails the target
 
 Testbench
 ---------
