@@ -23,6 +23,10 @@ module dpk_rm_chk
     input logic                             prng_rm_valid_i,
     input logic                             rm_prng_draw_o,
     input logic                             adv,
+    input logic                             rand_need,
+    input logic                             lane_valid_q,
+    input logic                             fht_valid0,
+    input logic                             bool_valid,
     input logic                             unit_clear,
     input dpk_rm_mode_e                     mode_q,
     input logic                             dec_busy_q,
@@ -46,21 +50,81 @@ module dpk_rm_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
-  // the draw is wider than every field the decoder takes from it
-  if (RandUsedW > RandSampW) begin : g_rand_width
-    $error("dpk_rm_chk: %0d random bits a cycle, the draw has %0d", RandUsedW, RandSampW);
+  // the decoder's window of a PRNG step holds every bit it draws
+  if (RandUsedW > dpk_prng_pkg::RandRmW) begin : g_rand_width
+    $error("dpk_rm_chk: %0d random bits a cycle, the window has %0d", RandUsedW,
+           dpk_prng_pkg::RandRmW);
   end
 
-  // randomness: every advancing cycle takes one fresh draw, and the gadgets move on no other
+  // randomness: an advancing cycle in which a gadget works on data takes one fresh draw, no other
+  // cycle draws, and a cycle that needs randomness waits for it
   draw_needs_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rm_prng_draw_o |-> prng_rm_valid_i);
 
-  draw_is_advance_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_prng_draw_o == adv);
+  draw_is_needed_advance_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_prng_draw_o == (adv && rand_need));
 
-  draw_only_decoding_a :
+  no_advance_without_needed_rand_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rm_prng_draw_o |-> seq_rm_en_i && dec_busy_q && (mode_q == RmDecode));
+      adv && !prng_rm_valid_i |-> !rand_need);
+
+  // each gadget bit is fed exactly while its gadget works on data: a conversion lane while it takes
+  // a codeword bit, a skewed adder position while the operands that entered it i cycles before
+  // pass, and a select while the pair it takes was issued MagW + 1 cycles before, each as the
+  // gadget's own valid lines tell
+  for (genvar k = 0; k < B2ARandW; k++) begin : g_b2a_gate
+    b2a_gate_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_rand.gate[GadB2ALsb+k] == lane_valid_q);
+  end
+
+  for (genvar i = 0; i < ArithW; i++) begin : g_a2b_gate
+    logic busy;
+    if (i == 0) begin : g_in
+      assign busy = fht_valid0;
+    end else begin : g_line
+      assign busy = u_a2b.u_valid.g_regs.stage_q[i-1][0];
+    end
+
+    a2b_gate_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_rand.gate[GadA2BLsb+i] == busy && u_rand.gate[GadA2BLsb+ArithW+i] == busy);
+  end
+
+  for (genvar i = 0; i < MagW; i++) begin : g_abs_gate
+    logic busy;
+    if (i == 0) begin : g_in
+      assign busy = bool_valid;
+    end else begin : g_line
+      assign busy = u_abs.u_valid.g_regs.stage_q[i-1][0];
+    end
+
+    abs_gate_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) u_rand.gate[GadAbsLsb+i] == busy);
+  end
+
+  for (genvar t = 0; t < IdxW; t++) begin : g_cmp_gate
+    localparam int unsigned Lsb = cmp_gadget_lsb(t);
+    localparam int unsigned PickW = live_width(t);
+
+    for (genvar i = 0; i < MagW; i++) begin : g_pos
+      logic busy;
+      if (i == 0) begin : g_in
+        assign busy = g_level[t].u_cmp.issue;
+      end else begin : g_line
+        assign busy = g_level[t].u_cmp.u_valid.g_regs.stage_q[i-1][0];
+      end
+
+      cmp_add_gate_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          u_rand.gate[Lsb+i] == busy && u_rand.gate[Lsb+MagW+i] == busy);
+    end
+
+    cmp_pick_gate_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_rand.gate[Lsb+CmpAddRandW+:PickW] ==
+        {PickW{g_level[t].u_cmp.u_valid.g_regs.stage_q[MagW][0]}});
+  end
 
   // accumulator ports: share domains in step, quiet while disabled, no writes while decoding
   reads_in_step_a :
@@ -142,3 +206,57 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind dpk_rm dpk_rm_chk u_rm_chk (.*);
+
+// every draw bit of the decoder feeds one gadget bit at most in a cycle, and a gadget bit is fed
+// only through its gate
+module dpk_rm_rand_chk
+  import dpk_rm_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 en_i,
+    input logic                 clear_i,
+    input logic [RandUsedW-1:0] draw_i,
+    input logic [ GadRandW-1:0] gate,
+    input logic [ GadRandW-1:0] rand_o,
+    input logic                 need_o
+);
+
+  int unsigned source[GadRandW];
+
+  initial begin
+    for (int unsigned j = 0; j < GadRandW; j++) begin
+      source[j] = draw_source(j);
+      if (source[j] >= RandUsedW) $error("dpk_rm_rand_chk: gadget bit %0d has no draw bit", j);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && en_i && !clear_i) begin
+      int unsigned uses[RandUsedW];
+      for (int unsigned k = 0; k < RandUsedW; k++) uses[k] = 0;
+      for (int unsigned j = 0; j < GadRandW; j++) if (gate[j]) uses[source[j]]++;
+      for (int unsigned k = 0; k < RandUsedW; k++) begin
+        one_gadget_per_draw_bit_a :
+        assert (uses[k] <= 1)
+        else $error("dpk_rm_rand_chk: draw bit %0d feeds %0d gadget bits", k, uses[k]);
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  gated_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rand_o & ~gate) == '0);
+
+  need_is_any_gate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) need_o == (gate != '0));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+  logic unused_draw;
+  assign unused_draw = ^draw_i;
+
+endmodule
+
+bind dpk_rm_rand dpk_rm_rand_chk u_rand_chk (.*);

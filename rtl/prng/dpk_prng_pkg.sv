@@ -23,6 +23,14 @@ package dpk_prng_pkg;
   localparam int unsigned DrawIndexW = 3;
   localparam int unsigned DrawFillW = 4;
 
+  // The decoder takes a step in three windows: two that split the keccak field together with the
+  // mul field and the spare bits above it, and then the low part of the sampling field, so that
+  // the sampling field stays whole until the step ends.
+  localparam int unsigned RmWindows = 3;
+  localparam int unsigned RmWinW = 2;
+  localparam int unsigned RandRmW = (RandKeccakW + PrngStepW - RandMulLsb) / 2;
+  localparam int unsigned RandRmHighW = PrngStepW - RandMulLsb;
+
   // health and step counters
   localparam int unsigned RunCountW = 8;
   localparam int unsigned StepCountW = PrngCountW;

@@ -49,14 +49,15 @@ module dpk_rm
     end
   end
 
-  // the decoder advances as a whole, one draw per advancing cycle, and holds while the randomness
-  // or the symbol consumer stalls
-  logic dec_busy_q, sym_valid_q, sym_take, adv;
+  // the decoder advances as a whole and holds while the symbol consumer stalls. It draws in the
+  // advancing cycles in which a gadget works on data, and holds while such a cycle finds no
+  // randomness.
+  logic dec_busy_q, sym_valid_q, sym_take, adv, rand_need;
 
   assign sym_take = seq_rm_en_i && sym_valid_q && rs_rm_ready_i;
-  assign adv = seq_rm_en_i && !seq_rm_clear_i && dec_busy_q && prng_rm_valid_i
+  assign adv = seq_rm_en_i && !seq_rm_clear_i && dec_busy_q && (prng_rm_valid_i || !rand_need)
       && !(sym_valid_q && !rs_rm_ready_i);
-  assign rm_prng_draw_o = adv;
+  assign rm_prng_draw_o = adv && rand_need;
 
   // encoder
   dpk_acc_rd_req_t enc_acc0_rd, enc_acc1_rd;
@@ -174,6 +175,27 @@ module dpk_rm
     end
   end
 
+  // randomness of the gadgets, gated by the valid flags of their stages
+  logic add_valid, add_first, add_last;
+  logic fht_valid0, fht_valid1;
+  logic bool_valid;
+  logic [IdxW:0] lvl_valid;
+  logic [GadRandW-1:0] gad_rand;
+
+  dpk_rm_rand u_rand (
+      .clk_i,
+      .rst_ni,
+      .en_i        (adv),
+      .clear_i     (unit_clear),
+      .lane_valid_i(lane_valid_q),
+      .a2b_valid_i (fht_valid0),
+      .abs_valid_i (bool_valid),
+      .cmp_valid_i (lvl_valid[IdxW-1:0]),
+      .draw_i      (prng_rm_rand_i[RandUsedW-1:0]),
+      .need_o      (rand_need),
+      .rand_o      (gad_rand)
+  );
+
   // conversion of eight codeword bits a cycle
   logic [Lanes-1:0][ArithW-1:0] arith0, arith1;
 
@@ -187,13 +209,11 @@ module dpk_rm
         .clear_i (unit_clear),
         .bit0_i  (lane0_q[k]),
         .bit1_i  (lane1_q[k]),
-        .rand_i  (prng_rm_rand_i[RandB2ALsb+k*LaneRandW+:LaneRandW]),
+        .rand_i  (gad_rand[GadB2ALsb+k*LaneRandW+:LaneRandW]),
         .arith0_o(arith0[k]),
         .arith1_o(arith1[k])
     );
   end
-
-  logic add_valid, add_first, add_last;
 
   dpk_conv_delay #(
       .Width(3),
@@ -252,7 +272,6 @@ module dpk_rm
   end
 
   logic [ArithW-1:0] offset;
-  logic fht_valid0, fht_valid1;
   logic [ArithW-1:0] fht_value0, fht_value1;
 
   // share 0 alone takes 64 * rm_dup off T[0]
@@ -293,7 +312,6 @@ module dpk_rm
   );
 
   // back to boolean shares
-  logic bool_valid;
   logic [ArithW-1:0] bool0, bool1;
 
   dpk_conv_a2b #(
@@ -306,14 +324,13 @@ module dpk_rm
       .in_valid_i  (fht_valid0),
       .in_arith0_i (fht_value0),
       .in_arith1_i (fht_value1),
-      .rand_i      (prng_rm_rand_i[RandA2BLsb+:A2BRandW]),
+      .rand_i      (gad_rand[GadA2BLsb+:A2BRandW]),
       .out_valid_o (bool_valid),
       .out_share0_o(bool0),
       .out_share1_o(bool1)
   );
 
   // magnitudes, then the tournament
-  logic [IdxW:0] lvl_valid;
   logic [IdxW:0][RecW-1:0] lvl_rec0, lvl_rec1;
 
   dpk_rm_abs u_abs (
@@ -324,7 +341,7 @@ module dpk_rm
       .in_valid_i (bool_valid),
       .in_value0_i(bool0),
       .in_value1_i(bool1),
-      .rand_i     (prng_rm_rand_i[RandAbsLsb+:AbsRandW]),
+      .rand_i     (gad_rand[GadAbsLsb+:AbsRandW]),
       .out_valid_o(lvl_valid[0]),
       .out_rec0_o (lvl_rec0[0]),
       .out_rec1_o (lvl_rec1[0])
@@ -341,7 +358,7 @@ module dpk_rm
         .in_valid_i (lvl_valid[t]),
         .in_rec0_i  (lvl_rec0[t]),
         .in_rec1_i  (lvl_rec1[t]),
-        .rand_i     (prng_rm_rand_i[cmp_rand_lsb(t)+:cmp_rand_width(t)]),
+        .rand_i     (gad_rand[cmp_gadget_lsb(t)+:cmp_rand_width(t)]),
         .out_valid_o(lvl_valid[t+1]),
         .out_rec0_o (lvl_rec0[t+1]),
         .out_rec1_o (lvl_rec1[t+1])
@@ -413,7 +430,7 @@ module dpk_rm
 
   assign rm_seq_done_o = seq_rm_en_i && done_q;
 
-  // the two share domains step together, and the tail of the draw is left unused
+  // the two share domains step together, and the top of the window is left unused
   logic unused_inputs;
 
   assign unused_inputs = ^{fht_valid1, prng_rm_rand_i[RandSampW-1:RandUsedW], seq_all_param_i};

@@ -121,7 +121,7 @@ module tb_rm;
 
   // monitors: draws, reads, writes and decoded symbols of the running case
   logic [7:0] expect_sym[MaxSyms];
-  int unsigned draws, cycles, out_count, rd_count, wr_count, errors;
+  int unsigned draws, advances, cycles, out_count, rd_count, wr_count, errors;
   logic monitor_on, decode_case;
   int unsigned word_limit;
 
@@ -130,6 +130,7 @@ module tb_rm;
   always_ff @(posedge clk) begin
     if (count_reset) begin
       draws <= 0;
+      advances <= 0;
       cycles <= 0;
       out_count <= 0;
       rd_count <= 0;
@@ -138,6 +139,7 @@ module tb_rm;
     end else if (rst_n && monitor_on) begin
       cycles <= cycles + 1;
       if (prng_draw) draws <= draws + 1;
+      if (dut.adv) advances <= advances + 1;
       if (prng_draw && !prng_valid) $fatal(1, "FAIL rm: draw without valid randomness");
       if (prng_draw && !decode_case) $fatal(1, "FAIL rm: the encoder drew randomness");
       if (rd0.cs != rd1.cs || rd0.addr != rd1.addr) $fatal(1, "FAIL rm: reads out of step");
@@ -181,8 +183,9 @@ module tb_rm;
     signal = 1'b0;
   endtask
 
-  // advancing cycles and, without gaps, total cycles must depend on the sizes alone
+  // draws, advancing cycles and, without gaps, total cycles must depend on the sizes alone
   int unsigned draws_of [string];
+  int unsigned advances_of[string];
   int unsigned cycles_of[string];
 
   task automatic run_case(input string dir, input string name, input int abort_at);
@@ -302,10 +305,20 @@ module tb_rm;
     key = $sformatf("%0d_%0d_%0d", is_encode, dup, n1);
     if (!is_encode) begin
       if (draws_of.exists(key) && draws_of[key] != draws) begin
-        $display("%s: %0d advancing cycles, an earlier case had %0d", name, draws, draws_of[key]);
+        $display("%s: %0d draws, an earlier case had %0d", name, draws, draws_of[key]);
+        case_errors++;
+      end
+      if (advances_of.exists(key) && advances_of[key] != advances) begin
+        $display("%s: %0d advancing cycles, an earlier case had %0d", name, advances,
+                 advances_of[key]);
+        case_errors++;
+      end
+      if (draws > advances) begin
+        $display("%s: %0d draws in %0d advancing cycles", name, draws, advances);
         case_errors++;
       end
       draws_of[key] = draws;
+      advances_of[key] = advances;
     end
     if (rand_gap == 0 && ready_gap == 0 && sym_gap == 0 && en_gap == 0) begin
       if (cycles_of.exists(key) && cycles_of[key] != cycles) begin
@@ -324,8 +337,8 @@ module tb_rm;
       case_errors++;
     end
 
-    $display("%s: rm_dup %0d n1 %0d, %0d cycles, %0d advancing, %0d errors", name, dup, n1, cycles,
-             draws, case_errors);
+    $display("%s: rm_dup %0d n1 %0d, %0d cycles, %0d advancing, %0d draws, %0d errors", name, dup,
+             n1, cycles, advances, draws, case_errors);
     if (case_errors != 0) $fatal(1, "FAIL rm %s", name);
   endtask
 

@@ -1,6 +1,6 @@
 RM_LIB := rtl/lib/dpk_pkg.sv rtl/lib/dpk_hpc2_and.sv rtl/conv/dpk_conv_pkg.sv \
 	rtl/conv/dpk_conv_delay.sv rtl/conv/dpk_conv_adder.sv rtl/conv/dpk_conv_a2b.sv
-RM_CHK := dv/chk/dpk_rm_chk.sv dv/chk/dpk_rm_fht_chk.sv dv/chk/dpk_rm_b2a_chk.sv dv/chk/dpk_rm_cmp_chk.sv
+RM_CHK := rtl/prng/dpk_prng_pkg.sv dv/chk/dpk_rm_chk.sv dv/chk/dpk_rm_fht_chk.sv dv/chk/dpk_rm_b2a_chk.sv dv/chk/dpk_rm_cmp_chk.sv
 RM_SRC := $(RM_LIB) -f rtl/rm/rm.f $(RM_CHK)
 RM_OUT := $(BUILD)/rm
 
