@@ -28,7 +28,7 @@ module dpk_prng_chk
     input logic          [              RandSampW-1:0] prng_rm_rand_o,
     input logic                                        prng_rm_valid_o,
     input logic                                        rm_prng_draw_i,
-    input logic                                        half_q,
+    input logic          [                 RmWinW-1:0] rm_win_q,
     input logic                                        seq_prng_draw_start_i,
     input dpk_draw_cmd_t                               seq_prng_draw_cmd_i,
     input dpk_strm_t                                   prng_draw_strm0_o,
@@ -60,7 +60,7 @@ module dpk_prng_chk
   assign stream_live = rst_ni && seq_prng_en_i && !seq_prng_clear_i && !prng_seq_err_o;
 
   // nothing that can move the unit
-  assign quiet = seq_prng_en_i && !seq_prng_clear_i && !any_draw && !rm_prng_draw_i && !half_q &&
+  assign quiet = seq_prng_en_i && !seq_prng_clear_i && !any_draw && !rm_prng_draw_i &&
       !seq_prng_reseed_i &&
       !(due_q && (seq_prng_boundary_i || mul_prng_boundary_i)) && !pending_q &&
       ((mode_q == PrngIdle) || (mode_q == PrngRun) || prng_seq_err_o) && !capture_full_q &&
@@ -108,39 +108,50 @@ module dpk_prng_chk
 
   valids_agree_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (prng_keccak_valid_o == prng_samp_valid_o) && (prng_samp_valid_o == prng_mul_valid_o) &&
+      (prng_keccak_valid_o == prng_mul_valid_o) && (prng_samp_valid_o == prng_seq_ready_o) &&
       (prng_rm_valid_o == prng_seq_ready_o) &&
-      (prng_mul_valid_o == (prng_seq_ready_o && !half_q)));
+      (prng_mul_valid_o == (prng_seq_ready_o && (rm_win_q == '0))));
 
-  // the decoder's two windows of a step: the sampling window, then bits of the keccak field, each
-  // taken once and by no other consumer
+  // the decoder's three windows of a step, each taken once and by no other consumer: the third,
+  // from the sampling field, ends the step, and the first two leave the sampling field whole
   rm_draw_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rm_prng_draw_i |-> !any_draw);
 
   rm_draw_when_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rm_prng_draw_i |-> prng_rm_valid_o);
 
-  rm_first_window_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rm_prng_draw_i && !half_q && !clear |=> half_q && $stable(
-      core_rate
-  ));
+  rm_window_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_win_q < RmWinW'(RmWindows));
 
-  rm_second_window_steps_a :
+  rm_window_holds_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prng_seq_ready_o && half_q |=> !half_q && !$stable(
-      core_rate
-  ));
+      rm_prng_draw_i && (rm_win_q < RmWinW'(RmWindows - 1)) && !clear |=>
+      (rm_win_q == $past(rm_win_q) + 1'b1) && $stable(core_rate));
 
-  second_window_only_to_rm_a :
+  rm_last_window_steps_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      half_q |-> !prng_keccak_valid_o && (prng_keccak_rand_o == '0) && (prng_samp_rand_o == '0) &&
+      rm_prng_draw_i && (rm_win_q == RmWinW'(RmWindows - 1)) && !clear |=>
+      (rm_win_q == '0) && !$stable(core_rate));
+
+  // a step the decoder has taken part of ends only by a draw
+  rm_window_waits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rm_win_q != '0) && !rm_prng_draw_i && !any_draw && !clear && !seq_prng_reseed_i &&
+      !pending_q && !(due_q && (seq_prng_boundary_i || mul_prng_boundary_i)) |=>
+      $stable(rm_win_q) && $stable(core_rate));
+
+  window_withholds_fields_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rm_win_q != '0) |-> !prng_keccak_valid_o && (prng_keccak_rand_o == '0) &&
       (prng_mul_rand_o == '0));
 
   fields_zero_when_invalid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !prng_keccak_valid_o |-> (prng_keccak_rand_o == '0) && (prng_samp_rand_o == '0) &&
-      (prng_mul_rand_o == '0));
+      !prng_keccak_valid_o |-> (prng_keccak_rand_o == '0) && (prng_mul_rand_o == '0));
+
+  samp_zero_when_invalid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !prng_samp_valid_o |-> (prng_samp_rand_o == '0));
 
   rm_field_zero_when_invalid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -166,7 +177,7 @@ module dpk_prng_chk
 
   step_refreshes_fields_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prng_keccak_valid_o && any_draw |=> !prng_keccak_valid_o || !$stable(
+      prng_samp_valid_o && any_draw |=> !prng_samp_valid_o || !$stable(
       core_rate
   ));
 
@@ -253,6 +264,7 @@ endmodule
 // field use of the formal proof, as concurrent properties
 module dpk_prng_field_chk
   import dpk_pkg::*;
+  import dpk_prng_pkg::*;
 (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -273,80 +285,100 @@ module dpk_prng_field_chk
     input logic                   step_draw
 );
 
-  logic valid, second, any_draw, rm_first;
+  localparam int unsigned KeccakHighW = RandRmW - RandRmHighW;
 
-  assign valid = prng_keccak_valid_o;
-  assign second = prng_rm_valid_o && !valid;
-  assign any_draw = keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i;
-  assign rm_first = valid && rm_prng_draw_i;
+  logic open, valid, rm_draw, field_draw, rm_last;
 
-  // each bit of a step belongs to one field at most, and the second window lies in the keccak field
+  assign open = prng_keccak_valid_o;
+  assign valid = prng_samp_valid_o;
+  assign rm_draw = prng_rm_valid_o && rm_prng_draw_i;
+  assign field_draw = (open && (keccak_prng_draw_i || mul_prng_draw_i))
+      || (valid && samp_prng_draw_i);
+
+  // each bit of a step belongs to one field at most, and the decoder's windows split the keccak
+  // field with the bits from the mul field up, and the low part of the sampling field
   if (RandKeccakLsb + RandKeccakW > RandSampLsb || RandSampLsb + RandSampW > RandMulLsb
       || RandMulLsb + RandMulW > PrngStepW) begin : gen_fields_apart
     $error("prng: consumer fields overlap or exceed the step");
   end
 
-  if (RandRmLsb < RandKeccakLsb || RandRmLsb + RandSampW > RandKeccakLsb + RandKeccakW)
-  begin : gen_rm_in_keccak
-    $error("prng: second decoder window leaves the keccak field");
+  if (2 * RandRmW != RandKeccakW + RandRmHighW || RandRmW > RandSampW || RandMulW > RandRmHighW
+      || RandMulLsb + RandRmHighW != PrngStepW) begin : gen_rm_windows
+    $error("prng: the decoder's windows do not split the step as laid out");
   end
 
-  // decoder took the first window of the current step, and the keccak bits it is owed
-  logic first_q;
-  logic [RandSampW-1:0] keccak_low_q;
+  // decoder windows taken in the current step, and the bits its second window is owed
+  logic [RmWinW-1:0] win_q;
+  logic [KeccakHighW-1:0] keccak_high_q;
+  logic [RandMulW-1:0] mul_q;
+
+  assign rm_last = win_q == RmWinW'(RmWindows - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) first_q <= 1'b0;
-    else if (core_update) first_q <= 1'b0;
-    else if (rm_first) first_q <= 1'b1;
+    if (!rst_ni) win_q <= '0;
+    else if (core_update) win_q <= '0;
+    else if (rm_draw) win_q <= win_q + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) keccak_low_q <= '0;
-    else if (rm_first) keccak_low_q <= prng_keccak_rand_o[RandRmLsb-RandKeccakLsb+:RandSampW];
+    if (!rst_ni) begin
+      keccak_high_q <= '0;
+      mul_q <= '0;
+    end else if (rm_draw && open) begin
+      keccak_high_q <= prng_keccak_rand_o[RandKeccakW-1-:KeccakHighW];
+      mul_q <= prng_mul_rand_o;
+    end
   end
 
   /* verilator lint_off SYNCASYNCNET */
 
   fields_one_offer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prng_samp_valid_o == valid && prng_mul_valid_o == valid && (!valid || prng_rm_valid_o));
+      prng_mul_valid_o == open && prng_rm_valid_o == valid && open == (valid && win_q == '0));
 
   fields_quiet_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !valid |-> prng_keccak_rand_o == '0 && prng_samp_rand_o == '0 && prng_mul_rand_o == '0);
+      (open || (prng_keccak_rand_o == '0 && prng_mul_rand_o == '0))
+      && (valid || prng_samp_rand_o == '0));
 
   rm_field_quiet_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !prng_rm_valid_o |-> prng_rm_rand_o == '0);
 
   // decoder windows
-  samp_field_one_taker_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rm_first && samp_prng_draw_i));
+  rm_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rm_draw && field_draw));
 
-  rm_second_alone_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first_q |-> !valid);
+  rm_window_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_q < RmWinW'(RmWindows));
 
-  rm_window_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) prng_rm_valid_o |-> first_q == second);
+  rm_first_window_bits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid && win_q == '0 |-> prng_rm_rand_o == RandSampW'(prng_keccak_rand_o[RandRmW-1:0]));
 
   rm_second_window_bits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      second |-> prng_rm_rand_o == keccak_low_q);
+      valid && win_q == 2'd1 |-> prng_rm_rand_o[KeccakHighW-1:0] == keccak_high_q
+      && prng_rm_rand_o[KeccakHighW+:RandMulW] == mul_q && prng_rm_rand_o[RandSampW-1:RandRmW] == '0);
+
+  rm_third_window_bits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid && rm_last |-> prng_rm_rand_o == RandSampW'(prng_samp_rand_o[RandRmW-1:0]));
 
   draw_steps_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid && any_draw) || second |-> step);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) field_draw || (rm_draw && rm_last) |->
+      step);
 
-  rm_first_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_first && !any_draw |-> !step);
+  rm_window_holds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_draw && !rm_last |-> !step);
 
-  no_step_without_offer_a :
+  no_step_without_draw_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_draw |-> (valid && any_draw) || second);
+      step_draw |-> field_draw || (rm_draw && rm_last));
 
   offer_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid && !any_draw && !rm_prng_draw_i ##1 valid |-> $stable(
+      valid && !field_draw && !rm_draw ##1 valid |-> $stable(
       prng_keccak_rand_o
   ) && $stable(
       prng_samp_rand_o

@@ -42,7 +42,7 @@ module dpk_prng
   logic [StepCountW-1:0] step_count_d, step_count_q;
   logic due_d, due_q;
   logic pending_d, pending_q;
-  logic half_d, half_q;
+  logic [RmWinW-1:0] rm_win_d, rm_win_q;
   logic [WordW-1:0] capture_d, capture_q;
   logic capture_full_d, capture_full_q;
   logic err_d, err_q;
@@ -52,7 +52,7 @@ module dpk_prng
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic clear, live;
-  logic fields_valid, fields_open, rm_draw, step_draw, step_warm, step, phase_last;
+  logic fields_valid, fields_open, rm_draw, rm_last, step_draw, step_warm, step, phase_last;
   logic seed_trigger, seed_start;
   logic entropy_take, word_ok;
   logic seed_word, seed_last;
@@ -60,22 +60,23 @@ module dpk_prng
   logic health_fail;
   logic [PrngInstances-1:0][WordsPerInstance-1:0] core_word_en;
   logic [PrngInstances-1:0][PrngRateW-1:0] core_rate;
-  // the last instance's top bits lie above the mul field and are spare
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [PrngStepW-1:0] step_out;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RandRmW-1:0] rm_window;
 
   assign clear = seq_prng_en_i && seq_prng_clear_i;
   assign live = seq_prng_en_i && !seq_prng_clear_i && !err_q;
 
-  // consumers. The decoder takes the sampling window of a step and then a second window from the
-  // keccak field, so a step serves two of its draws. While the second window is pending, no other
-  // field is offered, and a cycle without a decoder draw steps the unit to drop that window.
+  // consumers. The decoder takes a step in three windows, and its third window, from the sampling
+  // field, steps the unit. Once it has taken a window of a step, the keccak and mul fields are
+  // withheld until the step ends, while the sampling field, which no earlier window touches, stays
+  // offered, so that a draw of it by another unit ends the step as well. The unit steps only
+  // when a consumer draws.
   assign fields_valid = live && (mode_q == PrngRun);
-  assign fields_open = fields_valid && !half_q;
+  assign fields_open = fields_valid && (rm_win_q == '0);
   assign rm_draw = fields_valid && rm_prng_draw_i;
-  assign step_draw = fields_valid && (keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i ||
-      half_q);
+  assign rm_last = rm_win_q == RmWinW'(RmWindows - 1);
+  assign step_draw = (fields_open && (keccak_prng_draw_i || mul_prng_draw_i)) ||
+      (fields_valid && (samp_prng_draw_i || (rm_prng_draw_i && rm_last)));
   assign step_warm = live && (mode_q == PrngWarm);
   assign step = step_draw || step_warm;
   assign phase_last = (phase_q == PhaseW'(Phases - 1));
@@ -153,10 +154,9 @@ module dpk_prng
   end
 
   always_comb begin
-    half_d = half_q;
-    if (clear || seed_start) half_d = 1'b0;
-    else if (rm_draw) half_d = !half_q;
-    else if (step_draw) half_d = 1'b0;
+    rm_win_d = rm_win_q;
+    if (clear || seed_start || step_draw) rm_win_d = '0;
+    else if (rm_draw) rm_win_d = rm_win_q + 1'b1;
   end
 
   always_comb begin
@@ -177,7 +177,7 @@ module dpk_prng
     flop_en.step_count = clear || seed_start || (step_draw && !due_q);
     flop_en.due = flop_en.step_count;
     flop_en.pending = clear || seed_start || (seed_trigger && !pending_q);
-    flop_en.half = clear || seed_start || rm_draw || (step_draw && half_q);
+    flop_en.rm_win = clear || seed_start || rm_draw || (step_draw && (rm_win_q != '0));
     flop_en.capture = clear || entropy_take || (seq_prng_en_i && capture_full_q);
     flop_en.health = clear || (live && capture_full_q);
     flop_en.err = clear || (live && health_fail);
@@ -215,8 +215,8 @@ module dpk_prng
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) half_q <= 1'b0;
-    else if (flop_en.half) half_q <= half_d;
+    if (!rst_ni) rm_win_q <= '0;
+    else if (flop_en.rm_win) rm_win_q <= rm_win_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -271,13 +271,25 @@ module dpk_prng
   // fields, zero unless offered
   assign step_out = fields_valid ? core_rate : '0;
   assign prng_keccak_rand_o = fields_open ? step_out[RandKeccakLsb+:RandKeccakW] : '0;
-  assign prng_samp_rand_o = fields_open ? step_out[RandSampLsb+:RandSampW] : '0;
+  assign prng_samp_rand_o = step_out[RandSampLsb+:RandSampW];
   assign prng_mul_rand_o = fields_open ? step_out[RandMulLsb+:RandMulW] : '0;
-  assign prng_rm_rand_o = half_q ? step_out[RandRmLsb+:RandSampW]
-                                 : step_out[RandSampLsb+:RandSampW];
   assign prng_keccak_valid_o = fields_open;
-  assign prng_samp_valid_o = fields_open;
+  assign prng_samp_valid_o = fields_valid;
   assign prng_mul_valid_o = fields_open;
+
+  // the decoder's windows, in the low bits of its field
+  always_comb begin
+    case (rm_win_q)
+      2'd0: rm_window = step_out[RandKeccakLsb+:RandRmW];
+      2'd1:
+      rm_window = {
+        step_out[RandMulLsb+:RandRmHighW], step_out[RandKeccakLsb+RandRmW+:RandRmW-RandRmHighW]
+      };
+      default: rm_window = step_out[RandSampLsb+:RandRmW];
+    endcase
+  end
+
+  assign prng_rm_rand_o = RandSampW'(rm_window);
   assign prng_rm_valid_o = fields_valid;
 
   assign prng_seq_ready_o = fields_valid;

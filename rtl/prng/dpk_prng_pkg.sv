@@ -60,7 +60,7 @@ package dpk_prng_pkg;
     logic step_count;
     logic due;
     logic pending;
-    logic half;
+    logic rm_win;
     logic capture;
     logic health;
     logic err;

@@ -86,44 +86,61 @@ module dpk_prng_fv
     if (rst_ni) assume (32'(watch_q) < PrngStepW);
   end
 
-  // the decoder draws alone while the other fields are open, as the sequencer guarantees
-  logic any_draw, valid, second;
+  // the decoder draws alone, as the sequencer guarantees
+  logic any_draw, open, valid;
 
-  assign valid = keccak_valid;
+  assign open = keccak_valid;
+  assign valid = samp_valid;
   assign any_draw = keccak_draw_in || samp_draw_in || mul_draw_in;
-  assign second = rm_valid && !valid;
 
   always @(*) begin
-    if (rst_ni && valid && rm_draw_in) assume (!any_draw);
+    if (rst_ni && rm_valid && rm_draw_in) assume (!any_draw);
   end
 
-  // consumers whose window holds the watched bit
-  logic in_keccak, in_samp, in_mul, in_rm_second, in_rm;
+  // decoder windows taken in the current step
+  logic [RmWinW-1:0] win_q;
+  logic rm_last;
+
+  assign rm_last = (win_q == RmWinW'(RmWindows - 1));
+
+  // consumers whose window holds the watched bit, and where the decoder's window holds it
+  logic in_keccak, in_samp, in_mul, in_win0, in_win1, in_win2, in_rm;
   logic [2:0] takers;
-  int unsigned rm_lsb;
+  int unsigned rm_pos;
 
   assign in_keccak = (32'(watch_q) >= RandKeccakLsb) && (32'(watch_q) < RandKeccakLsb + RandKeccakW);
   assign in_samp = (32'(watch_q) >= RandSampLsb) && (32'(watch_q) < RandSampLsb + RandSampW);
   assign in_mul = (32'(watch_q) >= RandMulLsb) && (32'(watch_q) < RandMulLsb + RandMulW);
-  assign in_rm_second = (32'(watch_q) >= RandRmLsb) && (32'(watch_q) < RandRmLsb + RandSampW);
-  assign in_rm = second ? in_rm_second : in_samp;
-  assign rm_lsb = second ? RandRmLsb : RandSampLsb;
-  assign takers = 3'(keccak_draw_in && valid && in_keccak) + 3'(samp_draw_in && valid && in_samp)
-      + 3'(mul_draw_in && valid && in_mul) + 3'(rm_draw_in && rm_valid && in_rm);
+  assign in_win0 = (32'(watch_q) >= RandKeccakLsb) && (32'(watch_q) < RandKeccakLsb + RandRmW);
+  assign in_win1 = ((32'(watch_q) >= RandKeccakLsb + RandRmW)
+      && (32'(watch_q) < RandKeccakLsb + RandKeccakW)) || (32'(watch_q) >= RandMulLsb);
+  assign in_win2 = (32'(watch_q) >= RandSampLsb) && (32'(watch_q) < RandSampLsb + RandRmW);
+  assign in_rm = (win_q == 2'd0) ? in_win0 : (win_q == 2'd1) ? in_win1 : in_win2;
 
-  // watched bit taken and decoder's first window taken, both within the current step
-  logic taken_q, first_q;
+  always @(*) begin
+    if (win_q == 2'd0) rm_pos = 32'(watch_q) - RandKeccakLsb;
+    else if (win_q == 2'd1) begin
+      if (32'(watch_q) >= RandMulLsb) rm_pos = 32'(watch_q) - RandMulLsb + RandRmW - RandRmHighW;
+      else rm_pos = 32'(watch_q) - RandKeccakLsb - RandRmW;
+    end else rm_pos = 32'(watch_q) - RandSampLsb;
+  end
+
+  assign takers = 3'(keccak_draw_in && open && in_keccak) + 3'(samp_draw_in && valid && in_samp)
+      + 3'(mul_draw_in && open && in_mul) + 3'(rm_draw_in && rm_valid && in_rm);
+
+  // watched bit taken within the current step
+  logic taken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taken_q <= 1'b0;
-      first_q <= 1'b0;
+      win_q <= '0;
     end else if (u_dut.flop_en.core) begin
       taken_q <= 1'b0;
-      first_q <= 1'b0;
+      win_q <= '0;
     end else begin
       if (takers != '0) taken_q <= 1'b1;
-      if (valid && rm_draw_in) first_q <= 1'b1;
+      if (rm_valid && rm_draw_in) win_q <= win_q + 1'b1;
     end
   end
 
@@ -151,53 +168,61 @@ module dpk_prng_fv
     end
   end
 
+  logic field_draw, rm_draw;
+
+  assign field_draw = (open && (keccak_draw_in || mul_draw_in)) || (valid && samp_draw_in);
+  assign rm_draw = rm_valid && rm_draw_in;
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       // each bit of a step goes to at most one consumer, once, and is that bit of the step
       assert (takers <= 3'd1);
       if (takers != '0) assert (!taken_q);
-      if (valid) begin
+      if (open) begin
         if (in_keccak) assert (keccak_rand[32'(watch_q)-RandKeccakLsb] == u_dut.step_out[watch_q]);
-        if (in_samp) assert (samp_rand[32'(watch_q)-RandSampLsb] == u_dut.step_out[watch_q]);
         if (in_mul) assert (mul_rand[32'(watch_q)-RandMulLsb] == u_dut.step_out[watch_q]);
       end
-      if (rm_valid && in_rm) assert (rm_rand[32'(watch_q)-rm_lsb] == u_dut.step_out[watch_q]);
+      if (valid && in_samp) assert (samp_rand[32'(watch_q)-RandSampLsb] == u_dut.step_out[watch_q]);
+      if (rm_valid && in_rm) assert (rm_rand[rm_pos] == u_dut.step_out[watch_q]);
 
-      // one offer for the open fields, and zeros where nothing is offered
-      assert (samp_valid == valid && mul_valid == valid);
-      if (valid) assert (rm_valid);
-      if (!valid) assert (keccak_rand == '0 && samp_rand == '0 && mul_rand == '0);
+      // the keccak and mul fields are offered only before the decoder's first window of a step,
+      // the sampling field and the decoder's window whenever the unit runs, and zeros where
+      // nothing is offered
+      assert (mul_valid == open && rm_valid == valid);
+      assert (open == (valid && win_q == '0));
+      if (!open) assert (keccak_rand == '0 && mul_rand == '0);
+      if (!valid) assert (samp_rand == '0);
       if (!rm_valid) assert (rm_rand == '0);
+      assert (rm_rand[RandSampW-1:RandRmW] == '0);
 
-      // the decoder is offered the second window exactly when it took the first of this step
-      if (rm_valid) assert (first_q == second);
+      // a draw from an open offer steps, except the decoder's first two windows, and nothing else
+      // steps the unit
+      if (field_draw || (rm_draw && rm_last)) assert (u_dut.step);
+      if (rm_draw && !rm_last) assert (!u_dut.step);
+      if (u_dut.step_draw) assert (field_draw || (rm_draw && rm_last));
 
-      // a draw from an open offer steps, except the decoder's first window, and the step after a
-      // second window ends it whether drawn or not
-      if ((valid && any_draw) || second) assert (u_dut.step);
-      if (valid && rm_draw_in) assert (!u_dut.step);
-
-      // nothing else steps the unit, and an open offer waits unchanged until it is drawn
-      if (u_dut.step_draw) assert ((valid && any_draw) || second);
+      // an open offer waits unchanged until it is drawn
       if (offered_q && !drawn_q && valid) begin
         assert (keccak_rand == keccak_rand_q && samp_rand == samp_rand_q && mul_rand == mul_rand_q
                 && rm_rand == rm_rand_q);
       end
 
       // auxiliary invariants for the induction
-      assert (first_q == u_dut.half_q);
-      assert (taken_q == (first_q && in_samp));
-      if (u_dut.half_q) assert (u_dut.mode_q == PrngRun);
+      assert (win_q == u_dut.rm_win_q);
+      assert (win_q < RmWinW'(RmWindows));
+      assert (taken_q == (((win_q != '0) && in_win0) || ((win_q == 2'd2) && in_win1)));
+      if (u_dut.rm_win_q != '0) assert (u_dut.mode_q == PrngRun);
     end
   end
 
-  // two consumers draw from one step, an offer waits, and the second window is drawn or dropped
+  // two consumers draw from one step, an offer waits, the decoder takes all three windows of a
+  // step, and a draw of the sampling field ends a step the decoder holds
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (valid && keccak_draw_in && mul_draw_in);
+      cover (open && keccak_draw_in && mul_draw_in);
       cover (offered_q && !drawn_q && valid);
-      cover (second && rm_draw_in && in_rm_second);
-      cover (second && !rm_draw_in);
+      cover (rm_draw && rm_last && in_win2);
+      cover (valid && (win_q != '0) && samp_draw_in && in_samp);
     end
   end
 

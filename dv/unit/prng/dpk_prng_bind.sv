@@ -23,7 +23,7 @@ bind dpk_prng dpk_prng_chk u_prng_chk (
     .prng_rm_rand_o       (prng_rm_rand_o),
     .prng_rm_valid_o      (prng_rm_valid_o),
     .rm_prng_draw_i       (rm_prng_draw_i),
-    .half_q               (half_q),
+    .rm_win_q             (rm_win_q),
     .seq_prng_draw_start_i(seq_prng_draw_start_i),
     .seq_prng_draw_cmd_i  (seq_prng_draw_cmd_i),
     .prng_draw_strm0_o    (prng_draw_strm0_o),

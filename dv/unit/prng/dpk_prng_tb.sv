@@ -128,26 +128,47 @@ module dpk_prng_tb;
   int unsigned steps_compared;
   int unsigned field_errors;
 
-  // the decoder takes the sampling field of a step and then the low bits of its keccak field
-  bit rm_second;
+  // the decoder takes a step in three windows, two from the keccak field and the bits from the mul
+  // field up, then the low part of the sampling field; a draw of the sampling field ends a step
+  // that the decoder holds
+  int unsigned rm_win;
   int unsigned rm_compared;
+
+  function automatic logic [RandSampW-1:0] rm_window(input logic [PrngStepW-1:0] step,
+                                                      input int unsigned win);
+    case (win)
+      0: return RandSampW'(step[RandKeccakLsb+:RandRmW]);
+      1:
+      return RandSampW'({
+        step[RandMulLsb+:RandRmHighW], step[RandKeccakLsb+RandRmW+:RandRmW-RandRmHighW]
+      });
+      default: return RandSampW'(step[RandSampLsb+:RandRmW]);
+    endcase
+  endfunction
 
   always @(posedge clk) begin
     if (reseed) begin
-      rm_second <= 1'b0;
+      rm_win <= 0;
     end else if (rm_valid && check_set >= 0 && step_index < VectorSteps) begin
-      if (rm_draw) begin
-        if (rm_rand !== expected_step[check_set*VectorSteps+step_index][
-            (rm_second ? RandRmLsb : RandSampLsb)+:RandSampW]) begin
-          $error("set %0d step %0d: decoder window %0d differs from the model", check_set,
-                 step_index, rm_second);
-          field_errors <= field_errors + 1;
-        end
-        rm_compared <= rm_compared + 1;
+      if (rm_rand !== rm_window(expected_step[check_set*VectorSteps+step_index], rm_win)) begin
+        $error("set %0d step %0d: decoder window %0d differs from the model", check_set,
+               step_index, rm_win);
+        field_errors <= field_errors + 1;
       end
-      if (rm_draw) rm_second <= !rm_second;
-      else rm_second <= 1'b0;
-      if (rm_second) step_index <= step_index + 1;
+      if (!keccak_valid && samp_rand !==
+          expected_step[check_set*VectorSteps+step_index][RandSampLsb+:RandSampW]) begin
+        $error("set %0d step %0d: sampling field beside window %0d differs from the model",
+               check_set, step_index, rm_win);
+        field_errors <= field_errors + 1;
+      end
+      if (rm_draw) begin
+        rm_compared <= rm_compared + 1;
+        rm_win <= (rm_win == RmWindows - 1) ? 0 : rm_win + 1;
+        if (rm_win == RmWindows - 1) step_index <= step_index + 1;
+      end else if (samp_draw && !keccak_valid) begin
+        rm_win <= 0;
+        step_index <= step_index + 1;
+      end
     end
   end
 
@@ -269,32 +290,41 @@ module dpk_prng_tb;
     if (done != steps) fail("draws stalled");
   endtask
 
-  // decoder draws against the model, two windows a step, with pauses that drop a second window
+  // decoder draws against the model, three windows a step, with pauses that hold a step and draws
+  // of the sampling field that end it
   task automatic test_rm_vectors();
     int unsigned took;
     int unsigned waited;
     int unsigned compared_before;
-    int unsigned flushes;
+    int unsigned pauses;
+    int unsigned samp_ends;
     compared_before = rm_compared;
-    flushes = 0;
+    pauses = 0;
+    samp_ends = 0;
     for (int w = 0; w < PrngSeedWords; w++) source_q.push_back(seed_word[w]);
     check_set = -1;
     run_reseed(took);
     check_set = 0;
     waited = 0;
     while (step_index < VectorSteps && waited < Timeout) begin
-      rm_want = 1'($urandom_range(99) < 75);
-      if (dut.half_q && !rm_want) flushes++;
-      if (dut.half_q && (keccak_valid || samp_valid || mul_valid))
-        fail("field offered while the decoder holds a step");
+      rm_want = 1'($urandom_range(99) < 70);
+      samp_want = !rm_want && 1'($urandom_range(99) < 15);
+      if (dut.rm_win_q != '0 && !rm_want && !samp_want) pauses++;
+      if (dut.rm_win_q != '0 && samp_want && samp_valid) samp_ends++;
+      if (dut.rm_win_q != '0 && (keccak_valid || mul_valid))
+        fail("keccak or mul field offered while the decoder holds a step");
+      if (!samp_valid) fail("sampling field withheld while the decoder draws");
       tick();
       waited++;
     end
     rm_want = 1'b0;
+    samp_want = 1'b0;
     tick(2);
     check_set = -1;
+    if (dut.rm_win_q != '0) fail("decoder holds a step after its last window");
     if (waited >= Timeout) fail("decoder draws stalled");
-    if (flushes == 0) fail("no pause after a first decoder window");
+    if (pauses == 0) fail("no pause while the decoder holds a step");
+    if (samp_ends == 0) fail("no draw of the sampling field ended a step the decoder holds");
     if (rm_compared - compared_before < VectorSteps)
       fail($sformatf("%0d decoder draws compared over %0d steps", rm_compared - compared_before,
                      VectorSteps));
