@@ -1055,11 +1055,17 @@ its chunk boundaries. Reseeds come after the draws in the table, consume words t
 and so do not change any result. The entropy source in a test must supply words for as long as the
 job asks.
 
-Every PRNG step counts towards RESEED_LIMIT, and the PRNG steps once for each draw of a unit, with
-one exception. The Reed-Muller decoder draws 640 bits on every advancing cycle, and one step serves
-two of its draws, the first from the sampling field and the second from the low 640 bits of the
-keccak field. No other unit is offered bits between the two. When the decoder does not draw again in
-the cycle after the first, the PRNG steps once on its own to drop the second half.
+Every PRNG step counts towards RESEED_LIMIT, and the PRNG steps only when a unit draws. The
+Reed-Muller decoder draws 448 bits at a time, and only in the cycles in which one of its gadgets
+works on data; it uses 444 of them, each in one gadget. It takes a step in three such windows: bits
+0 to 447 of the keccak field, then bits 448 to 799 of the keccak field with the mul field and the 15
+spare bits above it, then bits 0 to 447 of the sampling field, whose draw steps the PRNG. Once the
+decoder has taken a window of a step, the keccak and mul fields are withheld until the step ends,
+while the sampling field, which the first two windows leave whole, stays offered. A draw of the
+sampling field by another unit therefore ends a step the decoder holds, and the decoder's remaining
+windows of that step go unused. A pause of the decoder holds its step. At HQC-1 a decapsulation's
+decoder draws 6,448 times and ends 2,149 steps; the step it holds after its last draw is ended by
+the first draw of dpk_rs.
 
 The health test counts runs of identical consecutive words over all words a job receives, the spacer
 words included. The run count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2)

@@ -297,8 +297,11 @@ PRNG
      - Cover points
    * - ``unit_prng_fields``
      - Keccak-p[400] output against a Python model, field positions and widths, a step only on a
-       draw, no bit given to two consumers
-     - each field drawn alone and together
+       draw, no bit given to two consumers. The decoder's three windows of a step against the
+       model, the keccak and mul fields withheld while it holds part of a step, the sampling field
+       offered and unchanged beside it
+     - each field drawn alone and together, a decoder pause that holds a step, a draw of the
+       sampling field that ends a step the decoder holds
    * - ``unit_prng_reseed``
      - Reseed from 24 words at job start, a due reseed taken only at a boundary pulse, RESEED_LIMIT 0
        does not reseed (R3)
@@ -515,8 +518,11 @@ Decapsulation
    * - ``top_decaps_steps`` (``make test-top-decaps-steps``)
      - Key generation, encapsulation and decapsulation at HQC-1 with 4 lanes, with the PRNG steps of
        each job printed, those while the decoder runs apart, and the decapsulated key equal to the
-       encapsulated one
-     - one step for every two Reed-Muller draws
+       encapsulated one. Of the steps while the decoder is enabled, floor(d / 3) are ended by its d
+       draws and every other one by a cycle in which another unit draws, with no step left over
+       (30,631 steps in the decapsulation, 2,979 while the decoder runs, of them 2,149 ended by its
+       6,448 draws)
+     - one step for every three Reed-Muller draws
    * - ``kem_cycles`` (``make test-kem-cycles``)
      - At the HQC-1 set with 4 lanes and zero-wait memory, at most 75,000 cycles from doorbell to
        completion (R6, R8)
@@ -524,8 +530,12 @@ Decapsulation
    * - ``unit_rm_decode``
      - Reed-Muller decoding with duplication against a NumPy model of Decode(w), every symbol and its
        last flag, ties to the lowest index, no accumulator write, reads in address order, the same
-       count of advancing cycles for every vector of one size, and the same total cycles without
-       stalls (R8). Share 1 of the vector is a fresh mask each run.
+       count of advancing cycles and of draws for every vector of one size, and the same total
+       cycles without stalls (R8). Share 1 of the vector is a fresh mask each run. The bound
+       checker asserts a draw exactly in the advancing cycles in which a gadget holds data, no
+       advance without randomness in such a cycle, each bit of the draw fed to one gadget bit at
+       most in a cycle, and each gadget bit fed exactly while the gadget's own valid lines show
+       data at its position
      - rm_dup 1, 3, 5, 9, 170 and 255, errors inside, at and beyond the decoding radius, random
        vectors, ties of equal and of opposite sign, abort part way, gaps in the randomness, the
        enable and the symbol consumer
@@ -644,16 +654,17 @@ property is reached from reset.
        first admission after reset waits for the full sweep
      - k-induction, length 30, 7 s; cover to depth 40, 11 s
    * - ``formal-prng``
-     - dpk_prng, no reduction. The decoder draws alone while the other fields are offered, as the
-       sequencer provides (``rm_draw_alone_a`` asserts it in simulation)
+     - dpk_prng, no reduction. The decoder draws alone, as the sequencer provides
+       (``rm_draw_alone_a`` asserts it in simulation)
      - Each bit of a step goes to at most one consumer and at most once, and the bit a consumer gets
-       is that bit of the step. The decoder counts as a consumer of the sampling field and, in its
-       second window, of the low 640 bits of the keccak field. The second window is offered exactly
-       when the decoder took the first window of the same step, and no other field is offered while
-       it is pending. A step comes only from a draw from an open offer or at the end of a second
-       window, drawn or dropped. An open offer waits unchanged until it is drawn, and a field is zero
-       while it is not offered
-     - k-induction, length 2, 46 s; cover to depth 60, 32 s
+       is that bit of the step. The decoder counts as a consumer of its three windows of a step,
+       bits 0 to 447 of the keccak field, then bits 448 to 799 of it with the bits from the mul
+       field up, then the low 448 bits of the sampling field. The keccak and mul fields are offered
+       exactly while the decoder holds no window of the step, the sampling field and the decoder's
+       window whenever the unit runs. A step comes only from a draw from an open offer, and every
+       such draw steps the unit except the decoder's first two windows of a step. An open offer
+       waits unchanged until it is drawn, and a field is zero while it is not offered
+     - k-induction, length 2, 62 s; cover to depth 60, 54 s
 
 Run times are wall-clock on 2 cores, and the five targets take about 3 minutes together. The
 reductions keep the shipped RTL and set parameters that default to the shipped values (``RdDepth`` of
@@ -661,10 +672,10 @@ dpk_dma, ``ZeroWords`` and ``ResetWords`` of dpk_seq). The sweep reduction keeps
 sweep control, because only the two end compares depend on the lengths. The consumers' side of a
 stall on randomness (a draw only with valid) is asserted in their own checkers, not proved here.
 The PRNG proof marks one symbolic watched bit as given once a consumer draws it, and clears the
-mark whenever the generator state is written. Its induction closes at length 2 with three auxiliary
-invariants: the pending second window matches the harness's record of the decoder's first draw in
-the step, the watched bit is marked only while that window is pending and lies in the sampling
-field, and a pending window occurs only in the run mode.
+mark whenever the generator state is written. Its induction closes at length 2 with four auxiliary
+invariants: the harness's count of the decoder's windows in the step matches the unit's, that count
+stays below three, the watched bit is marked exactly when it lies in a window the decoder has taken
+in the step, and the decoder holds part of a step only in the run mode.
 
 The two bounded DMA proofs did not close by k-induction or by abc pdr in runs of up to 12 minutes.
 Their depths reach every case of their covers from reset. With a 2-word buffer the word held in a
@@ -696,11 +707,13 @@ Each proof was shown to fail on a copy of the tree with one planted line:
      - The short sweep ends one word early
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
    * - ``formal-prng``
-     - The decoder's draw of its second window no longer steps the unit, so the keccak field is
-       offered again with the bits the decoder took
-     - Undecided at length 2 (the induction step fails on the step that ends a second window), which
-       fails the target in 17 s. The base case ends before the first offer at step 56, and a bounded
-       run to depth 60 did not finish within 15 minutes
+     - The decoder's second window of a step repeats the bits of its first, bits 0 to 447 of the
+       keccak field
+     - Undecided at length 2 (the induction step fails where the second window gives the decoder
+       another bit than the step's bit at that place), which fails the target in 46 s. The base case
+       ends before the first offer at step 56. Offering the keccak and mul fields again after the
+       decoder's first window fails the same way in 246 s, on the rule that they are offered only
+       while the decoder holds no window of the step
 
 Testbench
 ---------
