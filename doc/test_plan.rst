@@ -705,7 +705,9 @@ while other jobs held its load average between 19 and 24, and the run took 358 s
 of SymbiYosys and its solvers, which depends less on the load than the wall time does. The DMA read
 order runs on abc bmc3, which unrolls the same 18 steps in about half the CPU time that yices takes.
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
-every net of the 50-step cover trace and 17 minutes for the 81-step one.
+every net of the 50-step cover trace and 17 minutes for the 81-step one. The two PRNG tasks were timed
+before the decoder took three windows of a step. After that change their proof and cover took 62 s
+and 54 s of wall time on a more heavily loaded machine.
 
 .. list-table::
    :header-rows: 1

@@ -50,8 +50,6 @@ package dpk_pkg;
   localparam int unsigned RandKeccakLsb = 0;
   localparam int unsigned RandSampLsb = RandKeccakLsb + RandKeccakW;
   localparam int unsigned RandMulLsb = RandSampLsb + RandSampW;
-  // second window of the Reed-Muller decoder, inside the keccak field
-  localparam int unsigned RandRmLsb = RandKeccakLsb;
 
   // sponge
   localparam int unsigned KeccakStateW = 1600;
