@@ -59,15 +59,16 @@ def read_exclusions(path):
                 if not os.path.isfile(fields[1]):
                     fail(f"{where}: {fields[1]} not found")
                 files.add(os.path.normpath(fields[1]))
-            elif kind == "line" and len(fields) == 4:
-                source, line_no, expected = fields[1], int(fields[2]), fields[3].strip()
+            elif kind == "line" and len(fields) >= 3:
+                source = fields[1]
+                expected = text.split(None, 2)[2].strip()
                 if not os.path.isfile(source):
                     fail(f"{where}: {source} not found")
                 with open(source) as rtl:
-                    body = rtl.read().splitlines()
-                if line_no > len(body) or expected not in body[line_no - 1]:
-                    fail(f"{where}: stale, line {line_no} of {source} no longer holds '{expected}'")
-                lines[os.path.normpath(source)].add(line_no)
+                    found = [n for n, body in enumerate(rtl, 1) if expected in body]
+                if len(found) != 1:
+                    fail(f"{where}: '{expected}' is on {len(found)} lines of {source}, not exactly one")
+                lines[os.path.normpath(source)].add(found[0])
             else:
                 fail(f"{where}: cannot parse '{text}'")
     return files, lines
