@@ -37,8 +37,18 @@ module dpk_fifo_chk #(
   valid_follows_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == (count_o != '0));
 
+  // A reset between two ticks must end the attempt, but Verilator tests disable iff only at the
+  // ticks and a gated clock may have none during the reset, so the reset is held until the next
+  // tick and the check is skipped there.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   count_step_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i |=> count_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i |=> reset_seen_q || count_o == $past(
       count_o
   ) + CountW'($past(
       push
