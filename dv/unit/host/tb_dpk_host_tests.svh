@@ -96,6 +96,8 @@ task automatic test_register_access();
   check_reg(RegReseedLimit, 32'h0000_2345);
   write_reg(RegReseedLimit, 32'h0000_7777, 4'b0010);
   check_reg(RegReseedLimit, 32'h0000_7745);
+  write_reg(RegReseedLimit, 32'h0000_8899, 4'b0001);
+  check_reg(RegReseedLimit, 32'h0000_7799);
   expect_eq("prng settings before admission", 64'(prng_cfg), {40'b0, 16'd4096, 8'd16});
 
   // back to reset values
@@ -212,6 +214,14 @@ task automatic test_good_jobs();
     check_reg(ctx_reg(c, CtxStatus), {16'b0, results[i], 8'h00});
   end
   u_seq.result = StOk;
+
+  // a run long enough to carry the cycle count into its upper half
+  u_seq.run_cycles = 70_000;
+  d = make_desc(c, OpEncaps, 8'h08, 32'hB000_0010);
+  submit(c, d);
+  wait_cycles(70_000);
+  expect_job(c, d, StOk, 5);
+  u_seq.run_cycles = 40;
   check_reg(ctx_reg(c, CtxCtrl), 32'h5);
   write_reg(ctx_reg(c, CtxIrq), 32'h3);
   write_reg(RegEntropyCutoff, 32'd16);
@@ -1202,7 +1212,7 @@ task automatic test_admission_steps();
   u_dma.ready_pct = 100;
   u_dma.data_pct  = 100;
   for (int kind = 0; kind < 2; kind++) begin
-    for (int offset = 0; offset < 36; offset++) begin
+    for (int offset = 0; offset < 48; offset++) begin
       fetched = commands();
       d = make_desc(c, OpKeygen, 8'h00, 32'hAD01_0000 + 32'(offset + 64 * kind));
       submit(c, d);
