@@ -20,6 +20,15 @@ module tb_dpk_route;
     end
   endtask
 
+  // ram requests and streams are wider than 64 bits
+  task automatic expect_wide(input string what, input logic [127:0] got, input logic [127:0] want);
+    checks++;
+    if (got !== want) begin
+      errors++;
+      $error("%s: got %0h, expected %0h", what, got, want);
+    end
+  endtask
+
   // sequencer side
   dpk_unit_vec_t en;
   logic start, clear, done;
@@ -35,19 +44,27 @@ module tb_dpk_route;
   dpk_dense_req_t dense_req[MaxLanes];
   dpk_scratch_req_t scratch0_req, scratch1_req;
 
-  // unused ports
-  dpk_dma_cmd_t unused_cmd;
-  logic unused_bit0, unused_bit1, unused_bit2, unused_bit3, unused_bit4, unused_bit5;
-  logic [1:0] unused_err0, unused_err1;
-  dpk_strm_t unused_strm0, unused_strm1, unused_strm2;
-  logic unused_bit6, unused_bit7;
-  dpk_coef_req_t unused_coef0, unused_coef1;
-  dpk_acc_rd_req_t unused_acc_rd0, unused_acc_rd1;
-  dpk_acc_wr_req_t unused_acc_wr0, unused_acc_wr1;
-  dpk_ct_req_t unused_ct;
-  dpk_dense_req_t no_dense[MaxLanes];
+  // host side of the dma, and flush and zero
+  logic flush, zero, zero_all;
+  logic [CtAddrW-1:0] zero_addr;
+  logic host_cmd_valid, host_cmd_ready, host_done, host_ready, host_wr_ready;
+  logic dma_cmd_valid, dma_cmd_ready, dma_done;
+  dpk_dma_cmd_t host_cmd, dma_cmd;
+  dpk_strm_t host_strm, host_rd_strm;
 
-  assign no_dense = '{default: '0};
+  // ram requests of the units and of the route
+  dpk_coef_req_t samp_coef_req[2], mul_coef_req[2], coef_req[2];
+  dpk_dense_req_t samp_dense_req, mul_dense_req[MaxLanes];
+  dpk_acc_rd_req_t mul_acc_rd[2], rm_acc_rd[2], acc_rd[2];
+  dpk_acc_wr_req_t mul_acc_wr[2], rm_acc_wr[2], acc_wr[2];
+  dpk_ct_req_t ct_req;
+  logic [WordW-1:0] scratch_rdata[2];
+
+  // unused ports
+  logic unused_bit2, unused_bit3, unused_bit6, unused_bit7, unused_bit8, unused_bit9;
+  logic [1:0] unused_err0, unused_err1;
+  dpk_strm_t unused_strm1, unused_strm2, unused_strm3, unused_strm4, unused_strm5, unused_strm6;
+  dpk_strm_t unused_strm7, unused_strm8, unused_strm9;
 
   dpk_route u_route (
       .clk_i                   (clk_i),
@@ -57,24 +74,24 @@ module tb_dpk_route;
       .seq_route_clear_i       (clear),
       .route_seq_done_o        (done),
       .seq_route_cfg_i         (cfg),
-      .seq_route_zero_i        (1'b0),
-      .seq_route_zero_all_i    (1'b0),
-      .seq_route_flush_i       (1'b0),
-      .seq_route_zero_addr_i   ('0),
-      .host_dma_cmd_valid_i    (1'b0),
-      .host_dma_cmd_i          ('0),
-      .dma_host_cmd_ready_o    (unused_bit0),
-      .dma_host_done_o         (unused_bit1),
+      .seq_route_zero_i        (zero),
+      .seq_route_zero_all_i    (zero_all),
+      .seq_route_flush_i       (flush),
+      .seq_route_zero_addr_i   (zero_addr),
+      .host_dma_cmd_valid_i    (host_cmd_valid),
+      .host_dma_cmd_i          (host_cmd),
+      .dma_host_cmd_ready_o    (host_cmd_ready),
+      .dma_host_done_o         (host_done),
       .dma_host_err_o          (unused_err0),
       .seq_dma_cmd_valid_i     (1'b0),
       .seq_dma_cmd_i           ('0),
       .dma_seq_cmd_ready_o     (unused_bit2),
       .dma_seq_done_o          (unused_bit3),
       .dma_seq_err_o           (unused_err1),
-      .route_dma_cmd_valid_o   (unused_bit4),
-      .route_dma_cmd_o         (unused_cmd),
-      .dma_route_cmd_ready_i   (1'b0),
-      .dma_route_done_i        (1'b0),
+      .route_dma_cmd_valid_o   (dma_cmd_valid),
+      .route_dma_cmd_o         (dma_cmd),
+      .dma_route_cmd_ready_i   (dma_cmd_ready),
+      .dma_route_done_i        (dma_done),
       .dma_route_err_i         (2'b00),
       .dma_rd_strm0_i          (rd_strm[0]),
       .dma_rd_strm1_i          (rd_strm[1]),
@@ -84,10 +101,10 @@ module tb_dpk_route;
       .route_dma_wr_strm1_o    (wr_strm1),
       .dma_wr_ready0_i         (wr_ready0),
       .dma_wr_ready1_i         (wr_ready1),
-      .dma_host_strm_o         (unused_strm0),
-      .host_dma_ready_i        (1'b0),
-      .host_dma_strm_i         ('0),
-      .dma_host_ready_o        (unused_bit5),
+      .dma_host_strm_o         (host_rd_strm),
+      .host_dma_ready_i        (host_ready),
+      .host_dma_strm_i         (host_strm),
+      .dma_host_ready_o        (host_wr_ready),
       .prng_draw_strm0_i       ('0),
       .prng_draw_strm1_i       ('0),
       .draw_prng_ready_o       (unused_bit6),
@@ -100,31 +117,61 @@ module tb_dpk_route;
       .keccak_samp_strm0_o     (unused_strm1),
       .keccak_samp_strm1_o     (unused_strm2),
       .samp_keccak_ready_i     (1'b0),
-      .samp_coef0_req_i        ('0),
-      .samp_coef1_req_i        ('0),
-      .samp_dense_req_i        ('0),
-      .mul_coef0_req_i         ('0),
-      .mul_coef1_req_i         ('0),
-      .mul_dense_req_i         (no_dense),
-      .mul_acc0_rd_i           ('0),
-      .mul_acc0_wr_i           ('0),
-      .mul_acc1_rd_i           ('0),
-      .mul_acc1_wr_i           ('0),
-      .coef0_req_o             (unused_coef0),
-      .coef1_req_o             (unused_coef1),
+      .samp_coef0_req_i        (samp_coef_req[0]),
+      .samp_coef1_req_i        (samp_coef_req[1]),
+      .samp_dense_req_i        (samp_dense_req),
+      .mul_coef0_req_i         (mul_coef_req[0]),
+      .mul_coef1_req_i         (mul_coef_req[1]),
+      .mul_dense_req_i         (mul_dense_req),
+      .mul_acc0_rd_i           (mul_acc_rd[0]),
+      .mul_acc0_wr_i           (mul_acc_wr[0]),
+      .mul_acc1_rd_i           (mul_acc_rd[1]),
+      .mul_acc1_wr_i           (mul_acc_wr[1]),
+      .rm_acc0_rd_i            (rm_acc_rd[0]),
+      .rm_acc0_wr_i            (rm_acc_wr[0]),
+      .rm_acc1_rd_i            (rm_acc_rd[1]),
+      .rm_acc1_wr_i            (rm_acc_wr[1]),
+      .scratch_rs_strm0_o      (unused_strm3),
+      .scratch_rs_strm1_o      (unused_strm4),
+      .rs_scratch_ready_i      (1'b0),
+      .rs_scratch_strm0_i      ('0),
+      .rs_scratch_strm1_i      ('0),
+      .scratch_rs_ready_o      (unused_bit8),
+      .acc_cmp_strm0_o         (unused_strm5),
+      .acc_cmp_strm1_o         (unused_strm6),
+      .cmp_acc_ready_i         (1'b0),
+      .ct_cmp_strm_o           (unused_strm7),
+      .cmp_ct_ready_i          (1'b0),
+      .scratch_cmp_strm0_o     (unused_strm8),
+      .scratch_cmp_strm1_o     (unused_strm9),
+      .cmp_scratch_ready_i     (1'b0),
+      .cmp_scratch_strm0_i     ('0),
+      .cmp_scratch_strm1_i     ('0),
+      .scratch_cmp_ready_o     (unused_bit9),
+      .coef0_req_o             (coef_req[0]),
+      .coef1_req_o             (coef_req[1]),
       .dense_req_o             (dense_req),
-      .acc0_rd_o               (unused_acc_rd0),
-      .acc0_wr_o               (unused_acc_wr0),
-      .acc1_rd_o               (unused_acc_rd1),
-      .acc1_wr_o               (unused_acc_wr1),
+      .acc0_rd_o               (acc_rd[0]),
+      .acc0_wr_o               (acc_wr[0]),
+      .acc1_rd_o               (acc_rd[1]),
+      .acc1_wr_o               (acc_wr[1]),
       .acc0_rdata_i            ('0),
       .acc1_rdata_i            ('0),
       .scratch0_req_o          (scratch0_req),
       .scratch1_req_o          (scratch1_req),
-      .scratch0_rdata_i        ('0),
-      .scratch1_rdata_i        ('0),
-      .ct_req_o                (unused_ct)
+      .scratch0_rdata_i        (scratch_rdata[0]),
+      .scratch1_rdata_i        (scratch_rdata[1]),
+      .ct_req_o                (ct_req),
+      .ct_rdata_i              ('0)
   );
+
+  // scratch rams, one read cycle
+  logic [WordW-1:0] scratch_ram[2][ScratchDepth];
+
+  always @(posedge clk_i) begin
+    if (scratch0_req.cs && !scratch0_req.we) scratch_rdata[0] <= scratch_ram[0][scratch0_req.addr];
+    if (scratch1_req.cs && !scratch1_req.we) scratch_rdata[1] <= scratch_ram[1][scratch1_req.addr];
+  end
 
   // dma read source: the words of one command, offered with random gaps
   logic [WordW-1:0] rd_words[$];
@@ -148,6 +195,7 @@ module tb_dpk_route;
   logic [WordW-1:0] scratch_mem[2][int];
   int unsigned dense_writes[MaxLanes];
   int unsigned scratch_writes[2];
+  byte unsigned written[2][$];
   int unsigned stall_percent;
 
   always @(posedge clk_i) begin
@@ -183,9 +231,19 @@ module tb_dpk_route;
         scratch_mem[1][scratch1_req.addr] = scratch1_req.wdata;
         scratch_writes[1]++;
       end
+      if (en[UnitDma] && wr_strm0.valid && wr_ready0) begin
+        for (int b = 0; b < StrbW; b++)
+        if (wr_strm0.strb[b]) written[0].push_back(wr_strm0.data[8*b+:8]);
+      end
+      if (en[UnitDma] && wr_strm1.valid && wr_ready1) begin
+        for (int b = 0; b < StrbW; b++)
+        if (wr_strm1.strb[b]) written[1].push_back(wr_strm1.data[8*b+:8]);
+      end
     end
     rd_gap <= ($urandom_range(99) < stall_percent);
     abs_ready <= ($urandom_range(99) >= stall_percent);
+    wr_ready0 <= ($urandom_range(99) >= stall_percent);
+    wr_ready1 <= ($urandom_range(99) >= stall_percent);
   end
 
   task automatic clear_records();
@@ -198,7 +256,259 @@ module tb_dpk_route;
     for (int s = 0; s < 2; s++) begin
       scratch_mem[s].delete();
       scratch_writes[s] = 0;
+      written[s].delete();
     end
+  endtask
+
+  task automatic wait_done(input string name);
+    int unsigned cycles;
+    cycles = 0;
+    while (!done && cycles < Timeout) begin
+      @(negedge clk_i);
+      cycles++;
+    end
+    checks++;
+    if (!done) begin
+      errors++;
+      $error("%s: no done within %0d cycles", name, Timeout);
+    end
+    @(negedge clk_i);
+  endtask
+
+  // scratch words out to a dma write, one share or the two recombined
+  task automatic run_scratch_out(input string name, input dpk_pass_e pass, input int unsigned base,
+                                 input int unsigned bytes, input int unsigned stall);
+    int unsigned share;
+    logic [WordW-1:0] want;
+    clear_records();
+    stall_percent = stall;
+    for (int s = 0; s < 2; s++)
+      foreach (scratch_ram[s][a]) scratch_ram[s][a] = {$urandom, $urandom};
+    share = (pass == PassShare1) ? 1 : 0;
+
+    cfg = '0;
+    cfg.absorb_src = SrcNone;
+    cfg.scratch_src = SrcNone;
+    cfg.dma_wr_src = SrcScratch;
+    cfg.scratch_rd_base = ScratchAddrW'(base);
+    cfg.scratch_rd_words = 4'((bytes + 7) / 8);
+    cfg.scratch_rd_pass = pass;
+    cfg.acc_rd_pass = PassBoth;
+    cfg.align_bytes = ByteLenW'(bytes);
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    expect_eq({name, ": written bytes"}, written[share].size(), bytes);
+    expect_eq({name, ": bytes on the other share"}, written[1-share].size(), 0);
+    for (int i = 0; i < bytes && i < written[share].size(); i++) begin
+      want = (pass == PassRecomb) ? scratch_ram[0][base+i/8] ^ scratch_ram[1][base+i/8]
+           : scratch_ram[share][base+i/8];
+      expect_eq({name, ": written byte"}, written[share][i], want[8*(i%8)+:8]);
+    end
+  endtask
+
+  // a clear while a scratch write to the dma is held back; nothing is offered after it, and the
+  // next step runs as usual
+  task automatic run_clear(input string name);
+    cfg = '0;
+    cfg.dma_wr_src = SrcScratch;
+    cfg.scratch_rd_base = 5'd3;
+    cfg.scratch_rd_words = 4'd6;
+    cfg.scratch_rd_pass = PassShare0;
+    cfg.align_bytes = ByteLenW'(44);
+    clear_records();
+    stall_percent = 100;
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    repeat (12) @(negedge clk_i);
+    clear = 1'b1;
+    @(negedge clk_i);
+    clear = 1'b0;
+    stall_percent = 0;
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk_i);
+      expect_eq({name, ": write offered after the clear"}, wr_strm0.valid, 0);
+      expect_eq({name, ": done after the clear"}, done, 0);
+      expect_eq({name, ": scratch read after the clear"}, scratch0_req.cs, 0);
+    end
+    expect_eq({name, ": bytes written"}, written[0].size(), 0);
+    cfg = '0;
+  endtask
+
+  function automatic logic [255:0] random_bits();
+    return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // the dma belongs to the host while the sequencer does not enable it
+  task automatic check_host_side();
+    logic [255:0] bits;
+    stall_percent = 0;
+    @(negedge clk_i);
+    en[UnitDma] = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      bits = random_bits();
+      host_cmd_valid = bits[0];
+      dma_cmd_ready = bits[1];
+      dma_done = bits[2];
+      host_ready = 1'b0;
+      host_cmd = dpk_dma_cmd_t'(bits[100+:$bits(dpk_dma_cmd_t)]);
+      host_strm = dpk_strm_t'(bits[20+:$bits(dpk_strm_t)]);
+      rd_share = 0;
+      rd_words.push_back(bits[180+:WordW]);
+      #1;
+      expect_eq("host command valid", dma_cmd_valid, host_cmd_valid);
+      expect_wide("host command", dma_cmd, host_cmd);
+      expect_eq("host command ready", host_cmd_ready, dma_cmd_ready);
+      expect_eq("host done", host_done, dma_done);
+      expect_wide("host write data", wr_strm0, host_strm);
+      expect_eq("host write ready", host_wr_ready, wr_ready0);
+      expect_wide("host read data", host_rd_strm, rd_strm[0]);
+      expect_eq("host read data valid", host_rd_strm.valid, 1);
+      expect_eq("read ready from the host", rd_ready[0], host_ready);
+      rd_words.delete();
+      @(negedge clk_i);
+    end
+    host_cmd_valid = 1'b0;
+    dma_cmd_ready = 1'b0;
+    dma_done = 1'b0;
+    host_strm = '0;
+    en[UnitDma] = 1'b1;
+    @(negedge clk_i);
+  endtask
+
+  // ram requests under flush, zero and the unit that owns each ram
+  task automatic check_ram_ports();
+    logic [255:0] bits;
+    int unsigned addrs[5] = '{3, 31, 400, 900, 1500};
+    bits = random_bits();
+    samp_coef_req[0] = dpk_coef_req_t'(bits[0+:$bits(dpk_coef_req_t)]);
+    samp_coef_req[1] = dpk_coef_req_t'(bits[40+:$bits(dpk_coef_req_t)]);
+    samp_dense_req = dpk_dense_req_t'(bits[80+:$bits(dpk_dense_req_t)]);
+    bits = random_bits();
+    mul_coef_req[0] = dpk_coef_req_t'(bits[0+:$bits(dpk_coef_req_t)]);
+    mul_coef_req[1] = dpk_coef_req_t'(bits[40+:$bits(dpk_coef_req_t)]);
+    mul_acc_rd[0] = dpk_acc_rd_req_t'(bits[80+:$bits(dpk_acc_rd_req_t)]);
+    mul_acc_rd[1] = dpk_acc_rd_req_t'(bits[100+:$bits(dpk_acc_rd_req_t)]);
+    mul_acc_wr[0] = dpk_acc_wr_req_t'(bits[120+:$bits(dpk_acc_wr_req_t)]);
+    bits = random_bits();
+    mul_acc_wr[1] = dpk_acc_wr_req_t'(bits[0+:$bits(dpk_acc_wr_req_t)]);
+    rm_acc_rd[0] = dpk_acc_rd_req_t'(bits[80+:$bits(dpk_acc_rd_req_t)]);
+    rm_acc_rd[1] = dpk_acc_rd_req_t'(bits[100+:$bits(dpk_acc_rd_req_t)]);
+    rm_acc_wr[0] = dpk_acc_wr_req_t'(bits[120+:$bits(dpk_acc_wr_req_t)]);
+    bits = random_bits();
+    rm_acc_wr[1] = dpk_acc_wr_req_t'(bits[0+:$bits(dpk_acc_wr_req_t)]);
+    for (int lane = 0; lane < MaxLanes; lane++) begin
+      bits = random_bits();
+      mul_dense_req[lane] = dpk_dense_req_t'(bits[0+:$bits(dpk_dense_req_t)]);
+    end
+    cfg = '0;
+    cfg.lanes = 4'b0101;
+
+    // flush reads address 0 of every ram of the job, and with zero_all the public ones too
+    for (int all = 0; all < 2; all++) begin
+      @(negedge clk_i);
+      flush = 1'b1;
+      zero_all = 1'(all);
+      #1;
+      expect_wide("flush scratch 0", scratch0_req, {1'b1, 1'b0, ScratchAddrW'(0), WordW'(0)});
+      expect_wide("flush scratch 1", scratch1_req, {1'b1, 1'b0, ScratchAddrW'(0), WordW'(0)});
+      expect_wide("flush coef 0", coef_req[0], {1'b1, 1'b0, CoefAddrW'(0), CoefW'(0)});
+      expect_wide("flush coef 1", coef_req[1], {1'b1, 1'b0, CoefAddrW'(0), CoefW'(0)});
+      expect_wide("flush acc 0", acc_rd[0], {1'b1, AccAddrW'(0)});
+      expect_wide("flush acc 1", acc_rd[1], {1'b1, AccAddrW'(0)});
+      expect_eq("flush acc write", acc_wr[0].cs, 0);
+      for (int lane = 0; lane < MaxLanes; lane++)
+      expect_wide("flush dense", dense_req[lane],
+                  all ? {1'b1, 1'b0, DenseAddrW'(0), WordW'(0)} : '0);
+      expect_wide("flush ct", ct_req, all ? {1'b1, 1'b0, CtAddrW'(0), WordW'(0)} : '0);
+    end
+    flush = 1'b0;
+
+    // zero writes each ram whose depth covers the address
+    for (int all = 0; all < 2; all++) begin
+      foreach (addrs[i]) begin
+        @(negedge clk_i);
+        zero = 1'b1;
+        zero_all = 1'(all);
+        zero_addr = CtAddrW'(addrs[i]);
+        #1;
+        if (addrs[i] < ScratchDepth)
+          expect_wide("zero scratch", scratch0_req, {1'b1, 1'b1, ScratchAddrW'(addrs[i]), WordW'(0)
+                      });
+        else expect_eq("no zero of the scratch", scratch0_req.cs, 0);
+        expect_wide("zero scratch 1", scratch1_req, scratch0_req);
+        expect_wide("zero coef", coef_req[0],
+                    (addrs[i] < CoefDepth) ? {1'b1, 1'b1, CoefAddrW'(addrs[i]), CoefW'(0)} : '0);
+        expect_wide("zero coef 1", coef_req[1], coef_req[0]);
+        expect_wide("zero acc", acc_wr[0],
+                    (addrs[i] < AccDepth) ? {1'b1, AccAddrW'(addrs[i]), WordW'(0)} : '0);
+        expect_wide("zero acc 1", acc_wr[1], acc_wr[0]);
+        for (int lane = 0; lane < MaxLanes; lane++)
+        expect_wide(
+            "zero dense", dense_req[lane],
+            (all && addrs[i] < DenseDepth) ? {1'b1, 1'b1, DenseAddrW'(addrs[i]), WordW'(0)} : '0);
+        expect_wide("zero ct", ct_req, all ? {1'b1, 1'b1, CtAddrW'(addrs[i]), WordW'(0)} : '0);
+      end
+    end
+    zero = 1'b0;
+    zero_all = 1'b0;
+    zero_addr = '0;
+
+    // the sampler owns the coefficient and dense rams while enabled
+    @(negedge clk_i);
+    en[UnitSamp] = 1'b1;
+    en[UnitMul] = 1'b1;
+    cfg.coef_to_mul = 1'b1;
+    cfg.dense_from_samp = 1'b1;
+    #1;
+    expect_wide("sampler coef 0", coef_req[0], samp_coef_req[0]);
+    expect_wide("sampler coef 1", coef_req[1], samp_coef_req[1]);
+    for (int lane = 0; lane < MaxLanes; lane++)
+      expect_wide("sampler dense", dense_req[lane], cfg.lanes[lane] ? samp_dense_req : '0);
+
+    // then the multiplier, for the rams its step takes
+    @(negedge clk_i);
+    en[UnitSamp] = 1'b0;
+    cfg.dense_from_samp = 1'b0;
+    cfg.dense_to_mul = 1'b1;
+    cfg.acc_to_mul = 1'b1;
+    en[UnitRm] = 1'b1;
+    #1;
+    expect_wide("multiplier coef 0", coef_req[0], mul_coef_req[0]);
+    expect_wide("multiplier coef 1", coef_req[1], mul_coef_req[1]);
+    for (int lane = 0; lane < MaxLanes; lane++)
+      expect_wide("multiplier dense", dense_req[lane], mul_dense_req[lane]);
+    for (int s = 0; s < 2; s++) begin
+      expect_wide("multiplier acc read", acc_rd[s], mul_acc_rd[s]);
+      expect_wide("multiplier acc write", acc_wr[s], mul_acc_wr[s]);
+    end
+
+    // and the reed-muller decoder for the accumulators otherwise
+    @(negedge clk_i);
+    cfg.acc_to_mul = 1'b0;
+    #1;
+    for (int s = 0; s < 2; s++) begin
+      expect_wide("decoder acc read", acc_rd[s], rm_acc_rd[s]);
+      expect_wide("decoder acc write", acc_wr[s], rm_acc_wr[s]);
+    end
+
+    // no owner: every request idle
+    @(negedge clk_i);
+    en[UnitMul] = 1'b0;
+    en[UnitRm] = 1'b0;
+    cfg = '0;
+    #1;
+    expect_wide("idle coef", coef_req[0], '0);
+    for (int lane = 0; lane < MaxLanes; lane++) expect_wide("idle dense", dense_req[lane], '0);
+    expect_wide("idle acc read", acc_rd[0], '0);
+    expect_wide("idle acc write", acc_wr[1], '0);
+    @(negedge clk_i);
   endtask
 
   // one step: the field at a byte offset of a random buffer image, read in whole words
@@ -303,6 +613,24 @@ module tb_dpk_route;
     start = 1'b0;
     clear = 1'b0;
     cfg = '0;
+    flush = 1'b0;
+    zero = 1'b0;
+    zero_all = 1'b0;
+    zero_addr = '0;
+    host_cmd_valid = 1'b0;
+    host_cmd = '0;
+    host_strm = '0;
+    host_ready = 1'b0;
+    dma_cmd_ready = 1'b0;
+    dma_done = 1'b0;
+    samp_coef_req = '{default: '0};
+    samp_dense_req = '0;
+    mul_coef_req = '{default: '0};
+    mul_dense_req = '{default: '0};
+    mul_acc_rd = '{default: '0};
+    mul_acc_wr = '{default: '0};
+    rm_acc_rd = '{default: '0};
+    rm_acc_wr = '{default: '0};
     wr_ready0 = 1'b1;
     wr_ready1 = 1'b1;
     rd_share = 0;
@@ -325,6 +653,16 @@ module tb_dpk_route;
     run_read("dk share 0 field", 0, 41, 32, 1'b0, 1'b0, 1'b1, 0, 4'b0001, 20);
     run_read("dk share 1 field", 1, 41, 32, 1'b0, 1'b0, 1'b1, 0, 4'b0001, 20);
     run_read("share-1 absorb", 1, 2, 19, 1'b1, 1'b0, 1'b0, 0, 4'b0001, 30);
+
+    // scratch words out to the dma
+    run_scratch_out("scratch share 0 out", PassShare0, 0, 32, 0);
+    run_scratch_out("scratch share 1 out, stalls", PassShare1, 9, 45, 40);
+    run_scratch_out("scratch recombined out", PassRecomb, 20, 96, 30);
+    run_clear("clear in a held write");
+    run_scratch_out("scratch out after a clear", PassShare0, 3, 44, 20);
+
+    check_host_side();
+    check_ram_ports();
 
     if (errors == 0 && checks > 0) $display("PASS tb_dpk_route: %0d checks", checks);
     else $fatal(1, "%0d of %0d checks failed", errors, checks);
