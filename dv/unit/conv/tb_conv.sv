@@ -72,7 +72,8 @@ module tb_conv;
   logic [15:0] red_expect[$];
   logic [47:0] a2b_expect[$];
   int b2a_seen, red_seen, a2b_seen, errors;
-  int b2a_carry_seen[2];
+  logic watching;
+  int   b2a_carry_seen[2];
 
   function automatic logic [31:0] rand32();
     return $urandom();
@@ -82,7 +83,7 @@ module tb_conv;
   initial
     forever begin
       @(posedge clk);
-      if (rst_n && en) begin
+      if (rst_n && en && watching) begin
         if (adv && b2a_out0.valid) begin
           logic [31:0] expect_value;
           logic low_carry;
@@ -125,7 +126,7 @@ module tb_conv;
           red_seen++;
         end
       end
-      if (rst_n && en && !submodn_stall && submodn_rsp.valid) begin
+      if (rst_n && en && watching && !submodn_stall && submodn_rsp.valid) begin
         logic [15:0] expect_value;
         expect_value = submodn_expect.pop_front();
         if (submodn_rsp.sa0 != expect_value) begin
@@ -134,7 +135,7 @@ module tb_conv;
         end
         submodn_seen++;
       end
-      if (rst_n && en && !submodn_rsp.valid && submodn_rsp.sa0 != '0) begin
+      if (rst_n && en && watching && !submodn_rsp.valid && submodn_rsp.sa0 != '0) begin
         errors++;
         $error("submodn: unmasking register not cleared between results");
       end
@@ -217,21 +218,83 @@ module tb_conv;
     end
   endtask
 
-  initial begin
+  task automatic run_batch();
     int timeout;
-    errors = 0;
     b2a_seen = 0;
     red_seen = 0;
     a2b_seen = 0;
+    submodn_seen = 0;
     b2a_sent = 0;
     red_sent = 0;
     a2b_sent = 0;
+    submodn_sent = 0;
+    timeout = 0;
+    while ((b2a_seen < Count || red_seen < Count || a2b_seen < Count || submodn_seen < Count) &&
+           timeout < 100000) begin
+      @(negedge clk);
+      drive_cycle();
+      timeout++;
+    end
+    if (b2a_seen != Count || red_seen != Count || a2b_seen != Count)
+      $fatal(
+          1,
+          "FAIL conv: results missing (b2a %0d, reduce %0d, a2b %0d)",
+          b2a_seen,
+          red_seen,
+          a2b_seen
+      );
+  endtask
+
+  task automatic idle_inputs();
+    adv = 1'b1;
+    a2b_adv = 1'b0;
+    b2a_in0 = '0;
+    b2a_in1 = '0;
+    red_in0 = '0;
+    red_in1 = '0;
+    a2b_in_valid = 1'b0;
+    submodn_req = '0;
+    submodn_stall = 1'b0;
+  endtask
+
+  // a clear with every pipeline holding values: none of them comes out afterwards
+  task automatic clear_in_flight();
+    watching = 1'b0;
+    b2a_sent = 0;
+    red_sent = 0;
+    submodn_sent = 0;
+    submodn_gap = 0;
+    a2b_sent = Count;
+    repeat (80) begin
+      @(negedge clk);
+      drive_cycle();
+    end
+    @(negedge clk);
+    idle_inputs();
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    b2a_expect.delete();
+    red_expect.delete();
+    submodn_expect.delete();
+    repeat (100) begin
+      if (b2a_out0.valid || b2a_out1.valid || b2a_out0.arith != '0 ||
+          red_out0.valid || red_out1.valid || submodn_rsp.valid || submodn_rsp.sa0 != '0) begin
+        errors++;
+        $error("conv: output after a clear");
+      end
+      @(negedge clk);
+    end
+    watching = 1'b1;
+  endtask
+
+  initial begin
+    errors = 0;
+    watching = 1'b1;
     b2a_carry_seen = '{0, 0};
     submodn_req = '0;
     submodn_rand = '0;
     submodn_stall = 1'b0;
-    submodn_seen = 0;
-    submodn_sent = 0;
     submodn_gap = 0;
     param = '0;
     n = 17669;
@@ -257,26 +320,18 @@ module tb_conv;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
     en = 1'b1;
-    timeout = 0;
-    while ((b2a_seen < Count || red_seen < Count || a2b_seen < Count || submodn_seen < Count) &&
-           timeout < 100000) begin
-      @(negedge clk);
-      drive_cycle();
-      timeout++;
-    end
-    if (b2a_seen != Count || red_seen != Count || a2b_seen != Count)
-      $fatal(
-          1,
-          "FAIL conv: results missing (b2a %0d, reduce %0d, a2b %0d)",
-          b2a_seen,
-          red_seen,
-          a2b_seen
-      );
+    run_batch();
+
+    // the unit converts as before once a clear has emptied it
+    clear_in_flight();
+    run_batch();
+
     if (b2a_carry_seen[0] == 0 || b2a_carry_seen[1] == 0)
       $fatal(1, "FAIL conv: sample carry never exercised both ways");
     if (errors != 0) $fatal(1, "FAIL conv: %0d mismatches", errors);
-    $display("PASS conv: n %0d, %0d b2a, %0d reductions, %0d a2b, %0d submodn with stalls", n,
-             b2a_seen, red_seen, a2b_seen, submodn_seen);
+    $display(
+        "PASS conv: n %0d, %0d b2a, %0d reductions, %0d a2b, %0d submodn with stalls, twice with a clear between",
+        n, b2a_seen, red_seen, a2b_seen, submodn_seen);
     $finish;
   end
 
