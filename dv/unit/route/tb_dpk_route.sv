@@ -52,16 +52,29 @@ module tb_dpk_route;
   dpk_dma_cmd_t host_cmd, dma_cmd;
   dpk_strm_t host_strm, host_rd_strm;
 
+  // squeeze, draw, reed-solomon and compare words into the scratch, one source at a time
+  typedef enum int unsigned {
+    SinkKeccak,
+    SinkDraw,
+    SinkRs,
+    SinkCmp
+  } sink_e;
+  dpk_strm_t src_strm[2];
+  logic [3:0] sink_ready;
+  logic [WordW-1:0] src_words[2][$];
+  sink_e src_sink;
+  logic src_gap;
+
   // ram requests of the units and of the route
   dpk_coef_req_t samp_coef_req[2], mul_coef_req[2], coef_req[2];
   dpk_dense_req_t samp_dense_req, mul_dense_req[MaxLanes];
   dpk_acc_rd_req_t mul_acc_rd[2], rm_acc_rd[2], acc_rd[2];
   dpk_acc_wr_req_t mul_acc_wr[2], rm_acc_wr[2], acc_wr[2];
   dpk_ct_req_t ct_req;
-  logic [WordW-1:0] scratch_rdata[2];
+  logic [WordW-1:0] scratch_rdata[2], acc_rdata[2];
 
   // unused ports
-  logic unused_bit2, unused_bit3, unused_bit6, unused_bit7, unused_bit8, unused_bit9;
+  logic unused_bit2, unused_bit3;
   logic [1:0] unused_err0, unused_err1;
   dpk_strm_t unused_strm1, unused_strm2, unused_strm3, unused_strm4, unused_strm5, unused_strm6;
   dpk_strm_t unused_strm7, unused_strm8, unused_strm9;
@@ -105,15 +118,15 @@ module tb_dpk_route;
       .host_dma_ready_i        (host_ready),
       .host_dma_strm_i         (host_strm),
       .dma_host_ready_o        (host_wr_ready),
-      .prng_draw_strm0_i       ('0),
-      .prng_draw_strm1_i       ('0),
-      .draw_prng_ready_o       (unused_bit6),
+      .prng_draw_strm0_i       (src_strm[0]),
+      .prng_draw_strm1_i       (src_strm[1]),
+      .draw_prng_ready_o       (sink_ready[SinkDraw]),
       .route_keccak_abs_strm0_o(abs_strm0),
       .route_keccak_abs_strm1_o(abs_strm1),
       .keccak_abs_ready_i      (abs_ready),
-      .keccak_sqz_strm0_i      ('0),
-      .keccak_sqz_strm1_i      ('0),
-      .sqz_ready_o             (unused_bit7),
+      .keccak_sqz_strm0_i      (src_strm[0]),
+      .keccak_sqz_strm1_i      (src_strm[1]),
+      .sqz_ready_o             (sink_ready[SinkKeccak]),
       .keccak_samp_strm0_o     (unused_strm1),
       .keccak_samp_strm1_o     (unused_strm2),
       .samp_keccak_ready_i     (1'b0),
@@ -134,9 +147,9 @@ module tb_dpk_route;
       .scratch_rs_strm0_o      (unused_strm3),
       .scratch_rs_strm1_o      (unused_strm4),
       .rs_scratch_ready_i      (1'b0),
-      .rs_scratch_strm0_i      ('0),
-      .rs_scratch_strm1_i      ('0),
-      .scratch_rs_ready_o      (unused_bit8),
+      .rs_scratch_strm0_i      (src_strm[0]),
+      .rs_scratch_strm1_i      (src_strm[1]),
+      .scratch_rs_ready_o      (sink_ready[SinkRs]),
       .acc_cmp_strm0_o         (unused_strm5),
       .acc_cmp_strm1_o         (unused_strm6),
       .cmp_acc_ready_i         (1'b0),
@@ -145,9 +158,9 @@ module tb_dpk_route;
       .scratch_cmp_strm0_o     (unused_strm8),
       .scratch_cmp_strm1_o     (unused_strm9),
       .cmp_scratch_ready_i     (1'b0),
-      .cmp_scratch_strm0_i     ('0),
-      .cmp_scratch_strm1_i     ('0),
-      .scratch_cmp_ready_o     (unused_bit9),
+      .cmp_scratch_strm0_i     (src_strm[0]),
+      .cmp_scratch_strm1_i     (src_strm[1]),
+      .scratch_cmp_ready_o     (sink_ready[SinkCmp]),
       .coef0_req_o             (coef_req[0]),
       .coef1_req_o             (coef_req[1]),
       .dense_req_o             (dense_req),
@@ -155,8 +168,8 @@ module tb_dpk_route;
       .acc0_wr_o               (acc_wr[0]),
       .acc1_rd_o               (acc_rd[1]),
       .acc1_wr_o               (acc_wr[1]),
-      .acc0_rdata_i            ('0),
-      .acc1_rdata_i            ('0),
+      .acc0_rdata_i            (acc_rdata[0]),
+      .acc1_rdata_i            (acc_rdata[1]),
       .scratch0_req_o          (scratch0_req),
       .scratch1_req_o          (scratch1_req),
       .scratch0_rdata_i        (scratch_rdata[0]),
@@ -164,6 +177,36 @@ module tb_dpk_route;
       .ct_req_o                (ct_req),
       .ct_rdata_i              ('0)
   );
+
+  always_comb begin
+    src_strm[0] = '0;
+    src_strm[1] = '0;
+    if (src_words[0].size() != 0 && !src_gap) begin
+      for (int s = 0; s < 2; s++) begin
+        src_strm[s].valid = 1'b1;
+        src_strm[s].last  = src_words[s].size() == 1;
+        src_strm[s].strb  = '1;
+        src_strm[s].data  = src_words[s][0];
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && src_strm[0].valid && sink_ready[src_sink]) begin
+      void'(src_words[0].pop_front());
+      void'(src_words[1].pop_front());
+    end
+    src_gap <= ($urandom_range(99) < stall_percent);
+  end
+
+  // accumulator rams, one read cycle, share-0 writes kept for the xor step
+  logic [WordW-1:0] acc_ram[2][AccDepth];
+
+  always @(posedge clk_i) begin
+    for (int s = 0; s < 2; s++) begin
+      if (acc_rd[s].cs) acc_rdata[s] <= acc_ram[s][acc_rd[s].addr];
+    end
+  end
 
   // scratch rams, one read cycle
   logic [WordW-1:0] scratch_ram[2][ScratchDepth];
@@ -341,6 +384,77 @@ module tb_dpk_route;
     cfg = '0;
   endtask
 
+  // words of a unit stream written into the scratch from a base, both shares
+  task automatic run_sink(input string name, input sink_e sink, input int unsigned base,
+                          input int unsigned words, input int unsigned stall);
+    logic [WordW-1:0] sent[2][$];
+    clear_records();
+    stall_percent = stall;
+    src_sink = sink;
+    for (int w = 0; w < words; w++) begin
+      for (int s = 0; s < 2; s++) begin
+        sent[s].push_back({$urandom, $urandom});
+        src_words[s].push_back(sent[s][w]);
+      end
+    end
+    cfg = '0;
+    unique case (sink)
+      SinkKeccak: cfg.scratch_src = SrcKeccak;
+      SinkDraw: cfg.scratch_src = SrcDraw;
+      SinkRs: cfg.scratch_src = SrcRs;
+      default: cfg.scratch_src = SrcCmp;
+    endcase
+    cfg.scratch_wr_base = ScratchAddrW'(base);
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    expect_eq({name, ": words left"}, src_words[0].size(), 0);
+    for (int s = 0; s < 2; s++) begin
+      expect_eq({name, ": scratch writes"}, scratch_writes[s], words);
+      for (int w = 0; w < words; w++) begin
+        expect_eq({name, ": scratch word"}, scratch_mem[s].exists(base + w
+                  ) ? scratch_mem[s][base+w] : 'x, sent[s][w]);
+      end
+    end
+    cfg = '0;
+  endtask
+
+  // accumulator words out to a dma write, one share or the two recombined
+  task automatic run_acc_out(input string name, input dpk_pass_e pass, input int unsigned bytes,
+                             input int unsigned stall);
+    int unsigned share;
+    logic [WordW-1:0] want;
+    clear_records();
+    stall_percent = stall;
+    for (int s = 0; s < 2; s++) for (int a = 0; a < 64; a++) acc_ram[s][a] = {$urandom, $urandom};
+    share = (pass == PassShare1) ? 1 : 0;
+
+    cfg = '0;
+    cfg.dma_wr_src = SrcAcc;
+    cfg.acc_rd_words = WordCountW'((bytes + 7) / 8);
+    cfg.acc_rd_pass = pass;
+    cfg.scratch_rd_pass = PassBoth;
+    cfg.align_bytes = ByteLenW'(bytes);
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    expect_eq({name, ": written bytes"}, written[share].size(), bytes);
+    expect_eq({name, ": bytes on the other share"}, written[1-share].size(), 0);
+    for (int i = 0; i < bytes && i < written[share].size(); i++) begin
+      want = (pass == PassRecomb) ? acc_ram[0][i/8] ^ acc_ram[1][i/8] : acc_ram[share][i/8];
+      expect_eq({name, ": written byte"}, written[share][i], want[8*(i%8)+:8]);
+    end
+    cfg = '0;
+  endtask
+
   function automatic logic [255:0] random_bits();
     return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
   endfunction
@@ -506,7 +620,7 @@ module tb_dpk_route;
     #1;
     expect_wide("idle coef", coef_req[0], '0);
     for (int lane = 0; lane < MaxLanes; lane++) expect_wide("idle dense", dense_req[lane], '0);
-    expect_wide("idle acc read", acc_rd[0], '0);
+    expect_eq("idle acc read", acc_rd[0].cs, 0);
     expect_wide("idle acc write", acc_wr[1], '0);
     @(negedge clk_i);
   endtask
@@ -631,6 +745,7 @@ module tb_dpk_route;
     mul_acc_wr = '{default: '0};
     rm_acc_rd = '{default: '0};
     rm_acc_wr = '{default: '0};
+    src_sink = SinkKeccak;
     wr_ready0 = 1'b1;
     wr_ready1 = 1'b1;
     rd_share = 0;
@@ -660,6 +775,17 @@ module tb_dpk_route;
     run_scratch_out("scratch recombined out", PassRecomb, 20, 96, 30);
     run_clear("clear in a held write");
     run_scratch_out("scratch out after a clear", PassShare0, 3, 44, 20);
+
+    // unit streams into the scratch
+    run_sink("squeeze into the scratch", SinkKeccak, 4, 5, 0);
+    run_sink("draw into the scratch, stalls", SinkDraw, 0, 8, 40);
+    run_sink("reed-solomon into the scratch", SinkRs, 17, 3, 20);
+    run_sink("compare into the scratch", SinkCmp, 9, 1, 0);
+
+    // accumulator words out to the dma
+    run_acc_out("acc share 0 out", PassShare0, 64, 0);
+    run_acc_out("acc share 1 out, stalls", PassShare1, 203, 40);
+    run_acc_out("acc recombined out", PassRecomb, 120, 20);
 
     check_host_side();
     check_ram_ports();
