@@ -9,6 +9,7 @@ module tb_dpk_route;
   always #5 clk_i = ~clk_i;
 
   int unsigned checks = 0;
+  int unsigned stall_percent = 0;
   int unsigned errors = 0;
 
   task automatic expect_eq(input string what, input longint unsigned got,
@@ -71,13 +72,18 @@ module tb_dpk_route;
   dpk_acc_rd_req_t mul_acc_rd[2], rm_acc_rd[2], acc_rd[2];
   dpk_acc_wr_req_t mul_acc_wr[2], rm_acc_wr[2], acc_wr[2];
   dpk_ct_req_t ct_req;
-  logic [WordW-1:0] scratch_rdata[2], acc_rdata[2];
+  logic [WordW-1:0] scratch_rdata[2], acc_rdata[2], ct_rdata;
 
   // unused ports
   logic unused_bit2, unused_bit3;
   logic [1:0] unused_err0, unused_err1;
-  dpk_strm_t unused_strm1, unused_strm2, unused_strm3, unused_strm4, unused_strm5, unused_strm6;
-  dpk_strm_t unused_strm7, unused_strm8, unused_strm9;
+  dpk_strm_t unused_strm1, unused_strm2;
+
+  // streams into the compare unit and the reed-solomon encoder
+  dpk_strm_t rs_strm[2], acc_cmp_strm[2], scratch_cmp_strm[2], ct_cmp_strm;
+  logic rs_ready, cmp_acc_ready, cmp_scratch_ready, cmp_ct_ready;
+  logic [WordW-1:0] rs_got[2][$], acc_cmp_got[2][$], scratch_cmp_got[2][$], ct_cmp_got[$];
+  logic [StrbW-1:0] acc_cmp_last_strb;
 
   dpk_route u_route (
       .clk_i                   (clk_i),
@@ -144,20 +150,20 @@ module tb_dpk_route;
       .rm_acc0_wr_i            (rm_acc_wr[0]),
       .rm_acc1_rd_i            (rm_acc_rd[1]),
       .rm_acc1_wr_i            (rm_acc_wr[1]),
-      .scratch_rs_strm0_o      (unused_strm3),
-      .scratch_rs_strm1_o      (unused_strm4),
-      .rs_scratch_ready_i      (1'b0),
+      .scratch_rs_strm0_o      (rs_strm[0]),
+      .scratch_rs_strm1_o      (rs_strm[1]),
+      .rs_scratch_ready_i      (rs_ready),
       .rs_scratch_strm0_i      (src_strm[0]),
       .rs_scratch_strm1_i      (src_strm[1]),
       .scratch_rs_ready_o      (sink_ready[SinkRs]),
-      .acc_cmp_strm0_o         (unused_strm5),
-      .acc_cmp_strm1_o         (unused_strm6),
-      .cmp_acc_ready_i         (1'b0),
-      .ct_cmp_strm_o           (unused_strm7),
-      .cmp_ct_ready_i          (1'b0),
-      .scratch_cmp_strm0_o     (unused_strm8),
-      .scratch_cmp_strm1_o     (unused_strm9),
-      .cmp_scratch_ready_i     (1'b0),
+      .acc_cmp_strm0_o         (acc_cmp_strm[0]),
+      .acc_cmp_strm1_o         (acc_cmp_strm[1]),
+      .cmp_acc_ready_i         (cmp_acc_ready),
+      .ct_cmp_strm_o           (ct_cmp_strm),
+      .cmp_ct_ready_i          (cmp_ct_ready),
+      .scratch_cmp_strm0_o     (scratch_cmp_strm[0]),
+      .scratch_cmp_strm1_o     (scratch_cmp_strm[1]),
+      .cmp_scratch_ready_i     (cmp_scratch_ready),
       .cmp_scratch_strm0_i     (src_strm[0]),
       .cmp_scratch_strm1_i     (src_strm[1]),
       .scratch_cmp_ready_o     (sink_ready[SinkCmp]),
@@ -175,7 +181,7 @@ module tb_dpk_route;
       .scratch0_rdata_i        (scratch_rdata[0]),
       .scratch1_rdata_i        (scratch_rdata[1]),
       .ct_req_o                (ct_req),
-      .ct_rdata_i              ('0)
+      .ct_rdata_i              (ct_rdata)
   );
 
   always_comb begin
@@ -199,13 +205,36 @@ module tb_dpk_route;
     src_gap <= ($urandom_range(99) < stall_percent);
   end
 
-  // accumulator rams, one read cycle, share-0 writes kept for the xor step
+  // accumulator and ciphertext rams, one read cycle
   logic [WordW-1:0] acc_ram[2][AccDepth];
+  logic [WordW-1:0] ct_ram[CtDepth];
 
   always @(posedge clk_i) begin
     for (int s = 0; s < 2; s++) begin
       if (acc_rd[s].cs) acc_rdata[s] <= acc_ram[s][acc_rd[s].addr];
+      if (acc_wr[s].cs) acc_ram[s][acc_wr[s].addr] <= acc_wr[s].wdata;
     end
+    if (ct_req.cs && ct_req.we) ct_ram[ct_req.addr] <= ct_req.wdata;
+    if (ct_req.cs && !ct_req.we) ct_rdata <= ct_ram[ct_req.addr];
+  end
+
+  // words taken by the compare unit and the encoder
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int s = 0; s < 2; s++) begin
+        if (rs_strm[0].valid && rs_ready) rs_got[s].push_back(rs_strm[s].data);
+        if (scratch_cmp_strm[0].valid && cmp_scratch_ready)
+          scratch_cmp_got[s].push_back(scratch_cmp_strm[s].data);
+        if (acc_cmp_strm[0].valid && cmp_acc_ready) acc_cmp_got[s].push_back(acc_cmp_strm[s].data);
+      end
+      if (acc_cmp_strm[0].valid && cmp_acc_ready && acc_cmp_strm[0].last)
+        acc_cmp_last_strb <= acc_cmp_strm[0].strb;
+      if (ct_cmp_strm.valid && cmp_ct_ready) ct_cmp_got.push_back(ct_cmp_strm.data);
+    end
+    rs_ready <= ($urandom_range(99) >= stall_percent);
+    cmp_acc_ready <= ($urandom_range(99) >= stall_percent);
+    cmp_scratch_ready <= ($urandom_range(99) >= stall_percent);
+    cmp_ct_ready <= ($urandom_range(99) >= stall_percent);
   end
 
   // scratch rams, one read cycle
@@ -239,7 +268,6 @@ module tb_dpk_route;
   int unsigned dense_writes[MaxLanes];
   int unsigned scratch_writes[2];
   byte unsigned written[2][$];
-  int unsigned stall_percent;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -300,7 +328,11 @@ module tb_dpk_route;
       scratch_mem[s].delete();
       scratch_writes[s] = 0;
       written[s].delete();
+      rs_got[s].delete();
+      acc_cmp_got[s].delete();
+      scratch_cmp_got[s].delete();
     end
+    ct_cmp_got.delete();
   endtask
 
   task automatic wait_done(input string name);
@@ -326,7 +358,7 @@ module tb_dpk_route;
     clear_records();
     stall_percent = stall;
     for (int s = 0; s < 2; s++)
-      foreach (scratch_ram[s][a]) scratch_ram[s][a] = {$urandom, $urandom};
+      for (int a = 0; a < ScratchDepth; a++) scratch_ram[s][a] = {$urandom, $urandom};
     share = (pass == PassShare1) ? 1 : 0;
 
     cfg = '0;
@@ -455,6 +487,162 @@ module tb_dpk_route;
     cfg = '0;
   endtask
 
+  // a field of the dma read data into the ciphertext ram from address 0
+  task automatic run_ct_in(input string name, input int unsigned offset, input int unsigned bytes,
+                           input int unsigned stall);
+    byte unsigned image[];
+    logic [WordW-1:0] word;
+    int unsigned first_word, words;
+    clear_records();
+    stall_percent = stall;
+    first_word = offset / 8;
+    words = (offset % 8 + bytes + 7) / 8;
+    image = new[8 * (first_word + words)];
+    foreach (image[i]) image[i] = 8'($urandom);
+    rd_share = 0;
+    for (int w = 0; w < words; w++) begin
+      for (int b = 0; b < 8; b++) word[8*b+:8] = image[8*(first_word+w)+b];
+      rd_words.push_back(word);
+    end
+    for (int a = 0; a < 64; a++) ct_ram[a] = {$urandom, $urandom};
+    cfg = '0;
+    cfg.ct_from_dma = 1'b1;
+    cfg.align_in_offset = 3'(offset % 8);
+    cfg.align_bytes = ByteLenW'(bytes);
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    expect_eq({name, ": read words left"}, rd_words.size(), 0);
+    for (int i = 0; i < bytes; i++) begin
+      word = ct_ram[i/8];
+      expect_eq({name, ": ciphertext byte"}, word[8*(i%8)+:8], image[offset+i]);
+    end
+    cfg = '0;
+  endtask
+
+  // ciphertext words into the dense rams, or added into accumulator share 0
+  task automatic run_ct_out(input string name, input int unsigned base, input int unsigned words,
+                            input logic to_xor, input int unsigned stall);
+    logic [WordW-1:0] acc_before[2][$];
+    clear_records();
+    stall_percent = stall;
+    for (int a = 0; a < 128; a++) ct_ram[a] = {$urandom, $urandom};
+    for (int s = 0; s < 2; s++) begin
+      for (int a = 0; a < words + 2; a++) begin
+        acc_ram[s][a] = {$urandom, $urandom};
+        acc_before[s].push_back(acc_ram[s][a]);
+      end
+    end
+    cfg = '0;
+    cfg.ct_rd_base = CtAddrW'(base);
+    cfg.ct_rd_words = (CtAddrW + 1)'(words);
+    cfg.dense_from_ct = !to_xor;
+    cfg.acc_xor = to_xor;
+    cfg.lanes = 4'b0011;
+    cfg.align_bytes = ByteLenW'(8 * words);
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    for (int w = 0; w < words; w++) begin
+      if (to_xor) begin
+        expect_eq({name, ": acc share 0 word"}, acc_ram[0][w], acc_before[0][w] ^ ct_ram[base+w]);
+        expect_eq({name, ": acc share 1 word"}, acc_ram[1][w], acc_before[1][w]);
+      end else begin
+        for (int lane = 0; lane < 2; lane++) begin
+          expect_eq({name, ": dense word"}, dense_mem[lane].exists(w) ? dense_mem[lane][w] : 'x,
+                    ct_ram[base+w]);
+        end
+      end
+    end
+    expect_eq({name, ": acc word past the field"}, acc_ram[0][words], acc_before[0][words]);
+    expect_eq({name, ": dense writes"}, dense_writes[0], to_xor ? 0 : words);
+    cfg = '0;
+  endtask
+
+  // a compare step: received words from the ciphertext ram, computed words from the accumulators
+  // and key words from the scratch, each taken by the compare unit at its own pace
+  task automatic run_compare(input string name, input int unsigned words, input int unsigned bytes,
+                             input int unsigned key_words, input int unsigned stall);
+    logic [StrbW-1:0] want_strb;
+    logic [WordW-1:0] want;
+    clear_records();
+    stall_percent = stall;
+    for (int a = 0; a < 64; a++) ct_ram[a] = {$urandom, $urandom};
+    for (int s = 0; s < 2; s++) begin
+      for (int a = 0; a < 64; a++) acc_ram[s][a] = {$urandom, $urandom};
+      for (int a = 0; a < ScratchDepth; a++) scratch_ram[s][a] = {$urandom, $urandom};
+    end
+    cfg = '0;
+    cfg.ct_rd_words = (CtAddrW + 1)'(words);
+    cfg.ct_to_cmp = 1'b1;
+    cfg.acc_to_cmp = 1'b1;
+    cfg.acc_rd_words = WordCountW'(words);
+    cfg.acc_rd_pass = PassBoth;
+    cfg.scratch_to_cmp = 1'b1;
+    cfg.scratch_rd_base = 5'd2;
+    cfg.scratch_rd_words = 4'(key_words);
+    cfg.scratch_rd_pass = PassBoth;
+    cfg.align_bytes = ByteLenW'(bytes);
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    expect_eq({name, ": received words"}, ct_cmp_got.size(), words);
+    for (int w = 0; w < words && w < ct_cmp_got.size(); w++) begin
+      want = ct_ram[w];
+      if (w == words - 1 && bytes % 8 != 0) want &= ~({WordW{1'b1}} << (8 * (bytes % 8)));
+      expect_eq({name, ": received word"}, ct_cmp_got[w], want);
+    end
+    for (int s = 0; s < 2; s++) begin
+      expect_eq({name, ": computed words"}, acc_cmp_got[s].size(), words);
+      for (int w = 0; w < words && w < acc_cmp_got[s].size(); w++)
+      expect_eq({name, ": computed word"}, acc_cmp_got[s][w], acc_ram[s][w]);
+      expect_eq({name, ": key words"}, scratch_cmp_got[s].size(), key_words);
+      for (int w = 0; w < key_words && w < scratch_cmp_got[s].size(); w++)
+      expect_eq({name, ": key word"}, scratch_cmp_got[s][w], scratch_ram[s][2+w]);
+    end
+    want_strb = (bytes % 8 == 0) ? '1 : ~({StrbW{1'b1}} << (bytes % 8));
+    expect_eq({name, ": last computed strobes"}, acc_cmp_last_strb, want_strb);
+    cfg = '0;
+  endtask
+
+  // message words from the scratch into the reed-solomon encoder
+  task automatic run_rs_feed(input string name, input int unsigned words, input int unsigned stall);
+    clear_records();
+    stall_percent = stall;
+    for (int s = 0; s < 2; s++)
+      for (int a = 0; a < ScratchDepth; a++) scratch_ram[s][a] = {$urandom, $urandom};
+    cfg = '0;
+    cfg.scratch_to_rs = 1'b1;
+    cfg.scratch_rd_base = 5'd7;
+    cfg.scratch_rd_words = 4'(words);
+    cfg.scratch_rd_pass = PassBoth;
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    for (int s = 0; s < 2; s++) begin
+      expect_eq({name, ": message words"}, rs_got[s].size(), words);
+      for (int w = 0; w < words && w < rs_got[s].size(); w++)
+      expect_eq({name, ": message word"}, rs_got[s][w], scratch_ram[s][7+w]);
+    end
+    cfg = '0;
+  endtask
+
   function automatic logic [255:0] random_bits();
     return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
   endfunction
@@ -464,7 +652,8 @@ module tb_dpk_route;
     logic [255:0] bits;
     stall_percent = 0;
     @(negedge clk_i);
-    en[UnitDma] = 1'b0;
+    en[UnitDma]   = 1'b0;
+    en[UnitRoute] = 1'b0;
     for (int i = 0; i < 8; i++) begin
       bits = random_bits();
       host_cmd_valid = bits[0];
@@ -493,6 +682,7 @@ module tb_dpk_route;
     dma_done = 1'b0;
     host_strm = '0;
     en[UnitDma] = 1'b1;
+    en[UnitRoute] = 1'b1;
     @(negedge clk_i);
   endtask
 
@@ -786,6 +976,16 @@ module tb_dpk_route;
     run_acc_out("acc share 0 out", PassShare0, 64, 0);
     run_acc_out("acc share 1 out, stalls", PassShare1, 203, 40);
     run_acc_out("acc recombined out", PassRecomb, 120, 20);
+
+    // ciphertext in from the dma, then out to the dense rams and into the accumulator
+    run_ct_in("ciphertext from the dma", 5, 77, 30);
+    run_ct_out("ciphertext into the dense rams", 4, 9, 1'b0, 20);
+    run_ct_out("ciphertext added into the accumulator", 0, 6, 1'b1, 30);
+
+    // the compare unit's three streams, and the encoder's message
+    run_compare("compare feeds", 7, 53, 4, 30);
+    run_compare("compare feeds, whole last word", 3, 24, 2, 0);
+    run_rs_feed("encoder message", 5, 30);
 
     check_host_side();
     check_ram_ports();
