@@ -649,7 +649,7 @@ module dpk_mul_tb;
     seq_all_param.hiding = hiding;
     if (t1_forced && (t1_value == 0 || t1_value >= m)) $fatal(1, "+t1 must lie in [1, m - 1]");
 
-    rst_ni = 1'b0;
+    rst_ni = 1'b1;
     tb_owns = 1'b1;
     run_en = 1'b0;
     seq_mul_clear = 1'b0;
@@ -660,6 +660,12 @@ module dpk_mul_tb;
     tb_acc_rd = '0;
     tb_acc0_wr = '0;
     tb_acc1_wr = '0;
+
+    // The reset falls before the first clock edge. A flop behind a closed lane gate sees no clock
+    // in reset, so it takes its reset arm only on this edge, which a simulator that starts every
+    // variable at zero would not see at time zero.
+    #1;
+    rst_ni = 1'b0;
     tick(3);
     rst_ni = 1'b1;
     tick(2);
