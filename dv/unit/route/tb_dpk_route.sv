@@ -664,6 +664,10 @@ module tb_dpk_route;
       host_strm = dpk_strm_t'(bits[20+:$bits(dpk_strm_t)]);
       rd_share = 0;
       rd_words.push_back(bits[180+:WordW]);
+
+      // a step's dma source left in the configuration does not take the host's read data
+      cfg = '0;
+      cfg.dense_from_dma = bits[4];
       #1;
       expect_eq("host command valid", dma_cmd_valid, host_cmd_valid);
       expect_wide("host command", dma_cmd, host_cmd);
@@ -677,6 +681,7 @@ module tb_dpk_route;
       rd_words.delete();
       @(negedge clk_i);
     end
+    cfg = '0;
     host_cmd_valid = 1'b0;
     dma_cmd_ready = 1'b0;
     dma_done = 1'b0;
