@@ -1,9 +1,10 @@
 COV_OUT := $(BUILD)/cov
 COV_MIN_LINES := 90
 COV_MIN_BRANCHES := 90
-# the generated code compiles faster at -O1, and its one-time setup code at -O0
-COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user -j 2 \
-  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# the code that runs every cycle at -O1, its one-time setup code at -O0
+COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -j 2 \
+  -Wno-fatal -Wno-lint -Wno-style
+COV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0
 COV_UNITS := host dma prng keccak conv samp mul rm rs cmp route
 VL_UNIT_TESTS := $(addprefix vl-test-unit-,$(COV_UNITS))
 
@@ -12,9 +13,12 @@ VL_UNIT_TESTS := $(addprefix vl-test-unit-,$(COV_UNITS))
 # each unit's build takes the cover points bound into its modules
 COV_SUBMODN := dv/cov/dpk_cov_submodn.sv
 
-# build: unit, top module, sources
+# build: unit, top module, sources; the compile is a sub-make, which takes its jobs from a calling
+# make -j, or runs two on its own
 COV_BUILD = mkdir -p $(COV_OUT)/unit/$(1) && rm -f $(COV_OUT)/unit/$(1)/$(2).*.dat && \
-  if ! $(COV_VERILATOR) --top-module $(2) -Mdir $(COV_OUT)/unit/$(1)/$(2) $(3) \
+  jobs=$$(case " $$MAKEFLAGS" in *jobserver*) ;; *) echo -j2 ;; esac); \
+  if ! { $(COV_VERILATOR) --top-module $(2) -Mdir $(COV_OUT)/unit/$(1)/$(2) $(3) && \
+    $(MAKE) $$jobs -C $(COV_OUT)/unit/$(1)/$(2) -f V$(2).mk $(COV_OPT); } \
     > $(COV_OUT)/unit/$(1)/$(2).build.log 2>&1; then \
     tail -n 30 $(COV_OUT)/unit/$(1)/$(2).build.log; exit 1; \
   fi; \
@@ -143,12 +147,10 @@ COV_REPORT = verilator_coverage --write $(COV_OUT)/merged.dat --write-info $(COV
 	  --inputs $(COV_DATA) --min-lines $(COV_MIN_LINES) --min-branches $(COV_MIN_BRANCHES) \
 	  --uncovered $(COV_OUT)/uncovered.txt
 
-# lines, branches and every cover point; some points are reached only by tests too long for
-# Verilator in CI
-coverage: $$(VL_UNIT_TESTS) $$(VL_TOP_TESTS)
+# lines, branches and every cover point
+coverage: $$(VL_TOP_TESTS) $$(VL_UNIT_TESTS)
 	$(COV_REPORT)
 
-# the same runs and thresholds for lines and branches, with the cover points reported; both
-# targets are known failures while the DMA unit testbench fails its FIFO checker in Verilator
-coverage-lines: $$(VL_UNIT_TESTS) $$(VL_TOP_TESTS)
+# the same runs and thresholds, with a cover point that has no hit reported but not failed
+coverage-lines: $$(VL_TOP_TESTS) $$(VL_UNIT_TESTS)
 	$(COV_REPORT) --points-not-required
