@@ -730,8 +730,14 @@ Verilator
 ---------
 
 ``make vl-build`` builds ``tb_dpk_top`` in Verilator with ``--assert``, ``--coverage-line`` and
-``--coverage-user``. The generated C++ is split into files of about 20,000 statements in 16 groups,
-compiled by at most four jobs without optimization, and the testbench files carry no line coverage.
+``--coverage-user``, and the testbench files carry no line coverage. The generated C++ is split into
+files of about 20,000 statements in 16 groups. The code that runs every cycle is compiled with
+``-O1`` and the constructors and reset code with ``-O0``. Against ``-O0`` throughout, this takes
+about twice the compile CPU time and runs six to nine times faster (``top_keygen`` at 3,600 to
+5,000 cycles per second of CPU against 580), which pays for itself within the first few tests.
+The compile is a sub-make, so within a ``make -j`` it takes its jobs from the calling make. On its
+own it runs at most four jobs. Large loops are kept rolled, and the build fails if the compiler
+flags name the host's own instruction set.
 Each ``make vl-test-top-NAME`` runs one test from random initial register state and writes its
 coverage to ``build/cov/top-NAME.dat``. It passes on the same rule as in the simulator, the PASS
 line must count at least one checked record for a test that runs jobs, and a dump, where the test
@@ -763,11 +769,16 @@ its reason. ``make coverage-lines`` takes the same runs and thresholds and repor
 without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
 runs, which take the full-width ones, because they take over 40 minutes there.
 
-Both targets fail at present and are kept in ``make test-known-fail``, outside CI. The DMA unit
-testbench fails its capture FIFO's count checker in Verilator near the end of its run, although it
-passes in the simulator, so its data file is missing. The cover points of every operation at HQC-3
-and HQC-5, of the tampered classes and of the resets in ``top_reset_ports`` are reached only by
-tests that Verilator does not run in CI time.
+Both targets fail at present and are kept in ``make test-known-fail``, outside CI. Over the unit runs
+and the top-level runs that pass, the shipped RTL reaches 99.4% of its lines and 99.8% of its
+branches, and 38 of the 62 cover points are hit. Three top-level tests fail in Verilator although
+they pass in the simulator: ``top_reset`` on the Keccak AND gadget's product check, ``kg_reset`` on
+the multiplier gate checker's hold check, and ``kem_cycles`` on the entropy port's stable-data
+check. The cover points of every operation at HQC-5, of the tampered classes and of the resets in
+``top_reset`` and ``top_reset_ports`` are reached only by tests that do not run in Verilator.
+
+Verilator 5.052 counts no hit on a case item whose statement is a ``return`` from a function, so the
+items of such functions in the sequencer show as uncovered lines although every call takes one.
 
 The cover points are bound into the units by the modules under ``dv/cov``, apart from the tampered
 ciphertext classes, which only the testbench knows. They run in the simulator as well, but

@@ -5,27 +5,33 @@ VL_OBJ := $(VL_OUT)/obj
 VL_BIN := $(VL_OBJ)/Vtb_dpk_top
 VL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 VL_CFLAGS := -fno-var-tracking
-VL_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-VL_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
+VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VL_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 --unroll-stmts 64 \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 16 -j $(VL_JOBS) \
-  -CFLAGS "$(VL_CFLAGS)" -MAKEFLAGS "$(VL_OPT)" --top-module tb_dpk_top
+  -CFLAGS "$(VL_CFLAGS)" --top-module tb_dpk_top
 VL_SOURCES := dv/tb/vl.vlt -f $(RTL_LIST) -f dv/tb/tb.f $(abspath $(MODEL_DPI_A))
 
 .PHONY: vl-build
 
 vl-build: $(VL_BIN)
 
+# the C++ compile is a sub-make, so under make -j it takes its jobs from the calling make and runs
+# beside the other targets without loading the machine past its job count
 $(VL_BIN): $(shell find rtl dv/tb dv/chk dv/cov -name '*.sv*' -o -name '*.f' 2>/dev/null) \
   $(MODEL_DPI_A) dv/tb/vl.mk
 	rm -rf $(VL_OBJ)
 	mkdir -p $(VL_OBJ)
 	echo "compiler flags: $(VL_OPT) $(VL_CFLAGS), model: $(MODEL_CFLAGS)"
-	/usr/bin/time -f '%e %U %S' -o $(VL_OUT)/build.time \
-	  verilator $(VL_FLAGS) -Mdir $(VL_OBJ) $(VL_SOURCES) > $(VL_OUT)/build.log 2>&1; rc=$$?; \
-	tail -n 1 $(VL_OUT)/build.time | awk -v rc=$$rc -v jobs=$(VL_JOBS) '{printf \
-	  "verilator build: exit %d, %d s, %d s of CPU, %d jobs\n", rc, $$1, $$2 + $$3, jobs}' \
-	  | tee -a $(VL_OUT)/build.log; \
+	/usr/bin/time -f '%e %U %S' -o $(VL_OUT)/verilate.time \
+	  verilator $(VL_FLAGS) -Mdir $(VL_OBJ) $(VL_SOURCES) > $(VL_OUT)/build.log 2>&1 \
+	  || { tail -n 40 $(VL_OUT)/build.log; exit 1; }
+	case " $$MAKEFLAGS" in *jobserver*) jobs= ;; *) jobs=-j$(VL_JOBS) ;; esac; \
+	/usr/bin/time -f '%e %U %S' -o $(VL_OUT)/compile.time \
+	  $(MAKE) $$jobs -C $(VL_OBJ) -f Vtb_dpk_top.mk $(VL_OPT) >> $(VL_OUT)/build.log 2>&1; rc=$$?; \
+	cat $(VL_OUT)/verilate.time $(VL_OUT)/compile.time | awk -v rc=$$rc '{wall += $$1; cpu += $$2 + $$3} \
+	  NR == 1 {verilate = $$1} END {printf "verilator build: exit %d, %d s (%d s to verilate), " \
+	  "%d s of CPU\n", rc, wall, verilate, cpu}' | tee -a $(VL_OUT)/build.log; \
 	if [ $$rc -ne 0 ]; then tail -n 40 $(VL_OUT)/build.log; exit 1; fi
 	if grep -q -- '-march=native' $(VL_OUT)/build.log $(VL_OBJ)/*.mk; then \
 	  echo "FAIL -march=native in the C++ flags"; exit 1; fi
@@ -44,14 +50,11 @@ VL_KG := kg-basic kg-abort kg-alarm kg-reset kg-bus-err kg-masks
 VL_KEM := kem-basic kem-once
 VL_KEM_PLAIN := kem-cycles
 
-# each of these takes over ten minutes in Verilator, so they are built but left out of the list
-VL_LONG := kg-basic kem-basic kem-once
+# longest first, so that under make -j the last to finish is a short one
+VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_KEM) $(VL_KG) $(VL_JOBS_TOP) $(VL_MUL) $(VL_KEM_PLAIN) \
+  $(VL_SHELL))
 
-VL_TOP_TESTS += $(addprefix vl-test-top-,$(filter-out $(VL_LONG),$(VL_SHELL) $(VL_JOBS_TOP) $(VL_MUL) \
-  $(VL_KG) $(VL_KEM) $(VL_KEM_PLAIN)))
-VL_TOP_TESTS_LONG := $(addprefix vl-test-top-,$(VL_LONG))
-
-.PHONY: vl-test $(VL_TOP_TESTS) $(VL_TOP_TESTS_LONG)
+.PHONY: vl-test $(VL_TOP_TESTS)
 
 vl-test: $(VL_TOP_TESTS)
 
