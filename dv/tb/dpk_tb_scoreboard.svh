@@ -1,76 +1,55 @@
-  // buffers of a job, two slots per context so back-to-back jobs keep their outputs apart
-  localparam longint unsigned KgOffEk = 64'h8000;
-  localparam longint unsigned KgEkStride = 64'h2000;
-  localparam longint unsigned KgOffDk0 = 64'hC000;
-  localparam longint unsigned KgOffDk1 = 64'hD000;
-  localparam longint unsigned KgDkStride = 64'h200;
+  // output buffers of a job, by role
+  localparam int unsigned SbEk = 0;
+  localparam int unsigned SbDk = 1;
+  localparam int unsigned SbCt = 2;
+  localparam int unsigned SbKey = 3;
+  localparam int unsigned SbBuffers = 4;
+  localparam int unsigned SbWriteCapacity = 8192;
+  localparam int unsigned SbReportLimit = 4;
+  localparam int unsigned SbEntropyCutoff = 16;
 
+  // one completion record and, for a job run to its end, what the model needs to run it again
   typedef struct {
+    string what;
     int unsigned ctx;
-    int unsigned slot;
-    string set;
+    int unsigned desc_index;
+    int unsigned tag;
+    int unsigned opcode;
+    int unsigned status;
     dpk_tb_block_t desc;
     dpk_tb_block_t param;
-    int unsigned n;
-    int unsigned ek_len;
-    int unsigned dk_len;
-    longint unsigned ek;
-    longint unsigned dk0;
-    longint unsigned dk1;
-    int unsigned ek_fill;
-    int unsigned dk0_fill;
-    int unsigned dk1_fill;
-    longint unsigned cpl_addr;
-    longint unsigned posted;
-  } kg_job_t;
+    bit use_model;
+    // set by the old entry points, whose callers checked and counted the record themselves
+    bit record_checked;
+    longint unsigned win_base;
+    longint unsigned win_end;
+    int unsigned entropy_cutoff;
+    longint unsigned image_addr[$];
+    logic [63:0] image_data[$];
+    logic [63:0] entropy[$];
+    // key-port beats of the job, up to the end of the log when key_last is negative
+    int unsigned key_first;
+    int key_last;
+    // fill index of each share of a prefilled buffer, negative where the gaps are not checked
+    int fill0[SbBuffers];
+    int fill1[SbBuffers];
+    // first write beat of the job, negative where the order of the K writes is not checked
+    int wbeat_mark;
+    // bounds on the record's cycle count, 0 where the test sets none
+    longint unsigned doorbell_to_record;
+    longint unsigned sweep_cycles;
+    string dump_label;
+    logic [255:0] key;
+  } sb_job_t;
 
-  typedef struct {
-    longint unsigned lo;
-    longint unsigned hi;
-    int unsigned id;
-  } kg_range_t;
+  // jobs whose outputs agreed with the model, and the bytes compared in them
+  int unsigned sb_jobs_agreed = 0;
+  longint unsigned sb_bytes_agreed = 0;
 
-  dpk_tb_param_t kg_param[string];
-  dpk_tb_block_t kg_param_block[string];
-  kg_range_t kg_write_ranges[$];
-  kg_range_t kg_read_ranges[$];
-  int unsigned kg_entropy_cutoff = 16;
-  int unsigned kg_jobs_checked = 0;
-  int unsigned kg_jobs_expected = 0;
+  int sb_dump_fd = 0;
+
+  // output buffers are prefilled with distinct words, so that a missing write shows
   int unsigned kg_fill = 0;
-  // compare the bytes the model leaves alone with their prefill as well
-  bit kg_check_gaps = 1'b0;
-
-  // parameter sets, each checked against the values it must hold
-  task automatic kg_load(input string set, input int unsigned n, input int unsigned omega,
-                         input int unsigned omega_r, input int unsigned n1, input int unsigned k,
-                         input int unsigned delta, input int unsigned rm_dup);
-    dpk_tb_param_t p;
-    dpk_tb_block_t block;
-    load_param({set, ".hex"}, p, block);
-    if (p.n != n || p.omega != omega || p.omega_r != omega_r || p.n1 != n1 || p.k != k
-        || p.delta != delta || p.rm_dup != rm_dup || p.l != n1 * 128 * rm_dup
-        || p.n_mu != (1 << 24) / n || p.threshold != p.n_mu * n || p.field_poly != 'h1D
-        || p.gen_poly[7:0] == 0 || p.layout != default_layout(n, p.l))
-      fail({set, ".hex does not hold the expected parameter set"});
-    kg_param[set] = p;
-    kg_param_block[set] = block;
-  endtask
-
-  task automatic kg_load_all();
-    kg_load("kg_param_hqc1", 17669, 66, 75, 46, 16, 15, 3);
-    kg_load("kg_param_hqc1w", 17669, 67, 76, 46, 16, 15, 3);
-    kg_load("kg_param_hqc3", 35851, 100, 114, 56, 24, 16, 5);
-    kg_load("kg_param_hqc3w", 35851, 101, 115, 56, 24, 16, 5);
-    kg_load("kg_param_hqc5", 57637, 131, 149, 90, 32, 29, 5);
-    kg_load("kg_param_hqc5w", 57637, 132, 150, 90, 32, 29, 5);
-  endtask
-
-  task automatic kg_open(input int unsigned ctx, input int unsigned size = 8);
-    ctx_open(ctx, size, size);
-    kg_write_ranges.push_back('{fw_cpl_base[ctx], fw_cpl_base[ctx] + 16 * size, 0});
-    kg_read_ranges.push_back('{fw_desc_base[ctx], fw_desc_base[ctx] + 128 * size, 0});
-  endtask
 
   function automatic logic [63:0] kg_fill_word(int unsigned index);
     return mix64(64'hF111_0000_0000_0000 + 64'(index));
@@ -87,107 +66,125 @@
     return first;
   endfunction
 
-  // descriptor for one lane, buffers prefilled so that a missing write shows
-  function automatic kg_job_t kg_make(input int unsigned ctx, input int unsigned slot,
-                                      input string set, input longint unsigned ek_shift = 0);
-    kg_job_t job;
-    dpk_tb_desc_t d;
-    int unsigned buffer;
-    buffer = slot % 2;
+  // a record checked on its own fields
+  function automatic sb_job_t sb_record_job(input int unsigned ctx, input int unsigned tag,
+                                            input int unsigned status, input int unsigned opcode,
+                                            input int unsigned desc_index, input string what);
+    sb_job_t job;
+    job.what = what;
     job.ctx = ctx;
-    job.slot = slot;
-    job.set = set;
-    job.param = kg_param_block[set];
-    job.n = kg_param[set].n;
-    job.ek_len = job.param[13][47:32];
-    job.dk_len = job.param[14][63:48];
-    job.ek = region(ctx) + KgOffEk + KgEkStride * buffer + ek_shift;
-    job.dk0 = region(ctx) + KgOffDk0 + KgDkStride * buffer;
-    job.dk1 = region(ctx) + KgOffDk1 + KgDkStride * buffer;
-    job.cpl_addr = 0;
-    job.posted = cycle;
-    d.opcode = OpKeygen;
-    d.flags = desc_flags(0, 1'b0, 1'b0, 1'b0);
-    d.tag = 32'h4B00_0000 | (ctx << 16) | (slot << 8) | (kg_fill & 8'hFF);
-    d.addr[0] = region(ctx) + OffParam + 128 * (slot % 32);
-    d.addr[1] = job.ek;
-    d.addr[2] = job.dk0;
-    d.addr[3] = job.dk1;
-    for (int i = 4; i < 7; i++) d.addr[i] = 0;
-    job.desc = desc_block(d);
+    job.desc_index = desc_index;
+    job.tag = tag;
+    job.opcode = opcode;
+    job.status = status;
+    job.desc = '0;
+    job.param = '0;
+    job.use_model = 1'b0;
+    job.record_checked = 1'b0;
+    job.win_base = region(ctx);
+    job.win_end = region(ctx) + RegionBytes;
+    job.entropy_cutoff = SbEntropyCutoff;
+    job.key_first = 0;
+    job.key_last = -1;
+    foreach (job.fill0[b]) begin
+      job.fill0[b] = -1;
+      job.fill1[b] = -1;
+    end
+    job.wbeat_mark = -1;
+    job.doorbell_to_record = 0;
+    job.sweep_cycles = 0;
+    job.dump_label = "";
+    job.key = '0;
     return job;
   endfunction
 
-  // place the parameter block, the prefilled outputs and the descriptor, optionally ring
-  task automatic kg_post(input int unsigned ctx, input string set, output kg_job_t job,
-                         input bit ring = 1'b1, input longint unsigned ek_shift = 0);
-    int unsigned slot;
-    job = kg_make(ctx, fw_desc_tail[ctx], set, ek_shift);
-    u_mem.store.write_block(job.desc[1], job.param);
-    job.ek_fill = kg_prefill(job.ek, job.ek_len);
-    job.dk0_fill = kg_prefill(job.dk0, job.dk_len);
-    job.dk1_fill = kg_prefill(job.dk1, job.dk_len);
-    kg_write_ranges.push_back('{job.ek, job.ek + span_of(job.ek_len), 0});
-    kg_write_ranges.push_back('{job.dk0, job.dk0 + span_of(job.dk_len), 0});
-    kg_write_ranges.push_back('{job.dk1, job.dk1 + span_of(job.dk_len), 1});
-    kg_read_ranges.push_back('{job.desc[1], job.desc[1] + 128, 0});
-    post(ctx, job.desc, slot, ring);
-    if (slot != job.slot) fail("descriptor slot bookkeeping");
-  endtask
-
-  function automatic int kg_find_record(longint unsigned addr);
-    for (int i = kg_records.size() - 1; i >= 0; i--) if (kg_records[i].addr == addr) return i;
-    return -1;
+  // a job that the model runs again from its descriptor and parameter block
+  function automatic sb_job_t sb_model_job(input int unsigned ctx, input dpk_tb_block_t desc,
+                                           input dpk_tb_block_t param,
+                                           input int unsigned desc_index,
+                                           input int unsigned status, input string what);
+    sb_job_t job;
+    job = sb_record_job(ctx, desc[0][63:32], status, desc[0][7:0], desc_index, what);
+    job.desc = desc;
+    job.param = param;
+    job.use_model = 1'b1;
+    return job;
   endfunction
 
-  // completion of the context's next record, checked against the job
-  task automatic kg_collect(inout kg_job_t job, input int unsigned status,
-                            input int unsigned budget, output kg_record_t rec);
-    dpk_tb_cpl_t cpl;
-    int index;
-    job.cpl_addr = fw_cpl_base[job.ctx] + 16 * fw_cpl_head[job.ctx];
-    wait_cpl(job.ctx, cpl, budget);
-    expect_cpl(cpl, job.ctx, job.desc[0][63:32], status, OpKeygen, job.slot,
-               $sformatf("%s job on context %0d slot %0d", job.set, job.ctx, job.slot));
-    index = kg_find_record(job.cpl_addr);
-    if (index < 0) begin
-`ifndef DPK_NETLIST
-      fail($sformatf("no record write to 0x%08h seen, %0d entropy words taken, sweep %s, unit enables %b",
-                     job.cpl_addr, kg_entropy.size() - kg_entropy_mark,
-                     kg_sweep_first == 0 ? "not started" : "started", dut.seq_all_unit_en));
-`else
-      fail($sformatf("no record write to 0x%08h seen, %0d entropy words taken", job.cpl_addr,
-                     kg_entropy.size() - kg_entropy_mark));
-`endif
-      rec = '{default: 0};
-      return;
+  // memory words the job reads, as they are now
+  function automatic void sb_image(inout sb_job_t job, input longint unsigned addr,
+                                   input int unsigned words);
+    for (int unsigned i = 0; i < words; i++) begin
+      job.image_addr.push_back(addr + 8 * i);
+      job.image_data.push_back(u_mem.store.read64(addr + 8 * i));
     end
-    rec = kg_records[index];
-    kg_expect_zero_checked(job.cpl_addr);
-    $display("%s: context %0d slot %0d status %s, %0d cycles, %0d entropy words", job.set,
-             job.ctx, job.slot, status_name(cpl.status), cpl.cycles,
-             rec.entropy_end - rec.entropy_start);
-    // the count runs from admission, after the doorbell, to the stop, before the record
-    if (cpl.cycles >= rec.cycle - job.posted)
-      fail($sformatf("record counts %0d cycles, %0d passed from the doorbell to the record",
-                     cpl.cycles, rec.cycle - job.posted));
-`ifndef DPK_NETLIST
-    if (status == StOk && cpl.cycles < rec.sweep_last - rec.sweep_first)
-      fail($sformatf("record counts %0d cycles, the sweep alone took %0d", cpl.cycles,
-                     rec.sweep_last - rec.sweep_first));
-    if (status == StOk && rec.sweep_first == 0) fail("no multiplier sweep seen in the job");
-`endif
-    if (status == StOk) begin
-      kg_score(job, cpl, rec);
-      kg_dump(job, rec);
-    end
-    kg_jobs_checked++;
+  endfunction
+
+  // entropy words of the job from the entropy source's log
+  function automatic void sb_entropy_taken(inout sb_job_t job, input int unsigned first,
+                                           input int unsigned last);
+    for (int unsigned i = first; i < last; i++) job.entropy.push_back(u_entropy.cfg.taken[i]);
+  endfunction
+
+  function automatic logic [63:0] sb_image_word(input sb_job_t job, input longint unsigned addr);
+    foreach (job.image_addr[i]) if (job.image_addr[i] == addr) return job.image_data[i];
+    return 'x;
+  endfunction
+
+  // the record's own fields, counted once for the PASS line
+  task automatic sb_record(input sb_job_t job, input dpk_tb_cpl_t cpl);
+    if (job.record_checked) return;
+    if (cpl.status != job.status)
+      fail($sformatf("%s: status %s, expected %s", job.what, status_name(cpl.status),
+                     status_name(job.status)));
+    if (cpl.tag != job.tag)
+      fail($sformatf("%s: tag 0x%08h, expected 0x%08h", job.what, cpl.tag, job.tag));
+    if (cpl.opcode != job.opcode)
+      fail($sformatf("%s: opcode %0d, expected %0d", job.what, cpl.opcode, job.opcode));
+    if (cpl.ctx != job.ctx)
+      fail($sformatf("%s: context %0d, expected %0d", job.what, cpl.ctx, job.ctx));
+    if (cpl.desc_index != job.desc_index)
+      fail($sformatf("%s: descriptor index %0d, expected %0d", job.what, cpl.desc_index,
+                     job.desc_index));
+    if (cpl.w0[63:52] != '0 || cpl.w1[63:48] != '0)
+      fail($sformatf("%s: reserved completion bits set (0x%016h 0x%016h)", job.what, cpl.w0,
+                     cpl.w1));
+    if (cpl.cycles == 0 || cpl.cycles > cycle_budget)
+      fail($sformatf("%s: cycle count %0d", job.what, cpl.cycles));
+    jobs_checked++;
   endtask
 
-  // outputs against the reference model, every byte of the buffers: the model's value where it
-  // writes, the prefill everywhere else
-  task automatic kg_score(input kg_job_t job, input dpk_tb_cpl_t cpl, input kg_record_t rec);
+  // the record, then for a job that ended OK every output against the model and the dump
+  task automatic sb_check(inout sb_job_t job, input dpk_tb_cpl_t cpl);
+    sb_record(job, cpl);
+
+    // the count runs from admission, after the doorbell, to the stop, before the record
+    if (job.doorbell_to_record != 0 && cpl.cycles >= job.doorbell_to_record)
+      fail($sformatf("%s: record counts %0d cycles, %0d passed from the doorbell to the record",
+                     job.what, cpl.cycles, job.doorbell_to_record));
+    if (job.sweep_cycles != 0 && cpl.cycles < job.sweep_cycles)
+      fail($sformatf("%s: record counts %0d cycles, the sweep alone took %0d", job.what,
+                     cpl.cycles, job.sweep_cycles));
+
+    if (!job.use_model || job.status != StOk || cpl.status != StOk) return;
 `ifdef DPK_MODEL
+    sb_compare(job, cpl);
+`else
+    fail($sformatf("%s: built without the reference model, outputs cannot be checked", job.what));
+`endif
+    sb_dump(job);
+  endtask
+
+  // a record of a job that the test does not run in the model, often one that stops early
+  task automatic expect_cpl(input dpk_tb_cpl_t cpl, input int unsigned ctx, input int unsigned tag,
+                            input int unsigned status, input int unsigned opcode,
+                            input int unsigned desc_index, input string what);
+    sb_record(sb_record_job(ctx, tag, status, opcode, desc_index, what), cpl);
+  endtask
+
+`ifdef DPK_MODEL
+  // the model's writes, record and key beats against what the block did
+  task automatic sb_compare(inout sb_job_t job, input dpk_tb_cpl_t cpl);
     longint unsigned desc_words[16];
     longint unsigned param_words[16];
     longint unsigned image_addr[];
@@ -200,198 +197,353 @@
     longint unsigned key_words[8];
     int unsigned write_count;
     int unsigned key_count;
-    int unsigned ek_span;
-    int unsigned dk_span;
-    int unsigned seed_bytes;
-    int unsigned draw_words;
-    int unsigned errors;
-    logic [7:0] ek_model[];
-    logic [7:0] dk_model[];
-    bit ek_set[];
-    bit dk_set[];
+    longint unsigned base0[SbBuffers];
+    longint unsigned base1[SbBuffers];
+    int unsigned span[SbBuffers];
+    int unsigned first[SbBuffers];
+    int unsigned written[SbBuffers];
+    string names[SbBuffers];
+    logic [7:0] model_byte[];
+    bit model_set[];
+    logic [255:0] memory_key;
+    int unsigned total;
+    int unsigned outside;
+    int unsigned bytes_compared;
+    int unsigned errors_before;
+    int unsigned key_last;
+    bit key_mem;
+    bit key_port;
     int result;
+    errors_before = tb_errors;
+    key_mem = job.desc[0][8+FlagKeyMem];
+    key_port = job.desc[0][8+FlagKeyPort];
+    names = '{"ek", "dk", "ciphertext", "K"};
+
+    // buffers the job writes, share 1 beside share 0 for dk and K
+    foreach (span[b]) begin
+      base0[b] = 0;
+      base1[b] = 0;
+      span[b] = 0;
+      written[b] = 0;
+    end
+    if (job.opcode == OpKeygen) begin
+      base0[SbEk] = job.desc[2];
+      span[SbEk] = span_of(job.param[13][47:32]);
+      base0[SbDk] = job.desc[3];
+      base1[SbDk] = job.desc[4];
+      span[SbDk] = span_of(job.param[14][63:48]);
+    end else begin
+      if (job.opcode == OpEncaps) begin
+        base0[SbCt] = job.desc[5];
+        span[SbCt] = span_of(job.param[15][63:48]);
+      end
+      if (key_mem) begin
+        base0[SbKey] = job.desc[6];
+        base1[SbKey] = job.desc[7];
+        span[SbKey] = KeyBytes;
+      end
+    end
+    total = 0;
+    foreach (span[b]) begin
+      first[b] = total;
+      total += span[b];
+    end
+    model_byte = new[total];
+    model_set = new[total];
+
+    // one run of the model
     foreach (desc_words[i]) desc_words[i] = job.desc[i];
     foreach (param_words[i]) param_words[i] = job.param[i];
-    image_addr = new[0];
-    image_data = new[0];
-    entropy = new[rec.entropy_end - rec.entropy_start];
-    foreach (entropy[i]) entropy[i] = kg_entropy[rec.entropy_start + i];
-    write_addr = new[4096];
-    write_data = new[4096];
-    write_strb = new[4096];
-    dpk_model_setup(job.slot, 32'(region(job.ctx)), 32'(region(job.ctx) + RegionBytes),
-                    kg_entropy_cutoff);
+    image_addr = new[job.image_addr.size()];
+    image_data = new[job.image_data.size()];
+    foreach (image_addr[i]) begin
+      image_addr[i] = job.image_addr[i];
+      image_data[i] = job.image_data[i];
+    end
+    entropy = new[job.entropy.size()];
+    foreach (entropy[i]) entropy[i] = job.entropy[i];
+    write_addr = new[SbWriteCapacity];
+    write_data = new[SbWriteCapacity];
+    write_strb = new[SbWriteCapacity];
+    dpk_model_setup(job.desc_index, 32'(job.win_base), 32'(job.win_end), job.entropy_cutoff);
     result = dpk_model_run_job(job.ctx, desc_words, param_words, image_addr, image_data, entropy,
                                write_addr, write_data, write_strb, write_count, cpl_words,
                                key_words, key_count);
     if (result != 0) begin
-      fail($sformatf("reference model returned %0d on %0d entropy words", result, entropy.size()));
+      fail($sformatf("%s: reference model returned %0d on %0d entropy words", job.what, result,
+                     entropy.size()));
       return;
     end
-    if (cpl_words[0] != cpl.w0)
-      fail($sformatf("record word 0 is 0x%016h, model 0x%016h", cpl.w0, cpl_words[0]));
-    if (cpl_words[1][63:32] != cpl.w1[63:32])
-      fail($sformatf("record word 1 is 0x%016h, model 0x%016h", cpl.w1, cpl_words[1]));
-    if (key_count != 0) fail("model delivered a key for key generation");
 
-    ek_span = span_of(job.ek_len);
-    dk_span = span_of(job.dk_len);
-    ek_model = new[ek_span];
-    dk_model = new[dk_span];
-    ek_set = new[ek_span];
-    dk_set = new[dk_span];
+    // record
+    if (cpl_words[0] != cpl.w0)
+      fail($sformatf("%s: record word 0 is 0x%016h, model 0x%016h", job.what, cpl.w0,
+                     cpl_words[0]));
+    if (cpl_words[1][63:32] != cpl.w1[63:32])
+      fail($sformatf("%s: record word 1 is 0x%016h, model 0x%016h", job.what, cpl.w1,
+                     cpl_words[1]));
+    if (write_count == 0 && key_count == 0)
+      fail($sformatf("%s: the model predicts neither writes nor key beats", job.what));
+    else if (write_count == 0 && (job.opcode != OpDecaps || key_mem))
+      fail($sformatf("%s: the model predicts no memory writes", job.what));
+
+    // model bytes by buffer, a share-0 word carrying share 0 xor share 1
+    outside = 0;
     for (int unsigned i = 0; i < write_count; i++) begin
-      longint unsigned addr;
-      addr = write_addr[i];
       for (int b = 0; b < 8; b++) begin
+        longint unsigned at;
+        bit placed;
         if (!write_strb[i][b]) continue;
-        if (addr >= job.ek && addr + b < job.ek + ek_span) begin
-          ek_model[addr+b-job.ek] = write_data[i][8*b+:8];
-          ek_set[addr+b-job.ek] = 1'b1;
-        end else if (addr >= job.dk0 && addr + b < job.dk0 + dk_span) begin
-          dk_model[addr+b-job.dk0] = write_data[i][8*b+:8];
-          dk_set[addr+b-job.dk0] = 1'b1;
-        end else begin
-          fail($sformatf("model wrote 0x%08h outside the job's buffers", addr + b));
+        at = write_addr[i] + b;
+        placed = 1'b0;
+        foreach (span[k]) begin
+          if (span[k] != 0 && at >= base0[k] && at < base0[k] + span[k]) begin
+            model_byte[first[k]+at-base0[k]] = write_data[i][8*b+:8];
+            model_set[first[k]+at-base0[k]] = 1'b1;
+            written[k]++;
+            placed = 1'b1;
+          end
+        end
+        if (!placed) begin
+          outside++;
+          if (outside <= SbReportLimit)
+            fail($sformatf("%s: model wrote 0x%08h outside the job's buffers", job.what, at));
         end
       end
     end
+    if (outside > SbReportLimit)
+      fail($sformatf("%s: model wrote %0d bytes outside the job's buffers", job.what, outside));
+    if (job.opcode == OpKeygen
+        && (written[SbEk] != job.param[13][53:48] + (job.param[0][15:0] + 7) / 8
+            || written[SbDk] != 3 * job.param[13][53:48]))
+      fail($sformatf("%s: model gave %0d ek and %0d dk bytes for the fields", job.what,
+                     written[SbEk], written[SbDk]));
 
-    begin
-      int unsigned ek_count;
-      int unsigned dk_count;
-      ek_count = 0;
-      dk_count = 0;
-      foreach (ek_set[a]) ek_count += ek_set[a];
-      foreach (dk_set[a]) dk_count += dk_set[a];
-      if (ek_count != job.param[13][53:48] + (job.n + 7) / 8 || dk_count != 3 * job.param[13][53:48])
-        fail($sformatf("model gave %0d ek and %0d dk bytes for the fields", ek_count, dk_count));
+    // every byte of each buffer, the model's value where it writes and the prefill elsewhere
+    bytes_compared = 0;
+    foreach (span[k]) begin
+      int unsigned errors;
+      errors = 0;
+      for (int unsigned a = 0; a < span[k]; a++) begin
+        logic [7:0] share0;
+        logic [7:0] share1;
+        logic [63:0] fill0;
+        logic [63:0] fill1;
+        bit wrong;
+        share0 = u_mem.store.read8(base0[k] + a);
+        share1 = base1[k] != 0 ? u_mem.store.read8(base1[k] + a) : 8'h00;
+        fill0 = job.fill0[k] >= 0 ? kg_fill_word(job.fill0[k] + a / 8) : '0;
+        fill1 = job.fill1[k] >= 0 ? kg_fill_word(job.fill1[k] + a / 8) : '0;
+        if (model_set[first[k]+a]) begin
+          bytes_compared++;
+          wrong = (share0 ^ share1) !== model_byte[first[k]+a];
+        end else begin
+          wrong = (job.fill0[k] >= 0 && share0 !== fill0[8*(a%8)+:8])
+              || (base1[k] != 0 && job.fill1[k] >= 0 && share1 !== fill1[8*(a%8)+:8]);
+          if (k == SbKey) wrong = 1'b1;
+        end
+        if (wrong) begin
+          errors++;
+          if (errors > SbReportLimit) continue;
+          if (k == SbKey && !model_set[first[k]+a])
+            fail($sformatf("%s: model left K byte %0d unwritten", job.what, a));
+          else if (!model_set[first[k]+a])
+            fail($sformatf("%s: %s byte %0d is 0x%02h 0x%02h, expected untouched fill", job.what,
+                           names[k], a, share0, share1));
+          else if (base1[k] != 0)
+            fail($sformatf("%s: %s byte %0d shares 0x%02h 0x%02h, model 0x%02h recombined",
+                           job.what, names[k], a, share0, share1, model_byte[first[k]+a]));
+          else
+            fail($sformatf("%s: %s byte %0d is 0x%02h, model 0x%02h", job.what, names[k], a,
+                           share0, model_byte[first[k]+a]));
+        end
+      end
+      if (errors > SbReportLimit)
+        fail($sformatf("%s: %0d %s bytes differ in all", job.what, errors, names[k]));
     end
 
-    // ek, the first few differing bytes reported
-    errors = 0;
-    for (int unsigned a = 0; a < ek_span; a++) begin
-      logic [7:0] got;
-      logic [7:0] want;
-      logic [63:0] fill;
-      fill = kg_fill_word(job.ek_fill + a / 8);
-      got = u_mem.store.read8(job.ek + a);
-      want = ek_set[a] ? ek_model[a] : fill[8*(a%8)+:8];
-      if (got !== want && (ek_set[a] || kg_check_gaps)) begin
-        errors++;
-        if (errors <= 4)
-          fail($sformatf("ek byte %0d is 0x%02h, %s 0x%02h", a, got,
-                         ek_set[a] ? "model" : "untouched fill", want));
+    // no word of a two-share buffer written unmasked
+    foreach (span[k]) begin
+      if (base1[k] == 0) continue;
+      for (int unsigned w = 0; w < span[k] / 8; w++) begin
+        logic [63:0] share0;
+        logic [63:0] share1;
+        bit full;
+        full = 1'b1;
+        for (int b = 0; b < 8; b++) full &= model_set[first[k]+8*w+b];
+        if (!full) continue;
+        share0 = u_mem.store.read64(base0[k] + 8 * w);
+        share1 = u_mem.store.read64(base1[k] + 8 * w);
+        if (share0 == share1 || share0 == (share0 ^ share1) || share1 == (share0 ^ share1))
+          fail($sformatf("%s: %s word %0d written unmasked (0x%016h, 0x%016h)", job.what,
+                         names[k], w, share0, share1));
       end
     end
-    if (errors > 4) fail($sformatf("%0d ek bytes differ in all", errors));
 
-    // dk, recombined where the model writes, each share its own fill elsewhere
-    errors = 0;
-    for (int unsigned a = 0; a < dk_span; a++) begin
-      logic [7:0] share0;
-      logic [7:0] share1;
-      logic [63:0] fill0;
-      logic [63:0] fill1;
-      fill0 = kg_fill_word(job.dk0_fill + a / 8);
-      fill1 = kg_fill_word(job.dk1_fill + a / 8);
-      share0 = u_mem.store.read8(job.dk0 + a);
-      share1 = u_mem.store.read8(job.dk1 + a);
-      if (dk_set[a] ? (share0 ^ share1) !== dk_model[a]
-                    : kg_check_gaps && (share0 !== fill0[8*(a%8)+:8]
-                                        || share1 !== fill1[8*(a%8)+:8])) begin
-        errors++;
-        if (errors <= 4)
-          fail($sformatf("dk byte %0d shares 0x%02h 0x%02h, %s", a, share0, share1,
-                         dk_set[a] ? $sformatf("model 0x%02h recombined", dk_model[a])
-                                   : "expected untouched fill"));
+    // seed_KEM and sigma recombine to the entropy draws after the reseed
+    if (job.opcode == OpKeygen) begin
+      int unsigned seed_bytes;
+      int unsigned draw_words;
+      seed_bytes = job.param[13][53:48];
+      draw_words = (seed_bytes + 7) / 8;
+      if (job.entropy.size() >= 24 + 4 * draw_words + 2) begin
+        for (int unsigned j = 0; j < seed_bytes; j++) begin
+          logic [63:0] kem_word;
+          logic [63:0] sigma_word;
+          longint unsigned kem_at;
+          longint unsigned sigma_at;
+          kem_word = job.entropy[24+j/8] ^ job.entropy[25+draw_words+j/8];
+          sigma_word = job.entropy[25+2*draw_words+j/8] ^ job.entropy[26+3*draw_words+j/8];
+          kem_at = job.param[14][47:32] + j;
+          sigma_at = job.param[14][31:16] + j;
+          if ((u_mem.store.read8(base0[SbDk] + kem_at) ^ u_mem.store.read8(base1[SbDk] + kem_at))
+              != kem_word[8*(j%8)+:8])
+            fail($sformatf("%s: seed_KEM byte %0d does not recombine to the entropy draw",
+                           job.what, j));
+          if ((u_mem.store.read8(base0[SbDk] + sigma_at)
+               ^ u_mem.store.read8(base1[SbDk] + sigma_at)) != sigma_word[8*(j%8)+:8])
+            fail($sformatf("%s: sigma byte %0d does not recombine to the entropy draw", job.what,
+                           j));
+        end
+      end else begin
+        fail($sformatf("%s: %0d entropy words, the draws need %0d", job.what, job.entropy.size(),
+                       24 + 4 * draw_words + 2));
       end
     end
-    if (errors > 4) fail($sformatf("%0d dk bytes differ in all", errors));
 
-    // seed_KEM and sigma recombine to the entropy draws, each share written masked
-    seed_bytes = job.param[13][53:48];
-    draw_words = (seed_bytes + 7) / 8;
-    if (entropy.size() >= 24 + 4 * draw_words + 2) begin
-      for (int unsigned j = 0; j < seed_bytes; j++) begin
-        logic [63:0] kem_word;
-        logic [63:0] sigma_word;
-        longint unsigned kem_at;
-        longint unsigned sigma_at;
-        kem_word = entropy[24 + j / 8] ^ entropy[25 + draw_words + j / 8];
-        sigma_word = entropy[25 + 2 * draw_words + j / 8] ^ entropy[26 + 3 * draw_words + j / 8];
-        kem_at = job.param[14][47:32] + j;
-        sigma_at = job.param[14][31:16] + j;
-        if ((u_mem.store.read8(job.dk0 + kem_at) ^ u_mem.store.read8(job.dk1 + kem_at))
-            != kem_word[8*(j%8)+:8])
-          fail($sformatf("seed_KEM byte %0d does not recombine to the entropy draw", j));
-        if ((u_mem.store.read8(job.dk0 + sigma_at) ^ u_mem.store.read8(job.dk1 + sigma_at))
-            != sigma_word[8*(j%8)+:8])
-          fail($sformatf("sigma byte %0d does not recombine to the entropy draw", j));
+    // K from memory
+    memory_key = '0;
+    if (key_mem)
+      for (int unsigned a = 0; a < KeyBytes; a++)
+        memory_key[8*a+:8] = u_mem.store.read8(base0[SbKey] + a)
+            ^ u_mem.store.read8(base1[SbKey] + a);
+    job.key = memory_key;
+
+    // K share 0 written before share 1, and both before the key port's first beat. The memory
+    // model and the key sink count the same cycles, both from the end of reset.
+    if (job.wbeat_mark >= 0 && u_key.cycle != u_mem.cycle)
+      fail("key sink and memory model count different cycles");
+    if (key_mem && job.wbeat_mark >= 0) begin
+      longint unsigned share0_last;
+      longint unsigned share1_first;
+      longint unsigned share1_last;
+      share0_last = 0;
+      share1_first = 0;
+      share1_last = 0;
+      for (int unsigned i = job.wbeat_mark; i < u_mem.store.wbeats.size(); i++) begin
+        dpk_tb_wbeat_t w;
+        w = u_mem.store.wbeats[i];
+        if (w.addr >= base0[SbKey] && w.addr < base0[SbKey] + KeyBytes) share0_last = w.cycle;
+        if (w.addr >= base1[SbKey] && w.addr < base1[SbKey] + KeyBytes) begin
+          if (share1_first == 0) share1_first = w.cycle;
+          share1_last = w.cycle;
+        end
       end
-    end else fail($sformatf("%0d entropy words, the draws need %0d", entropy.size(),
-                            24 + 4 * draw_words + 2));
-    for (int unsigned w = 0; w < dk_span / 8; w++) begin
-      logic [63:0] share0;
-      logic [63:0] share1;
-      bit full;
-      full = 1'b1;
-      for (int b = 0; b < 8; b++) full &= dk_set[8*w+b];
-      if (!full) continue;
-      share0 = u_mem.store.read64(job.dk0 + 8 * w);
-      share1 = u_mem.store.read64(job.dk1 + 8 * w);
-      if (share0 == share1 || share0 == (share0 ^ share1) || share1 == (share0 ^ share1))
-        fail($sformatf("dk word %0d written unmasked (0x%016h, 0x%016h)", w, share0, share1));
+      if (share0_last == 0 || share1_first == 0)
+        fail($sformatf("%s: K share buffers not both written", job.what));
+      if (share1_first != 0 && share1_first < share0_last)
+        fail($sformatf("%s: K share 1 written from cycle %0d, share 0 until cycle %0d", job.what,
+                       share1_first, share0_last));
+      if (key_port && u_key.cfg.beats.size() > job.key_first
+          && (u_key.cfg.beats[job.key_first].cycle <= share1_last
+              || u_key.cfg.beats[job.key_first].cycle <= share0_last))
+        fail($sformatf("%s: key port beat in cycle %0d, K buffer writes until cycle %0d",
+                       job.what, u_key.cfg.beats[job.key_first].cycle, share1_last));
     end
-`else
-    fail("built without the reference model, outputs cannot be checked");
+
+    // key port, share 0 then share 1 tagged with the job's context
+    key_last = job.key_last < 0 ? u_key.cfg.beats.size() : job.key_last;
+    if (key_last < job.key_first) key_last = job.key_first;
+    if (key_last - job.key_first != key_count)
+      fail($sformatf("%s: %0d key beats, model %0d", job.what, key_last - job.key_first,
+                     key_count));
+    if (key_port && key_count != 2)
+      fail($sformatf("%s: model gave %0d key beats", job.what, key_count));
+    if (!key_port && key_last != job.key_first)
+      fail($sformatf("%s: key port beats without KEY_PORT", job.what));
+    for (int unsigned i = job.key_first; i < key_last; i++) begin
+      if (u_key.cfg.beats[i].share != (i - job.key_first) % 2
+          || u_key.cfg.beats[i].ctx != job.ctx)
+        fail($sformatf("%s: key beat %0d has share %0d context %0d", job.what, i - job.key_first,
+                       u_key.cfg.beats[i].share, u_key.cfg.beats[i].ctx));
+    end
+    if (key_count == 2 && key_last - job.key_first == 2) begin
+      logic [255:0] model_key;
+      logic [255:0] port_key;
+      for (int w = 0; w < 4; w++) model_key[64*w+:64] = key_words[w] ^ key_words[4+w];
+      port_key = u_key.cfg.beats[job.key_first].data ^ u_key.cfg.beats[job.key_first+1].data;
+      if (port_key !== model_key)
+        fail($sformatf("%s: key port recombines to 0x%064h, model 0x%064h", job.what, port_key,
+                       model_key));
+      if (u_key.cfg.beats[job.key_first].data == u_key.cfg.beats[job.key_first+1].data)
+        fail($sformatf("%s: key port shares are equal", job.what));
+      if (key_mem && port_key !== memory_key)
+        fail($sformatf("%s: key port and K buffers recombine to different keys", job.what));
+      if (!key_mem) job.key = port_key;
+    end
+
+    if (tb_errors == errors_before) begin
+      sb_jobs_agreed++;
+      sb_bytes_agreed += bytes_compared;
+    end
+    $display("%s: %0d bytes and %0d key beats agree with the model", job.what, bytes_compared,
+             key_count);
+  endtask
 `endif
-  endtask
 
-  // job inputs and outputs for the hash check outside the simulator
-  int kg_dump_fd = 0;
-
-  task automatic kg_dump(input kg_job_t job, input kg_record_t rec);
+  // inputs as read and outputs as written, for the recomputation outside the simulator
+  task automatic sb_dump(input sb_job_t job);
     string file;
-    if (kg_dump_fd == 0) begin
+    longint unsigned ek_span;
+    longint unsigned dk_span;
+    longint unsigned ct_span;
+    if (job.dump_label == "") return;
+    if (sb_dump_fd == 0) begin
       if (!$value$plusargs("dump=%s", file)) return;
-      kg_dump_fd = $fopen(file, "w");
-      if (kg_dump_fd == 0) $fatal(1, "cannot write %s", file);
+      sb_dump_fd = $fopen(file, "w");
+      if (sb_dump_fd == 0) $fatal(1, "cannot write %s", file);
     end
-    $fwrite(kg_dump_fd, "job %s %0d %0d\n", job.set, job.ctx, job.slot);
-    for (int i = 0; i < 16; i++) $fwrite(kg_dump_fd, "param %016h\n", job.param[i]);
-    for (int unsigned i = rec.entropy_start; i < rec.entropy_end; i++)
-      $fwrite(kg_dump_fd, "entropy %016h\n", kg_entropy[i]);
-    for (int unsigned i = 0; i < span_of(job.ek_len) / 8; i++)
-      $fwrite(kg_dump_fd, "ek %016h\n", u_mem.store.read64(job.ek + 8 * i));
-    for (int unsigned i = 0; i < span_of(job.dk_len) / 8; i++)
-      $fwrite(kg_dump_fd, "dk %016h %016h\n", u_mem.store.read64(job.dk0 + 8 * i),
-              u_mem.store.read64(job.dk1 + 8 * i));
-    $fflush(kg_dump_fd);
+    ek_span = span_of(job.param[13][47:32]);
+    dk_span = span_of(job.param[14][63:48]);
+    ct_span = span_of(job.param[15][63:48]);
+    $fwrite(sb_dump_fd, "job %s\n", job.dump_label);
+    for (int i = 0; i < 16; i++) $fwrite(sb_dump_fd, "param %016h\n", job.param[i]);
+    foreach (job.entropy[i]) $fwrite(sb_dump_fd, "entropy %016h\n", job.entropy[i]);
+    if (job.opcode == OpKeygen) begin
+      for (int unsigned w = 0; w < ek_span / 8; w++)
+        $fwrite(sb_dump_fd, "ek %016h\n", u_mem.store.read64(job.desc[2] + 8 * w));
+      for (int unsigned w = 0; w < dk_span / 8; w++)
+        $fwrite(sb_dump_fd, "dk %016h %016h\n", u_mem.store.read64(job.desc[3] + 8 * w),
+                u_mem.store.read64(job.desc[4] + 8 * w));
+    end else begin
+      foreach (job.image_addr[i])
+        if (job.image_addr[i] >= job.desc[2] && job.image_addr[i] < job.desc[2] + ek_span)
+          $fwrite(sb_dump_fd, "ek %016h\n", job.image_data[i]);
+      if (job.opcode == OpDecaps) begin
+        for (int unsigned w = 0; w < dk_span / 8; w++)
+          $fwrite(sb_dump_fd, "dk %016h\n", sb_image_word(job, job.desc[3] + 8 * w)
+                  ^ sb_image_word(job, job.desc[4] + 8 * w));
+        for (int unsigned w = 0; w < ct_span / 8; w++)
+          $fwrite(sb_dump_fd, "ct %016h\n", sb_image_word(job, job.desc[5] + 8 * w));
+      end else begin
+        for (int unsigned w = 0; w < ct_span / 8; w++)
+          $fwrite(sb_dump_fd, "ct %016h\n", u_mem.store.read64(job.desc[5] + 8 * w));
+      end
+      for (int w = 0; w < 4; w++) $fwrite(sb_dump_fd, "key %016h\n", job.key[64*w+:64]);
+    end
+    $fflush(sb_dump_fd);
   endtask
 
-  function automatic bit kg_inside(ref kg_range_t ranges[$], input dpk_tb_bus_rec_t b);
-    foreach (ranges[i])
-      if (b.addr >= ranges[i].lo && b.addr + 8 * b.beats <= ranges[i].hi && b.id == ranges[i].id)
-        return 1'b1;
-    return 1'b0;
-  endfunction
-
-  // every burst of the test hits a buffer of a job with the right share ID
-  function automatic void kg_check_bursts();
-    foreach (u_mem.store.bursts[i]) begin
-      dpk_tb_bus_rec_t b;
-      b = u_mem.store.bursts[i];
-      if (b.write ? !kg_inside(kg_write_ranges, b) : !kg_inside(kg_read_ranges, b))
-        fail($sformatf("%s burst of %0d beats at 0x%08h with ID %0d is outside the job buffers",
-                       b.write ? "write" : "read", b.beats, b.addr, b.id));
-    end
-    if (u_key.cfg.beats.size() != 0) fail("key generation sent beats on the key port");
-  endfunction
-
-  task automatic kg_finish();
-    kg_check_bursts();
-    if (kg_jobs_checked < kg_jobs_expected || kg_jobs_expected == 0)
-      fail($sformatf("%0d of %0d jobs checked", kg_jobs_checked, kg_jobs_expected));
-    finish_test();
+  // the old entry point of the multiplier and encapsulation tests, whose callers check the record
+  task automatic check_against_model(input int unsigned ctx, input dpk_tb_block_t desc,
+                                     input dpk_tb_block_t param, input int unsigned entropy_mark,
+                                     input dpk_tb_cpl_t cpl, input longint unsigned image_base = 0,
+                                     input int unsigned image_words = 0,
+                                     input int desc_index = -1);
+    sb_job_t job;
+    job = sb_model_job(ctx, desc, param, desc_index < 0 ? 0 : desc_index, StOk, "model check");
+    job.record_checked = 1'b1;
+    sb_image(job, image_base, image_words);
+    sb_entropy_taken(job, entropy_mark, u_entropy.cfg.taken.size());
+    sb_check(job, cpl);
   endtask

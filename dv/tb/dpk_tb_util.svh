@@ -167,25 +167,6 @@
     end
   endtask
 
-  task automatic expect_cpl(input dpk_tb_cpl_t cpl, input int unsigned ctx, input int unsigned tag,
-                            input int unsigned status, input int unsigned opcode,
-                            input int unsigned desc_index, input string what);
-    if (cpl.status != status)
-      fail($sformatf("%s: status %s, expected %s", what, status_name(cpl.status),
-                     status_name(status)));
-    if (cpl.tag != tag) fail($sformatf("%s: tag 0x%08h, expected 0x%08h", what, cpl.tag, tag));
-    if (cpl.opcode != opcode)
-      fail($sformatf("%s: opcode %0d, expected %0d", what, cpl.opcode, opcode));
-    if (cpl.ctx != ctx) fail($sformatf("%s: context %0d, expected %0d", what, cpl.ctx, ctx));
-    if (cpl.desc_index != desc_index)
-      fail($sformatf("%s: descriptor index %0d, expected %0d", what, cpl.desc_index, desc_index));
-    if (cpl.w0[63:52] != '0 || cpl.w1[63:48] != '0)
-      fail($sformatf("%s: reserved completion bits set (0x%016h 0x%016h)", what, cpl.w0, cpl.w1));
-    if (cpl.cycles == 0 || cpl.cycles > cycle_budget)
-      fail($sformatf("%s: cycle count %0d", what, cpl.cycles));
-    jobs_checked++;
-  endtask
-
   // no completion and no ring movement for a while
   task automatic expect_quiet(input int unsigned ctx, input int unsigned cycles, input string what);
     logic [31:0] data;

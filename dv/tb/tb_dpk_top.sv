@@ -123,6 +123,7 @@ module tb_dpk_top;
 
   `include "dpk_tb_model.svh"
   `include "dpk_tb_util.svh"
+  `include "dpk_tb_scoreboard.svh"
   // the shell tests read internal signals, so a netlist build leaves them out
 `ifndef DPK_NETLIST
   `include "tests/top_regs.svh"
@@ -143,7 +144,6 @@ module tb_dpk_top;
 `endif
   `include "dpk_tb_monitor.svh"
   `include "dpk_tb_zero.svh"
-  `include "dpk_tb_scoreboard.svh"
   `include "kg_tests.svh"
   `include "kem_tests.svh"
   `include "kem_reject.svh"

@@ -246,10 +246,30 @@
 `endif
   endfunction
 
+  // the scoreboard's view of an encapsulation or decapsulation
+  function automatic sb_job_t kem_check_job(input kem_job_t job, input int unsigned status,
+                                            input kg_record_t rec);
+    sb_job_t check;
+    check = sb_model_job(job.ctx, job.desc, job.param, job.slot, status, kem_what(job));
+    check.entropy_cutoff = kg_entropy_cutoff;
+    foreach (job.image_addr[i]) begin
+      check.image_addr.push_back(job.image_addr[i]);
+      check.image_data.push_back(job.image_data[i]);
+    end
+    for (int unsigned i = rec.entropy_start; i < rec.entropy_end; i++)
+      check.entropy.push_back(kg_entropy[i]);
+    if (job.opcode == OpEncaps) check.fill0[SbCt] = job.ct_fill;
+    check.wbeat_mark = job.wbeat_mark;
+    check.dump_label = $sformatf("%s %s %s %0d %0d", job.opcode == OpEncaps ? "encaps" : "decaps",
+                                 job.set, job.label, job.ctx, job.slot);
+    return check;
+  endfunction
+
   // record found on the bus first, so that no register poll runs while the job does
   task automatic kem_collect(inout kem_job_t job, input int unsigned status,
                              output kg_record_t rec, output kem_result_t result);
     dpk_tb_cpl_t cpl;
+    sb_job_t check;
     int index;
     index = -1;
     result = '{default: 0};
@@ -270,252 +290,29 @@
     while (kem_record_done == 0) @(posedge clk);
     result.cycles = kem_record_done - job.doorbell;
     wait_cpl(job.ctx, cpl, 20000);
-    expect_cpl(cpl, job.ctx, job.desc[0][63:32], status, job.opcode, job.slot, kem_what(job));
     kg_expect_zero_checked(job.cpl_addr);
     result.record_cycles = cpl.cycles;
     result.entropy_words = rec.entropy_end - rec.entropy_start;
     $display("%s: status %s, %0d cycles from the doorbell to the record's write response, %0d in the record, %0d entropy words",
              kem_what(job), status_name(cpl.status), result.cycles, cpl.cycles,
              result.entropy_words);
-    if (cpl.status == StOk && status == StOk) begin
-      kem_score(job, cpl, rec, result.key);
-      kem_dump(job, rec, result.key);
-    end
+    check = kem_check_job(job, status, rec);
+    check.doorbell_to_record = rec.cycle - job.doorbell;
+    sb_check(check, cpl);
+    result.key = check.key;
     kg_jobs_checked++;
   endtask
 
-  // every byte of the output buffers against the model, the key recombined from memory or from
-  // the port
+  // the old entry point, whose callers check the record themselves
   task automatic kem_score(input kem_job_t job, input dpk_tb_cpl_t cpl, input kg_record_t rec,
                            output logic [255:0] key);
-`ifdef DPK_MODEL
-    longint unsigned desc_words[16];
-    longint unsigned param_words[16];
-    longint unsigned image_addr[];
-    longint unsigned image_data[];
-    longint unsigned entropy[];
-    longint unsigned write_addr[];
-    longint unsigned write_data[];
-    int unsigned write_strb[];
-    longint unsigned cpl_words[2];
-    longint unsigned key_words[8];
-    int unsigned write_count;
-    int unsigned key_count;
-    int unsigned ct_span;
-    int unsigned errors;
-    logic [7:0] ct_model[];
-    bit ct_set[];
-    logic [7:0] key_model[KeyBytes];
-    bit key_set[KeyBytes];
-    logic [255:0] port_key;
-    bit key_mem;
-    bit key_port;
-    int result;
-    key = '0;
-    key_mem = job.desc[0][8+FlagKeyMem];
-    key_port = job.desc[0][8+FlagKeyPort];
-    foreach (desc_words[i]) desc_words[i] = job.desc[i];
-    foreach (param_words[i]) param_words[i] = job.param[i];
-    image_addr = new[job.image_addr.size()];
-    image_data = new[job.image_data.size()];
-    foreach (image_addr[i]) begin
-      image_addr[i] = job.image_addr[i];
-      image_data[i] = job.image_data[i];
-    end
-    entropy = new[rec.entropy_end - rec.entropy_start];
-    foreach (entropy[i]) entropy[i] = kg_entropy[rec.entropy_start + i];
-    write_addr = new[8192];
-    write_data = new[8192];
-    write_strb = new[8192];
-    dpk_model_setup(job.slot, 32'(region(job.ctx)), 32'(region(job.ctx) + RegionBytes),
-                    kg_entropy_cutoff);
-    result = dpk_model_run_job(job.ctx, desc_words, param_words, image_addr, image_data, entropy,
-                               write_addr, write_data, write_strb, write_count, cpl_words,
-                               key_words, key_count);
-    if (result != 0) begin
-      fail($sformatf("%s: reference model returned %0d on %0d entropy words", kem_what(job),
-                     result, entropy.size()));
-      return;
-    end
-    if (cpl_words[0] != cpl.w0)
-      fail($sformatf("%s: record word 0 is 0x%016h, model 0x%016h", kem_what(job), cpl.w0,
-                     cpl_words[0]));
-    if (cpl_words[1][63:32] != cpl.w1[63:32])
-      fail($sformatf("%s: record word 1 is 0x%016h, model 0x%016h", kem_what(job), cpl.w1,
-                     cpl_words[1]));
-
-    ct_span = span_of(job.ct_len);
-    ct_model = new[ct_span];
-    ct_set = new[ct_span];
-    foreach (key_set[i]) key_set[i] = 1'b0;
-    for (int unsigned i = 0; i < write_count; i++) begin
-      for (int b = 0; b < 8; b++) begin
-        longint unsigned at;
-        if (!write_strb[i][b]) continue;
-        at = write_addr[i] + b;
-        if (job.opcode == OpEncaps && at >= job.ct && at < job.ct + ct_span) begin
-          ct_model[at-job.ct] = write_data[i][8*b+:8];
-          ct_set[at-job.ct] = 1'b1;
-        end else if (key_mem && at >= job.key0 && at < job.key0 + KeyBytes) begin
-          key_model[at-job.key0] = write_data[i][8*b+:8];
-          key_set[at-job.key0] = 1'b1;
-        end else begin
-          fail($sformatf("%s: model wrote 0x%08h outside the job's buffers", kem_what(job), at));
-        end
-      end
-    end
-
-    // ciphertext, the first few differing bytes reported
-    errors = 0;
-    if (job.opcode == OpEncaps) begin
-      for (int unsigned a = 0; a < ct_span; a++) begin
-        logic [7:0] got;
-        logic [7:0] want;
-        logic [63:0] fill;
-        fill = kg_fill_word(job.ct_fill + a / 8);
-        got = u_mem.store.read8(job.ct + a);
-        want = ct_set[a] ? ct_model[a] : fill[8*(a%8)+:8];
-        if (got !== want) begin
-          errors++;
-          if (errors <= 4)
-            fail($sformatf("%s: ciphertext byte %0d is 0x%02h, %s 0x%02h", kem_what(job), a, got,
-                           ct_set[a] ? "model" : "untouched fill", want));
-        end
-      end
-      if (errors > 4) fail($sformatf("%s: %0d ciphertext bytes differ in all", kem_what(job),
-                                     errors));
-    end
-
-    // K in memory, both shares written and masked
-    if (key_mem) begin
-      for (int unsigned a = 0; a < KeyBytes; a++) begin
-        logic [7:0] share0;
-        logic [7:0] share1;
-        share0 = u_mem.store.read8(job.key0 + a);
-        share1 = u_mem.store.read8(job.key1 + a);
-        key[8*a+:8] = share0 ^ share1;
-        if (!key_set[a]) fail($sformatf("%s: model left K byte %0d unwritten", kem_what(job), a));
-        else if ((share0 ^ share1) !== key_model[a]) begin
-          fail($sformatf("%s: K byte %0d shares 0x%02h 0x%02h, model 0x%02h recombined",
-                         kem_what(job), a, share0, share1, key_model[a]));
-          break;
-        end
-      end
-      for (int w = 0; w < KeyBytes / 8; w++) begin
-        logic [63:0] share0;
-        logic [63:0] share1;
-        share0 = u_mem.store.read64(job.key0 + 8 * w);
-        share1 = u_mem.store.read64(job.key1 + 8 * w);
-        if (share0 == share1 || share0 == (share0 ^ share1) || share1 == (share0 ^ share1))
-          fail($sformatf("%s: K word %0d written unmasked (0x%016h, 0x%016h)", kem_what(job), w,
-                         share0, share1));
-      end
-    end
-
-    // K share 0 written before share 1, and both before the key port's first beat
-    begin
-      longint unsigned share0_last;
-      longint unsigned share1_first;
-      longint unsigned share1_last;
-      share0_last = 0;
-      share1_first = 0;
-      share1_last = 0;
-      for (int unsigned i = job.wbeat_mark; i < u_mem.store.wbeats.size(); i++) begin
-        dpk_tb_wbeat_t w;
-        w = u_mem.store.wbeats[i];
-        if (!key_mem) break;
-        if (w.addr >= job.key0 && w.addr < job.key0 + KeyBytes) share0_last = w.cycle;
-        if (w.addr >= job.key1 && w.addr < job.key1 + KeyBytes) begin
-          if (share1_first == 0) share1_first = w.cycle;
-          share1_last = w.cycle;
-        end
-      end
-      if (key_mem && (share0_last == 0 || share1_first == 0))
-        fail($sformatf("%s: K share buffers not both written", kem_what(job)));
-      if (key_mem && share1_first != 0 && share1_first < share0_last)
-        fail($sformatf("%s: K share 1 written from cycle %0d, share 0 until cycle %0d",
-                       kem_what(job), share1_first, share0_last));
-      // the memory model and the key sink count the same cycles, both from the end of reset
-      if (u_key.cycle != u_mem.cycle) fail("key sink and memory model count different cycles");
-      if (key_mem && key_port && u_key.cfg.beats.size() != 0
-          && (u_key.cfg.beats[0].cycle <= share1_last || u_key.cfg.beats[0].cycle <= share0_last))
-        fail($sformatf("%s: key port beat in cycle %0d, K buffer writes until cycle %0d",
-                       kem_what(job), u_key.cfg.beats[0].cycle, share1_last));
-    end
-
-    // the key port, share 0 then share 1 of the job's context
-    if (key_port) begin
-      for (int w = 0; w < 4; w++) port_key[64*w+:64] = key_words[w] ^ key_words[4+w];
-      if (key_count != 2) fail($sformatf("%s: model gave %0d key beats", kem_what(job), key_count));
-      if (u_key.cfg.beats.size() != 2) begin
-        fail($sformatf("%s: %0d key port beats", kem_what(job), u_key.cfg.beats.size()));
-      end else begin
-        if (u_key.cfg.beats[0].share != 1'b0 || u_key.cfg.beats[1].share != 1'b1)
-          fail($sformatf("%s: key beats carry shares %0d then %0d", kem_what(job),
-                         u_key.cfg.beats[0].share, u_key.cfg.beats[1].share));
-        if (u_key.cfg.beats[0].ctx != job.ctx || u_key.cfg.beats[1].ctx != job.ctx)
-          fail($sformatf("%s: key beats tagged with another context", kem_what(job)));
-        if ((u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data) !== port_key)
-          fail($sformatf("%s: key port recombines to 0x%064h, model 0x%064h", kem_what(job),
-                         u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data, port_key));
-        if (u_key.cfg.beats[0].data == u_key.cfg.beats[1].data)
-          fail($sformatf("%s: key port shares are equal", kem_what(job)));
-        if (key_mem && (u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data) !== key)
-          fail($sformatf("%s: key port and K buffers recombine to different keys",
-                         kem_what(job)));
-        if (!key_mem) key = u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data;
-      end
-    end else if (u_key.cfg.beats.size() != 0) begin
-      fail($sformatf("%s: key port beats without KEY_PORT", kem_what(job)));
-    end
-`else
-    key = '0;
-    fail("built without the reference model, outputs cannot be checked");
-`endif
+    sb_job_t check;
+    check = kem_check_job(job, StOk, rec);
+    check.record_checked = 1'b1;
+    check.dump_label = "";
+    sb_check(check, cpl);
+    key = check.key;
   endtask
-
-  function automatic logic [63:0] kem_image_word(input kem_job_t job, input longint unsigned addr);
-    foreach (job.image_addr[i]) if (job.image_addr[i] == addr) return job.image_data[i];
-    return 'x;
-  endfunction
-
-  // job inputs as read and outputs as written, for the recomputation outside the simulator
-  int kem_dump_fd = 0;
-
-  task automatic kem_dump(input kem_job_t job, input kg_record_t rec, input logic [255:0] key);
-    string file;
-    // one file with the keygen jobs
-    if (kg_dump_fd == 0) begin
-      if (!$value$plusargs("dump=%s", file)) return;
-      kg_dump_fd = $fopen(file, "w");
-      if (kg_dump_fd == 0) $fatal(1, "cannot write %s", file);
-    end
-    kem_dump_fd = kg_dump_fd;
-    $fwrite(kem_dump_fd, "job %s %s %s %0d %0d\n", job.opcode == OpEncaps ? "encaps" : "decaps",
-            job.set, job.label, job.ctx, job.slot);
-    for (int i = 0; i < 16; i++) $fwrite(kem_dump_fd, "param %016h\n", job.param[i]);
-    for (int unsigned i = rec.entropy_start; i < rec.entropy_end; i++)
-      $fwrite(kem_dump_fd, "entropy %016h\n", kg_entropy[i]);
-    foreach (job.image_addr[i]) begin
-      longint unsigned a;
-      a = job.image_addr[i];
-      if (a >= job.ek && a < job.ek + span_of(job.ek_len))
-        $fwrite(kem_dump_fd, "ek %016h\n", job.image_data[i]);
-    end
-    if (job.opcode == OpDecaps) begin
-      for (int unsigned w = 0; w < span_of(job.dk_len) / 8; w++)
-        $fwrite(kem_dump_fd, "dk %016h\n", kem_image_word(job, job.dk0 + 8 * w)
-                ^ kem_image_word(job, job.dk1 + 8 * w));
-      for (int unsigned w = 0; w < span_of(job.ct_len) / 8; w++)
-        $fwrite(kem_dump_fd, "ct %016h\n", kem_image_word(job, job.ct + 8 * w));
-    end else begin
-      for (int unsigned w = 0; w < span_of(job.ct_len) / 8; w++)
-        $fwrite(kem_dump_fd, "ct %016h\n", u_mem.store.read64(job.ct + 8 * w));
-    end
-    for (int w = 0; w < 4; w++) $fwrite(kem_dump_fd, "key %016h\n", key[64*w+:64]);
-    $fflush(kem_dump_fd);
-  endtask
-
 
   // key generation for the KEM jobs, checked as in the keygen tests
   task automatic kem_keygen(input int unsigned ctx, input string set, output kg_job_t keys);

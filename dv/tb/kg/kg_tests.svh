@@ -1,3 +1,224 @@
+  // buffers of a job, two slots per context so back-to-back jobs keep their outputs apart
+  localparam longint unsigned KgOffEk = 64'h8000;
+  localparam longint unsigned KgEkStride = 64'h2000;
+  localparam longint unsigned KgOffDk0 = 64'hC000;
+  localparam longint unsigned KgOffDk1 = 64'hD000;
+  localparam longint unsigned KgDkStride = 64'h200;
+
+  typedef struct {
+    int unsigned ctx;
+    int unsigned slot;
+    string set;
+    dpk_tb_block_t desc;
+    dpk_tb_block_t param;
+    int unsigned n;
+    int unsigned ek_len;
+    int unsigned dk_len;
+    longint unsigned ek;
+    longint unsigned dk0;
+    longint unsigned dk1;
+    int unsigned ek_fill;
+    int unsigned dk0_fill;
+    int unsigned dk1_fill;
+    longint unsigned cpl_addr;
+    longint unsigned posted;
+    int unsigned key_mark;
+  } kg_job_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned id;
+  } kg_range_t;
+
+  dpk_tb_param_t kg_param[string];
+  dpk_tb_block_t kg_param_block[string];
+  kg_range_t kg_write_ranges[$];
+  kg_range_t kg_read_ranges[$];
+  int unsigned kg_entropy_cutoff = 16;
+  int unsigned kg_jobs_checked = 0;
+  int unsigned kg_jobs_expected = 0;
+  // compare the bytes the model leaves alone with their prefill as well
+  bit kg_check_gaps = 1'b0;
+
+  // parameter sets, each checked against the values it must hold
+  task automatic kg_load(input string set, input int unsigned n, input int unsigned omega,
+                         input int unsigned omega_r, input int unsigned n1, input int unsigned k,
+                         input int unsigned delta, input int unsigned rm_dup);
+    dpk_tb_param_t p;
+    dpk_tb_block_t block;
+    load_param({set, ".hex"}, p, block);
+    if (p.n != n || p.omega != omega || p.omega_r != omega_r || p.n1 != n1 || p.k != k
+        || p.delta != delta || p.rm_dup != rm_dup || p.l != n1 * 128 * rm_dup
+        || p.n_mu != (1 << 24) / n || p.threshold != p.n_mu * n || p.field_poly != 'h1D
+        || p.gen_poly[7:0] == 0 || p.layout != default_layout(n, p.l))
+      fail({set, ".hex does not hold the expected parameter set"});
+    kg_param[set] = p;
+    kg_param_block[set] = block;
+  endtask
+
+  task automatic kg_load_all();
+    kg_load("kg_param_hqc1", 17669, 66, 75, 46, 16, 15, 3);
+    kg_load("kg_param_hqc1w", 17669, 67, 76, 46, 16, 15, 3);
+    kg_load("kg_param_hqc3", 35851, 100, 114, 56, 24, 16, 5);
+    kg_load("kg_param_hqc3w", 35851, 101, 115, 56, 24, 16, 5);
+    kg_load("kg_param_hqc5", 57637, 131, 149, 90, 32, 29, 5);
+    kg_load("kg_param_hqc5w", 57637, 132, 150, 90, 32, 29, 5);
+  endtask
+
+  task automatic kg_open(input int unsigned ctx, input int unsigned size = 8);
+    ctx_open(ctx, size, size);
+    kg_write_ranges.push_back('{fw_cpl_base[ctx], fw_cpl_base[ctx] + 16 * size, 0});
+    kg_read_ranges.push_back('{fw_desc_base[ctx], fw_desc_base[ctx] + 128 * size, 0});
+  endtask
+
+  // descriptor for one lane, buffers prefilled so that a missing write shows
+  function automatic kg_job_t kg_make(input int unsigned ctx, input int unsigned slot,
+                                      input string set, input longint unsigned ek_shift = 0);
+    kg_job_t job;
+    dpk_tb_desc_t d;
+    int unsigned buffer;
+    buffer = slot % 2;
+    job.ctx = ctx;
+    job.slot = slot;
+    job.set = set;
+    job.param = kg_param_block[set];
+    job.n = kg_param[set].n;
+    job.ek_len = job.param[13][47:32];
+    job.dk_len = job.param[14][63:48];
+    job.ek = region(ctx) + KgOffEk + KgEkStride * buffer + ek_shift;
+    job.dk0 = region(ctx) + KgOffDk0 + KgDkStride * buffer;
+    job.dk1 = region(ctx) + KgOffDk1 + KgDkStride * buffer;
+    job.cpl_addr = 0;
+    job.posted = cycle;
+    job.key_mark = u_key.cfg.beats.size();
+    d.opcode = OpKeygen;
+    d.flags = desc_flags(0, 1'b0, 1'b0, 1'b0);
+    d.tag = 32'h4B00_0000 | (ctx << 16) | (slot << 8) | (kg_fill & 8'hFF);
+    d.addr[0] = region(ctx) + OffParam + 128 * (slot % 32);
+    d.addr[1] = job.ek;
+    d.addr[2] = job.dk0;
+    d.addr[3] = job.dk1;
+    for (int i = 4; i < 7; i++) d.addr[i] = 0;
+    job.desc = desc_block(d);
+    return job;
+  endfunction
+
+  // place the parameter block, the prefilled outputs and the descriptor, optionally ring
+  task automatic kg_post(input int unsigned ctx, input string set, output kg_job_t job,
+                         input bit ring = 1'b1, input longint unsigned ek_shift = 0);
+    int unsigned slot;
+    job = kg_make(ctx, fw_desc_tail[ctx], set, ek_shift);
+    u_mem.store.write_block(job.desc[1], job.param);
+    job.ek_fill = kg_prefill(job.ek, job.ek_len);
+    job.dk0_fill = kg_prefill(job.dk0, job.dk_len);
+    job.dk1_fill = kg_prefill(job.dk1, job.dk_len);
+    kg_write_ranges.push_back('{job.ek, job.ek + span_of(job.ek_len), 0});
+    kg_write_ranges.push_back('{job.dk0, job.dk0 + span_of(job.dk_len), 0});
+    kg_write_ranges.push_back('{job.dk1, job.dk1 + span_of(job.dk_len), 1});
+    kg_read_ranges.push_back('{job.desc[1], job.desc[1] + 128, 0});
+    post(ctx, job.desc, slot, ring);
+    if (slot != job.slot) fail("descriptor slot bookkeeping");
+  endtask
+
+  function automatic int kg_find_record(longint unsigned addr);
+    for (int i = kg_records.size() - 1; i >= 0; i--) if (kg_records[i].addr == addr) return i;
+    return -1;
+  endfunction
+
+  // the scoreboard's view of a keygen job, its entropy words taken from the monitor's record
+  function automatic sb_job_t kg_check_job(input kg_job_t job, input int unsigned status,
+                                           input kg_record_t rec);
+    sb_job_t check;
+    check = sb_model_job(job.ctx, job.desc, job.param, job.slot, status,
+                         $sformatf("%s job on context %0d slot %0d", job.set, job.ctx, job.slot));
+    check.entropy_cutoff = kg_entropy_cutoff;
+    for (int unsigned i = rec.entropy_start; i < rec.entropy_end; i++)
+      check.entropy.push_back(kg_entropy[i]);
+    check.key_first = job.key_mark > u_key.cfg.beats.size() ? 0 : job.key_mark;
+    if (kg_check_gaps) begin
+      check.fill0[SbEk] = job.ek_fill;
+      check.fill0[SbDk] = job.dk0_fill;
+      check.fill1[SbDk] = job.dk1_fill;
+    end
+    check.dump_label = $sformatf("%s %0d %0d", job.set, job.ctx, job.slot);
+    return check;
+  endfunction
+
+  // completion of the context's next record, checked against the job
+  task automatic kg_collect(inout kg_job_t job, input int unsigned status,
+                            input int unsigned budget, output kg_record_t rec);
+    dpk_tb_cpl_t cpl;
+    sb_job_t check;
+    int index;
+    job.cpl_addr = fw_cpl_base[job.ctx] + 16 * fw_cpl_head[job.ctx];
+    wait_cpl(job.ctx, cpl, budget);
+    index = kg_find_record(job.cpl_addr);
+    if (index < 0) begin
+      rec = '{default: 0};
+      check = kg_check_job(job, status, rec);
+      check.use_model = 1'b0;
+      sb_check(check, cpl);
+`ifndef DPK_NETLIST
+      fail($sformatf("no record write to 0x%08h seen, %0d entropy words taken, sweep %s, unit enables %b",
+                     job.cpl_addr, kg_entropy.size() - kg_entropy_mark,
+                     kg_sweep_first == 0 ? "not started" : "started", dut.seq_all_unit_en));
+`else
+      fail($sformatf("no record write to 0x%08h seen, %0d entropy words taken", job.cpl_addr,
+                     kg_entropy.size() - kg_entropy_mark));
+`endif
+      return;
+    end
+    rec = kg_records[index];
+    kg_expect_zero_checked(job.cpl_addr);
+    $display("%s: context %0d slot %0d status %s, %0d cycles, %0d entropy words", job.set,
+             job.ctx, job.slot, status_name(cpl.status), cpl.cycles,
+             rec.entropy_end - rec.entropy_start);
+    check = kg_check_job(job, status, rec);
+    check.doorbell_to_record = rec.cycle - job.posted;
+`ifndef DPK_NETLIST
+    if (status == StOk) check.sweep_cycles = rec.sweep_last - rec.sweep_first;
+    if (status == StOk && rec.sweep_first == 0) fail("no multiplier sweep seen in the job");
+`endif
+    sb_check(check, cpl);
+    kg_jobs_checked++;
+  endtask
+
+  // the old entry point, whose callers check the record themselves
+  task automatic kg_score(input kg_job_t job, input dpk_tb_cpl_t cpl, input kg_record_t rec);
+    sb_job_t check;
+    check = kg_check_job(job, StOk, rec);
+    check.record_checked = 1'b1;
+    check.dump_label = "";
+    sb_check(check, cpl);
+  endtask
+
+  function automatic bit kg_inside(ref kg_range_t ranges[$], input dpk_tb_bus_rec_t b);
+    foreach (ranges[i])
+      if (b.addr >= ranges[i].lo && b.addr + 8 * b.beats <= ranges[i].hi && b.id == ranges[i].id)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // every burst of the test hits a buffer of a job with the right share ID
+  function automatic void kg_check_bursts();
+    foreach (u_mem.store.bursts[i]) begin
+      dpk_tb_bus_rec_t b;
+      b = u_mem.store.bursts[i];
+      if (b.write ? !kg_inside(kg_write_ranges, b) : !kg_inside(kg_read_ranges, b))
+        fail($sformatf("%s burst of %0d beats at 0x%08h with ID %0d is outside the job buffers",
+                       b.write ? "write" : "read", b.beats, b.addr, b.id));
+    end
+    if (u_key.cfg.beats.size() != 0) fail("key generation sent beats on the key port");
+  endfunction
+
+  task automatic kg_finish();
+    kg_check_bursts();
+    if (kg_jobs_checked < kg_jobs_expected || kg_jobs_expected == 0)
+      fail($sformatf("%0d of %0d jobs checked", kg_jobs_checked, kg_jobs_expected));
+    finish_test();
+  endtask
+
   localparam int unsigned KgJobBudget = 400000;
   localparam logic [31:0] KgCtrlEnable = 32'h1;
   localparam logic [31:0] KgCtrlAbort = 32'h2;

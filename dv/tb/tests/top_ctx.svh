@@ -49,7 +49,7 @@
   int unsigned fair_admitted[NumCtx];
   int unsigned fair_worst = 0;
   int unsigned jobs_modelled = 0;
-  int unsigned bytes_modelled = 0;
+  longint unsigned bytes_modelled = 0;
 
   function automatic int ring_owner(longint unsigned addr);
     for (int unsigned c = 0; c < NumCtx; c++) begin
@@ -161,7 +161,8 @@
     return -1;
   endfunction
 
-  // read every new record of a context and match it with its next job
+  // read every new record of a context and match it with its next job, which the scoreboard
+  // checks once the admission after it is known
   task automatic take_records(input int unsigned ctx, inout int unsigned taken,
                               output int unsigned count);
     logic [31:0] data;
@@ -175,10 +176,6 @@
       if (taken >= corder[ctx].size()) begin
         fail($sformatf("context %0d wrote a record with no job left (tag 0x%08h)", ctx, cpl.tag));
       end else begin
-        ctx_job_t job;
-        job = cjobs[corder[ctx][taken]];
-        expect_cpl(cpl, ctx, job.tag, job.status, job.opcode, job.desc_index,
-                   $sformatf("context %0d job %0d", ctx, taken));
         cjobs[corder[ctx][taken]].cpl = cpl;
         cjobs[corder[ctx][taken]].done = 1'b1;
         taken++;
@@ -244,96 +241,36 @@
     end
   endtask
 
-`ifdef DPK_MODEL
-  // the model runs the job on the context's job area and the job's own entropy words, and its
-  // writes, record and key are compared with what the block did; a job may write no buffer at all
-  // (decapsulation to the key port only)
-  task automatic model_job(input ctx_job_t job, input int unsigned index);
-    longint unsigned desc_words[16];
-    longint unsigned param_words[16];
-    longint unsigned image_addr[];
-    longint unsigned image_data[];
-    longint unsigned entropy[];
-    longint unsigned write_addr[];
-    longint unsigned write_data[];
-    int unsigned write_strb[];
-    longint unsigned cpl_words[2];
-    longint unsigned key_words[8];
-    int unsigned write_count;
-    int unsigned key_count;
-    int unsigned first;
-    int unsigned last;
+  // the scoreboard's view of a job: the model runs it on the context's job area, the entropy words
+  // and key beats from its admission to the next, and is left out where no admission was seen
+  function automatic sb_job_t ctx_check_job(input ctx_job_t job, input int index,
+                                            input string what);
+    sb_job_t check;
     int unsigned entropy_end;
-    int unsigned bytes_compared;
-    longint unsigned dk_span;
-    int status;
-    string what;
-    admission_t a;
-    a = admissions[index];
-    what = $sformatf("context %0d tag 0x%08h", job.ctx, job.tag);
-    first = a.key_mark;
-    last = (index + 1 < admissions.size()) ? admissions[index+1].key_mark : u_key.cfg.beats.size();
+    check = sb_model_job(job.ctx, job.desc, job.param, job.desc_index, job.status, what);
+    if (index < 0) begin
+      check.use_model = 1'b0;
+      return check;
+    end
     entropy_end = (index + 1 < admissions.size()) ? admissions[index+1].entropy_mark
         : u_entropy.cfg.taken.size();
-    foreach (desc_words[i]) desc_words[i] = job.desc[i];
-    foreach (param_words[i]) param_words[i] = job.param[i];
-    image_addr = new[JobArea / 8];
-    image_data = new[JobArea / 8];
-    foreach (image_addr[i]) begin
-      image_addr[i] = region(job.ctx) + OffJobs + 8 * i;
-      image_data[i] = u_mem.store.read64(image_addr[i]);
-    end
-    entropy = new[entropy_end - a.entropy_mark];
-    foreach (entropy[i]) entropy[i] = u_entropy.cfg.taken[a.entropy_mark + i];
-    write_addr = new[4096];
-    write_data = new[4096];
-    write_strb = new[4096];
-    dpk_model_setup(job.desc_index, 32'(region(job.ctx)), 32'(region(job.ctx) + RegionBytes), 16);
-    status = dpk_model_run_job(job.ctx, desc_words, param_words, image_addr, image_data, entropy,
-                               write_addr, write_data, write_strb, write_count, cpl_words,
-                               key_words, key_count);
-    if (status != 0) begin
-      fail($sformatf("%s: reference model returned %0d", what, status));
-      return;
-    end
-    if (write_count == 0 && key_count == 0)
-      fail($sformatf("%s: the model predicts neither writes nor key beats", what));
-    if (cpl_words[0] != job.cpl.w0 || cpl_words[1][63:32] != job.cpl.w1[63:32])
-      fail($sformatf("%s: record 0x%016h 0x%016h, model 0x%016h 0x%016h", what, job.cpl.w0,
-                     job.cpl.w1, cpl_words[0], cpl_words[1]));
-    if (key_count != last - first)
-      fail($sformatf("%s: %0d key beats, model %0d", what, last - first, key_count));
-    else if (key_count == 2 && (u_key.cfg.beats[first].data ^ u_key.cfg.beats[first+1].data)
-             != {key_words[7] ^ key_words[3], key_words[6] ^ key_words[2],
-                 key_words[5] ^ key_words[1], key_words[4] ^ key_words[0]})
-      fail($sformatf("%s: key port shares do not recombine to the model's key", what));
+    check.key_first = admissions[index].key_mark;
+    check.key_last = (index + 1 < admissions.size()) ? admissions[index+1].key_mark : -1;
+    sb_entropy_taken(check, admissions[index].entropy_mark, entropy_end);
+    sb_image(check, region(job.ctx) + OffJobs, JobArea / 8);
+    return check;
+  endfunction
 
-    // a share buffer is compared as the xor of its two shares
-    dk_span = span_of(job.param[14][63:48]);
-    bytes_compared = 0;
-    for (int unsigned i = 0; i < write_count; i++) begin
-      logic [63:0] got;
-      longint unsigned addr;
-      addr = write_addr[i];
-      got = u_mem.store.read64(addr);
-      if (job.opcode == OpKeygen && addr >= job.desc[3] && addr < job.desc[3] + dk_span)
-        got = got ^ u_mem.store.read64(job.desc[4] + (addr - job.desc[3]));
-      if (job.opcode != OpKeygen && addr >= job.desc[6] && addr < job.desc[6] + KeyBytes)
-        got = got ^ u_mem.store.read64(job.desc[7] + (addr - job.desc[6]));
-      for (int b = 0; b < 8; b++) begin
-        if (!write_strb[i][b]) continue;
-        bytes_compared++;
-        if (got[8*b+:8] != write_data[i][8*b+:8]) begin
-          fail($sformatf("%s: byte at 0x%08h is 0x%02h, model 0x%02h", what, addr + b,
-                         got[8*b+:8], write_data[i][8*b+:8]));
-          return;
-        end
-      end
-    end
-    jobs_modelled++;
-    bytes_modelled += bytes_compared;
+  // the old entry point, whose callers check the record themselves
+  task automatic model_job(input ctx_job_t job, input int unsigned index);
+    sb_job_t check;
+    int unsigned agreed;
+    agreed = sb_jobs_agreed;
+    check = ctx_check_job(job, index, $sformatf("context %0d tag 0x%08h", job.ctx, job.tag));
+    check.record_checked = 1'b1;
+    sb_check(check, job.cpl);
+    if (sb_jobs_agreed != agreed) jobs_modelled++;
   endtask
-`endif
 
   // jobs of a random mix of operations on all sixteen contexts at once
   task automatic test_ctx_mix();
@@ -502,8 +439,8 @@
     end
     $display("mix: %0d jobs in %0d cycles, longest wait %0d admissions of others", cjobs.size(),
              cycle - start, fair_worst);
-    jobs_modelled = 0;
-    bytes_modelled = 0;
+    jobs_modelled = sb_jobs_agreed;
+    bytes_modelled = sb_bytes_agreed;
     u_mem.cfg.err_hi = 0;
 
     // interrupts of the contexts with IRQ_EN only
@@ -527,12 +464,15 @@
     for (int unsigned c = 0; c < NumCtx; c++) begin
       for (int unsigned k = 0; k < corder[c].size(); k++) begin
         ctx_job_t job;
+        sb_job_t check;
         int index;
         string what;
         job = cjobs[corder[c][k]];
         what = $sformatf("context %0d job %0d (opcode %0d)", c, k, job.opcode);
         index = find_admission(c, k);
         if (!job.done) continue;
+        check = ctx_check_job(job, index, what);
+        sb_check(check, job.cpl);
         if (index < 0) begin
           fail($sformatf("%s: no descriptor fetch seen", what));
           continue;
@@ -542,11 +482,10 @@
                          admissions[index].desc_index, job.desc_index));
         check_isolation(index, what);
         check_job_key(job, index, what);
-`ifdef DPK_MODEL
-        if (job.status == StOk) model_job(job, index);
-`endif
       end
     end
+    jobs_modelled = sb_jobs_agreed - jobs_modelled;
+    bytes_modelled = sb_bytes_agreed - bytes_modelled;
 `ifdef DPK_MODEL
     begin
       int unsigned ok_jobs;

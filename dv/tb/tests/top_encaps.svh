@@ -10,6 +10,7 @@
     longint unsigned last_key_write;
     dpk_tb_desc_t d;
     dpk_tb_cpl_t cpl;
+    sb_job_t check;
     cycle_budget = 800000;
     ctx = 9;
     load_cases();
@@ -30,7 +31,10 @@
     post(ctx, desc_block(d), slot);
     wait_cpl(ctx, cpl, 600000);
     if (cpl.w0 == '1) return;
-    expect_cpl(cpl, ctx, d.tag, StOk, OpEncaps, slot, "encaps");
+    check = sb_model_job(ctx, desc_block(d), param_block(param_hqc1), slot, StOk, "encaps");
+    sb_image(check, d.addr[1], span_of(ek_bytes(param_hqc1.n)) / 8);
+    sb_entropy_taken(check, entropy_mark, u_entropy.cfg.taken.size());
+    sb_check(check, cpl);
 
     // ciphertext and key buffers in full, salt from the public draw after m
     if (!range_written(d.addr[4], ct_bytes(param_hqc1.n, param_hqc1.l)))
@@ -65,9 +69,4 @@
       end
       if (u_key.cfg.beats[0].cycle <= last_key_write) fail("key port beat before the K writes");
     end
-
-`ifdef DPK_MODEL
-    check_against_model(ctx, desc_block(d), param_block(param_hqc1), entropy_mark, cpl, d.addr[1],
-                        span_of(ek_bytes(param_hqc1.n)) / 8, slot);
-`endif
   endtask

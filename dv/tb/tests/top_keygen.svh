@@ -42,7 +42,7 @@
     bit differ;
     bit nonzero0;
     bit nonzero1;
-    string dump_file;
+    sb_job_t check;
 
     cycle_budget = 400000;
     ctx = 0;
@@ -72,7 +72,10 @@
       report_progress(ctx, mark, entropy_mark);
       return;
     end
-    expect_cpl(cpl, ctx, d.tag, StOk, OpKeygen, slot, "keygen");
+    check = sb_model_job(ctx, desc_block(d), param_block(param_hqc1), slot, StOk, "keygen");
+    sb_entropy_taken(check, entropy_mark, u_entropy.cfg.taken.size());
+    check.dump_label = $sformatf("top_keygen %0d %0d", ctx, slot);
+    sb_check(check, cpl);
     $display("keygen: %0d cycles from admission to completion", cpl.cycles);
 
     // buffers written in full, nothing else touched
@@ -129,105 +132,7 @@
       end
     end
     if (u_key.cfg.beats.size() != 0) fail("keygen used the key port");
-
-    // dump for the hash and product check
-    if ($value$plusargs("dump=%s", dump_file)) begin
-      int fd;
-      dpk_tb_block_t pb;
-      fd = $fopen(dump_file, "w");
-      if (fd == 0) $fatal(1, "cannot write %s", dump_file);
-      pb = param_block(param_hqc1);
-      for (int i = 0; i < 16; i++) $fwrite(fd, "param %016h\n", pb[i]);
-      for (int unsigned i = entropy_mark; i < u_entropy.cfg.taken.size(); i++)
-        $fwrite(fd, "entropy %016h\n", u_entropy.cfg.taken[i]);
-      for (int unsigned i = 0; i < span_of(ek_len) / 8; i++)
-        $fwrite(fd, "ek %016h\n", u_mem.store.read64(ek + 8 * i));
-      for (int i = 0; i < 12; i++) $fwrite(fd, "dk %016h %016h\n", share0[i], share1[i]);
-      $fclose(fd);
-    end
-
-`ifdef DPK_MODEL
-    check_against_model(ctx, desc_block(d), param_block(param_hqc1), entropy_mark, cpl);
-`endif
   endtask
-
-`ifdef DPK_MODEL
-  // expected writes of a two-share buffer are compared as share 0 xor share 1
-  task automatic check_against_model(input int unsigned ctx, input dpk_tb_block_t desc,
-                                     input dpk_tb_block_t param, input int unsigned entropy_mark,
-                                     input dpk_tb_cpl_t cpl, input longint unsigned image_base = 0,
-                                     input int unsigned image_words = 0,
-                                     input int desc_index = -1);
-    longint unsigned desc_words[16];
-    longint unsigned param_words[16];
-    longint unsigned image_addr[];
-    longint unsigned image_data[];
-    longint unsigned entropy[];
-    longint unsigned write_addr[];
-    longint unsigned write_data[];
-    int unsigned write_strb[];
-    longint unsigned cpl_words[2];
-    longint unsigned key_words[8];
-    longint unsigned dk_span;
-    int unsigned write_count;
-    int unsigned key_count;
-    int unsigned bytes_compared;
-    int status;
-    dk_span = span_of(param[14][63:48]);
-    foreach (desc_words[i]) desc_words[i] = desc[i];
-    foreach (param_words[i]) param_words[i] = param[i];
-    image_addr = new[image_words];
-    image_data = new[image_words];
-    foreach (image_addr[i]) begin
-      image_addr[i] = image_base + 8 * i;
-      image_data[i] = u_mem.store.read64(image_addr[i]);
-    end
-    entropy = new[u_entropy.cfg.taken.size() - entropy_mark];
-    foreach (entropy[i]) entropy[i] = u_entropy.cfg.taken[entropy_mark + i];
-    write_addr = new[4096];
-    write_data = new[4096];
-    write_strb = new[4096];
-    status = dpk_model_run_job(ctx, desc_words, param_words, image_addr, image_data, entropy,
-                               write_addr, write_data, write_strb, write_count, cpl_words,
-                               key_words, key_count);
-    if (status != 0) fail($sformatf("reference model returned %0d", status));
-    if (write_count == 0) fail("reference model predicted no memory writes");
-    if (key_count != u_key.cfg.beats.size())
-      fail($sformatf("%0d key beats, model %0d", u_key.cfg.beats.size(), key_count));
-    for (int unsigned b = 0; b < key_count && b < u_key.cfg.beats.size(); b++) begin
-      if (u_key.cfg.beats[b].share != (b % 2) || u_key.cfg.beats[b].ctx != ctx)
-        fail($sformatf("key beat %0d has share %0d context %0d", b, u_key.cfg.beats[b].share,
-                       u_key.cfg.beats[b].ctx));
-    end
-    if (key_count == 2 && (u_key.cfg.beats[0].data ^ u_key.cfg.beats[1].data)
-        != {key_words[7] ^ key_words[3], key_words[6] ^ key_words[2], key_words[5] ^ key_words[1],
-            key_words[4] ^ key_words[0]})
-      fail("key port shares do not recombine to the model's key");
-    // a test that does not tell the model the ring position gives the index it expects
-    if (desc_index >= 0) cpl_words[1][47:32] = 16'(desc_index);
-    if (cpl_words[0] != cpl.w0 || cpl_words[1][63:32] != cpl.w1[63:32])
-      fail("completion record differs from the model");
-    bytes_compared = 0;
-    for (int unsigned i = 0; i < write_count; i++) begin
-      logic [63:0] got;
-      longint unsigned addr;
-      addr = write_addr[i];
-      got = u_mem.store.read64(addr);
-      if (addr >= desc[3] && addr < desc[3] + dk_span)
-        got = got ^ u_mem.store.read64(desc[4] + (addr - desc[3]));
-      if (desc[6] != 0 && addr >= desc[6] && addr < desc[6] + KeyBytes)
-        got = got ^ u_mem.store.read64(desc[7] + (addr - desc[6]));
-      for (int b = 0; b < 8; b++) begin
-        if (!write_strb[i][b]) continue;
-        bytes_compared++;
-        if (got[8*b+:8] != write_data[i][8*b+:8])
-          fail($sformatf("byte at 0x%08h is 0x%02h, model 0x%02h", addr + b, got[8*b+:8],
-                         write_data[i][8*b+:8]));
-      end
-    end
-    $display("model: %0d words, %0d bytes compared", write_count, bytes_compared);
-  endtask
-`endif
 
   // health test on repeated entropy words, ENTROPY_CUTOFF 0 acting as 2
   task automatic test_entropy();

@@ -29,6 +29,7 @@
     longint unsigned start;
     longint unsigned addr;
     logic [31:0] data;
+    sb_job_t check;
     ctx = cjobs[i].ctx;
     start = cycle;
     forever begin
@@ -45,22 +46,20 @@
     cjobs[i].cpl = cpl_decode(u_mem.store.read64(addr), u_mem.store.read64(addr + 8));
     fw_cpl_head[ctx] = (fw_cpl_head[ctx] + 1) % fw_cpl_size[ctx];
     reg_write(ctx_reg(ctx, CtxCplHead), fw_cpl_head[ctx]);
-    expect_cpl(cjobs[i].cpl, ctx, cjobs[i].tag, cjobs[i].status, cjobs[i].opcode, cjobs[i].desc_index,
-               what);
     cjobs[i].done = 1'b1;
     k = 0;
     for (int unsigned j = 0; j < i; j++) if (cjobs[j].ctx == ctx) k++;
     index = find_admission(ctx, k);
+    check = ctx_check_job(cjobs[i], index, what);
+    sb_check(check, cjobs[i].cpl);
+`ifndef DPK_MODEL
+    fail("the key port tests compare every job with the reference model, which this build lacks");
+`endif
     if (index < 0) begin
       fail($sformatf("%s: no descriptor fetch seen", what));
       return;
     end
     if (check_key) check_job_key(cjobs[i], index, what);
-`ifdef DPK_MODEL
-    if (cjobs[i].status == StOk) model_job(cjobs[i], index);
-`else
-    fail("the key port tests compare every job with the reference model, which this build lacks");
-`endif
   endtask
 
   // the key of a finished job as delivered, from the key port or else the K buffers

@@ -207,31 +207,6 @@
   } mul_job_t;
 
   int unsigned mul_job_count = 0;
-  int mul_dump_fd = 0;
-
-  // the independent recomputation reads this dump outside the simulator
-  task automatic mul_dump(input mul_job_t job);
-    string file;
-    longint unsigned base;
-    if (mul_dump_fd == 0) begin
-      if (!$value$plusargs("dump=%s", file)) return;
-      mul_dump_fd = $fopen(file, "w");
-      if (mul_dump_fd == 0) $fatal(1, "cannot write %s", file);
-    end
-    base = region(MulCtx);
-    $fwrite(mul_dump_fd, "job %s lanes %0d hiding %0d seed %016h\n", job.set, job.lanes,
-            job.hiding, job.seed);
-    for (int i = 0; i < 16; i++) $fwrite(mul_dump_fd, "param %016h\n", job.block[i]);
-    for (int unsigned i = job.entropy_mark; i < u_entropy.cfg.taken.size(); i++)
-      $fwrite(mul_dump_fd, "entropy %016h\n", u_entropy.cfg.taken[i]);
-    for (int unsigned i = 0; i < span_of(ek_bytes(job.n)) / 8; i++)
-      $fwrite(mul_dump_fd, "ek %016h\n", u_mem.store.read64(base + MulOffEk + 8 * i));
-    for (int unsigned i = 0; i < span_of(DkBytes) / 8; i++)
-      $fwrite(mul_dump_fd, "dk %016h %016h\n", u_mem.store.read64(base + MulOffDk0 + 8 * i),
-              u_mem.store.read64(base + MulOffDk1 + 8 * i));
-    $fflush(mul_dump_fd);
-  endtask
-
   // place the parameter block and the descriptor with a restarted entropy sequence, then ring
   task automatic mul_post(input string set, input dpk_tb_block_t block,
                           input int unsigned lanes_log2, input bit hiding,
@@ -271,11 +246,14 @@
   task automatic mul_finish(inout mul_job_t job, input int unsigned status,
                             input int unsigned budget = 400000);
     dpk_tb_cpl_t cpl;
-    longint unsigned base;
-    base = region(MulCtx);
+    sb_job_t check;
     wait_cpl(MulCtx, cpl, budget);
-    expect_cpl(cpl, MulCtx, job.desc.tag, status, OpKeygen, job.slot,
-               $sformatf("%s at %0d lanes, hiding %0d", job.set, job.lanes, job.hiding));
+    check = sb_model_job(MulCtx, desc_block(job.desc), job.block, job.slot, status,
+                         $sformatf("%s at %0d lanes, hiding %0d", job.set, job.lanes, job.hiding));
+    sb_entropy_taken(check, job.entropy_mark, u_entropy.cfg.taken.size());
+    check.dump_label = $sformatf("%s lanes %0d hiding %0d seed %016h", job.set, job.lanes,
+                                 job.hiding, job.seed);
+    sb_check(check, cpl);
     job.status = cpl.status;
     job.cycles = cpl.cycles;
     job.runs = mul_runs.size() - job.run_mark;
@@ -306,14 +284,6 @@
         fail($sformatf("%s: %s burst of %0d beats at 0x%08h with ID %0d", job.set,
                        b.write ? "write" : "read", b.beats, b.addr, b.id));
     end
-`ifdef DPK_MODEL
-    dpk_model_setup(job.slot, 32'(base), 32'(base + RegionBytes), 16);
-    check_against_model(MulCtx, desc_block(job.desc), job.block, job.entropy_mark, cpl, 0, 0,
-                        job.slot);
-`else
-    fail("built without the reference model, outputs cannot be checked");
-`endif
-    mul_dump(job);
   endtask
 
   task automatic mul_job(input string set, input int unsigned lanes_log2, input bit hiding,

@@ -15,6 +15,7 @@
                             input int unsigned share_words, input string what);
     dpk_tb_desc_t d;
     dpk_tb_cpl_t cpl;
+    sb_job_t check;
     int unsigned slot;
     int unsigned entropy_mark;
     int unsigned share0_mark;
@@ -36,18 +37,17 @@
     post(ctx, desc_block(d), slot);
     wait_cpl(ctx, cpl, 400000);
     if (cpl.w0 == '1) return;
-    expect_cpl(cpl, ctx, tag, StOk, opcode, slot, what);
+    // one image from ek to the end of the ciphertext holds every buffer the job reads
+    image_end = d.addr[1] - OffEk + OffCt + span_of(ct_bytes(p.n, p.l));
+    check = sb_model_job(ctx, desc_block(d), param_block(p), slot, StOk, what);
+    sb_image(check, d.addr[1], (image_end - d.addr[1]) / 8);
+    sb_entropy_taken(check, entropy_mark, u_entropy.cfg.taken.size());
+    sb_check(check, cpl);
     if (secret_share0_words - share0_mark != share_words
         || secret_share1_words - share1_mark != share_words)
       fail($sformatf("%s: %0d share-0 and %0d share-1 entropy words, expected %0d each", what,
                      secret_share0_words - share0_mark, secret_share1_words - share1_mark,
                      share_words));
-`ifdef DPK_MODEL
-    // one image from ek to the end of the ciphertext holds every buffer the job reads
-    image_end = d.addr[1] - OffEk + OffCt + span_of(ct_bytes(p.n, p.l));
-    check_against_model(ctx, desc_block(d), param_block(p), entropy_mark, cpl, d.addr[1],
-                        (image_end - d.addr[1]) / 8, slot);
-`endif
     $display("%s: %0d cycles, %0d entropy words", what, cpl.cycles,
              u_entropy.cfg.taken.size() - entropy_mark);
   endtask
