@@ -711,13 +711,34 @@ consumer and every bound checker. The C reference model is always linked in over
 call passes each array one word per call. Tests are listed once, in the test list file of the
 testbench, and each test's make target names its test with ``+test``.
 
-Each job that runs to its end is checked when its completion record is read. The testbench runs
-the same job in the reference model from the descriptor, the parameter block, the input image and the entropy words the
-block took, and compares the record, every byte written to the job's buffers (share 0 xor share 1
-for a two-share buffer) and the key-port beats. With ``+dump`` it also writes the job's inputs and
-outputs, and ``kg_check.py``, ``kem_check.py`` or ``check_keygen.py`` recompute them with
-``hashlib`` outside the simulator. A test passes only if the simulator exits 0, the testbench
-prints its PASS line and, where a dump is written, the recomputation agrees.
+Every completion record the testbench reads is checked by one scoreboard (``sb_check`` in
+``dpk_tb_scoreboard.svh``). It takes the job's descriptor, parameter block and context, the memory
+image the job reads, the entropy words it took and the record. It compares the record's status, tag,
+opcode, context and descriptor index with the job, checks that the reserved bits are clear and that
+the cycle count is nonzero and within the test's cycle budget, and counts the record for the PASS
+line. Where a test gives them, the count must also be below the cycles from the doorbell to the
+record write and not below the multiplier sweep of the job.
+
+For a job that ends OK, the scoreboard runs the job once in the reference model, at the job's ring
+position, window and entropy cutoff, and checks the following:
+
+- The record equals the model's, apart from the cycle count.
+- Every byte of the output buffers (ek and dk, the ciphertext, K) holds the model's value, a
+  two-share buffer compared as share 0 xor share 1. Where the model writes nothing, a buffer that the
+  test prefilled still holds its fill.
+- No model write falls outside the job's buffers, a key generation writes exactly the ek and dk
+  fields of its layout, and K is written in full.
+- No fully written word of dk or K has a share equal to the other share or to the secret.
+- seed_KEM and sigma of a key generation recombine to their entropy draws after the reseed.
+- The key-port beats of the job match the model's in number, alternate share 0 and share 1, carry
+  the job's context, differ from each other, recombine to the model's key and to the K buffers. No
+  beat is sent without KEY_PORT.
+- In the KEM tests, K share 0 is written before share 1 and both before the first key beat.
+
+With ``+dump`` the scoreboard also writes each such job's inputs and outputs, and ``kg_check.py``,
+``kem_check.py`` or ``check_keygen.py`` recompute them with ``hashlib`` outside the simulator. A test
+passes only if the simulator exits 0, the testbench prints its PASS line and, where a dump is
+written, the recomputation agrees.
 
 The unit testbenches of dpk_host and dpk_cmp are kept. The dpk_host testbench runs the unit
 against a scripted sequencer and DMA, which return every sequencer status and bus error at a chosen
