@@ -287,6 +287,8 @@
     bit aborted;
     bit released;
     longint unsigned start;
+    int unsigned agreed_mark;
+    longint unsigned bytes_mark;
     logic [31:0] data;
     dpk_tb_param_t p;
 
@@ -439,8 +441,8 @@
     end
     $display("mix: %0d jobs in %0d cycles, longest wait %0d admissions of others", cjobs.size(),
              cycle - start, fair_worst);
-    jobs_modelled = sb_jobs_agreed;
-    bytes_modelled = sb_bytes_agreed;
+    agreed_mark = sb_jobs_agreed;
+    bytes_mark = sb_bytes_agreed;
     u_mem.cfg.err_hi = 0;
 
     // interrupts of the contexts with IRQ_EN only
@@ -484,8 +486,8 @@
         check_job_key(job, index, what);
       end
     end
-    jobs_modelled = sb_jobs_agreed - jobs_modelled;
-    bytes_modelled = sb_bytes_agreed - bytes_modelled;
+    jobs_modelled = sb_jobs_agreed - agreed_mark;
+    bytes_modelled = sb_bytes_agreed - bytes_mark;
 `ifdef DPK_MODEL
     begin
       int unsigned ok_jobs;
