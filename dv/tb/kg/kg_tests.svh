@@ -135,6 +135,7 @@
     check.entropy_cutoff = kg_entropy_cutoff;
     for (int unsigned i = rec.entropy_start; i < rec.entropy_end; i++)
       check.entropy.push_back(kg_entropy[i]);
+    // a KEM job posted in between clears the key log, which leaves the mark past its end
     check.key_first = job.key_mark > u_key.cfg.beats.size() ? 0 : job.key_mark;
     if (kg_check_gaps) begin
       check.fill0[SbEk] = job.ek_fill;
