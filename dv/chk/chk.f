@@ -2,6 +2,7 @@ dv/chk/dpk_axi_chk.sv
 dv/chk/dpk_axil_chk.sv
 dv/chk/dpk_conv_chk.sv
 dv/chk/dpk_dma_chk.sv
+dv/chk/dpk_dma_order_chk.sv
 dv/chk/dpk_fifo_chk.sv
 dv/chk/dpk_handshake_chk.sv
 dv/chk/dpk_host_chk.sv

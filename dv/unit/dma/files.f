@@ -8,5 +8,6 @@ dv/chk/dpk_handshake_chk.sv
 dv/chk/dpk_fifo_chk.sv
 dv/chk/dpk_axi_chk.sv
 dv/chk/dpk_dma_chk.sv
+dv/chk/dpk_dma_order_chk.sv
 dv/unit/dma/dpk_dma_mem.sv
 dv/unit/dma/dpk_dma_tb.sv
