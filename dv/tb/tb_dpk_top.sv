@@ -147,6 +147,7 @@ module tb_dpk_top;
   `include "kg_tests.svh"
   `include "kem_tests.svh"
   `include "kem_reject.svh"
+  `include "tests/top_kem_split.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));

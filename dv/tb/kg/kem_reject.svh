@@ -192,6 +192,63 @@
              what, kem_reject_traces[b].size(), kem_reject_bursts[b].size(), skipped);
   endfunction
 
+  // rejection keys seen so far in the test, none of which may come again
+  logic [255:0] kem_reject_keys[$];
+
+  // c* of one class at run and its twin at run + 1, each against the valid run 0. A twin equal to
+  // the valid ciphertext is run again only when rerun is set, and run 0 stands in for it otherwise.
+  task automatic kem_reject_class(input kg_job_t keys, input kem_job_t job, input string set,
+                                  input logic [7:0] valid_ct[], input logic [7:0] valid_message[32],
+                                  input logic [63:0] words[$], input int unsigned c,
+                                  input int unsigned run, input bit rerun);
+    logic [7:0] ct[];
+    logic [7:0] twin[];
+    logic [7:0] message[32];
+    logic [255:0] twin_key;
+    string name;
+    bit same_message;
+    int unsigned twin_run;
+    name = kem_reject_name(c);
+
+    // c* built in the buffer at the layout offsets, then read back
+    foreach (valid_ct[a]) u_mem.store.bytes[job.ct+a] = valid_ct[a];
+    if (c == KemRejectUMessage) kem_reject_u_message(job);
+    else kem_tamper(job, c);
+    ct = new[valid_ct.size()];
+    foreach (ct[a]) ct[a] = u_mem.store.read8(job.ct + a);
+    if (ct == valid_ct) fail({name, ": the ciphertext is unchanged"});
+
+    kem_reject_twin(keys, ct, message, twin, twin_key);
+    same_message = message == valid_message;
+    $display("%s %s: m' %s, twin %s the original", set, name,
+             same_message ? "unchanged" : "changed", twin == valid_ct ? "equal to" : "differs from");
+    if ((c == KemRejectVRadius || c == KemRejectUMessage) == same_message)
+      fail($sformatf("%s: m' %s", name, same_message ? "unchanged" : "changed"));
+    if ((c == KemRejectSalt || !same_message) == (twin == valid_ct))
+      fail({name, ": the twin should ", c == KemRejectSalt || !same_message ? "differ from"
+            : "equal", " the original"});
+
+    kem_tamper_class = c;
+    kem_reject_run(keys, ct, words, name, run);
+    kem_tamper_class = 0;
+    twin_run = 0;
+    if (rerun || twin != valid_ct) begin
+      twin_run = run + 1;
+      kem_reject_run(keys, twin, words, {"twin_", name}, twin_run);
+    end
+    if (kem_reject_results[twin_run].key !== twin_key)
+      fail($sformatf("%s: the twin gave 0x%064h, encapsulation of m' 0x%064h", name,
+                     kem_reject_results[twin_run].key, twin_key));
+    foreach (kem_reject_keys[k])
+      if (kem_reject_results[run].key === kem_reject_keys[k])
+        fail($sformatf("%s: the rejection key repeats an earlier key", name));
+    kem_reject_keys.push_back(kem_reject_results[run].key);
+    if (kem_reject_results[run].key === twin_key) fail({name, ": c* returned its twin's key"});
+
+    kem_reject_compare(0, run, 1'b0);
+    kem_reject_compare(twin_run, run, 1'b1);
+  endtask
+
   // the valid ciphertext, then each tampered ciphertext and its valid twin, every run after a reset
   // on the same entropy words and port timing
   task automatic test_kem_reject_twin(input string set);
@@ -201,7 +258,6 @@
     logic [63:0] words[$];
     logic [7:0] valid_ct[];
     logic [7:0] valid_message[32];
-    logic [255:0] keys_seen[$];
     int unsigned ctx;
     kg_load_all();
     ctx = 10;
@@ -226,55 +282,53 @@
     end
     kem_reject_run(keys, valid_ct, words, "valid", 0);
     kem_expect_same_key({set, " valid ciphertext"}, encaps, kem_reject_results[0]);
-    keys_seen.push_back(encaps.key);
 
-    for (int unsigned c = 1; c < KemRejectClasses; c++) begin
-      logic [7:0] ct[];
-      logic [7:0] twin[];
-      logic [7:0] message[32];
-      logic [255:0] twin_key;
-      string name;
-      bit same_message;
-      int unsigned run;
-      name = kem_reject_name(c);
-      run = 2 * c - 1;
-
-      // c* built in the buffer at the layout offsets, then read back
-      foreach (valid_ct[a]) u_mem.store.bytes[job.ct+a] = valid_ct[a];
-      if (c == KemRejectUMessage) kem_reject_u_message(job);
-      else kem_tamper(job, c);
-      ct = new[valid_ct.size()];
-      foreach (ct[a]) ct[a] = u_mem.store.read8(job.ct + a);
-      if (ct == valid_ct) fail({name, ": the ciphertext is unchanged"});
-
-      kem_reject_twin(keys, ct, message, twin, twin_key);
-      same_message = message == valid_message;
-      $display("%s %s: m' %s, twin %s the original", set, name,
-               same_message ? "unchanged" : "changed", twin == valid_ct ? "equal to" : "differs from");
-      if ((c == KemRejectVRadius || c == KemRejectUMessage) == same_message)
-        fail($sformatf("%s: m' %s", name, same_message ? "unchanged" : "changed"));
-      if ((c == KemRejectSalt || !same_message) == (twin == valid_ct))
-        fail({name, ": the twin should ", c == KemRejectSalt || !same_message ? "differ from"
-              : "equal", " the original"});
-
-      kem_tamper_class = c;
-      kem_reject_run(keys, ct, words, name, run);
-      kem_tamper_class = 0;
-      kem_reject_run(keys, twin, words, {"twin_", name}, run + 1);
-      if (kem_reject_results[run + 1].key !== twin_key)
-        fail($sformatf("%s: the twin gave 0x%064h, encapsulation of m' 0x%064h", name,
-                       kem_reject_results[run + 1].key, twin_key));
-      foreach (keys_seen[k])
-        if (kem_reject_results[run].key === keys_seen[k])
-          fail($sformatf("%s: the rejection key repeats an earlier key", name));
-      keys_seen.push_back(kem_reject_results[run].key);
-      if (kem_reject_results[run].key === twin_key) fail({name, ": c* returned its twin's key"});
-
-      kem_reject_compare(0, run, 1'b0);
-      kem_reject_compare(run + 1, run, 1'b1);
-    end
+    kem_reject_keys = '{encaps.key};
+    for (int unsigned c = 1; c < KemRejectClasses; c++)
+      kem_reject_class(keys, job, set, valid_ct, valid_message, words, c, 2 * c - 1, 1'b1);
 
     $display("%s decapsulation, four lanes, zero wait: %0d cycles from the doorbell to the record's write response",
              set, kem_reject_results[0].cycles);
+    kg_expect_idle(500, "after the last job");
+  endtask
+
+  // one tampered class, +class=1 to 6, on keys and a valid ciphertext that the model made: the
+  // valid decapsulation, c* and its twin where that differs from the valid ciphertext
+  task automatic test_kem_reject_one(input string set);
+    kg_job_t keys;
+    kem_job_t job;
+    kem_result_t encaps;
+    logic [63:0] words[$];
+    logic [7:0] valid_ct[];
+    logic [7:0] valid_message[32];
+    int unsigned c;
+    int unsigned ctx;
+    if (!$value$plusargs("class=%d", c) || c == 0 || c >= KemRejectClasses)
+      $fatal(1, "kem_reject_one needs +class=1 to %0d", KemRejectClasses - 1);
+    kg_load_all();
+    ctx = 10;
+    cycle_budget = 100000 + 3 * (KemJobBudget + 100000);
+    kg_jobs_expected = 2;
+    u_mem.cfg.zero_wait();
+    u_key.cfg.ready_pct = 100;
+    kg_open(ctx);
+    kem_fixture_keys(ctx, set, keys);
+    kem_fixture_encaps(keys, valid_ct, encaps.key);
+    job = kem_make(keys, OpDecaps, 2, 1'b1, 1'b1, "valid");
+    for (int i = 0; i < KemDecapsWords; i++) words.push_back(kem_random_word());
+
+    begin
+      logic [7:0] twin[];
+      logic [255:0] twin_key;
+      kem_reject_twin(keys, valid_ct, valid_message, twin, twin_key);
+      if (twin != valid_ct) fail("the model's twin of the valid ciphertext differs from it");
+      if (twin_key !== encaps.key) fail("the model's twin of the valid ciphertext has another K");
+    end
+    kem_reject_run(keys, valid_ct, words, "valid", 0);
+    kem_expect_same_key({set, " valid ciphertext"}, encaps, kem_reject_results[0]);
+
+    kem_reject_keys = '{encaps.key};
+    kem_reject_class(keys, job, set, valid_ct, valid_message, words, c, 1, 1'b0);
+    if (kem_reject_labels[2] != "") kg_jobs_expected++;
     kg_expect_idle(500, "after the last job");
   endtask

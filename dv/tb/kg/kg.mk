@@ -76,3 +76,24 @@ $(addprefix test-kem-,$(KEM_CHECKED)): test-kem-%: venv
 	  $(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_JOBS_$*) $(KG_BUILD)/kem-$*/jobs.dump || status=1; \
 	else echo "FAIL no job dump"; status=1; fi; \
 	exit $$status
+
+# one job per run, encapsulation and decapsulation on keys and ciphertexts made by the model, and
+# one tampered class per run; these repeat jobs of the runs above, so they stay out of the test list
+# and serve the Verilator coverage runs
+KEM_SETS := hqc1 hqc1w hqc3 hqc3w hqc5 hqc5w
+KEM_OPS := $(foreach op,keygen encaps decaps,$(addprefix $(op)-,$(KEM_SETS)))
+KEM_REJECT_CLASSES := 1 2 3 4 5 6
+
+.PHONY: test-kem-split $(addprefix test-kem-op-,$(KEM_OPS))
+.PHONY: $(addprefix test-kem-reject-class-,$(KEM_REJECT_CLASSES))
+
+test-kem-split: $(addprefix test-kem-op-,$(KEM_OPS)) \
+  $(addprefix test-kem-reject-class-,$(KEM_REJECT_CLASSES))
+
+$(addprefix test-kem-op-,$(KEM_OPS)): test-kem-op-%:
+	$(SIM) $(KG_BUILD)/kem-op-$* tb_dpk_top $(KG_SEED) $(KG_SOURCES) +test=kem_op \
+	  +op=$(word 1,$(subst -, ,$*)) +set=$(word 2,$(subst -, ,$*))
+
+$(addprefix test-kem-reject-class-,$(KEM_REJECT_CLASSES)): test-kem-reject-class-%:
+	$(SIM) $(KG_BUILD)/kem-reject-class-$* tb_dpk_top $(KG_SEED) $(KG_SOURCES) \
+	  +test=kem_reject_one +class=$*
