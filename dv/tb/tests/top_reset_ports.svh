@@ -21,6 +21,14 @@
     end
   end
 
+  // Register port responses taken, so that a cut access shows in two-state simulation as well. The
+  // driver leaves the response of a cut access at X, which Verilator holds as OKAY, and a
+  // comparison with an X constant never matches there.
+  int unsigned axil_responses = 0;
+  always @(posedge clk)
+    if (rst_n && ((s_axil_bvalid && s_axil_bready) || (s_axil_rvalid && s_axil_rready)))
+      axil_responses++;
+
   // reset pulse now, with every model ready to act in the first cycle after it
   task automatic pulse_reset(input string what);
     int unsigned resets;
@@ -86,7 +94,9 @@
     // register port: a write accepted and its response held, then a read held the same way
     for (int unsigned round = 0; round < 2; round++) begin
       logic [1:0] cut_resp;
+      int unsigned responses;
       u_axil.ready_pct = 0;
+      responses = axil_responses;
       fork
         if (round == 0) u_axil.write32(RegReseedLimit, 32'h0000_0123, cut_resp);
         else u_axil.read32(RegReseedLimit, data, cut_resp);
@@ -97,9 +107,15 @@
       wait_cycles(3);
       pulse_reset(round == 0 ? "write response held" : "read data held");
       wait fork;
+`ifndef VERILATOR
       if (cut_resp !== 2'bxx)
         fail($sformatf("register port: access of round %0d not cut by the reset, response %b", round,
                        cut_resp));
+`endif
+      // the first read after the release is the only response since the cut access
+      if (axil_responses != responses + 1)
+        fail($sformatf("register port: %0d responses taken since the access of round %0d, 1 expected",
+                       axil_responses - responses, round));
       wait_cycles(3);
       if (s_axil_bvalid || s_axil_rvalid) fail("register port: response after reset");
       reg_expect(RegReseedLimit, 32'h1000, '1, "RESEED_LIMIT after reset");
