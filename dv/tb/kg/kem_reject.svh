@@ -313,7 +313,7 @@
     u_key.cfg.ready_pct = 100;
     kg_open(ctx);
     kem_fixture_keys(ctx, set, keys);
-    kem_fixture_encaps(keys, valid_ct, encaps.key);
+    kem_fixture_encaps(keys, 1'b1, valid_ct, encaps.key);
     job = kem_make(keys, OpDecaps, 2, 1'b1, 1'b1, "valid");
     for (int i = 0; i < KemDecapsWords; i++) words.push_back(kem_random_word());
 

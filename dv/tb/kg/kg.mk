@@ -84,16 +84,35 @@ KEM_SETS := hqc1 hqc1w hqc3 hqc3w hqc5 hqc5w
 KEM_OPS := $(foreach op,keygen encaps decaps,$(addprefix $(op)-,$(KEM_SETS)))
 KEM_REJECT_CLASSES := 1 2 3 4 5 6
 
+# jobs in the dump: the model's encapsulation goes ahead of the decapsulations, and the twin runs
+# only where it differs from the valid ciphertext (salt, v beyond the radius, u message)
+KEM_OP_JOBS_keygen := 1
+KEM_OP_JOBS_encaps := 1
+KEM_OP_JOBS_decaps := 2
+KEM_REJECT_JOBS_1 := 3
+KEM_REJECT_JOBS_2 := 3
+KEM_REJECT_JOBS_3 := 4
+KEM_REJECT_JOBS_4 := 3
+KEM_REJECT_JOBS_5 := 4
+KEM_REJECT_JOBS_6 := 4
+
 .PHONY: test-kem-split $(addprefix test-kem-op-,$(KEM_OPS))
 .PHONY: $(addprefix test-kem-reject-class-,$(KEM_REJECT_CLASSES))
 
 test-kem-split: $(addprefix test-kem-op-,$(KEM_OPS)) \
   $(addprefix test-kem-reject-class-,$(KEM_REJECT_CLASSES))
 
-$(addprefix test-kem-op-,$(KEM_OPS)): test-kem-op-%:
+$(addprefix test-kem-op-,$(KEM_OPS)): test-kem-op-%: venv
+	rm -f $(KG_BUILD)/kem-op-$*/jobs.dump
 	$(SIM) $(KG_BUILD)/kem-op-$* tb_dpk_top $(KG_SEED) $(KG_SOURCES) +test=kem_op \
-	  +op=$(word 1,$(subst -, ,$*)) +set=$(word 2,$(subst -, ,$*))
+	  +op=$(word 1,$(subst -, ,$*)) +set=$(word 2,$(subst -, ,$*)) \
+	  +dump=$(KG_BUILD)/kem-op-$*/jobs.dump
+	$(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_OP_JOBS_$(word 1,$(subst -, ,$*))) \
+	  $(KG_BUILD)/kem-op-$*/jobs.dump
 
-$(addprefix test-kem-reject-class-,$(KEM_REJECT_CLASSES)): test-kem-reject-class-%:
+$(addprefix test-kem-reject-class-,$(KEM_REJECT_CLASSES)): test-kem-reject-class-%: venv
+	rm -f $(KG_BUILD)/kem-reject-class-$*/jobs.dump
 	$(SIM) $(KG_BUILD)/kem-reject-class-$* tb_dpk_top $(KG_SEED) $(KG_SOURCES) \
-	  +test=kem_reject_one +class=$*
+	  +test=kem_reject_one +class=$* +dump=$(KG_BUILD)/kem-reject-class-$*/jobs.dump
+	$(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_REJECT_JOBS_$*) \
+	  $(KG_BUILD)/kem-reject-class-$*/jobs.dump

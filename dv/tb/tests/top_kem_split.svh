@@ -4,6 +4,9 @@
   localparam int unsigned KemFixtureWords = 256;
   localparam int unsigned KemFixtureWrites = 8192;
 
+  // entropy words of the last fixture, for the job dump
+  logic [63:0] kem_fixture_entropy[$];
+
 `ifdef DPK_MODEL
   // a job on the model alone, every write it makes placed in memory with its own share split; the
   // key it gives on the port is returned
@@ -36,7 +39,11 @@
       image_data[i] = u_mem.store.read64(image[i]);
     end
     entropy = new[KemFixtureWords];
-    foreach (entropy[i]) entropy[i] = kem_random_word();
+    kem_fixture_entropy.delete();
+    foreach (entropy[i]) begin
+      entropy[i] = kem_random_word();
+      kem_fixture_entropy.push_back(entropy[i]);
+    end
     write_addr = new[KemFixtureWrites];
     write_data = new[KemFixtureWrites];
     write_strb = new[KemFixtureWrites];
@@ -92,9 +99,9 @@
     void'(kem_fixture_run(ctx, keys.desc, keys.param, image, 1'b1, unused));
   endfunction
 
-  // a valid ciphertext for the keys, in the ciphertext buffer, and its K
-  function automatic void kem_fixture_encaps(input kg_job_t keys, output logic [7:0] ct[],
-                                             output logic [255:0] key);
+  // a valid ciphertext for the keys, in the ciphertext buffer, and its K, in the dump if asked
+  function automatic void kem_fixture_encaps(input kg_job_t keys, input bit dump,
+                                             output logic [7:0] ct[], output logic [255:0] key);
     kem_job_t job;
     longint unsigned image[$];
     job = kem_make(keys, OpEncaps, 2, 1'b0, 1'b1, "fixture");
@@ -103,6 +110,27 @@
     void'(kem_fixture_run(keys.ctx, job.desc, job.param, image, 1'b1, key));
     ct = new[span_of(job.ct_len)];
     foreach (ct[a]) ct[a] = u_mem.store.read8(job.ct + a);
+    if (dump) kem_fixture_dump(job, key);
+  endfunction
+
+  // the model's encapsulation in the job dump, ahead of the decapsulations that take its
+  // ciphertext, so that the recomputation outside the simulator checks them as well
+  function automatic void kem_fixture_dump(input kem_job_t job, input logic [255:0] key);
+    string file;
+    if (kg_dump_fd == 0) begin
+      if (!$value$plusargs("dump=%s", file)) return;
+      kg_dump_fd = $fopen(file, "w");
+      if (kg_dump_fd == 0) $fatal(1, "cannot write %s", file);
+    end
+    $fwrite(kg_dump_fd, "job encaps %s fixture %0d %0d\n", job.set, job.ctx, job.slot);
+    for (int i = 0; i < 16; i++) $fwrite(kg_dump_fd, "param %016h\n", job.param[i]);
+    foreach (kem_fixture_entropy[i]) $fwrite(kg_dump_fd, "entropy %016h\n", kem_fixture_entropy[i]);
+    for (int unsigned w = 0; w < span_of(job.ek_len) / 8; w++)
+      $fwrite(kg_dump_fd, "ek %016h\n", u_mem.store.read64(job.ek + 8 * w));
+    for (int unsigned w = 0; w < span_of(job.ct_len) / 8; w++)
+      $fwrite(kg_dump_fd, "ct %016h\n", u_mem.store.read64(job.ct + 8 * w));
+    for (int w = 0; w < 4; w++) $fwrite(kg_dump_fd, "key %016h\n", key[64*w+:64]);
+    $fflush(kg_dump_fd);
   endfunction
 
   // K' of the ciphertext in the buffer, decapsulated by the model
@@ -152,7 +180,7 @@
         kg_collect(keys, StOk, KemJobBudget, rec);
 
         // the keys encapsulate and decapsulate to the same K on the model
-        kem_fixture_encaps(keys, ct, key);
+        kem_fixture_encaps(keys, 1'b0, ct, key);
         if (kem_fixture_decaps(keys) !== key)
           fail({set, ": the keys do not decapsulate their own ciphertext on the model"});
       end
@@ -166,7 +194,7 @@
       end
       "decaps": begin
         kem_fixture_keys(ctx, set, keys);
-        kem_fixture_encaps(keys, ct, key);
+        kem_fixture_encaps(keys, 1'b1, ct, key);
         kem_run(keys, OpDecaps, 2, 1'b1, 1'b1, "valid", job, result);
         if (key !== result.key)
           fail($sformatf("%s: decapsulation gave 0x%064h, the model encapsulated 0x%064h", set,
