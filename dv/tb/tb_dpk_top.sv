@@ -160,6 +160,10 @@ module tb_dpk_top;
       zeroize_on_cpl = 1'b0;
     end
     if (test_name == "kg_masks") kg_script_on = 1'b1;
+    // Every job of the single-class rejection test runs on scripted words after a reset, so the
+    // script, empty until then, is on from the start. In Verilator a model word on offer at that
+    // reset trips the entropy port's stability assertion, which the simulator passes.
+    if (test_name == "kem_reject_one") kg_script_on = 1'b1;
     wait (reset_count == 1);
     repeat (2) @(posedge clk);
 
