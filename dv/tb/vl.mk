@@ -43,12 +43,20 @@ VL_MUL := mul-lanes mul-lanes-hiding
 VL_KG := kg-basic kg-abort kg-alarm kg-reset kg-bus-err kg-masks
 VL_KEM := kem-basic kem-once
 VL_KEM_PLAIN := kem-cycles
+# one job per run on the model's keys and ciphertexts, and one tampered class per run
+VL_KEM_OP := $(addprefix kem-op-,$(KEM_OPS))
+VL_KEM_REJECT := $(addprefix kem-reject-class-,$(KEM_REJECT_CLASSES))
+# Resets in mid-traffic on each port. This run fails in Verilator: the PRNG checker's
+# idle_state_holds_a, a |=> $stable() on state that the asynchronous reset clears, fires in the
+# first edge after the memory-port reset, where the simulator disables it.
+VL_PORTS := reset-ports
+TOP_TESTS_KNOWN_FAIL += $(addprefix vl-test-top-,$(VL_PORTS))
 
 # each of these takes over ten minutes in Verilator, so they are built but left out of the list
 VL_LONG := kg-basic kem-basic kem-once
 
 VL_TOP_TESTS += $(addprefix vl-test-top-,$(filter-out $(VL_LONG),$(VL_SHELL) $(VL_JOBS_TOP) $(VL_MUL) \
-  $(VL_KG) $(VL_KEM) $(VL_KEM_PLAIN)))
+  $(VL_KG) $(VL_KEM) $(VL_KEM_PLAIN) $(VL_KEM_OP) $(VL_KEM_REJECT) $(VL_PORTS)))
 VL_TOP_TESTS_LONG := $(addprefix vl-test-top-,$(VL_LONG))
 
 .PHONY: vl-test $(VL_TOP_TESTS) $(VL_TOP_TESTS_LONG)
@@ -83,3 +91,21 @@ $(addprefix vl-test-top-,$(VL_KEM)): vl-test-top-%: $(VL_BIN) venv
 	$(call VL_RUN,$*,1) +test=$(subst -,_,$*) +dump=$(VL_OUT)/$*/jobs.dump
 	if [ -f $(VL_OUT)/$*/jobs.dump ]; then \
 	  $(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_JOBS_$(*:kem-%=%)) $(VL_OUT)/$*/jobs.dump; fi
+
+$(addprefix vl-test-top-,$(VL_PORTS)): vl-test-top-%: $(VL_BIN)
+	$(call VL_RUN,$*,6) +test=top_$(subst -,_,$*)
+
+# the job dumps are recomputed outside the simulator as well
+$(addprefix vl-test-top-,$(VL_KEM_OP)): vl-test-top-kem-op-%: $(VL_BIN) venv
+	rm -f $(VL_OUT)/kem-op-$*/jobs.dump
+	$(call VL_RUN,kem-op-$*,1) +test=kem_op +op=$(word 1,$(subst -, ,$*)) \
+	  +set=$(word 2,$(subst -, ,$*)) +dump=$(VL_OUT)/kem-op-$*/jobs.dump
+	$(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_OP_JOBS_$(word 1,$(subst -, ,$*))) \
+	  $(VL_OUT)/kem-op-$*/jobs.dump
+
+$(addprefix vl-test-top-,$(VL_KEM_REJECT)): vl-test-top-kem-reject-class-%: $(VL_BIN) venv
+	rm -f $(VL_OUT)/kem-reject-class-$*/jobs.dump
+	$(call VL_RUN,kem-reject-class-$*,2) +test=kem_reject_one +class=$* \
+	  +dump=$(VL_OUT)/kem-reject-class-$*/jobs.dump
+	$(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_REJECT_JOBS_$*) \
+	  $(VL_OUT)/kem-reject-class-$*/jobs.dump
