@@ -37,12 +37,29 @@
   endfunction
 
   // a decapsulation after a reset on the scripted entropy words, kept as run
+  // Scripted words handed over one at a time, each only once the block asks for one, so that no
+  // word is left on offer when a job ends. In Verilator a word on offer when the next reset is
+  // asserted trips the entropy port's stability assertion, which the simulator passes.
+  bit kem_reject_paced = 1'b0;
+  logic [63:0] kem_reject_words[$];
+
+  always @(posedge clk)
+    if (rst_n && kem_reject_paced && entropy_ready && !script_entropy_valid && kg_script.size() == 0
+        && kem_reject_words.size() != 0)
+      kg_script.push_back(kem_reject_words.pop_front());
+
   task automatic kem_reject_run(input kg_job_t keys, input logic [7:0] ct[],
                                 input logic [63:0] words[$], input string label,
                                 input int unsigned run);
     kem_job_t job;
     kg_record_t rec;
-    kem_restart(keys.ctx, words);
+    if (kem_reject_paced) begin
+      logic [63:0] none[$];
+      kem_reject_words = words;
+      kem_restart(keys.ctx, none);
+    end else begin
+      kem_restart(keys.ctx, words);
+    end
     job = kem_make(keys, OpDecaps, 2, 1'b1, 1'b1, label);
     foreach (ct[a]) u_mem.store.bytes[job.ct+a] = ct[a];
     kem_trace.delete();
@@ -311,6 +328,7 @@
     kg_jobs_expected = 2;
     u_mem.cfg.zero_wait();
     u_key.cfg.ready_pct = 100;
+    kem_reject_paced = 1'b1;
     kg_open(ctx);
     kem_fixture_keys(ctx, set, keys);
     kem_fixture_encaps(keys, 1'b1, valid_ct, encaps.key);
