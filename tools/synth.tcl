@@ -15,7 +15,7 @@ set cell_libs [list \
 set macro_libs [list \
     $cell_dir/fakeram_256x64.lib \
     $cell_dir/fakeram_512x8.lib \
-    $cell_dir/fakeregfile_128x64.lib]
+    $cell_dir/fakeregfile_64x64.lib]
 
 # the platform's dont-use list, without its ICG* entry: the clock gate wrapper instantiates an ICG
 # cell, and sizing may pick another drive strength of it
