@@ -1809,7 +1809,7 @@ has been written, whatever its status:
      - ``g_sliced.g_slice[0].u_macro.mem[a]`` (bits 7:0) and ``g_sliced.g_slice[1].u_macro.mem[a]``
        (bits 15:8), a < 512
    * - ``u_acc0``, ``u_acc1``
-     - ``g_banked.g_bank[a / 128].u_macro.mem[a % 128]``, a < 1024
+     - ``g_banked.g_bank[a / 64].u_macro.mem[a % 64]``, a < 1024
    * - ``u_scratch0``, ``u_scratch1``
      - ``g_flops.mem_q[a]``, a < 32
 

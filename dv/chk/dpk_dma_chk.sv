@@ -295,8 +295,10 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .gate_open      (gate_open),
     .cap_word0      (u_rd.cap_word_q[0]),
     .cap_word1      (u_rd.cap_word_q[1]),
-    .rd_mem0        (u_rd.g_capture[0].u_buf.u_data.g_macro.u_macro.mem),
-    .rd_mem1        (u_rd.g_capture[1].u_buf.u_data.g_macro.u_macro.mem),
+    .rd_mem0        ({u_rd.g_capture[0].u_buf.u_data.g_banked.g_bank[0].u_macro.mem,
+                      u_rd.g_capture[0].u_buf.u_data.g_banked.g_bank[1].u_macro.mem}),
+    .rd_mem1        ({u_rd.g_capture[1].u_buf.u_data.g_banked.g_bank[0].u_macro.mem,
+                      u_rd.g_capture[1].u_buf.u_data.g_banked.g_bank[1].u_macro.mem}),
     .rd_out0        (u_rd.g_capture[0].u_buf.u_out.slot_q),
     .rd_out1        (u_rd.g_capture[1].u_buf.u_out.slot_q)
 );

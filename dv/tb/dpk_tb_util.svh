@@ -323,7 +323,7 @@
       if (dut.u_coef1.g_sliced.g_slice[0].u_macro.mem[a] != '0) words++;
       if (dut.u_coef1.g_sliced.g_slice[1].u_macro.mem[a] != '0) words++;
     end
-    for (int a = 0; a < AccDepth / 8; a++) begin
+    for (int a = 0; a < AccDepth / 16; a++) begin
       if (dut.u_acc0.g_banked.g_bank[0].u_macro.mem[a] != '0) words++;
       if (dut.u_acc0.g_banked.g_bank[1].u_macro.mem[a] != '0) words++;
       if (dut.u_acc0.g_banked.g_bank[2].u_macro.mem[a] != '0) words++;
@@ -332,6 +332,14 @@
       if (dut.u_acc0.g_banked.g_bank[5].u_macro.mem[a] != '0) words++;
       if (dut.u_acc0.g_banked.g_bank[6].u_macro.mem[a] != '0) words++;
       if (dut.u_acc0.g_banked.g_bank[7].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[8].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[9].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[10].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[11].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[12].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[13].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[14].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc0.g_banked.g_bank[15].u_macro.mem[a] != '0) words++;
       if (dut.u_acc1.g_banked.g_bank[0].u_macro.mem[a] != '0) words++;
       if (dut.u_acc1.g_banked.g_bank[1].u_macro.mem[a] != '0) words++;
       if (dut.u_acc1.g_banked.g_bank[2].u_macro.mem[a] != '0) words++;
@@ -340,6 +348,14 @@
       if (dut.u_acc1.g_banked.g_bank[5].u_macro.mem[a] != '0) words++;
       if (dut.u_acc1.g_banked.g_bank[6].u_macro.mem[a] != '0) words++;
       if (dut.u_acc1.g_banked.g_bank[7].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[8].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[9].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[10].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[11].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[12].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[13].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[14].u_macro.mem[a] != '0) words++;
+      if (dut.u_acc1.g_banked.g_bank[15].u_macro.mem[a] != '0) words++;
     end
     for (int a = 0; a < ScratchDepth; a++) begin
       if (dut.u_scratch0.g_flops.mem_q[a] != '0) words++;

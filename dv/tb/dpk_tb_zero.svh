@@ -18,8 +18,8 @@
 
   function automatic kg_ram_word_t kg_acc_word(int unsigned share, int unsigned a);
     int unsigned row;
-    row = a % 128;
-    case (8 * share + a / 128)
+    row = a % 64;
+    case (16 * share + a / 64)
       0: return dut.u_acc0.g_banked.g_bank[0].u_macro.mem[row];
       1: return dut.u_acc0.g_banked.g_bank[1].u_macro.mem[row];
       2: return dut.u_acc0.g_banked.g_bank[2].u_macro.mem[row];
@@ -28,14 +28,30 @@
       5: return dut.u_acc0.g_banked.g_bank[5].u_macro.mem[row];
       6: return dut.u_acc0.g_banked.g_bank[6].u_macro.mem[row];
       7: return dut.u_acc0.g_banked.g_bank[7].u_macro.mem[row];
-      8: return dut.u_acc1.g_banked.g_bank[0].u_macro.mem[row];
-      9: return dut.u_acc1.g_banked.g_bank[1].u_macro.mem[row];
-      10: return dut.u_acc1.g_banked.g_bank[2].u_macro.mem[row];
-      11: return dut.u_acc1.g_banked.g_bank[3].u_macro.mem[row];
-      12: return dut.u_acc1.g_banked.g_bank[4].u_macro.mem[row];
-      13: return dut.u_acc1.g_banked.g_bank[5].u_macro.mem[row];
-      14: return dut.u_acc1.g_banked.g_bank[6].u_macro.mem[row];
-      default: return dut.u_acc1.g_banked.g_bank[7].u_macro.mem[row];
+      8: return dut.u_acc0.g_banked.g_bank[8].u_macro.mem[row];
+      9: return dut.u_acc0.g_banked.g_bank[9].u_macro.mem[row];
+      10: return dut.u_acc0.g_banked.g_bank[10].u_macro.mem[row];
+      11: return dut.u_acc0.g_banked.g_bank[11].u_macro.mem[row];
+      12: return dut.u_acc0.g_banked.g_bank[12].u_macro.mem[row];
+      13: return dut.u_acc0.g_banked.g_bank[13].u_macro.mem[row];
+      14: return dut.u_acc0.g_banked.g_bank[14].u_macro.mem[row];
+      15: return dut.u_acc0.g_banked.g_bank[15].u_macro.mem[row];
+      16: return dut.u_acc1.g_banked.g_bank[0].u_macro.mem[row];
+      17: return dut.u_acc1.g_banked.g_bank[1].u_macro.mem[row];
+      18: return dut.u_acc1.g_banked.g_bank[2].u_macro.mem[row];
+      19: return dut.u_acc1.g_banked.g_bank[3].u_macro.mem[row];
+      20: return dut.u_acc1.g_banked.g_bank[4].u_macro.mem[row];
+      21: return dut.u_acc1.g_banked.g_bank[5].u_macro.mem[row];
+      22: return dut.u_acc1.g_banked.g_bank[6].u_macro.mem[row];
+      23: return dut.u_acc1.g_banked.g_bank[7].u_macro.mem[row];
+      24: return dut.u_acc1.g_banked.g_bank[8].u_macro.mem[row];
+      25: return dut.u_acc1.g_banked.g_bank[9].u_macro.mem[row];
+      26: return dut.u_acc1.g_banked.g_bank[10].u_macro.mem[row];
+      27: return dut.u_acc1.g_banked.g_bank[11].u_macro.mem[row];
+      28: return dut.u_acc1.g_banked.g_bank[12].u_macro.mem[row];
+      29: return dut.u_acc1.g_banked.g_bank[13].u_macro.mem[row];
+      30: return dut.u_acc1.g_banked.g_bank[14].u_macro.mem[row];
+      default: return dut.u_acc1.g_banked.g_bank[15].u_macro.mem[row];
     endcase
   endfunction
 

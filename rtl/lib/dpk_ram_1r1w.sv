@@ -14,10 +14,12 @@ module dpk_ram_1r1w #(
 );
 
   localparam int unsigned FlopBits = 4096;
-  localparam int unsigned BankDepth = 128;
-  localparam int unsigned BankAddrW = 7;
+  localparam int unsigned BankDepth = 64;
+  localparam int unsigned BankAddrW = 6;
 
-  if ((Width == 64) && (Depth == 1024)) begin : g_banked
+  // Register files of 128 words and more are built from 64-word macros. The 128-word macro's
+  // pins sit too close to its own power rails for the router to reach them cleanly.
+  if ((Width == 64) && (Depth * Width > FlopBits) && (Depth % BankDepth == 0)) begin : g_banked
     localparam int unsigned Banks = Depth / BankDepth;
     localparam int unsigned BankSelW = AddrW - BankAddrW;
 
@@ -29,8 +31,9 @@ module dpk_ram_1r1w #(
     assign rd_bank_sel = rd_addr_i[AddrW-1:BankAddrW];
     assign wr_bank_sel = wr_addr_i[AddrW-1:BankAddrW];
 
+    // only the addressed bank sees an enable
     for (genvar b = 0; b < Banks; b++) begin : g_bank
-      fakeregfile_128x64 u_macro (
+      fakeregfile_64x64 u_macro (
           .rclk     (clk_i),
           .ren_in   (rd_cs_i && (rd_bank_sel == BankSelW'(b))),
           .raddr_in (rd_addr_i[BankAddrW-1:0]),
@@ -43,28 +46,13 @@ module dpk_ram_1r1w #(
       );
     end
 
+    // read data select follows the macro's one-cycle read
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) rd_bank_sel_q <= '0;
       else if (rd_cs_i) rd_bank_sel_q <= rd_bank_sel;
     end
 
     assign rd_data_o = bank_rdata[rd_bank_sel_q];
-
-  end else if ((Width == 64) && (Depth == BankDepth)) begin : g_macro
-    fakeregfile_128x64 u_macro (
-        .rclk     (clk_i),
-        .ren_in   (rd_cs_i),
-        .raddr_in (rd_addr_i),
-        .rdata_out(rd_data_o),
-        .wclk     (clk_i),
-        .wen_in   (wr_cs_i),
-        .waddr_in (wr_addr_i),
-        .wdata_in (wr_data_i),
-        .wmask_in ({Width{1'b1}})
-    );
-
-    logic unused_reset;
-    assign unused_reset = rst_ni;
 
   end else if (Depth * Width <= FlopBits) begin : g_flops
     logic [Width-1:0] mem_q[Depth];

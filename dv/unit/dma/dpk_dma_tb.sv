@@ -802,9 +802,11 @@ module dpk_dma_tb;
       $error("buffers not cleared after the drain");
       errors++;
     end
-    for (int unsigned i = 0; i < 128; i++) begin
-      if ((u_dma.u_rd.g_capture[0].u_buf.u_data.g_macro.u_macro.mem[i] !== '0) ||
-          (u_dma.u_rd.g_capture[1].u_buf.u_data.g_macro.u_macro.mem[i] !== '0)) begin
+    for (int unsigned i = 0; i < 64; i++) begin
+      if ((u_dma.u_rd.g_capture[0].u_buf.u_data.g_banked.g_bank[0].u_macro.mem[i] !== '0) ||
+          (u_dma.u_rd.g_capture[0].u_buf.u_data.g_banked.g_bank[1].u_macro.mem[i] !== '0) ||
+          (u_dma.u_rd.g_capture[1].u_buf.u_data.g_banked.g_bank[0].u_macro.mem[i] !== '0) ||
+          (u_dma.u_rd.g_capture[1].u_buf.u_data.g_banked.g_bank[1].u_macro.mem[i] !== '0)) begin
         ram_left++;
       end
     end

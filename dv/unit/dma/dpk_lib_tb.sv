@@ -71,7 +71,7 @@ module dpk_lib_tb;
   dpk_lib_ram_1r1w_bench #(
       .Depth(1024),
       .Width(64),
-      .Banks(8)
+      .Banks(16)
   ) u_acc (
       .clk_i   (clk),
       .rst_ni  (rst_n),
@@ -81,7 +81,8 @@ module dpk_lib_tb;
 
   dpk_lib_ram_1r1w_bench #(
       .Depth(128),
-      .Width(64)
+      .Width(64),
+      .Banks(2)
   ) u_read_buffer (
       .clk_i   (clk),
       .rst_ni  (rst_n),
