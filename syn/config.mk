@@ -9,7 +9,7 @@ export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_REPO)/syn/dpk_top.sdc
 
 # ram macros behind the ram wrappers
-PNR_MACROS = fakeram_256x64 fakeram_512x8 fakeregfile_128x64
+PNR_MACROS = fakeram_256x64 fakeram_512x8 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -5,7 +5,7 @@ EQ_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 EQ_LIBS := $(addprefix $(EQ_LIB_DIR)/,asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  fakeram_256x64.lib fakeram_512x8.lib fakeregfile_128x64.lib)
+  fakeram_256x64.lib fakeram_512x8.lib fakeregfile_64x64.lib)
 EQ_CLOCKS := clk_i
 EQ_WALL_S ?= 5400
 EQ_THREADS ?= 4

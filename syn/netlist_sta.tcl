@@ -14,7 +14,7 @@ foreach lib {
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   fakeram_256x64.lib
   fakeram_512x8.lib
-  fakeregfile_128x64.lib
+  fakeregfile_64x64.lib
 } {
   read_liberty $cell_dir/$lib
 }

@@ -1,7 +1,7 @@
 # layout, outside CI: synthesis, then place and route under the stock flow, then the report check
 PNR_OUT := $(BUILD)/pnr
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeram_256x64.lib fakeram_512x8.lib fakeregfile_128x64.lib)
+PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeram_256x64.lib fakeram_512x8.lib fakeregfile_64x64.lib)
 # the platform's RVT files of each corner, as the flow reads them
 PNR_CELL_LIBS = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_$(1)_nldm_211120.lib.gz \
   INVBUF_RVT_$(1)_nldm_220122.lib.gz OA_RVT_$(1)_nldm_211120.lib.gz SIMPLE_RVT_$(1)_nldm_211120.lib.gz \
