@@ -117,20 +117,20 @@
   // ciphertext, so that the recomputation outside the simulator checks them as well
   function automatic void kem_fixture_dump(input kem_job_t job, input logic [255:0] key);
     string file;
-    if (kg_dump_fd == 0) begin
+    if (sb_dump_fd == 0) begin
       if (!$value$plusargs("dump=%s", file)) return;
-      kg_dump_fd = $fopen(file, "w");
-      if (kg_dump_fd == 0) $fatal(1, "cannot write %s", file);
+      sb_dump_fd = $fopen(file, "w");
+      if (sb_dump_fd == 0) $fatal(1, "cannot write %s", file);
     end
-    $fwrite(kg_dump_fd, "job encaps %s fixture %0d %0d\n", job.set, job.ctx, job.slot);
-    for (int i = 0; i < 16; i++) $fwrite(kg_dump_fd, "param %016h\n", job.param[i]);
-    foreach (kem_fixture_entropy[i]) $fwrite(kg_dump_fd, "entropy %016h\n", kem_fixture_entropy[i]);
+    $fwrite(sb_dump_fd, "job encaps %s fixture %0d %0d\n", job.set, job.ctx, job.slot);
+    for (int i = 0; i < 16; i++) $fwrite(sb_dump_fd, "param %016h\n", job.param[i]);
+    foreach (kem_fixture_entropy[i]) $fwrite(sb_dump_fd, "entropy %016h\n", kem_fixture_entropy[i]);
     for (int unsigned w = 0; w < span_of(job.ek_len) / 8; w++)
-      $fwrite(kg_dump_fd, "ek %016h\n", u_mem.store.read64(job.ek + 8 * w));
+      $fwrite(sb_dump_fd, "ek %016h\n", u_mem.store.read64(job.ek + 8 * w));
     for (int unsigned w = 0; w < span_of(job.ct_len) / 8; w++)
-      $fwrite(kg_dump_fd, "ct %016h\n", u_mem.store.read64(job.ct + 8 * w));
-    for (int w = 0; w < 4; w++) $fwrite(kg_dump_fd, "key %016h\n", key[64*w+:64]);
-    $fflush(kg_dump_fd);
+      $fwrite(sb_dump_fd, "ct %016h\n", u_mem.store.read64(job.ct + 8 * w));
+    for (int w = 0; w < 4; w++) $fwrite(sb_dump_fd, "key %016h\n", key[64*w+:64]);
+    $fflush(sb_dump_fd);
   endfunction
 
   // K' of the ciphertext in the buffer, decapsulated by the model
