@@ -83,6 +83,16 @@ module dpk_cmp_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   // randomness
   draw_needs_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_prng_draw_o |-> prng_cmp_valid_i);
@@ -93,7 +103,7 @@ module dpk_cmp_chk
   // no gadget register moves without a draw
   gadgets_need_draw_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !cmp_prng_draw_o && !(seq_cmp_en_i && seq_cmp_clear_i) |=> $stable(
+      !cmp_prng_draw_o && !(seq_cmp_en_i && seq_cmp_clear_i) |=> reset_seen_q || $stable(
       {x0_q, x1_q, eq0, eq1, acc0, acc1, sel0, sel1}
   ));
 
@@ -117,7 +127,7 @@ module dpk_cmp_chk
 
   acc_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      acc_cmp_strm0_i.valid && !cmp_acc_ready_o && !clear |=> acc_cmp_strm0_i.valid && $stable(
+      acc_cmp_strm0_i.valid && !cmp_acc_ready_o && !clear |=> reset_seen_q || acc_cmp_strm0_i.valid && $stable(
       acc_cmp_strm0_i
   ) && $stable(
       acc_cmp_strm1_i
@@ -125,7 +135,7 @@ module dpk_cmp_chk
 
   ct_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ct_cmp_strm_i.valid && !cmp_ct_ready_o && !clear |=> ct_cmp_strm_i.valid && $stable(
+      ct_cmp_strm_i.valid && !cmp_ct_ready_o && !clear |=> reset_seen_q || ct_cmp_strm_i.valid && $stable(
       ct_cmp_strm_i
   ));
 
@@ -146,7 +156,7 @@ module dpk_cmp_chk
 
   scratch_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scratch_cmp_strm0_i.valid && !cmp_scratch_ready_o && !clear |=> scratch_cmp_strm0_i.valid && $stable(
+      scratch_cmp_strm0_i.valid && !cmp_scratch_ready_o && !clear |=> reset_seen_q || scratch_cmp_strm0_i.valid && $stable(
       scratch_cmp_strm0_i
   ) && $stable(
       scratch_cmp_strm1_i
@@ -161,7 +171,7 @@ module dpk_cmp_chk
 
   out_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmp_scratch_strm0_o.valid && !scratch_cmp_ready_i |=> !run || ($stable(
+      cmp_scratch_strm0_o.valid && !scratch_cmp_ready_i |=> reset_seen_q || !run || ($stable(
       cmp_scratch_strm0_o
   ) && $stable(
       cmp_scratch_strm1_o
@@ -183,13 +193,13 @@ module dpk_cmp_chk
 
   key_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      key_valid_o && !key_ready_i |=> !run || (key_valid_o && $stable(
+      key_valid_o && !key_ready_i |=> reset_seen_q || !run || (key_valid_o && $stable(
       {key_data_o, key_ctx_o, key_share_o}
   )));
 
   key_gap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      key_valid_o && !key_share_o |=> !(key_valid_o && key_share_o));
+      key_valid_o && !key_share_o |=> reset_seen_q || !(key_valid_o && key_share_o));
 
   key_gap_register_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -232,14 +242,14 @@ module dpk_cmp_chk
           && !cmp_scratch_strm0_o.valid && !key_valid_o && !cmp_prng_draw_o && !cmp_seq_done_o);
 
   disabled_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_cmp_en_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_cmp_en_i |=> reset_seen_q || $stable(
       {state_q, word_q, vld_q, fold0, fold1, show0_q, load1_q, out_valid_q, key_valid_q}
   ));
 
   // a clear zeroizes every secret register and drops the port
   zero_after_clear_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_cmp_en_i && seq_cmp_clear_i |=> fold0 == '0 && fold1 == '0 && state_q == StIdle
+      seq_cmp_en_i && seq_cmp_clear_i |=> reset_seen_q || fold0 == '0 && fold1 == '0 && state_q == StIdle
           && !key_valid_q && !out_valid_q && vld_q == '0);
 
   clear_drops_port_a :
@@ -390,13 +400,23 @@ module dpk_cmp_key_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   key_share1_owed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       key_valid_o |-> key_share_o == owed1_q && key_mode_q && key_ctx_o == ctx_q);
 
   key_gap_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      give && !key_share_o |=> !key_valid_o && key_data_o == '0);
+      give && !key_share_o |=> reset_seen_q || !key_valid_o && key_data_o == '0);
 
   key_share0_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -409,7 +429,7 @@ module dpk_cmp_key_chk
   key_held_unless_clear_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       key_valid_o && !key_ready_i ##1 seq_cmp_en_i && !seq_cmp_clear_i |->
-      key_valid_o && $stable(
+      reset_seen_q || key_valid_o && $stable(
       key_data_o
   ) && $stable(
       key_ctx_o

@@ -24,6 +24,16 @@ module dpk_conv_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   // requests by age in unstalled cycles, and the conversions started from them. A request taken
   // an odd number of cycles after one in flight waits one cycle, so that no adder serves two
   // conversions at once.
@@ -68,13 +78,13 @@ module dpk_conv_chk
   // results come exactly the stated latency after their conversions start
   submodn_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      submodn_adv && !seq_conv_clear_i |=> conv_mul_submodn_o.valid == start_age_q[SubModNLatency]);
+      submodn_adv && !seq_conv_clear_i |=> reset_seen_q || conv_mul_submodn_o.valid == start_age_q[SubModNLatency]);
 
   // a request waits at most one cycle
   submodn_wait_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       submodn_adv && !seq_conv_clear_i && mul_conv_submodn_i.valid |=>
-      (start_age_q[1] || held_q));
+      reset_seen_q || (start_age_q[1] || held_q));
 
   // both share domains move in step
   b2a_in_step_a :
@@ -95,7 +105,7 @@ module dpk_conv_chk
 
   // nothing moves while the unit is disabled
   idle_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_conv_en_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_conv_en_i |=> reset_seen_q || $stable(
       conv_mul_submodn_o
   ) && $stable(
       conv_samp_b2a0_o

@@ -11,11 +11,23 @@ module dpk_handshake_chk #(
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   valid_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_i |=> valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_i |=> reset_seen_q || valid_i);
 
   data_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_i |=> $stable(data_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_i |=> reset_seen_q || $stable(
+      data_i
+  ));
 
   valid_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_i));

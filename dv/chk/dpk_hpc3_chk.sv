@@ -31,18 +31,36 @@ module dpk_hpc3_chk #(
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   register_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |=> $stable(registers));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |=> reset_seen_q || $stable(
+      registers
+  ));
 
   // the outputs move only after a clock edge that loaded the registers
   output_registered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |=> $stable(q0_o) && $stable(q1_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |=> reset_seen_q || $stable(
+      q0_o
+  ) && $stable(
+      q1_o
+  ));
 
   product_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |=> (q0_o ^ q1_o) == $past(product));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |=> reset_seen_q || (q0_o ^ q1_o) == $past(
+      product
+  ));
 
   clear_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> q0_o == '0 && q1_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> reset_seen_q || q0_o == '0 && q1_o == '0);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -63,6 +63,16 @@ module dpk_keccak_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   // randomness port
   draw_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -73,11 +83,15 @@ module dpk_keccak_chk
     chi_issue && prng_keccak_valid_i && enable && !restart |-> keccak_prng_draw_o);
 
   rand_stall_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rand_stall |=> $stable(frozen));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rand_stall |=> reset_seen_q || $stable(
+      frozen
+  ));
 
   // unit enable
   disabled_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable |=> $stable(everything));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable |=> reset_seen_q || $stable(
+      everything
+  ));
 
   disabled_quiet_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -86,7 +100,7 @@ module dpk_keccak_chk
 
   clear_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clear |=> state0 == '0 && state1 == '0 && acc0_q == '0 && acc1_q == '0
+    clear |=> reset_seen_q || state0 == '0 && state1 == '0 && acc0_q == '0 && acc1_q == '0
            && sqz0_q == '0 && sqz1_q == '0 && sqz_open_q == '0 && sponge_q == SpongeIdle);
 
   // held bytes never outlive the absorb
@@ -96,7 +110,7 @@ module dpk_keccak_chk
     |-> acc0_q == '0 && acc1_q == '0);
 
   done_pulse_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) keccak_seq_done_o |=> !keccak_seq_done_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keccak_seq_done_o |=> reset_seen_q || !keccak_seq_done_o);
 
   // absorb stream
   abs_lockstep_a :
@@ -108,7 +122,9 @@ module dpk_keccak_chk
                        && abs_strm0_i.strb == abs_strm1_i.strb);
 
   abs_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abs_waiting |=> $stable(absorbed));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abs_waiting |=> reset_seen_q || $stable(
+      absorbed
+  ));
 
   // full words, a low-contiguous strobe on the last, and never past the command's count
   abs_framing_a :
@@ -124,7 +140,9 @@ module dpk_keccak_chk
 
   // squeeze stream
   sqz_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sqz_waiting |=> $stable(results));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sqz_waiting |=> reset_seen_q || $stable(
+      results
+  ));
 
   sqz_lockstep_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

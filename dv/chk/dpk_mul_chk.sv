@@ -40,6 +40,16 @@ module dpk_mul_chk
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   logic any_cs;
   logic sweep_end;
   logic [AccDepth-1:0] all_words;
@@ -64,7 +74,7 @@ module dpk_mul_chk
     !seq_mul_en_i |-> !any_cs && !mul_prng_draw_o && !mul_seq_done_o && !mul_prng_boundary_o
                       && !mul_conv_submodn_o.valid);
   a_en_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_mul_en_i |=> $stable(state_digest));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_mul_en_i |=> reset_seen_q || $stable(state_digest));
 
   // randomness and conversion handshakes
   a_draw_valid :
@@ -77,7 +87,7 @@ module dpk_mul_chk
     mul_conv_submodn_o.valid |-> !mul_conv_stall_o);
   a_req_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mul_conv_submodn_o.valid |=> !mul_conv_submodn_o.valid);
+    mul_conv_submodn_o.valid |=> reset_seen_q || !mul_conv_submodn_o.valid);
   a_req_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mul_conv_submodn_o.valid |-> mul_conv_submodn_o.sa1 < ctrl_n);
@@ -93,7 +103,7 @@ module dpk_mul_chk
   a_coef_read_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mul_coef0_req_o.we);
   a_done_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_seq_done_o |=> !mul_seq_done_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_seq_done_o |=> reset_seen_q || !mul_seq_done_o);
 
   // unused lanes and dummy entries leave their dense ram unselected
   for (genvar r = 0; r < MaxLanes; r++) begin : g_lane
@@ -195,7 +205,7 @@ module dpk_mul_chk
                                         && (last_read_q == acc0_wr_addr));
   a_acc_all :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sweep_end |=> (acc0_write_seen_q == all_words) && (acc1_write_seen_q == all_words)
+    sweep_end |=> reset_seen_q || (acc0_write_seen_q == all_words) && (acc1_write_seen_q == all_words)
                   && (ctrl_first || acc_read_seen_q == all_words));
 
   // arithmetic shares of one chunk all carry the same s_A^(1), so no register or bus goes from one
@@ -205,7 +215,7 @@ module dpk_mul_chk
     !conv_result.valid |-> conv_result.sa0 == '0);
   a_result_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    conv_result.valid && !mul_conv_stall_o |=> !conv_result.valid && (conv_result.sa0 == '0));
+    conv_result.valid && !mul_conv_stall_o |=> reset_seen_q || !conv_result.valid && (conv_result.sa0 == '0));
 
   for (genvar r = 0; r < MaxLanes; r++) begin : g_stage
     a_stage_rot_from_zero :

@@ -17,6 +17,16 @@ module dpk_mul_gate_chk
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   localparam int unsigned Slots = 2 * MaxLanes;
   localparam int unsigned SlotW = $clog2(Slots);
 
@@ -54,7 +64,7 @@ module dpk_mul_gate_chk
 
   // the copy clears in the cycle of a clear, together with the unmasking register
   a_copy_clear_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wipe |=> result_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wipe |=> reset_seen_q || result_q == '0);
   a_copy_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_q != '0 |-> owner_valid_q);
 
@@ -70,15 +80,16 @@ module dpk_mul_gate_chk
       // an open gate loads the copy, a closed one holds
       a_gate_load :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        gate_open[r][f] |=> share_q[r][f] == $past(result_q));
+        gate_open[r][f] |=> reset_seen_q || share_q[r][f] == $past(result_q));
       a_gate_hold :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !gate_open[r][f] |=> $stable(share_q[r][f]));
+        !gate_open[r][f] |=> reset_seen_q || $stable(share_q[r][f]));
 
       // a clear reaches every share register one cycle after the copy, whatever the enable does
       a_clear_second :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        seq_mul_en_i && seq_mul_clear_i |=> gate_open[r][f] ##1 share_q[r][f] == '0);
+        seq_mul_en_i && seq_mul_clear_i |=> (reset_seen_q || gate_open[r][f]) ##1
+        (reset_seen_q || $past(reset_seen_q) || share_q[r][f] == '0));
     end
   end
 

@@ -25,6 +25,16 @@ module dpk_p5_chk
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   logic update;
 
   assign update = stage_en && !seq_mul_clear_i;
@@ -37,11 +47,11 @@ module dpk_p5_chk
 
   // the one-hot word is masked and registered before it meets the dense word
   a_insert_masked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) update |=> insert_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update |=> reset_seen_q || insert_q == $past(
       onehot ^ mask_branch_word_i
   ));
   a_data_meets_register :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) update |=> out_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update |=> reset_seen_q || out_q == $past(
       extract_word ^ insert_q
   ));
 

@@ -51,6 +51,16 @@ module dpk_prng_chk
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   logic clear, any_draw, quiet, stream_live;
 
   assign clear = seq_prng_en_i && seq_prng_clear_i;
@@ -87,7 +97,7 @@ module dpk_prng_chk
   // a word held while the unit is disabled is cleared on the next enabled cycle
   capture_clears_between_words_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      capture_full_q && seq_prng_en_i |=> !capture_full_q && (capture_q == '0));
+      capture_full_q && seq_prng_en_i |=> reset_seen_q || !capture_full_q && (capture_q == '0));
 
   capture_zero_when_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !capture_full_q |-> capture_q == '0);
@@ -126,19 +136,19 @@ module dpk_prng_chk
   rm_window_holds_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rm_prng_draw_i && (rm_win_q < RmWinW'(RmWindows - 1)) && !clear |=>
-      (rm_win_q == $past(rm_win_q) + 1'b1) && $stable(core_rate));
+      reset_seen_q || (rm_win_q == $past(rm_win_q) + 1'b1) && $stable(core_rate));
 
   rm_last_window_steps_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rm_prng_draw_i && (rm_win_q == RmWinW'(RmWindows - 1)) && !clear |=>
-      (rm_win_q == '0) && !$stable(core_rate));
+      reset_seen_q || (rm_win_q == '0) && !$stable(core_rate));
 
   // a step the decoder has taken part of ends only by a draw
   rm_window_waits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rm_win_q != '0) && !rm_prng_draw_i && !any_draw && !clear && !seq_prng_reseed_i &&
       !pending_q && !(due_q && (seq_prng_boundary_i || mul_prng_boundary_i)) |=>
-      $stable(rm_win_q) && $stable(core_rate));
+      reset_seen_q || $stable(rm_win_q) && $stable(core_rate));
 
   window_withholds_fields_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -162,7 +172,7 @@ module dpk_prng_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> (flop_en == '0));
 
   idle_state_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |=> $stable(core_rate));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |=> reset_seen_q || $stable(core_rate));
 
   no_step_while_seeding_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -171,20 +181,20 @@ module dpk_prng_chk
   seeding_changes_by_words_only_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (mode_q == PrngSeed) && !capture_full_q && !seq_prng_reseed_i && !clear |=>
-      $stable(
+      reset_seen_q || $stable(
       core_rate
   ));
 
   step_refreshes_fields_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prng_samp_valid_o && any_draw |=> !prng_samp_valid_o || !$stable(
+      prng_samp_valid_o && any_draw |=> reset_seen_q || !prng_samp_valid_o || !$stable(
       core_rate
   ));
 
   // health and zeroize
   err_sticky_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prng_seq_err_o && !clear |=> prng_seq_err_o);
+      prng_seq_err_o && !clear |=> reset_seen_q || prng_seq_err_o);
 
   err_supplies_nothing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -192,7 +202,7 @@ module dpk_prng_chk
 
   clear_one_cycle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear |=> (mode_q == PrngIdle) && (core_rate == '0) && (capture_q == '0) && !prng_seq_err_o &&
+      clear |=> reset_seen_q || (mode_q == PrngIdle) && (core_rate == '0) && (capture_q == '0) && !prng_seq_err_o &&
       !due_q && draw_idle);
 
   // the word before a share-1 word of a secret is never a share-0 word of it
@@ -332,6 +342,16 @@ module dpk_prng_field_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   fields_one_offer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       prng_mul_valid_o == open && prng_rm_valid_o == valid && open == (valid && win_q == '0));
@@ -378,7 +398,7 @@ module dpk_prng_field_chk
 
   offer_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid && !field_draw && !rm_draw ##1 valid |-> $stable(
+      valid && !field_draw && !rm_draw ##1 valid |-> reset_seen_q || $stable(
       prng_keccak_rand_o
   ) && $stable(
       prng_samp_rand_o

@@ -17,6 +17,16 @@ module dpk_prng_gate_chk
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   localparam int unsigned Slots = 2 * DrawMaxWords;
   localparam int unsigned SlotW = $clog2(Slots);
 
@@ -72,20 +82,22 @@ module dpk_prng_gate_chk
       // an open gate loads the bus, a closed one holds, and a wipe zeroes the slot a cycle later
       a_gate_load :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        gate_load[j][s] |=> slot_q[j][s] == $past(
+        gate_load[j][s] |=> reset_seen_q || slot_q[j][s] == $past(
           capture_draw_word_i
       ));
       a_gate_hold :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !gate_load[j][s] && !gate_wipe[j][s] |=> $stable(
+        !gate_load[j][s] && !gate_wipe[j][s] |=> reset_seen_q || $stable(
           slot_q[j][s]
       ));
       a_gate_wipe :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        gate_wipe[j][s] |=> slot_q[j][s] == '0);
+        gate_wipe[j][s] |=> reset_seen_q || slot_q[j][s] == '0);
       a_clear_reaches :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ctrl_draw_clear_i |=> ##1 slot_q[j][s] == '0);
+        ctrl_draw_clear_i |=> ##1 (reset_seen_q || $past(
+          reset_seen_q
+      ) || slot_q[j][s] == '0));
     end
   end
 

@@ -50,6 +50,16 @@ module dpk_rm_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   // the decoder's window of a PRNG step holds every bit it draws
   if (RandUsedW > dpk_prng_pkg::RandRmW) begin : g_rand_width
     $error("dpk_rm_chk: %0d random bits a cycle, the window has %0d", RandUsedW,
@@ -149,7 +159,7 @@ module dpk_rm_chk
 
   sym_out_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rm_rs_sym0_o.valid && !rs_rm_ready_i && !seq_rm_clear_i |=> seq_rm_clear_i || !seq_rm_en_i
+      rm_rs_sym0_o.valid && !rs_rm_ready_i && !seq_rm_clear_i |=> reset_seen_q || seq_rm_clear_i || !seq_rm_en_i
           || (rm_rs_sym0_o.valid && $stable(
       rm_rs_sym0_o
   ) && $stable(
@@ -179,7 +189,7 @@ module dpk_rm_chk
 
   // nothing moves while the unit is disabled
   disabled_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_rm_en_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_rm_en_i |=> reset_seen_q || $stable(
       {mode_q, dec_busy_q, done_q, ld_run_q, ld_byte_q, ld_addr_q, ld_copy_q, ld_count_q}
   ) && $stable(
       {fht_state_q, fht_level_q, fht_count_q, sum_full_q, lane0_q, lane1_q}
@@ -190,7 +200,7 @@ module dpk_rm_chk
   // a clear zeroes the control and every secret register
   zero_after_clear_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unit_clear |=>
-      {dec_busy_q, done_q, ld_run_q, ld_byte_q, ld_addr_q, ld_copy_q, ld_count_q} == '0
+      reset_seen_q || {dec_busy_q, done_q, ld_run_q, ld_byte_q, ld_addr_q, ld_copy_q, ld_count_q} == '0
           && fht_state_q == FhtIdle && {fht_level_q, fht_count_q, sum_full_q} == '0
           && {lane0_q, lane1_q, sym_valid_q, sym0_q, sym1_q, sym_count_q} == '0);
 

@@ -19,8 +19,18 @@ module dpk_rm_cmp_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   level_zero_after_clear_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> {
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> reset_seen_q || {
       pair_q, left0_q, left1_q, out_valid_o, out_rec0_o, out_rec1_o
   } == '0);
 
@@ -57,7 +67,7 @@ module dpk_rm_cmp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !seen_q |-> !out_valid_o);
 
   level_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !en_i && !clear_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !en_i && !clear_i |=> reset_seen_q || $stable(
       {pair_q, left0_q, left1_q, out_valid_o, out_rec0_o, out_rec1_o}
   ));
 

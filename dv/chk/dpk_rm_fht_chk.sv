@@ -12,6 +12,16 @@ module dpk_rm_fht_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   logic [CodeBits*ArithW-1:0] sum_flat, fht_flat;
 
   always_comb begin
@@ -22,7 +32,7 @@ module dpk_rm_fht_chk
   end
 
   bank_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !en_i && !clear_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !en_i && !clear_i |=> reset_seen_q || $stable(
       sum_flat
   ) && $stable(
       fht_flat
@@ -32,7 +42,7 @@ module dpk_rm_fht_chk
 
   bank_zero_after_clear_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_i |=> sum_flat == '0 && fht_flat == '0 && out_q == '0);
+      clear_i |=> reset_seen_q || sum_flat == '0 && fht_flat == '0 && out_q == '0);
 
   /* verilator lint_on SYNCASYNCNET */
 

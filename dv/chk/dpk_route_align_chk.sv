@@ -24,6 +24,16 @@ module dpk_route_align_chk
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   function automatic logic [WordW-1:0] byte_mask(input logic [StrbW-1:0] strb);
     logic [WordW-1:0] mask;
     for (int b = 0; b < StrbW; b++) mask[8*b+:8] = {8{strb[b]}};
@@ -67,7 +77,7 @@ module dpk_route_align_chk
   output_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_strm0_o.valid && !out_ready_i && en_i && !clear_i |=>
-      $stable(
+      reset_seen_q || $stable(
       out_strm0_o
   ) && $stable(
       out_strm1_o
@@ -83,7 +93,7 @@ module dpk_route_align_chk
   // a clear leaves no data behind
   cleared_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) en_i && clear_i |=>
-      (prev0_q == '0) && (prev1_q == '0) && !out_strm0_o.valid && !out_strm1_o.valid);
+      reset_seen_q || (prev0_q == '0) && (prev1_q == '0) && !out_strm0_o.valid && !out_strm1_o.valid);
 
   // byte scoreboard per share: the field bytes of the input come out in order at the output
   // offset, and the transfer ends after exactly the field's words

@@ -94,6 +94,16 @@ module dpk_rs_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   // randomness: a draw needs valid, and happens only in the masked steps
   draw_needs_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rs_prng_draw_o |-> prng_rs_valid_i);
@@ -123,7 +133,7 @@ module dpk_rs_chk
   out_sym_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rs_rm_sym0_o.valid && !rm_rs_ready_i && seq_rs_en_i && !seq_rs_clear_i
-          |=> !seq_rs_en_i || seq_rs_clear_i || ($stable(
+          |=> reset_seen_q || !seq_rs_en_i || seq_rs_clear_i || ($stable(
       rs_rm_sym0_o
   ) && $stable(
       rs_rm_sym1_o
@@ -132,7 +142,7 @@ module dpk_rs_chk
   out_word_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rs_scratch_strm0_o.valid && !scratch_rs_ready_i && seq_rs_en_i && !seq_rs_clear_i
-          |=> !seq_rs_en_i || seq_rs_clear_i
+          |=> reset_seen_q || !seq_rs_en_i || seq_rs_clear_i
           || ($stable(
       rs_scratch_strm0_o
   ) && $stable(
@@ -168,7 +178,7 @@ module dpk_rs_chk
 
   // no movement while disabled
   disabled_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_rs_en_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_rs_en_i |=> reset_seen_q || $stable(
       state_q
   ) && $stable(
       secret0
@@ -179,7 +189,7 @@ module dpk_rs_chk
   // a clear leaves every secret register at zero
   zero_after_clear_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_rs_en_i && seq_rs_clear_i |=> !secret0 && !secret1 && state_q == StIdle);
+      seq_rs_en_i && seq_rs_clear_i |=> reset_seen_q || !secret0 && !secret1 && state_q == StIdle);
 
   start_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -34,6 +34,16 @@ module dpk_samp_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // A gated clock has no tick while the reset is asserted, and Verilator tests disable iff only at
+  // ticks. A reset inside an attempt is therefore held here until the next tick, where the attempt
+  // is skipped as the standard's disable iff would end it.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
   logic in_fill;
 
   assign in_fill = (state_q == StFill) || (state_q == StDrain);
@@ -57,7 +67,7 @@ module dpk_samp_chk
   stream_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       keccak_samp_strm0_i.valid && !samp_keccak_ready_o && (state_q == StFill)
-          && !seq_samp_clear_i |=> seq_samp_clear_i || !seq_samp_en_i || (keccak_samp_strm0_i.valid
+          && !seq_samp_clear_i |=> reset_seen_q || seq_samp_clear_i || !seq_samp_en_i || (keccak_samp_strm0_i.valid
           && (keccak_samp_strm0_i.data == $past(
       keccak_samp_strm0_i.data
   )) && (keccak_samp_strm1_i.data == $past(
@@ -115,14 +125,14 @@ module dpk_samp_chk
 
   word_keeps_accept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      word_mode_q && !seq_samp_clear_i |=> $stable(
+      word_mode_q && !seq_samp_clear_i |=> reset_seen_q || $stable(
       accept_q
   ) || seq_samp_clear_i);
 
   slot_pointer_follows_accept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_samp_en_i && !seq_samp_clear_i && (state_q == StWrite) && !word_mode_q
-          |=> wp_q == $past(
+          |=> reset_seen_q || wp_q == $past(
       wp_q
   ) + (CoefAddrW + 1)'($past(
       write_slot
@@ -140,14 +150,14 @@ module dpk_samp_chk
 
   // done is one pulse per command
   done_pulse_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) samp_seq_done_o |=> !samp_seq_done_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) samp_seq_done_o |=> reset_seen_q || !samp_seq_done_o);
 
   start_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_samp_en_i && seq_samp_start_i |-> state_q == StIdle);
 
   disabled_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_samp_en_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_samp_en_i |=> reset_seen_q || $stable(
       state_q
   ) && $stable(
       wp_q
