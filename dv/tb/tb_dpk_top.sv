@@ -140,6 +140,7 @@ module tb_dpk_top;
   `include "tests/top_reset_ports.svh"
   `include "tests/top_secret.svh"
   `include "tests/top_steps.svh"
+  `include "tests/top_abort_offsets.svh"
 `endif
   `include "dpk_tb_monitor.svh"
   `include "dpk_tb_zero.svh"

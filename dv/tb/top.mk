@@ -47,8 +47,11 @@ TOP_TESTS += test-top-decaps-steps
 # an abort that lands while the sampler waits with a squeeze word on offer, on the seed that hit it
 TOP_TESTS += test-top-ctx-abort-seed8
 
+# an abort and an alarm in each one-cycle state and at the end of the closing sweep of a short job
+TOP_TESTS += test-top-abort-offsets
+
 TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
-  test-top-reset-ports test-top-secret-word
+  test-top-reset-ports test-top-secret-word test-top-abort-offsets
 TOP_TESTS_POWER := test-top-power test-top-power-steps
 TOP_TESTS_SEEDED := test-top-ctx-abort-seed8
 

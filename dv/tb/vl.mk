@@ -49,10 +49,12 @@ VL_MUL := mul-lanes mul-lanes-hiding
 VL_KG := kg-basic kg-abort kg-alarm kg-reset kg-bus-err kg-masks
 VL_KEM := kem-basic kem-once
 VL_KEM_PLAIN := kem-cycles
+# shell tests whose records are checked, the short job's aborts against the model over DPI
+VL_CHECKED := abort-offsets entropy
 
 # longest first, so that under make -j the last to finish is a short one
-VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_KEM) $(VL_KG) $(VL_JOBS_TOP) $(VL_MUL) $(VL_KEM_PLAIN) \
-  $(VL_SHELL))
+VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_KEM) $(VL_KG) $(VL_JOBS_TOP) $(VL_CHECKED) $(VL_MUL) \
+  $(VL_KEM_PLAIN) $(VL_SHELL))
 
 .PHONY: vl-test $(VL_TOP_TESTS)
 
@@ -62,6 +64,9 @@ VL_RUN = dv/tb/vl_run.sh $(VL_BIN) $(VL_OUT)/$(1) $(SEED) $(VL_COV)/top-$(1).dat
 
 $(addprefix vl-test-top-,$(VL_SHELL)): vl-test-top-%: $(VL_BIN)
 	$(call VL_RUN,$*,0) +test=top_$(subst -,_,$*)
+
+$(addprefix vl-test-top-,$(VL_CHECKED)): vl-test-top-%: $(VL_BIN)
+	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*)
 
 $(addprefix vl-test-top-,$(VL_JOBS_TOP)): vl-test-top-%: $(VL_BIN) venv
 	rm -f $(VL_OUT)/$*/jobs.dump
