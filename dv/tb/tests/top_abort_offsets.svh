@@ -88,11 +88,13 @@
     end
   endtask
 
-  // aim a cause at each offset of the reference job; later steps may run a cycle apart from it,
-  // so the states reached are counted rather than assumed
+  // aim a cause at each offset of the reference job. Earlier jobs leave the prng in another state,
+  // so a step may start a few cycles apart from the reference. Where a state not yet reached is
+  // missed, the offsets around it are tried as well.
   task automatic offsets_sweep(input int unsigned ctx, inout int unsigned tag, input bit alarm_cause,
-                               input int unsigned targets[$], input longint unsigned seed_delay,
-                               output int unsigned hits[string]);
+                               input int unsigned targets[$], input string trace[$],
+                               input longint unsigned seed_delay, output int unsigned hits[string]);
+    int signed around[7] = '{0, -1, 1, -2, 2, -3, 3};
     longint signed offset;
     longint signed shift;
     string landed;
@@ -101,16 +103,16 @@
     offsets_run(ctx, tag, alarm_cause, seed_delay + 8, offset, landed);
     shift = offset - 8;
     foreach (targets[k]) begin
-      longint signed aim;
-      aim = longint'(seed_delay) + longint'(targets[k]) - shift;
-      if (aim < 0) begin
-        fail($sformatf("offset %0d cannot be reached, the cause takes %0d cycles", targets[k], shift));
-        continue;
+      foreach (around[j]) begin
+        longint signed aim;
+        if (j > 0 && hits.exists(trace[targets[k]])) break;
+        aim = longint'(seed_delay) + longint'(targets[k]) + around[j] - shift;
+        if (aim < 0) continue;
+        tag++;
+        offsets_run(ctx, tag, alarm_cause, aim, offset, landed);
+        if (!hits.exists(landed)) hits[landed] = 0;
+        hits[landed]++;
       end
-      tag++;
-      offsets_run(ctx, tag, alarm_cause, aim, offset, landed);
-      if (!hits.exists(landed)) hits[landed] = 0;
-      hits[landed]++;
     end
     foreach (hits[name])
       $display("abort offsets: %0d %ss reached the sequencer in %s", hits[name],
@@ -175,7 +177,7 @@
     $display("abort offsets: StSeed %0d cycles after the fetch, %0d-cycle job, %0d abort and %0d alarm offsets",
              seed_delay, report + 1, targets.size(), alarm_targets.size());
 
-    offsets_sweep(ctx, tag, 1'b0, targets, seed_delay, hits);
+    offsets_sweep(ctx, tag, 1'b0, targets, trace, seed_delay, hits);
     wanted = '{"StSeed", "StIssue", "StLoad", "StEarly", "StSweep", "StFlush"};
     foreach (wanted[i])
       if (!hits.exists(wanted[i])) fail($sformatf("no abort reached the sequencer in %s", wanted[i]));
@@ -186,7 +188,7 @@
     finish_job(cjobs.size() - 1, "job after the aborts");
     offsets_watch = 1'b0;
 
-    offsets_sweep(ctx, tag, 1'b1, alarm_targets, seed_delay, hits);
+    offsets_sweep(ctx, tag, 1'b1, alarm_targets, trace, seed_delay, hits);
     wanted = '{"StSeed", "StIssue", "StLoad", "StEarly", "StSweep"};
     foreach (wanted[i])
       if (!hits.exists(wanted[i])) fail($sformatf("no alarm reached the sequencer in %s", wanted[i]));
