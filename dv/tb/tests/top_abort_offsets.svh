@@ -38,6 +38,9 @@
     int unsigned seen;
     seen = admissions.size();
     offsets_arm(ctx);
+    // every job draws the same entropy words, so its secrets, and with them the sampler's steps
+    // and the early reseed, are those of the reference job
+    u_entropy.cfg.restart = 1'b1;
     post_slot_job(ctx, OpKeygen, 0, 0, 0, 0, tag, status);
     while (admissions.size() == seen) @(posedge clk);
     fetch = admissions[admissions.size()-1].cycle;
@@ -45,6 +48,11 @@
 
   function automatic bit offsets_short(input string name);
     return name == "StSeed" || name == "StIssue" || name == "StLoad" || name == "StEarly";
+  endfunction
+
+  // states in which an abort or an alarm reaches the sequencer and is counted
+  function automatic bit offsets_reachable(input string name);
+    return name != "StReport" && name != "StIdle";
   endfunction
 
   // One job whose abort or alarm is started a number of cycles after its descriptor fetch. The
@@ -72,13 +80,15 @@
       if (offsets_done != 0 && offsets_request >= offsets_done) cjobs[cjobs.size()-1].status = StOk;
     end
     landed = offsets_arrival != 0 ? offsets_landed : "none";
-    offset = longint'(offsets_arrival != 0 ? offsets_arrival : offsets_request) - longint'(offsets_seed);
+    offset = longint'(offsets_arrival != 0 ? offsets_arrival : offsets_request)
+        - longint'(offsets_seed);
     status = cjobs[cjobs.size()-1].status;
-    finish_job(cjobs.size() - 1, $sformatf("%s at offset %0d in %s", alarm_cause ? "alarm" : "abort",
-                                           offset, landed));
+    finish_job(cjobs.size() - 1, $sformatf("%s at offset %0d in %s",
+                                           alarm_cause ? "alarm" : "abort", offset, landed));
     offsets_watch = 1'b0;
-    $display("abort offsets: %s %0d cycles after the fetch, StSeed %0d after it, offset %0d in %s, record %0d",
-             alarm_cause ? "alarm" : "abort", delay, offsets_seed - fetch, offset, landed, status);
+    $display("abort offsets: %s %0d after the fetch, StSeed %0d after it, offset %0d in %s, %s",
+             alarm_cause ? "alarm" : "abort", delay, offsets_seed - fetch, offset, landed,
+             status_name(status));
     if (alarm_cause) begin
       reg_write(RegAlarmClear, 32'h1);
       reg_poll(RegStatus, 32'hB, 32'h0, 100000, "alarm cleared and zeroization done");
@@ -88,11 +98,11 @@
     end
   endtask
 
-  // aim a cause at each offset of the reference job. Earlier jobs leave the prng in another state,
-  // so a step may start a few cycles apart from the reference. Where a state not yet reached is
-  // missed, the offsets around it are tried as well.
-  task automatic offsets_sweep(input int unsigned ctx, inout int unsigned tag, input bit alarm_cause,
-                               input int unsigned targets[$], input string trace[$],
+  // aim a cause at each offset of the reference job, and where a state not yet reached is missed,
+  // at the offsets around it as well
+  task automatic offsets_sweep(input int unsigned ctx, inout int unsigned tag,
+                               input bit alarm_cause, input int unsigned targets[$],
+                               input string trace[$],
                                input longint unsigned seed_delay, output int unsigned hits[string]);
     int signed around[7] = '{0, -1, 1, -2, 2, -3, 3};
     longint signed offset;
@@ -105,9 +115,13 @@
     foreach (targets[k]) begin
       foreach (around[j]) begin
         longint signed aim;
-        if (j > 0 && hits.exists(trace[targets[k]])) break;
+        if (j > 0 && (hits.exists(trace[targets[k]]) || !offsets_reachable(trace[targets[k]])))
+          break;
         aim = longint'(seed_delay) + longint'(targets[k]) + around[j] - shift;
-        if (aim < 0) continue;
+        if (aim < 0) begin
+          if (j == 0) fail($sformatf("offset %0d comes before the cause can arrive", targets[k]));
+          continue;
+        end
         tag++;
         offsets_run(ctx, tag, alarm_cause, aim, offset, landed);
         if (!hits.exists(landed)) hits[landed] = 0;
@@ -174,13 +188,14 @@
     end
     for (int i = last_sweep - 2; i <= report + 1; i++) targets.push_back(i);
     alarm_targets.push_back(last_sweep - 1);
-    $display("abort offsets: StSeed %0d cycles after the fetch, %0d-cycle job, %0d abort and %0d alarm offsets",
-             seed_delay, report + 1, targets.size(), alarm_targets.size());
+    $display("abort offsets: StSeed %0d cycles after the fetch, %0d-cycle job, %0d abort offsets",
+             seed_delay, report + 1, targets.size());
 
     offsets_sweep(ctx, tag, 1'b0, targets, trace, seed_delay, hits);
     wanted = '{"StSeed", "StIssue", "StLoad", "StEarly", "StSweep", "StFlush"};
     foreach (wanted[i])
-      if (!hits.exists(wanted[i])) fail($sformatf("no abort reached the sequencer in %s", wanted[i]));
+      if (!hits.exists(wanted[i]))
+        fail($sformatf("no abort reached the sequencer in %s", wanted[i]));
 
     // the block recovers
     tag++;
@@ -191,7 +206,8 @@
     offsets_sweep(ctx, tag, 1'b1, alarm_targets, trace, seed_delay, hits);
     wanted = '{"StSeed", "StIssue", "StLoad", "StEarly", "StSweep"};
     foreach (wanted[i])
-      if (!hits.exists(wanted[i])) fail($sformatf("no alarm reached the sequencer in %s", wanted[i]));
+      if (!hits.exists(wanted[i]))
+        fail($sformatf("no alarm reached the sequencer in %s", wanted[i]));
 
     tag++;
     offsets_post(ctx, tag, StOk, fetch);
