@@ -50,6 +50,22 @@
     return name == "StSeed" || name == "StIssue" || name == "StLoad" || name == "StEarly";
   endfunction
 
+  // the first cycle of each one-cycle state, and the cycle before the last of the closing sweep
+  function automatic void offsets_firsts(input string trace[$], output int unsigned firsts[$]);
+    bit seen[string];
+    int last_sweep;
+    firsts.delete();
+    last_sweep = -1;
+    foreach (trace[i]) begin
+      if (offsets_short(trace[i]) && !seen.exists(trace[i])) begin
+        firsts.push_back(i);
+        seen[trace[i]] = 1'b1;
+      end
+      if (trace[i] == "StSweep") last_sweep = i;
+    end
+    if (last_sweep > 0) firsts.push_back(last_sweep - 1);
+  endfunction
+
   // states in which an abort or an alarm reaches the sequencer and is counted
   function automatic bit offsets_reachable(input string name);
     return name != "StReport" && name != "StIdle";
@@ -112,6 +128,19 @@
     tag++;
     offsets_run(ctx, tag, alarm_cause, seed_delay + 8, offset, landed);
     shift = offset - 8;
+
+    // the zeroization after an alarm leaves the block in another state than the end of a job, so
+    // the alarms are aimed by a reference job that follows one
+    if (alarm_cause) begin
+      longint unsigned fetch;
+      tag++;
+      offsets_post(ctx, tag, StOk, fetch);
+      finish_job(cjobs.size() - 1, "reference job after an alarm");
+      offsets_watch = 1'b0;
+      trace = offsets_trace;
+      offsets_firsts(trace, targets);
+    end
+
     foreach (targets[k]) begin
       foreach (around[j]) begin
         longint signed aim;
@@ -175,19 +204,13 @@
       if (trace[i] == "StSweep") last_sweep = i;
       if (report < 0 && trace[i] == "StReport") report = i;
     end
-    foreach (trace[i]) begin
-      if (offsets_short(trace[i]) && !hits.exists(trace[i])) begin
-        alarm_targets.push_back(i);
-        hits[trace[i]] = 0;
-      end
-    end
-    if (!hits.exists("StEarly")) fail("the reference job has no early reseed");
+    offsets_firsts(trace, alarm_targets);
+    if (alarm_targets.size() != 5) fail("the reference job has no early reseed");
     if (last_sweep < 2 || report < 0) begin
       fail("the reference job has no closing sweep and report");
       return;
     end
     for (int i = last_sweep - 2; i <= report + 1; i++) targets.push_back(i);
-    alarm_targets.push_back(last_sweep - 1);
     $display("abort offsets: StSeed %0d cycles after the fetch, %0d-cycle job, %0d abort offsets",
              seed_delay, report + 1, targets.size());
 
