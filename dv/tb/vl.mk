@@ -52,11 +52,8 @@ VL_KEM_PLAIN := kem-cycles
 # one job per run on the model's keys and ciphertexts, and one tampered class per run
 VL_KEM_OP := $(addprefix kem-op-,$(KEM_OPS))
 VL_KEM_REJECT := $(addprefix kem-reject-class-,$(KEM_REJECT_CLASSES))
-# Resets in mid-traffic on each port. This run fails in Verilator: the PRNG checker's
-# idle_state_holds_a, a |=> $stable() on state that the asynchronous reset clears, fires in the
-# first edge after the memory-port reset, where the simulator disables it.
+# resets in mid-traffic on each port
 VL_PORTS := reset-ports
-TOP_TESTS_KNOWN_FAIL += $(addprefix vl-test-top-,$(VL_PORTS))
 # shell tests whose records are checked, the short job's aborts against the model over DPI
 VL_CHECKED := abort-offsets entropy
 

@@ -309,6 +309,12 @@ module dpk_prng_tb;
     while (step_index < VectorSteps && waited < Timeout) begin
       rm_want = 1'($urandom_range(99) < 70);
       samp_want = !rm_want && 1'($urandom_range(99) < 15);
+      // the random mix may leave no sampling draw inside a held step, so the second half of the
+      // run forces one
+      if (samp_ends == 0 && dut.rm_win_q != '0 && step_index >= VectorSteps / 2) begin
+        rm_want = 1'b0;
+        samp_want = 1'b1;
+      end
       if (dut.rm_win_q != '0 && !rm_want && !samp_want) pauses++;
       if (dut.rm_win_q != '0 && samp_want && samp_valid) samp_ends++;
       if (dut.rm_win_q != '0 && (keccak_valid || mul_valid))
