@@ -39,7 +39,8 @@ CI_STAGE = @start=$$(date +%s); $(2) || { echo "stage $(1): FAIL after $$(( $$(d
 
 ci: venv
 	$(call CI_STAGE,lint and elab,$(MAKE) lint elab)
-	$(call CI_STAGE,test,$(MAKE) -j$(JOBS) test)
+	$(call CI_STAGE,test,$(MAKE) -j$(JOBS) test vl-build)
+	$(call CI_STAGE,coverage,$(MAKE) -j$(JOBS) coverage)
 	$(call CI_STAGE,formal,$(MAKE) -j$(JOBS) formal)
 	$(call CI_STAGE,mutants,MUTANT_JOBS=$(JOBS) $(MAKE) mutants)
 
@@ -75,4 +76,5 @@ clean:
 	rm -rf $(BUILD)
 
 # every list is complete only once all includes are read
-test-known-fail: $(TOP_TESTS_KNOWN_FAIL) coverage-lines coverage
+test-known-fail: $(TOP_TESTS_KNOWN_FAIL)
+	@echo "known failures: $(or $(strip $(TOP_TESTS_KNOWN_FAIL)),none)"

@@ -927,13 +927,18 @@ its reason. ``make coverage-lines`` takes the same runs and thresholds and repor
 without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
 runs, which take the full-width ones, because they take over 40 minutes there.
 
-Both targets fail at present and are kept in ``make test-known-fail``, outside CI. Over the unit runs
-and the top-level runs that pass, the shipped RTL reaches 99.4% of its lines and 99.8% of its
-branches, and 38 of the 62 cover points are hit. Three top-level tests fail in Verilator although
-they pass in the simulator: ``top_reset`` on the Keccak AND gadget's product check, ``kg_reset`` on
-the multiplier gate checker's hold check, and ``kem_cycles`` on the entropy port's stable-data
-check. The cover points of every operation at HQC-5, of the tampered classes and of the resets in
-``top_reset`` and ``top_reset_ports`` are reached only by tests that do not run in Verilator.
+``make coverage`` runs in ``make ci``. On the final RTL the shipped design reaches 4,609 of its 4,634
+lines (99.5%) and 5,253 of its 5,255 branches, and every unit but the sequencer is at 100% of both.
+Every uncovered line is in ``dpk_seq``. Most are case items that return from a function, counted as
+described below. The rest are the arms for an opcode without a program and for a DMA window error in
+the middle of a job, which the admission checks rule out, and two length codes that no step of the
+step ROM uses. They are left in the count rather than excluded, because the lines that hold them also
+hold arms that are reached.
+
+Checkers on a gated clock skip the first tick after an asynchronous reset, because Verilator tests
+``disable iff`` only at the property's clock ticks and a gated clock has none during the reset. An
+attempt that began before the reset would otherwise be judged after it, which the language's
+``disable iff`` forbids. The simulator gives the same results with and without the skip.
 
 Verilator 5.052 counts no hit on a case item whose statement is a ``return`` from a function, so the
 items of such functions in the sequencer show as uncovered lines although every call takes one.
@@ -952,7 +957,7 @@ are counted from the Verilator data only, because the simulator writes no covera
    * - ``cg_job.kind.<op>_<set>``
      - The sequencer starts a key generation, encapsulation or decapsulation at each of the six
        parameter sets (18 bins)
-     - ``top_keygen``, ``kg_basic``, ``kem_basic`` and their HQC-5 runs
+     - ``top_keygen`` and ``kem_op`` (one run per operation and set)
    * - ``cg_mul.lanes.lanes<C>``, ``cg_mul.lanes.lanes<C>_hiding``
      - A multiplication starts at 1, 2 and 4 lanes, with hiding off and on
      - ``unit_mul_product``, ``unit_mul_lanes4``, ``unit_mul_hiding_sweep``
@@ -969,7 +974,7 @@ are counted from the Verilator data only, because the simulator writes no covera
    * - ``dpk_cov_kem.cov_tamper_<field>``
      - A decapsulation of each tampered ciphertext class ends with its record (last bit of u, last bit
        of v, the salt, a padding bit of u, v past the decoding radius)
-     - ``kem_reject``
+     - ``kem_reject_one`` (one run per class)
    * - ``dpk_cov_top.cov_alarm_in_sweep``
      - The synchronized alarm rises between the setup and the end of a multiplier sweep
      - ``kg_alarm``, ``top_mul_sweep``

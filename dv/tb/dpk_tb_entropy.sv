@@ -20,8 +20,9 @@ module dpk_tb_entropy
         $error("entropy ready high while in reset");
       end
       in_reset = 1'b1;
-      valid_o <= 1'b0;
-      data_o <= '0;
+      // a source may already offer its word while the block is in reset
+      valid_o <= cfg.valid_in_reset;
+      data_o <= cfg.valid_in_reset ? cfg.word(cfg.index) : '0;
     end else begin
       in_reset = 1'b0;
       if (valid_o && ready_i) begin

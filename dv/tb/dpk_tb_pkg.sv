@@ -293,6 +293,7 @@ package dpk_tb_pkg;
     int unsigned repeat_after = 0;
     longint unsigned copy_index = 0;
     bit restart = 0;
+    bit valid_in_reset = 0;
     longint unsigned index = 0;
     logic [63:0] taken[$];
 

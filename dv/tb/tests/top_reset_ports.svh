@@ -38,6 +38,7 @@
     u_key.cfg.ready_in_reset = 1'b1;
     u_key.cfg.hold = 1'b0;
     u_entropy.cfg.valid_pct = 100;
+    u_entropy.cfg.valid_in_reset = 1'b1;
     // two cycles at least, so that the register driver has given up a cut access before the
     // first access after the release is queued behind it
     reset_len = $urandom_range(6, 2);
@@ -52,6 +53,7 @@
     if (resp !== RespOkay || data !== BlockId)
       fail($sformatf("%s: first read after reset: resp %b data 0x%08h", what, resp, data));
     u_key.cfg.ready_in_reset = 1'b0;
+    u_entropy.cfg.valid_in_reset = 1'b0;
     if (u_mem.outstanding() != 0) fail($sformatf("%s: memory transactions kept over reset", what));
     if (key_valid) fail($sformatf("%s: key valid after reset", what));
     if (reset_count != resets + 1) fail($sformatf("%s: reset not seen", what));
