@@ -289,11 +289,11 @@ module dpk_prng
     endcase
   end
 
-  assign prng_rm_rand_o = RandSampW'(rm_window);
-  assign prng_rm_valid_o = fields_valid;
+  assign prng_rm_rand_o   = RandSampW'(rm_window);
+  assign prng_rm_valid_o  = fields_valid;
 
   assign prng_seq_ready_o = fields_valid;
-  assign prng_seq_err_o = err_q;
+  assign prng_seq_err_o   = err_q;
 
   // entropy draw for secrets and the salt
   dpk_prng_draw u_draw (

@@ -25,9 +25,9 @@ module dpk_rm_rand
   assign flop_en = en_i || clear_i;
 
   logic [ArithW-1:1] a2b_line_q;
-  logic [MagW-1:1] abs_line_q;
+  logic [  MagW-1:1] abs_line_q;
   logic [ArithW-1:0] a2b_busy;
-  logic [MagW-1:0] abs_busy;
+  logic [  MagW-1:0] abs_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
