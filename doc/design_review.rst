@@ -274,7 +274,8 @@ secrets and the requirements' figures held in every case tried.
      - Before a multiplication the sequencer reseeds early when fewer steps are left than an upper
        bound on the multiplication's steps. Longer multiplications still reseed at chunk
        boundaries.
-     - ``make test-top-mul-latency`` (reset limit, four lanes, the three HQC pairs within 2%) and
+     - ``make test-top-mul-latency`` (reset limit, four lanes, the three HQC pairs against 2%; HQC-1
+       averages 2.01% over three jobs and the test is a known failure) and
        ``make test-top-mul-stall`` (limits of 16 and 5 steps, reseeds at chunk boundaries with the
        P4 checker on and every product checked). At the reset limit of 4,096 steps a four-lane
        HQC-1 multiplication still needs about 4,950 steps, so one reseed falls inside it (interface

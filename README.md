@@ -39,21 +39,23 @@ registered step enables, so an idle unit sees no clock edge.
 | dpk_host | registers, 16 contexts with rings, windows and interrupt enables, round robin, DESC, PARAM (layout included) and WINDOW checks, records, abort, alarm |
 | dpk_dma | 64-bit AXI4 manager, INCR bursts of up to 16 beats split at 4 KB, a 128-word read buffer per share domain, eight reads in flight, byte strobes from the write stream, a clock gate held open while it holds work |
 | dpk_seq | key-generation, encapsulation and decapsulation programs, registered step commands, per-step unit enables and clock gate enables, an early reseed ahead of a multiplication, zeroization after reset, at job end, on error, abort and alarm |
-| dpk_prng | six Keccak-p[400] instances, reseed per job, health test, secret and salt draws with a spacer word between the shares, two decoder draws per step |
+| dpk_prng | six Keccak-p[400] instances, reseed per job, health test, secret and salt draws with a spacer word between the shares, the decoder's draw as three windows of a step |
 | dpk_keccak | masked Keccak-f[1600] with HPC3 chi on 16 slices, SHAKE256 with byte-exact absorb at any rate position, domain byte first or last, a separate opening register for public results |
 | dpk_conv | B2A mod 2^32, A2B, SubModN with its gated unmasking register and a one-cycle hold that keeps passes apart |
 | dpk_samp | SampleFixedWeightVect$ (Barrett), constant-time SampleFixedWeightVect with masked duplicate resolution, SampleVect |
 | dpk_mul | Algorithm 2 with four lanes on gated clocks, stride-two mask register, dummy entries, the two-segment hiding sweep, each staged arithmetic share on its own clock gate |
-| dpk_rm | masked RM(1,7) decoder (bit B2A, sharewise Hadamard transform, masked tournament argmax) and sharewise encoder |
+| dpk_rm | masked RM(1,7) decoder (bit B2A, sharewise Hadamard transform, masked tournament argmax) whose gadgets take randomness only in the cycles they work on data, and sharewise encoder |
 | dpk_rs | masked Reed-Solomon decoder over GF(2^8) (syndromes, fixed Berlekamp-Massey, Chien, Forney) and sharewise LFSR encoder |
 | dpk_cmp | masked word compare with an HPC3 AND accumulator, masked key select, key port |
 
 Unit testbenches exist for the multiplier, the decoders, the conversions, the samplers, Keccak, the
 PRNG, the DMA, the compare unit and the host, with expected values from Python (hashlib, galois,
 reedsolo, NumPy) or from a model written from the specification. One top-level testbench,
-`tb_dpk_top`, runs every top-level test in the simulator and a subset in Verilator. Its jobs are
-checked against the C reference model over DPI and against an independent Python recomputation,
-with every bound checker on, from random initial register state. The share-domain netlist check runs
+`tb_dpk_top`, runs every top-level test in the simulator and 59 runs in Verilator. One scoreboard
+checks every completion record and runs every finished job in the C reference model over DPI, and
+the job dumps are recomputed in Python, with every bound checker on, from random initial register
+state. Each operation at each of the six parameter sets and each tampered ciphertext class also
+runs as a job of its own on keys and ciphertexts that the model made (`make test-kem-split`). The share-domain netlist check runs
 on every masked unit (`make check-domains`). SymbiYosys proves the multiplier sweep, the DMA's read
 tracking and write bursts, the key port, admission and records, zeroization before admission and the
 PRNG fields (`make formal`, depths and reductions in the test plan).
@@ -75,80 +77,77 @@ Each figure names the make target that measured it. Targets are the requirements
 | decapsulation at n = 17,669, four lanes, zero-wait memory, doorbell to completion | 42,692 cycles | at most 75,000 | `make test-kem-cycles` |
 | key generation and encapsulation at the same setting | 25,598 and 22,265 cycles | none set | `make test-kem-cycles` |
 | multiplier latency at C = 4, the three HQC pairs, multiplier testbench | 5,001 / 14,412 / 30,216 cycles | 4,954 / 14,358 / 30,154 within 2% | `make test-mul` |
-| multiplier latency at C = 4, top level, RESEED_LIMIT at its reset value | 5,050 / 14,564 / 30,572 cycles (+1.98%, +1.45%, +1.39% against the formula's 4,952 / 14,356 / 30,152) | as above | `make test-top-mul-latency` |
+| multiplier latency at C = 4, top level, RESEED_LIMIT at its reset value, average of three jobs | 5,051.3 / 14,564 / 30,572 cycles (+2.01%, +1.45%, +1.39% against the formula's 4,952 / 14,356 / 30,152), 5,050 to 5,053 per job at HQC-1 | as above (HQC-1 missed) | `make test-top-mul-latency` (known failure) |
 | multiplier latency at C = 4, top level, reseeds outside the sweep | 4,999 / 14,412 / 30,215 cycles | as above | `make test-top-mul-latency-noreseed` |
 | multiplier latency at C = 1, n = 17,669, omega = 66 | 19,150 cycles (+0.51%) | 19,052 within 2% | `make test-mul` |
 | cycles that hiding adds per chunk | 4.35 / 4.36 / 4.21 | at most 5 | `make test-mul` |
 | random bits drawn by the multiplier in one cycle, 1, 2 and 4 lanes, hiding on and off | at most 81 | 81 (82 in the targets) | `make test-top-mul-lanes`, `make test-top-mul-lanes-hiding` |
 | enabled units, selected RAMs and gated clock edges with empty rings over 10,000 cycles, after jobs of every operation | 0, 0 and 0 | 0 | `make test-top-power`, `make test-top-idle` |
-| PRNG steps of one decapsulation at HQC-1, four lanes (of them while the Reed-Muller decoder runs) | 31,717 (4,065), against 34,951 (7,300) with one step per decoder draw | none set | `make test-top-decaps-steps` |
+| PRNG steps of one decapsulation at HQC-1, four lanes (of them while the Reed-Muller decoder runs) | 30,631 (2,979), against 31,717 (4,065) with a 640-bit decoder draw on every advancing cycle | none set | `make test-top-decaps-steps` |
 | SHAKE256 block of 136 bytes, absorb and squeeze | 138 cycles | 170 | `make test-keccak` |
 | DMA: sixteen-beat reads in flight at 32 cycles of read latency, beats per cycle at zero wait | 8, one beat per cycle each way | 8, one | `make test-dma` |
 | sixteen-beat reads in flight at the top level, 40 cycles of read latency, all three operations | 8 | 8 | `make test-kem-reads` |
 | Reed-Muller decode of 46 codewords at rm_dup 3 | 6,472 cycles | 9,000 (budget) | `make test-rm` |
 | Reed-Solomon decode at (46, 16, 15) | 1,294 cycles, the same for every error count | 3,000 (budget) | `make test-rs` |
 | r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,420 cycles | 4,000 (budget) | `make test-samp` |
-| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold), two runs of the same RTL with the same result | -129.8 / +2.9 / +436.0 and +42.4 ps | 0 or more | `make synth` |
-| cells, cell area, flops, clock gate cells | 499,681 cells, 102,540 um2, 94,722 flops, 30 clock gates | none set | `make synth` |
-| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 598,655 nets, 0 unrouted, 3,174 violations (3,147 at register-file pin edges) | every net routed, no violation | `make pnr` (fails) |
-| layout: instance area, utilization, worst setup and hold slack after global route over WC and BC | 109,192 um2, 42.4%, +318 and +5.6 ps | no negative slack at WC and at BC | `make pnr` (no sign-off timing, see known issues) |
-| equivalence of the synthesized netlist with the RTL, whole design | proved, with the control rule off | proved | `make eq` (`eq-synth`) |
-| synthesized netlist started from X: every control output known in reset and after | pass | pass | `make gate-xstart` |
-| synthesized netlist: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 141,743 cycles | pass | `make gate-test` |
+| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | -89.7 / +50.7 / +559.5 and +42.5 ps | 0 or more | `make synth` |
+| cells, cell area, flops, clock gate cells | 511,915 cells, 106,313 um2, 94,866 flops, 30 clock gates | none set | `make synth` |
+| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 615,432 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
+| layout: instance area, utilization | 113,330 um2, 42.5% | none set | `make pnr` |
+| layout: worst setup and hold slack after extraction, WC and BC | WC +380.3 and +57.0 ps, BC +1,180.3 and +22.0 ps | no negative slack | `make pnr` |
+| equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off) | proved | `make eq` (`eq-synth`, `eq-route`) |
+| synthesized and routed netlists started from X: every control output known in reset and after | pass, pass | pass | `make gate-xstart` |
+| synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 141,744 cycles each | pass | `make gate-test` |
+| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | 99.5% of lines (4,609 of 4,634), 99.96% of branches (5,253 of 5,255), 62 of 62 cover points | 90%, 90%, every point | `make coverage` |
 
 `make synth` runs outside CI and prints the ten worst paths, the area and the flops per unit.
 
+## Release
+
+This is release 1.0. The whole design is laid out under the stock flow with every net routed, no
+router DRC violation and no negative setup or hold slack at WC and at BC after extraction
+(`make pnr`). The routed netlist is proved equal to the synthesized one and that one to the RTL
+(`make eq`), and both netlists leave reset from X with every control output known and run a key
+generation, an encapsulation and a decapsulation at HQC-1 against the model (`make gate-xstart`,
+`make gate-test`). `make ci` runs lint, elaboration, every test, coverage, the proofs and the mutants.
+Two figures are missed and some limits remain, as listed below.
+
 ## Known issues
 
-Failing checks, kept in `make test-known-fail`:
+Failing check, kept in `make test-known-fail`:
 
-- `make coverage` and `make coverage-lines`: the DMA unit testbench, which passes in the simulator,
-  fails its capture FIFO's count checker in Verilator near the end of its run since the DMA got its
-  clock gate, so the unit's coverage data is missing and both targets fail. Coverage is therefore not
-  in `make ci` and no line or branch figure is measured on this tree. Of the 62 cover points, 25 are
-  reached only by tests that Verilator does not run in CI time (every operation at HQC-3 and HQC-5,
-  the tampered classes, the resets of `test-top-reset-ports`), so `make coverage` would fail on them
-  as well.
+- `make test-top-mul-latency`: at the reset value of RESEED_LIMIT (4,096) a four-lane HQC-1
+  multiplication needs about 4,950 PRNG steps, so one reseed falls inside it even after the early
+  reseed before it. Its latency lies at 5,050 to 5,053 cycles, depending on the rejection sampling of
+  s_A^(1), and the three jobs of the test average 5,051.3 cycles, 2.01% over the formula's 4,952
+  against the 2% allowed. Earlier runs on other job seeds gave 5,050 on each job (+1.98%). HQC-3 and
+  HQC-5 are within 1.5%, and with the reseeds outside the sweep all three pairs are within 1%
+  (`make test-top-mul-latency-noreseed`).
 
 Missed figure:
 
-- `make synth`, netlist view: -129.8 ps (total -377.6 ps) from the sequencer's state
-  (`u_seq/state_q`) into the Keccak unit's squeeze word count (`u_keccak/sqz_words_q`), and -28.6 ps
-  from the multiplier's token register (`u_mul/u_ctrl.tok_q`) into the share-0 write stage
-  (`u_wr0.out_q`). Two runs on the final RTL gave the same figures. Neither path failed in the runs
-  made before the clock gates and the Keccak opening register were merged. The read-address paths of
-  the four lanes, restructured so that each address register loads through one adder and a two-way
-  select from flops, are no longer among the failing paths. The layout estimate meets the clock by
-  2.9 ps and static timing without wires by 436.0 ps.
+- `make synth`, netlist view: -89.7 ps (total -596.0 ps) from the DMA's checked command register
+  (`u_dma/u_req.chk_cmd_q`) into its burst length counters (`u_dma/u_req.gen_left_q`). The failing
+  path moves between runs with small changes of the RTL: -129.8 ps into the Keccak unit's squeeze
+  word count before the register files were split, -29.8 ps on the sampler's vectors into the same
+  counter before the decoder's narrower draw. The layout estimate meets the clock by 50.7 ps, static
+  timing without wires by 559.5 ps, and the routed design meets it at both corners after extraction.
+  The read-address paths of the four multiplier lanes, restructured so that each address register
+  loads through one adder and a two-way select from flops, are no longer among the failing paths.
 
-Not met yet:
+Limits of what was built:
 
-- The top-level testbench has one harness and one test list, and every job goes through one
-  reference-model call, but four scoring routines remain (key generation, KEM, the multiplier and
-  encapsulation tests, and the context tests). They are not folded into one scoreboard.
-- dpk_rm still draws a whole 640-bit word on every advancing cycle, whether or not its pipeline
-  stages hold data. One PRNG step now serves two decoder draws, and the PRNG steps once by itself to
-  drop an unused second window, which departs from the rule that it steps only when a consumer draws.
-- A four-lane multiplication at HQC-1 takes about 4,950 PRNG steps, more than the reset value of
-  RESEED_LIMIT (4,096), so one reseed still falls inside it at that limit. The latency target holds
-  (+1.98% against the formula's 4,952 cycles).
-
-Layout and sign-off, outside CI:
-
-- `make pnr` fails. The router leaves 3,174 DRC violations, nearly all at the M4 pins of the 18
-  fakeregfile_128x64 macros (the accumulator RAMs and the DMA read buffers), whose pins end 0.024 um
-  from the macro's own M4 power rails. Halos of 2 and 10 um, via-in-pin and off-track routing did not
-  clear them, and parasitic extraction stops on 93 shorts, so sign-off timing at WC and BC is not
-  measured. A small block with four fakeregfile_64x64 macros routed clean, so the RAM wrapper should
-  map each 128 x 64 register file onto two 64 x 64 ones. That change is not made.
-- `make eq` proves the synthesized netlist equal to the RTL with the control rule off, because with it
-  on the reset synchronizer's register has no partner and the check gives no answer. Glitches on
-  clocks and clears are therefore not checked. The routed netlist is not proved, because `eq-route`
-  needs a clean layout.
-
-The block is not release 1.0. Missing: a clean layout with sign-off timing, the routed netlist's
-equivalence, coverage in CI, one scoreboard, the netlist-view synthesis timing and the decoder's
-per-cycle draw, each listed above.
+- dpk_rm draws a 448-bit window (one third of a PRNG step) in every advancing cycle in which one of
+  its gadgets works on data, which at HQC-1 is 6,448 of 6,470 cycles. On a typical cycle about 36% of
+  the drawn bits reach a gadget, and the rest are discarded. A draw sized to each cycle's use would
+  take about 681 steps per decapsulation instead of 2,979, but needs a width signal from the decoder
+  to the PRNG and a compaction network.
+- While the decoder holds part of a PRNG step, the keccak and mul fields are withheld until a draw of
+  the sampling field ends the step. The Reed-Solomon decoder always draws after the last decoder draw
+  of the same sequencer step, so the wait ends today, but nothing in the PRNG enforces it.
+- `make eq` proves the synthesized netlist equal to the RTL with the control rule off, because with
+  it on the reset synchronizer's register has no partner and the check gives no answer. Glitches on
+  clocks and clears are therefore not checked by equivalence.
 
 Weaknesses found by review and by the tests:
 
@@ -173,6 +172,17 @@ Weaknesses found by review and by the tests:
   multiplier is slower there. This does not arise at the HQC sizes.
 - Synthesis keeps equal registers apart, because merging them joined registers of the masked adders.
 - Two mutants are waived as equivalent by reading, with their reasons in `dv/mutants/waived.tsv`.
+- Checkers on gated clocks skip the first tick after an asynchronous reset in Verilator, which tests
+  `disable iff` only at clock ticks. In the simulator the skip changes nothing, because `disable iff`
+  already ends those attempts there.
+- The jobs of `make test-kem-split` run on keys and ciphertexts that the C model made, so a fault
+  shared by the model and the RTL would hide there. The Python recomputation of every dump and the
+  full key-generation and KEM runs limit that risk.
+- The flow reports a clock skew of about 430 ps, against 21 ps for the main tree after clock-tree
+  synthesis, probably on the gated branches. Timing is met with it, but it was not looked into.
+- The accumulator read data passes a 16-to-1 select after the 64-word register files.
+- Verilator 5.052 counts no hit on a case item that returns from a function, so 22 lines of the
+  sequencer show as uncovered although the tests take every item.
 
 ## Build and test
 
@@ -183,11 +193,12 @@ make ci
 ```
 
 It builds a Python environment for the independent checks (`make venv`), then runs `make lint elab`,
-`make test`, `make formal` and `make mutants`, each stage timed, with as many simulations, proofs and
-mutants at once as the machine has cores. One `.ci/run` on a clean clone of the final RTL took
-35 minutes on an 8-core development machine: lint and elab 42 s, test 635 s, formal 1,009 s and
-mutants 374 s. The half-hour aim is missed, mostly by the cover task of the multiplier sweep proof,
-and coverage is not in the flow (see known issues). The team's tools are named only in `tools/`;
+`make test` together with the Verilator build of the top-level testbench, `make coverage`,
+`make formal` and `make mutants`, each stage timed, with as many simulations, proofs and mutants at
+once as the machine has cores. One `.ci/run` on a clean clone of the final RTL took 39 minutes on
+an 8-core development machine: lint and elab 72 s, test 850 s, coverage 684 s, formal
+136 s and mutants 587 s. The half-hour aim is missed because coverage joined the flow, and
+nothing was moved out of it. The team's tools are named only in `tools/`;
 `tools/README.rst` gives their versions and which step each runs.
 
 | target | what it runs |
@@ -198,12 +209,12 @@ and coverage is not in the flow (see known issues). The team's tools are named o
 | `make formal` | the multiplier sweep proofs and the proofs of the DMA, the key port, admission and records, zeroization and the PRNG fields, with depths and reductions in the test plan |
 | `make mutants` | the 30 drawn one-line faults (`dv/mutants/mutants.tsv`); these are deliberate test bugs applied to a copy of the tree |
 | `make vl-build`, `make vl-test-top-NAME` | the top-level testbench in Verilator, with line, branch and cover-point coverage |
-| `make coverage`, `make coverage-lines` | line and branch coverage of the shipped RTL from the Verilator runs, at 90% each, with every cover point (known failures, outside CI) |
-| `make test-known-fail` | the failing checks listed above |
+| `make coverage`, `make coverage-lines` | line and branch coverage of the shipped RTL from the Verilator runs, at 90% each, with every cover point (the second reports a point with no hit without failing) |
+| `make test-known-fail` | the failing check listed under known issues |
 | `make synth` | synthesis and timing of the whole design, outside CI |
-| `make pnr` | synthesis, then place and route of the whole design under the stock flow for ASAP7, and the report check, outside CI |
+| `make pnr` | synthesis, then place and route of the whole design under the stock flow for ASAP7, sign-off timing at WC and BC and the report check, outside CI |
 | `make eq` | equivalence of the synthesized netlist (`eq-synth`) and of the routed netlist (`eq-route`) with the RTL, outside CI |
-| `make gate-xstart`, `make gate-test` | the synthesized netlist from X through reset, and key generation, encapsulation and decapsulation at HQC-1 against the model, outside CI |
+| `make gate-xstart`, `make gate-test` | a netlist (the synthesized one, or the routed one with `GATE_NETLIST`) from X through reset, and key generation, encapsulation and decapsulation at HQC-1 against the model, outside CI |
 
 ## Layout
 
