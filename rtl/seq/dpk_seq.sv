@@ -123,13 +123,15 @@ module dpk_seq
   // positions come from the programs, which use 0 to 4 only
   function automatic logic [HashFieldW-1:0] order_at(
       input logic [HashFieldsMax-1:0][HashFieldW-1:0] order, input logic [2:0] position);
+    logic [HashFieldW-1:0] code;
     unique case (position)
-      3'd1: return order[1];
-      3'd2: return order[2];
-      3'd3: return order[3];
-      3'd4: return order[4];
-      default: return order[0];
+      3'd1: code = order[1];
+      3'd2: code = order[2];
+      3'd3: code = order[3];
+      3'd4: code = order[4];
+      default: code = order[0];
     endcase
+    return code;
   endfunction
 
   always_comb begin
@@ -472,24 +474,25 @@ module dpk_seq
   function automatic logic [ByteLenW-1:0] len_bytes(
       input dpk_len_e len, input logic [WordCountW-1:0] m, input logic [WordCountW-1:0] l_words,
       input logic [7:0] k);
-    logic [ByteLenW-1:0] seed, salt;
+    logic [ByteLenW-1:0] seed, salt, bytes;
     seed = ByteLenW'(param_q.layout.seed_bytes);
     salt = ByteLenW'(param_q.layout.salt_bytes);
     unique case (len)
-      LenSeed: return seed;
-      LenSeed2: return ByteLenW'({param_q.layout.seed_bytes, 1'b0});
-      LenDense: return ByteLenW'({m, 3'b000});
-      LenEk: return ByteLenW'(param_q.layout.ek_bytes);
-      LenTrunc: return ByteLenW'({l_words, 3'b000});
-      LenSalt: return salt;
-      LenMsg: return ByteLenW'(k);
-      LenHash: return ByteLenW'(HashBytes);
-      LenHash2: return ByteLenW'(2 * HashBytes);
-      LenInH: return seed + n_bytes;
-      LenInG: return ByteLenW'(HashBytes) + ByteLenW'(k) + salt;
-      LenInJ: return ByteLenW'(HashBytes) + seed + n_bytes + l_bytes + salt;
-      default: return '0;
+      LenSeed: bytes = seed;
+      LenSeed2: bytes = ByteLenW'({param_q.layout.seed_bytes, 1'b0});
+      LenDense: bytes = ByteLenW'({m, 3'b000});
+      LenEk: bytes = ByteLenW'(param_q.layout.ek_bytes);
+      LenTrunc: bytes = ByteLenW'({l_words, 3'b000});
+      LenSalt: bytes = salt;
+      LenMsg: bytes = ByteLenW'(k);
+      LenHash: bytes = ByteLenW'(HashBytes);
+      LenHash2: bytes = ByteLenW'(2 * HashBytes);
+      LenInH: bytes = seed + n_bytes;
+      LenInG: bytes = ByteLenW'(HashBytes) + ByteLenW'(k) + salt;
+      LenInJ: bytes = ByteLenW'(HashBytes) + seed + n_bytes + l_bytes + salt;
+      default: bytes = '0;
     endcase
+    return bytes;
   endfunction
 
   function automatic logic [ByteLenW-4:0] words_of_span(input logic [2:0] offset,
@@ -741,12 +744,14 @@ module dpk_seq
   // unit commands
   function automatic logic [CoefAddrW-1:0] coef_base(
       input dpk_coef_base_e base, input logic [7:0] omega, input logic [7:0] omega_r);
+    logic [CoefAddrW-1:0] addr;
     unique case (base)
-      CoefOmega: return CoefAddrW'(omega);
-      CoefOmegaR: return CoefAddrW'(omega_r);
-      CoefOmegaR2: return CoefAddrW'({omega_r, 1'b0});
-      default: return '0;
+      CoefOmega: addr = CoefAddrW'(omega);
+      CoefOmegaR: addr = CoefAddrW'(omega_r);
+      CoefOmegaR2: addr = CoefAddrW'({omega_r, 1'b0});
+      default: addr = '0;
     endcase
+    return addr;
   endfunction
 
   logic [7:0] dom;
