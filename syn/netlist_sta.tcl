@@ -29,3 +29,6 @@ report_checks -path_delay min -group_path_count 10 -format end
 report_worst_slack -max
 report_worst_slack -min
 report_tns
+
+source [file join [file dirname [info script]] gate_enables.tcl]
+report_gate_enables

@@ -7,6 +7,8 @@ import subprocess
 import sys
 from pathlib import Path
 
+from gate_enables import gate_faults, gate_lines, worst
+
 CORNERS = ("WC", "BC")
 
 
@@ -96,18 +98,25 @@ def main():
     sta_path = Path(sys.argv[2])
     if not sta_path.is_file():
         fail(f"missing static timing log {sta_path}")
-    slacks = corner_slacks(sta_path.read_text())
+    sta_text = sta_path.read_text()
+    slacks = corner_slacks(sta_text)
+    gates, gate_count, _ = gate_lines(sta_text.splitlines())
+    gate_problems = gate_faults(gates, gate_count)
 
     print(f"instance area {area:.1f} um2, die {die:.1f} um2, utilization {100 * util:.1f}%")
     for c in CORNERS:
         print(f"{c}: worst setup slack {slacks[(c, 'max')]:.2f} ps, worst hold slack {slacks[(c, 'min')]:.2f} ps")
+    if gates:
+        gate_setup, gate_hold = worst(gates)
+        print(f"clock gates {len(gates)}, worst enable slack over both corners: setup {gate_setup:.2f} ps, "
+              f"hold {gate_hold:.2f} ps")
     print(f"router DRC violations {drc}, nets {nets}, unrouted {len(missing)}")
     elapsed = work / "elapsed.txt"
     if elapsed.is_file():
         seconds = int(elapsed.read_text().split()[0])
         print(f"flow wall time {seconds // 3600} h {seconds // 60 % 60} min")
 
-    problems = []
+    problems = list(gate_problems)
     if drc:
         problems.append(f"{drc} router DRC violations")
     if missing:

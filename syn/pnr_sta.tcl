@@ -21,3 +21,6 @@ foreach corner {WC BC} {
     report_checks -scenes $corner -path_delay $delay -format slack_only
   }
 }
+
+source [file join [file dirname [info script]] gate_enables.tcl]
+report_gate_enables
