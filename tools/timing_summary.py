@@ -6,6 +6,9 @@ import re
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "syn"))
+from gate_enables import gate_faults, gate_lines, worst  # noqa: E402
+
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
 PATH_COUNT = 10
 
@@ -129,6 +132,7 @@ def parse_cells(folder):
 
 def parse_sta(folder):
     path, lines = read_lines(folder, "sta.log")
+    gates, gate_count, lines = gate_lines(lines)
     summary = re.compile(rf"(worst slack max|worst slack min|tns max) ({NUMBER})")
     row = re.compile(rf"(\S+) \(\S+\)\s+{NUMBER}\s+{NUMBER}\s+({NUMBER}) \((MET|VIOLATED)\)")
     skipped = re.compile(r"Warning 1212: .*timing group from output port\.|-+|\s*Required\s+Actual|"
@@ -172,7 +176,10 @@ def parse_sta(folder):
     if len(free_endpoints) != expected_free:
         raise ReportError(f"{path}: {expected_free} unconstrained endpoints announced, "
                           f"{len(free_endpoints)} listed")
-    return figures, rows, free_endpoints
+    faults = gate_faults(gates, gate_count)
+    if faults:
+        raise ReportError(f"{path}: " + "; ".join(faults))
+    return figures, rows, free_endpoints, gates
 
 
 def main():
@@ -186,7 +193,7 @@ def main():
         paths = parse_paths(args.folder)
         estimate = parse_estimate(args.folder)
         modules = parse_cells(args.folder)
-        sta_figures, sta_rows, free_endpoints = parse_sta(args.folder)
+        sta_figures, sta_rows, free_endpoints, gates = parse_sta(args.folder)
     except ReportError as error:
         print(f"timing summary: {error}", file=sys.stderr)
         return 1
@@ -205,6 +212,9 @@ def main():
     print(f"worst slack, layout estimate: {estimate[0]:8.1f} ps ({estimate[1]} -> {estimate[2]})")
     print(f"static timing without wires: setup {sta_figures['worst slack max']:.1f} ps, "
           f"hold {sta_figures['worst slack min']:.1f} ps, setup tns {sta_figures['tns max']:.1f} ps")
+    gate_setup, gate_hold = worst(gates)
+    print(f"clock gates: {len(gates)}, each enabled by one register, worst enable slack "
+          f"setup {gate_setup:.1f} ps, hold {gate_hold:.1f} ps")
     for endpoint in free_endpoints:
         print(f"unconstrained endpoint: {endpoint}")
     print()
