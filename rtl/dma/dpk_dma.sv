@@ -7,7 +7,7 @@ module dpk_dma
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        seq_dma_en_i,
-    input  logic                        seq_dma_gate_i,
+    input  logic                        seq_dma_gate_next_i,
     input  logic                        seq_dma_clear_i,
     input  logic                        alarm_i,
     // command port
@@ -70,7 +70,7 @@ module dpk_dma
   logic en;
 
   // clock gate
-  logic unit_clk, gate_open, hold_d, hold_q;
+  logic unit_clk, hold_d, gate_d, gate_q;
   logic req_busy, rd_busy, wr_busy;
 
   // drain control
@@ -102,28 +102,29 @@ module dpk_dma
   end
 
   // The gate stays open past the step while the unit holds work, so that words still in a read
-  // buffer reach their sink or the drain. The hold flop runs on the free clock and looks one cycle
-  // ahead only through the command and write stream valids, so a new host command waits a cycle.
+  // buffer reach their sink or the drain. The hold term looks one cycle ahead only through the
+  // command and write stream valids, so a new host command waits a cycle.
   assign hold_d = cmd_valid_i || wr_strm0_i.valid || wr_strm1_i.valid || track_valid || req_busy
       || rd_busy || wr_busy || drain_q || seq_dma_clear_i
       || (seq_dma_en_i && (alarm_i != alarm_seen_q));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hold_q <= 1'b0;
-    else if (hold_d != hold_q) hold_q <= hold_d;
-  end
+  // One flop on the free clock drives the cell, so the enable never glitches. It loads the
+  // sequencer's next gate value, so it opens in the same cycles as the sequencer's gate flops.
+  assign gate_d = seq_dma_gate_next_i || hold_d;
 
-  // both inputs are flops, and the cell latches the enable while the clock is high
-  assign gate_open = seq_dma_gate_i || hold_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) gate_q <= 1'b0;
+    else if (gate_d != gate_q) gate_q <= gate_d;
+  end
 
   dpk_clk_gate u_gate (
       .clk_i(clk_i),
-      .en_i (gate_open),
+      .en_i (gate_q),
       .clk_o(unit_clk)
   );
 
   // nothing moves in a cycle whose edge the gate holds back
-  assign en = seq_dma_en_i && live_q && gate_open;
+  assign en = seq_dma_en_i && live_q && gate_q;
 
   // an alarm or a clear stops new requests, finishes what the bus has started, then empties the unit
   // and zeroes the read buffer rams

@@ -36,6 +36,7 @@ module dpk_seq
     // clock gates
     output dpk_unit_vec_t seq_all_gate_o,
     output logic [MaxLanes-1:0] seq_mul_lane_gate_o,
+    output logic seq_dma_gate_next_o,
 
     // prng
     output logic                  seq_prng_reseed_o,
@@ -915,6 +916,9 @@ module dpk_seq
 
   assign seq_all_gate_o = gate_q;
   assign seq_mul_lane_gate_o = lane_gate_q;
+
+  // the dma registers its enable together with its own hold term
+  assign seq_dma_gate_next_o = gate_d[UnitDma];
 
   // the commands carry the rest of the step
   logic unused_step;
