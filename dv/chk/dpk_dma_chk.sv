@@ -292,7 +292,7 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .rd_ram_data1   (u_rd.g_capture[1].u_buf.data_rd_data),
     .wr_count0      (u_wr.buf_count[0]),
     .wr_count1      (u_wr.buf_count[1]),
-    .gate_open      (gate_open),
+    .gate_open      (gate_q),
     .cap_word0      (u_rd.cap_word_q[0]),
     .cap_word1      (u_rd.cap_word_q[1]),
     .rd_mem0        ({u_rd.g_capture[0].u_buf.u_data.g_banked.g_bank[0].u_macro.mem,
