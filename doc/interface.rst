@@ -1651,22 +1651,25 @@ units keep their explicit enables.
      - the multiplier is enabled and r is below the lane count, or the job is drained, cleared or
        zeroized
    * - dpk_dma
-     - the DMA's bit of ``seq_all_gate_o``, or the DMA's own hold flop
+     - the DMA's gate flop, loaded from ``seq_dma_gate_next_o`` or the DMA's hold term
      - as above, or the DMA holds work
 
-Each enable is a flop in dpk_seq, loaded from the sequencer's next state, so a gate is open in the
-first cycle of a step and stays open through the cycle of the unit's last update. Drain, clear and
-zeroization open every gate, the lanes included, so that clears reach every flop. The gates are
-also open for the zeroization after reset and after an alarm.
+Each enable except the DMA's is a flop in dpk_seq, loaded from the sequencer's next state, so a gate
+is open in the first cycle of a step and stays open through the cycle of the unit's last update.
+Drain, clear and zeroization open every gate, the lanes included, so that clears reach every flop.
+The gates are also open for the zeroization after reset and after an alarm.
 
-The DMA's hold flop runs on the free-running clock. It keeps the DMA's gate open in the cycle after
-one in which a command is offered or not yet complete, a burst or an address is outstanding, either
-read buffer or either write buffer holds a word, a write response is pending, a completion waits to
-be taken, a write word is offered, or a drain or its read buffer sweep runs. Because ek is read at
-the absorb rate, the last burst of a read lands long before its buffer drains, and the gate stays
-open until the last word has reached its sink. A host command waits one cycle for the gate to open.
-While the gate is closed the DMA takes no command, stream word or bus response, and all its ready
-outputs are low.
+The DMA's gate enable is a single flop in dpk_dma on the free-running clock, so the gate cell never
+sees a glitch. dpk_seq gives the DMA's next gate value on ``seq_dma_gate_next_o``, and the flop
+loads the OR of that value and the DMA's hold term. The gate is therefore open in every cycle in
+which the DMA's bit of ``seq_all_gate_o`` is high. The hold term keeps the gate open in the cycle
+after one in which a command is offered or not yet complete, a burst or an address is outstanding,
+either read buffer or either write buffer holds a word, a write response is pending, a completion
+waits to be taken, a write word is offered, or a drain or its read buffer sweep runs. Because ek is
+read at the absorb rate, the last burst of a read lands long before its buffer drains, and the gate
+stays open until the last word has reached its sink. A host command waits one cycle for the gate to
+open. While the gate is closed the DMA takes no command, stream word or bus response, and all its
+ready outputs are low.
 
 During a job the sequencer enables, step by step, only the units that the step uses, and only the
 RAMs of the step have their chip select high. A lane that the descriptor does not ask for gets no

@@ -623,9 +623,10 @@ that the antecedent of each property is reached from reset.
      - Properties
      - Method
    * - ``formal-dma``
-     - dpk_dma always enabled, with no alarm, no clear, no window check, OKAY responses and commands
-       of at most 8 words in the first 8 KB. Read buffer of 8 words per domain (128 shipped), 2 words
-       and commands of at most 2 words for the read order
+     - dpk_dma always enabled, with the sequencer's next gate value free, no alarm, no clear, no
+       window check, OKAY responses and commands of at most 8 words in the first 8 KB. Read buffer
+       of 8 words per domain (128 shipped), 2 words and commands of at most 2 words for the read
+       order
      - At most 8 reads in flight and none lost by the burst tracker, and a read of the other ID only
        after the last beat of the current one and an idle cycle (k-induction). Each R beat held in
        exactly one place between the bus and its stream, no slot written before it is released, and
