@@ -599,6 +599,13 @@ Idle power
        and nothing is handshaken while it is closed. At the end of every drain, after each job and
        after an alarm, the read buffer RAMs, their output stages and the capture registers hold zero.
      - ``kem_reads``, 40-cycle read latency with eight bursts in flight
+   * - Clock gate enables (``make synth``, ``make pnr``)
+     - Static timing traces the enable of every gate cell in the synthesized netlist and in the
+       routed one. Each enable must start at exactly one register and pass only buffers and
+       inverters, and meet the clock gating check of the constraints (50 ps setup and 10 ps hold on
+       top of the cell's own) at every corner. The synthesis summary and the layout report fail
+       otherwise
+     - every gate cell: units, multiplier lanes, staged shares, PRNG draw slots, DMA
 
 Formal proofs
 -------------
