@@ -302,3 +302,156 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .rd_out0        (u_rd.g_capture[0].u_buf.u_out.slot_q),
     .rd_out1        (u_rd.g_capture[1].u_buf.u_out.slot_q)
 );
+
+// burst tracking of the formal proof over every burst in flight
+module dpk_dma_flight_chk
+  import dpk_pkg::*;
+  import dpk_dma_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              m_axi_arvalid_o,
+    input logic              m_axi_arready_i,
+    input logic              ar_id,
+    input logic              m_axi_rvalid_i,
+    input logic              m_axi_rready_o,
+    input logic              m_axi_rlast_i,
+    input logic              m_axi_awvalid_o,
+    input logic              m_axi_awready_i,
+    input logic              aw_id,
+    input logic              m_axi_wvalid_o,
+    input logic              m_axi_wready_i,
+    input logic              m_axi_wlast_o,
+    input logic              m_axi_bvalid_i,
+    input logic              m_axi_bready_o,
+    input logic              b_id,
+    input logic [       3:0] track_count,
+    input logic              rd_share_q,
+    input logic [       3:0] resp_count0,
+    input logic [       3:0] resp_count1
+);
+
+  logic ar_take, ar_new, r_end, aw_new, w_end, b_beat, w_id;
+  logic ar_waiting_q, aw_waiting_q, ar_id_q, ar_any_q;
+  logic ar_ids_q[$];
+  logic aw_ids_q[$];
+  int reads_q, writes_open_q;
+  int owed_q[2], due_q[2];
+  logic [3:0] resp_count[2];
+  logic [1:0] owed_ok, due_ok;
+  logic reads_one_domain;
+
+  assign ar_take = m_axi_arvalid_o && m_axi_arready_i;
+  assign ar_new = m_axi_arvalid_o && !ar_waiting_q;
+  assign r_end = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
+  assign aw_new = m_axi_awvalid_o && !aw_waiting_q;
+  assign w_end = m_axi_wvalid_o && m_axi_wready_i && m_axi_wlast_o;
+  assign b_beat = m_axi_bvalid_i && m_axi_bready_o;
+  assign resp_count = '{resp_count0, resp_count1};
+
+  // domain of the burst whose data goes out now
+  always_comb begin
+    w_id = (aw_ids_q.size() != 0) ? aw_ids_q[0] : aw_id;
+    reads_one_domain = 1'b1;
+    foreach (ar_ids_q[i]) begin
+      if (ar_ids_q[i] != rd_share_q) reads_one_domain = 1'b0;
+    end
+  end
+
+  // read bursts the memory owes, oldest first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_waiting_q <= 1'b0;
+      ar_id_q <= 1'b0;
+      ar_any_q <= 1'b0;
+      reads_q <= 0;
+      ar_ids_q.delete();
+    end else begin
+      ar_waiting_q <= m_axi_arvalid_o && !m_axi_arready_i;
+      if (ar_new) begin
+        ar_id_q  <= ar_id;
+        ar_any_q <= 1'b1;
+      end
+      reads_q <= reads_q + int'(ar_take) - int'(r_end);
+      if (r_end && ar_ids_q.size() != 0) void'(ar_ids_q.pop_front());
+      if (ar_take) ar_ids_q.push_back(ar_id);
+    end
+  end
+
+  // write bursts without their last beat, and responses owed and due per domain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_waiting_q <= 1'b0;
+      writes_open_q <= 0;
+      owed_q <= '{0, 0};
+      due_q <= '{0, 0};
+      aw_ids_q.delete();
+    end else begin
+      aw_waiting_q <= m_axi_awvalid_o && !m_axi_awready_i;
+      writes_open_q <= writes_open_q + int'(aw_new) - int'(w_end);
+      for (int d = 0; d < 2; d++) begin
+        owed_q[d] <= owed_q[d] + int'(aw_new && aw_id == 1'(d))
+            - int'(b_beat && b_id == 1'(d));
+        due_q[d] <= due_q[d] + int'(w_end && w_id == 1'(d))
+            - int'(b_beat && b_id == 1'(d));
+      end
+      if (w_end && aw_ids_q.size() != 0) void'(aw_ids_q.pop_front());
+      if (aw_new) aw_ids_q.push_back(aw_id);
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      owed_ok[d] = int'(resp_count[d]) == owed_q[d] + int'(aw_new && aw_id == 1'(d));
+      due_ok[d]  = due_q[d] <= owed_q[d];
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  read_tracker_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(track_count) == reads_q + int'(m_axi_arvalid_o) && track_count <= 4'(MaxReads));
+
+  read_issue_domain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!m_axi_arvalid_o || ar_id == rd_share_q)
+      && (!ar_any_q || ar_new || ar_id_q == rd_share_q));
+
+  read_owed_domain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reads_one_domain && (reads_q == 0 || !m_axi_arvalid_o || ar_id == ar_ids_q[0]));
+
+  write_bursts_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_open_q <= int'(MaxWrites));
+
+  write_responses_owed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_ok == 2'b11 && due_ok == 2'b11);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_dma dpk_dma_flight_chk u_dma_flight_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .m_axi_arvalid_o(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .ar_id          (m_axi_arid_o[0]),
+    .m_axi_rvalid_i (m_axi_rvalid_i),
+    .m_axi_rready_o (m_axi_rready_o),
+    .m_axi_rlast_i  (m_axi_rlast_i),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .aw_id          (m_axi_awid_o[0]),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_wlast_o  (m_axi_wlast_o),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .b_id           (m_axi_bid_i[0]),
+    .track_count    (4'(u_rd.track_count)),
+    .rd_share_q     (u_rd.rd_share_q),
+    .resp_count0    (4'(u_wr.resp_count[0])),
+    .resp_count1    (4'(u_wr.resp_count[1]))
+);

@@ -10,3 +10,6 @@ lint_off -rule SYNCASYNCNET -file "*dv/unit/dma/dpk_dma_tb.sv"
 // of the read streams, not their flags
 lint_off -rule UNUSEDSIGNAL -file "*dv/chk/dpk_dma_order_chk.sv" -match "*m_axi_*id_*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/chk/dpk_dma_order_chk.sv" -match "*dma_rd_strm*"
+
+// the burst tracking checker closes the unit checker's file, so that it merges apart from it
+lint_off -rule DECLFILENAME -file "*dv/chk/dpk_dma_chk.sv" -match "*dpk_dma_flight_chk*"
