@@ -333,22 +333,32 @@ module dpk_cmp_key_chk
   import dpk_pkg::*;
   import dpk_cmp_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    seq_cmp_en_i,
-    input logic                    seq_cmp_clear_i,
-    input logic                    seq_cmp_start_i,
-    input dpk_cmp_cmd_t            seq_cmp_cmd_i,
-    input logic                    cmp_seq_done_o,
-    input logic                    cmp_scratch_ready_o,
-    input dpk_strm_t               scratch_cmp_strm0_i,
-    input dpk_strm_t               scratch_cmp_strm1_i,
-    input logic                    key_valid_o,
-    input logic                    key_ready_i,
-    input logic         [KeyW-1:0] key_data_o,
-    input logic         [CtxW-1:0] key_ctx_o,
-    input logic                    key_share_o,
-    input logic         [CtxW-1:0] host_cmp_ctx_i
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     seq_cmp_en_i,
+    input logic                                     seq_cmp_clear_i,
+    input logic                                     seq_cmp_start_i,
+    input dpk_cmp_cmd_t                             seq_cmp_cmd_i,
+    input logic                                     cmp_seq_done_o,
+    input logic                                     cmp_scratch_ready_o,
+    input dpk_strm_t                                scratch_cmp_strm0_i,
+    input dpk_strm_t                                scratch_cmp_strm1_i,
+    input logic                                     key_valid_o,
+    input logic                                     key_ready_i,
+    input logic           [    KeyW-1:0]            key_data_o,
+    input logic           [    CtxW-1:0]            key_ctx_o,
+    input logic                                     key_share_o,
+    input logic           [    CtxW-1:0]            host_cmp_ctx_i,
+    input dpk_cmp_state_e                           state_q,
+    input logic           [ KeyIdxW-1:0]            word_q,
+    input logic           [KeyWords-1:0][WordW-1:0] hold0_q,
+    input logic           [KeyWords-1:0][WordW-1:0] hold1_q,
+    input logic           [    KeyW-1:0]            key1_q,
+    input logic           [    CtxW-1:0]            key_ctx_q,
+    input logic                                     key_valid_q,
+    input logic                                     key_share_q,
+    input logic                                     show0_q,
+    input logic                                     load1_q
 );
 
   logic clear, start, give, key_mode_q, owed1_q, gave0_q, gave1_q, withdrawn_q;
@@ -447,6 +457,100 @@ module dpk_cmp_key_chk
   key_done_after_both_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmp_seq_done_o && key_mode_q |-> gave0_q && gave1_q);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+  // The proof assumes the enable held through the key beats. The rules below skip a command whose
+  // enable dropped there, which the unit testbench does on purpose and the sequencer does on an
+  // abort or an alarm.
+  logic gap_q, offer_q, held_ok, key_state, key_beat_state, dropped_q, steady;
+  logic [KeyW-1:0] data_q;
+  logic [CtxW-1:0] key_ctx_prev_q;
+  logic share_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= 1'b0;
+      offer_q <= 1'b0;
+      data_q <= '0;
+      key_ctx_prev_q <= '0;
+      share_q <= 1'b0;
+      dropped_q <= 1'b0;
+    end else begin
+      if (clear || start) dropped_q <= 1'b0;
+      else if (key_beat_state && !seq_cmp_en_i) dropped_q <= 1'b1;
+      gap_q <= give && !key_share_o;
+      offer_q <= key_valid_o && !key_ready_i;
+      data_q <= key_data_o;
+      key_ctx_prev_q <= key_ctx_o;
+      share_q <= key_share_o;
+    end
+  end
+
+  always_comb begin
+    held_ok = 1'b1;
+    for (int w = 0; w < int'(KeyWords); w++) begin
+      if (state_q == StKeyOut0 || KeyIdxW'(w) < taken_q) begin
+        if (hold0_q[w] != share0_q[w] || hold1_q[w] != share1_q[w]) held_ok = 1'b0;
+      end
+    end
+  end
+
+  assign key_state = state_q inside {StKeyIn, StKeyOut0, StKeyGap, StKeyOut1};
+  assign key_beat_state = state_q inside {StKeyOut0, StKeyGap, StKeyOut1};
+  assign steady = !dropped_q && (seq_cmp_en_i || !key_beat_state);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  key_offer_between_words_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o |-> taken_q == '0 && !start);
+
+  key_offer_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      steady && offer_q && !clear |-> key_valid_o && key_data_o == data_q && key_ctx_o == key_ctx_prev_q
+      && key_share_o == share_q);
+
+  key_ctx_fixed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_q inside {StIdle, StDone}) |-> host_cmp_ctx_i == ctx_q);
+
+  key_state_in_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      steady && state_q == StKeyIn |-> key_mode_q && word_q == taken_q && held_ok && !gave0_q && !gave1_q
+      && !owed1_q);
+
+  key_state_out0_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      steady && state_q == StKeyOut0 |-> held_ok && !gave0_q && !gave1_q && !owed1_q && show0_q
+      && key_valid_q && !key_share_q && !load1_q && key1_q == '0 && key_ctx_q == ctx_q
+      && key_mode_q && taken_q == '0);
+
+  key_state_gap_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      steady && state_q == StKeyGap |-> load1_q && !key_valid_q && key1_q == '0 && hold1_q == share1_q
+      && hold0_q == '0 && !show0_q && gap_q && owed1_q && gave0_q && !gave1_q && key_mode_q
+      && taken_q == '0);
+
+  key_state_out1_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      steady && state_q == StKeyOut1 |-> !load1_q && key_valid_q && key_share_q && !show0_q
+      && key1_q == share1_q && hold1_q == '0 && hold0_q == '0 && key_ctx_q == ctx_q && owed1_q
+      && gave0_q && !gave1_q && key_mode_q && taken_q == '0);
+
+  key_state_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      steady && state_q == StDone && key_mode_q |-> gave0_q && gave1_q);
+
+  key_registers_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q inside {StKeyOut0, StKeyOut1} || !key_valid_q && key1_q == '0 && !show0_q
+       && key_ctx_q == '0 && !key_share_q) && (state_q == StKeyGap || !load1_q));
+
+  key_mode_states_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (key_mode_q ? (key_state || state_q == StDone) : (!key_state && !owed1_q))
+      && (!withdrawn_q || state_q == StIdle && !key_mode_q)
+      && (state_q == StKeyGap || state_q == StIdle || !gap_q));
 
   /* verilator lint_on SYNCASYNCNET */
 
