@@ -292,7 +292,10 @@ module dpk_prng_field_chk
     input logic                   rm_prng_draw_i,
     input logic                   core_update,
     input logic                   step,
-    input logic                   step_draw
+    input logic                   step_draw,
+    input logic [  PrngStepW-1:0] core_rate,
+    input logic [     RmWinW-1:0] rm_win_q,
+    input logic                   mode_run
 );
 
   localparam int unsigned KeccakHighW = RandRmW - RandRmHighW;
@@ -410,6 +413,74 @@ module dpk_prng_field_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // bits of the step taken by each consumer, over every bit of the step
+  localparam logic [PrngStepW-1:0] KeccakBits = PrngStepW'({RandKeccakW{1'b1}}) << RandKeccakLsb;
+  localparam logic [PrngStepW-1:0] SampBits = PrngStepW'({RandSampW{1'b1}}) << RandSampLsb;
+  localparam logic [PrngStepW-1:0] MulBits = PrngStepW'({RandMulW{1'b1}}) << RandMulLsb;
+  localparam logic [PrngStepW-1:0] Window0Bits = PrngStepW'({RandRmW{1'b1}}) << RandKeccakLsb;
+  localparam logic [PrngStepW-1:0] Window1Bits =
+      (PrngStepW'({KeccakHighW{1'b1}}) << (RandKeccakLsb + RandRmW))
+      | (PrngStepW'({RandRmHighW{1'b1}}) << RandMulLsb);
+  localparam logic [PrngStepW-1:0] Window2Bits = PrngStepW'({RandRmW{1'b1}}) << RandSampLsb;
+
+  logic [PrngStepW-1:0] keccak_take, samp_take, mul_take, rm_take, taken_q;
+  logic [RandSampW-1:0] rm_expected;
+
+  always_comb begin
+    keccak_take = (keccak_prng_draw_i && open) ? KeccakBits : '0;
+    samp_take = (samp_prng_draw_i && valid) ? SampBits : '0;
+    mul_take = (mul_prng_draw_i && open) ? MulBits : '0;
+    unique case (win_q)
+      2'd0: begin
+        rm_take = Window0Bits;
+        rm_expected = RandSampW'(core_rate[RandKeccakLsb+:RandRmW]);
+      end
+      2'd1: begin
+        rm_take = Window1Bits;
+        rm_expected = RandSampW'({core_rate[RandMulLsb+:RandRmHighW],
+                                  core_rate[RandKeccakLsb+RandRmW+:KeccakHighW]});
+      end
+      default: begin
+        rm_take = Window2Bits;
+        rm_expected = RandSampW'(core_rate[RandSampLsb+:RandRmW]);
+      end
+    endcase
+    if (!rm_draw) rm_take = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) taken_q <= '0;
+    else if (core_update) taken_q <= '0;
+    else taken_q <= taken_q | keccak_take | samp_take | mul_take | rm_take;
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  step_bit_one_taker_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((keccak_take & (samp_take | mul_take | rm_take)) | (samp_take & (mul_take | rm_take))
+       | (mul_take & rm_take)) == '0);
+
+  step_bit_taken_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((keccak_take | samp_take | mul_take | rm_take) & taken_q) == '0);
+
+  fields_are_step_bits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!open || (prng_keccak_rand_o == core_rate[RandKeccakLsb+:RandKeccakW]
+                 && prng_mul_rand_o == core_rate[RandMulLsb+:RandMulW]))
+      && (!valid || prng_samp_rand_o == core_rate[RandSampLsb+:RandSampW]));
+
+  rm_window_step_bits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prng_rm_valid_o |-> prng_rm_rand_o == rm_expected);
+
+  rm_window_tracked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      win_q == rm_win_q && (rm_win_q == '0 || mode_run));
+
+  /* verilator lint_on SYNCASYNCNET */
+
 endmodule
 
 bind dpk_prng dpk_prng_field_chk u_dpk_prng_field_chk (
@@ -429,5 +500,8 @@ bind dpk_prng dpk_prng_field_chk u_dpk_prng_field_chk (
     .rm_prng_draw_i     (rm_prng_draw_i),
     .core_update        (flop_en.core),
     .step               (step),
-    .step_draw          (step_draw)
+    .step_draw          (step_draw),
+    .core_rate          (core_rate),
+    .rm_win_q           (rm_win_q),
+    .mode_run           (mode_q == dpk_prng_pkg::PrngRun)
 );
