@@ -163,7 +163,14 @@ module dpk_seq_sweep_chk
     input logic               seq_host_ready_o,
     input logic               seq_route_zero_o,
     input logic               seq_route_zero_all_o,
-    input logic [CtAddrW-1:0] seq_route_zero_addr_o
+    input logic [CtAddrW-1:0] seq_route_zero_addr_o,
+    input logic               seq_route_flush_o,
+    input logic               seq_host_done_o,
+    input logic               alarm_i,
+    input logic [  CtAddrW:0] sweep_q,
+    input logic               sweep_all_q,
+    input logic               alarm_seen_q,
+    input logic               job_q
 );
 
   logic admit, first_q;
@@ -203,6 +210,41 @@ module dpk_seq_sweep_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // the sweep runs upwards from address zero, so every address below the current one is zeroed
+  logic [ ZeroWords-1:0] below;
+  logic [ResetWords-1:0] below_all;
+
+  always_comb begin
+    for (int a = 0; a < int'(ZeroWords); a++) below[a] = a < int'(seq_route_zero_addr_o);
+    for (int a = 0; a < int'(ResetWords); a++) below_all[a] = a < int'(seq_route_zero_addr_o);
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  sweep_counter_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_route_zero_o ? 32'(sweep_q) < (seq_route_zero_all_o ? ResetWords : ZeroWords)
+      : sweep_q == '0);
+
+  sweep_upwards_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_route_zero_o |-> (swept_q & below) == below
+      && (!seq_route_zero_all_o || (swept_all_q & below_all) == below_all)
+      && (!first_q || seq_route_zero_all_o));
+
+  swept_when_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(seq_route_flush_o || seq_host_done_o || seq_host_ready_o) || (&swept_q))
+      && (!((seq_route_flush_o || seq_host_ready_o) && first_q) || (&swept_all_q)));
+
+  first_job_after_sweep_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!job_q || !first_q) && (!first_q || !seq_host_done_o)
+      && (!first_q || seq_host_ready_o || seq_route_flush_o || (alarm_i && !alarm_seen_q)
+          || sweep_all_q));
+
+  /* verilator lint_on SYNCASYNCNET */
+
 endmodule
 
 bind dpk_seq dpk_seq_sweep_chk #(
@@ -215,5 +257,12 @@ bind dpk_seq dpk_seq_sweep_chk #(
     .seq_host_ready_o     (seq_host_ready_o),
     .seq_route_zero_o     (seq_route_zero_o),
     .seq_route_zero_all_o (seq_route_zero_all_o),
-    .seq_route_zero_addr_o(seq_route_zero_addr_o)
+    .seq_route_zero_addr_o(seq_route_zero_addr_o),
+    .seq_route_flush_o    (seq_route_flush_o),
+    .seq_host_done_o      (seq_host_done_o),
+    .alarm_i              (alarm_i),
+    .sweep_q              (sweep_q),
+    .sweep_all_q          (sweep_all_q),
+    .alarm_seen_q         (alarm_seen_q),
+    .job_q                (job_q)
 );
