@@ -227,3 +227,229 @@ module dpk_mul_chk
   end
 
 endmodule
+
+// the sweep rule of the formal proof: on every port in use each segment runs over consecutive
+// words mod m from its first one, and the second segment starts where the first ends
+module dpk_mul_sweep_chk
+  import dpk_pkg::*;
+  import dpk_mul_pkg::*;
+(
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       seq_mul_en_i,
+    input logic                                       seq_mul_clear_i,
+    input dpk_dense_req_t                             mul_dense_req_o[MaxLanes],
+    input logic                                       acc_rd_cs,
+    input logic           [  AccAddrW-1:0]            acc_rd_addr,
+    input logic                                       acc0_wr_cs,
+    input logic           [  AccAddrW-1:0]            acc0_wr_addr,
+    input logic           [  MaxLanes-1:0]            ctrl_lane,
+    input logic           [WordCountW-1:0]            ctrl_m,
+    input logic                                       ctrl_setup,
+    input logic                                       ctrl_first,
+    input logic                                       ctrl_sweep_end,
+    input logic                                       hidden,
+    input logic           [  MaxLanes-1:0]            lane_dummy,
+    input logic           [           1:0][StepW-1:0] seg_len,
+    input logic                                       read_seg,
+    input logic                                       acc_rd_seg,
+    input logic                                       acc_wr_seg,
+    input logic           [           1:0][   NW-1:0] wr_rot,
+    input logic           [           1:0][AccAddrW-1:0] wr_write_addr,
+    input logic           [           1:0][1:0][AccAddrW-1:0] wr_addr
+);
+
+  localparam int unsigned Ports = MaxLanes + 2;
+
+  function automatic logic [StepW-1:0] add_mod(input logic [StepW-1:0] a, input logic [StepW-1:0] b,
+                                               input logic [WordCountW-1:0] m);
+    logic [StepW:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum >= (StepW + 1)'(m)) ? StepW'(sum - (StepW + 1)'(m)) : StepW'(sum);
+  endfunction
+
+  logic [Ports-1:0] access, seg, in_use, order_ok, end_ok;
+  logic [Ports-1:0][AccAddrW-1:0] addr;
+  logic [Ports-1:0][1:0][StepW-1:0] count_q;
+  logic [Ports-1:0][1:0][AccAddrW-1:0] first_q, first_now;
+
+  always_comb begin
+    for (int r = 0; r < MaxLanes; r++) begin
+      access[r] = mul_dense_req_o[r].cs;
+      addr[r] = AccAddrW'(mul_dense_req_o[r].addr);
+      in_use[r] = ctrl_lane[r] && !lane_dummy[r];
+      seg[r] = read_seg;
+    end
+    access[MaxLanes] = acc_rd_cs;
+    addr[MaxLanes] = acc_rd_addr;
+    in_use[MaxLanes] = !ctrl_first;
+    seg[MaxLanes] = acc_rd_seg;
+    access[MaxLanes+1] = acc0_wr_cs;
+    addr[MaxLanes+1] = acc0_wr_addr;
+    in_use[MaxLanes+1] = 1'b1;
+    seg[MaxLanes+1] = acc_wr_seg;
+  end
+
+  // accesses and first word of each segment, counting an access made in this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      first_q <= '0;
+    end else if (seq_mul_en_i && (ctrl_setup || seq_mul_clear_i)) begin
+      count_q <= '0;
+      first_q <= '0;
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        if (access[p]) begin
+          count_q[p][seg[p]] <= count_q[p][seg[p]] + StepW'(1);
+          if (count_q[p][seg[p]] == '0) first_q[p][seg[p]] <= addr[p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int x = 0; x < 2; x++) begin
+        first_now[p][x] = (count_q[p][x] == '0 && access[p] && (seg[p] == 1'(x))) ? addr[p]
+                        : first_q[p][x];
+      end
+      order_ok[p] = !access[p] || (count_q[p][seg[p]] < seg_len[seg[p]]
+          && (count_q[p][seg[p]] == '0 || StepW'(addr[p])
+              == add_mod(StepW'(first_q[p][seg[p]]), count_q[p][seg[p]], ctrl_m)));
+      end_ok[p] = 1'b1;
+      for (int x = 0; x < 2; x++) begin
+        if (count_q[p][x] + StepW'(access[p] && (seg[p] == 1'(x)))
+            != (in_use[p] ? seg_len[x] : '0)) begin
+          end_ok[p] = 1'b0;
+        end
+      end
+      if (in_use[p] && seg_len[1] != '0
+          && StepW'(first_now[p][1]) != add_mod(StepW'(first_now[p][0]), seg_len[0], ctrl_m)) begin
+        end_ok[p] = 1'b0;
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  sweep_segments_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hidden || seg_len[1] == '0)
+      && ((StepW + 1)'(seg_len[0]) + (StepW + 1)'(seg_len[1]) == (StepW + 1)'(ctrl_m)
+          || seg_len == '0));
+
+  sweep_consecutive_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok == '1);
+
+  sweep_segments_meet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_sweep_end |-> end_ok == '1);
+
+  acc_write_share1_follows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_rot[1] == wr_rot[0] && wr_write_addr[1] == wr_write_addr[0] && wr_addr[1] == wr_addr[0]);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+// job constants, rotations and segment registers, which the sweep rule of the proof builds on
+module dpk_mul_job_chk
+  import dpk_pkg::*;
+  import dpk_mul_pkg::*;
+(
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     hiding,
+    input logic           [           2:0]          state_q,
+    input logic           [        NW-1:0]          n_q,
+    input logic           [WordCountW-1:0]          m_q,
+    input logic                                     hide_q,
+    input logic                                     tj_valid_q,
+    input logic           [      PosW-1:0]          t1_q,
+    input logic           [     StepW-1:0]          len_a_q,
+    input logic           [           1:0][ PosW-1:0] seg_start_q,
+    input logic           [           1:0][StepW-1:0] seg_len_q,
+    input logic           [           1:0][StepW-1:0] seg_total_q,
+    input logic           [           1:0][ PosW-1:0] wr_start_q,
+    input logic           [           1:0][StepW-1:0] issued_q,
+    input logic           [           1:0][ PosW-1:0] pos_q,
+    input logic           [           2:0]          drain_q,
+    input logic           [3*MaxLanes+3:0][NW-1:0] rot
+);
+
+  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateLoad = 3'd2;
+  localparam logic [2:0] StateSetup = 3'd3;
+  localparam logic [2:0] StateSweep = 3'd4;
+
+  // a whole remainder, because a job of one word wraps at every token
+  function automatic logic [StepW-1:0] mod_m(input logic [StepW+1:0] value,
+                                             input logic [WordCountW-1:0] m);
+    return (m == '0) ? StepW'(value) : StepW'(value % (StepW + 2)'(m));
+  endfunction
+
+  logic [StepW-1:0] m_words;
+  logic rot_ok, segments_ok, starts_ok, walk_ok;
+
+  assign m_words = StepW'(m_q);
+
+  always_comb begin
+    rot_ok = 1'b1;
+    for (int k = 0; k < 3 * int'(MaxLanes) + 4; k++) begin
+      if (rot[k] >= n_q) rot_ok = 1'b0;
+    end
+    segments_ok = seg_len_q[0] <= m_words && seg_len_q[1] <= m_words
+        && seg_len_q[0] + seg_len_q[1] == m_words
+        && seg_total_q[0] == seg_len_q[0] + StepW'(HeadTokens);
+    if (hide_q) begin
+      segments_ok &= seg_len_q[1] != '0 && seg_len_q[0] != '0
+          && StepW'(seg_start_q[1]) == mod_m((StepW + 2)'(seg_start_q[0])
+                                             + (StepW + 2)'(seg_len_q[0]), m_q)
+          && seg_total_q[1] == seg_len_q[1] + StepW'(HeadTokens);
+    end else begin
+      segments_ok &= seg_start_q == '0 && seg_len_q[1] == '0 && seg_total_q[1] == '0
+          && wr_start_q[1] == '0;
+    end
+    starts_ok = 1'b1;
+    walk_ok = drain_q < 3'(SweepDrain) && (drain_q == '0 || issued_q == seg_total_q);
+    for (int x = 0; x < 2; x++) begin
+      if (StepW'(seg_start_q[x]) >= m_words) starts_ok = 1'b0;
+      if ((x == 0 || hide_q) && StepW'(wr_start_q[x])
+          != mod_m((StepW + 2)'(seg_start_q[x]) + (StepW + 2)'(1), m_q)) begin
+        starts_ok = 1'b0;
+      end
+      if (issued_q[x] > seg_total_q[x]
+          || StepW'(pos_q[x]) != mod_m((StepW + 2)'(seg_start_q[x]) + (StepW + 2)'(issued_q[x]),
+                                       m_q)) begin
+        walk_ok = 1'b0;
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  job_constants_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != StateIdle |-> 32'(m_q) == (32'(n_q) + WordW - 1) / WordW
+      && hide_q == (hiding && m_q >= WordCountW'(HidingMinM)));
+
+  rotations_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StateIdle |-> rot_ok);
+
+  hiding_draws_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!tj_valid_q || hide_q && t1_q != '0 && StepW'(t1_q) < m_words
+       && len_a_q >= (m_words >> 1) && len_a_q <= (m_words >> 1) + StepW'(7))
+      && (state_q != StateLoad || !hide_q || tj_valid_q));
+
+  sweep_setup_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StateSetup || state_q == StateSweep |-> segments_ok && starts_ok);
+
+  sweep_walk_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StateSweep |-> walk_ok);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -133,3 +133,72 @@ bind dpk_mul_prep dpk_mul_gate_chk u_gate_chk (
     }),
     .share_q(share_q)
 );
+
+bind dpk_mul dpk_mul_sweep_chk u_sweep_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .seq_mul_en_i(seq_mul_en_i),
+    .seq_mul_clear_i(seq_mul_clear_i),
+    .mul_dense_req_o(mul_dense_req_o),
+    .acc_rd_cs(mul_acc0_rd_o.cs),
+    .acc_rd_addr(mul_acc0_rd_o.addr),
+    .acc0_wr_cs(mul_acc0_wr_o.cs),
+    .acc0_wr_addr(mul_acc0_wr_o.addr),
+    .ctrl_lane(ctrl_lane),
+    .ctrl_m(ctrl_m),
+    .ctrl_setup(ctrl_setup),
+    .ctrl_first(ctrl_first),
+    .ctrl_sweep_end(ctrl_sweep_end),
+    .hidden(u_ctrl.hide_q),
+    .lane_dummy({
+      g_lane[3].u_branch.entry_q.dummy,
+      g_lane[2].u_branch.entry_q.dummy,
+      g_lane[1].u_branch.entry_q.dummy,
+      g_lane[0].u_branch.entry_q.dummy
+    }),
+    .seg_len(u_ctrl.seg_len_q),
+    .read_seg(ctrl_rd.read_seg),
+    .acc_rd_seg(u_ctrl.tok_q[4].seg),
+    .acc_wr_seg(u_ctrl.tok_q[5].seg),
+    .wr_rot({u_wr1.rot_q, u_wr0.rot_q}),
+    .wr_write_addr({u_wr1.write_addr_q, u_wr0.write_addr_q}),
+    .wr_addr({u_wr1.addr_q, u_wr0.addr_q})
+);
+
+bind dpk_mul dpk_mul_job_chk u_job_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .hiding(seq_all_param_i.hiding),
+    .state_q(u_ctrl.state_q),
+    .n_q(u_ctrl.n_q),
+    .m_q(u_ctrl.m_q),
+    .hide_q(u_ctrl.hide_q),
+    .tj_valid_q(u_ctrl.tj_valid_q),
+    .t1_q(u_ctrl.t1_q),
+    .len_a_q(u_ctrl.len_a_q),
+    .seg_start_q(u_ctrl.seg_start_q),
+    .seg_len_q(u_ctrl.seg_len_q),
+    .seg_total_q(u_ctrl.seg_total_q),
+    .wr_start_q(u_ctrl.wr_start_q),
+    .issued_q(u_ctrl.issued_q),
+    .pos_q(u_ctrl.pos_q),
+    .drain_q(u_ctrl.drain_q),
+    .rot({
+      g_lane[3].u_branch.start_bit_q,
+      g_lane[2].u_branch.start_bit_q,
+      g_lane[1].u_branch.start_bit_q,
+      g_lane[0].u_branch.start_bit_q,
+      g_lane[3].u_branch.entry_q.rot,
+      g_lane[2].u_branch.entry_q.rot,
+      g_lane[1].u_branch.entry_q.rot,
+      g_lane[0].u_branch.entry_q.rot,
+      u_prep.entry[3].rot,
+      u_prep.entry[2].rot,
+      u_prep.entry[1].rot,
+      u_prep.entry[0].rot,
+      u_prep.result_q,
+      u_prep.rot_q,
+      u_wr1.rot_q,
+      u_wr0.rot_q
+    })
+);
