@@ -610,9 +610,9 @@ A task passes only if SymbiYosys ends it with PASS, so a task that fails, ends u
 of time fails the target. A k-induction task runs its base case and its induction step as two
 processes. Each proof has a harness in ``dv/formal`` that drives the shipped RTL, at other parameter
 values where a reduction is stated, and writes its properties as immediate assertions on auxiliary
-counters and shadow registers. The same properties are also written as concurrent assertions in the
-bound checkers, which run in the unit tests and the top-level tests. A cover task per proof shows
-that the antecedent of each property is reached from reset.
+counters and shadow registers. The bound checkers, which run in the unit tests and the top-level
+tests, carry the same properties as concurrent assertions, as listed at the end of this section. A
+cover task per proof shows that the antecedent of each property is reached from reset.
 
 .. list-table::
    :header-rows: 1
@@ -698,6 +698,66 @@ reused slot leaves its stream at step 16 of 18, after a full buffer and a change
 owes one at step 6, both within 12. The 8 reads in flight (step 17) fall in the inductive part.
 Disabling the unit while it is busy is excluded because the sequencer never does it (its checker
 asserts so), and the alarm and clear drains are left to the unit test.
+
+Every assertion of a harness has a concurrent counterpart in the checker bound to its unit, with the
+exceptions given below the table. A property that the proof states for one symbolic watched beat,
+bit or address is checked in simulation for every beat, bit or address at once. The harness's
+environment assumptions are asserted too, where the environment exists in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Proof
+     - Checker assertions
+   * - ``formal-dma``
+     - ``reads_in_flight_a``, ``read_burst_tracked_a``, ``read_tracker_count_a``,
+       ``read_domain_change_a``, ``read_issue_domain_a``, ``read_owed_domain_a``,
+       ``read_in_order_a``, ``read_words_kept_a``, ``read_slots_reserved_a``,
+       ``write_beats_with_aw_a``, ``write_domain_apart_a``, ``write_idle_zero_a``,
+       ``write_response_counted_a``, ``write_responses_owed_a``, ``write_bursts_open_a``
+   * - ``formal-cmp``
+     - ``key_quiet_a``, ``key_share1_owed_a``, ``key_none_after_clear_a``,
+       ``key_offer_between_words_a``, ``key_gap_zero_a``, ``key_share0_alone_a``,
+       ``key_share1_alone_a``, ``key_offer_held_a``, ``key_clear_withdraws_a``,
+       ``key_done_after_both_a``, ``key_state_in_a``, ``key_state_out0_a``, ``key_state_gap_a``,
+       ``key_state_out1_a``, ``key_state_done_a``, ``key_registers_quiet_a``,
+       ``key_mode_states_a``. Assumptions: ``start_when_idle_a``, ``key_ctx_fixed_a``,
+       ``key_enable_held_a`` (top level)
+   * - ``formal-host``
+     - Not covered by this table
+   * - ``formal-seq``
+     - ``admit_after_sweep_a``, ``sweep_in_range_a``, ``sweep_counter_a``, ``sweep_upwards_a``,
+       ``swept_when_ready_a``, ``first_job_after_sweep_a``. Assumption: ``a_start_when_ready``
+   * - ``formal-prng``
+     - ``step_bit_one_taker_a``, ``step_bit_taken_once_a``, ``fields_are_step_bits_a``,
+       ``rm_window_step_bits_a``, ``fields_one_offer_a``, ``fields_quiet_a``,
+       ``rm_field_quiet_a``, ``rm_first_window_bits_a``, ``rm_second_window_bits_a``,
+       ``rm_third_window_bits_a``, ``draw_steps_a``, ``rm_window_holds_a``,
+       ``no_step_without_draw_a``, ``offer_held_a``, ``rm_window_tracked_a``,
+       ``rm_window_count_a``. Assumption: ``rm_draw_alone_a``
+   * - ``formal-mul``
+     - ``sweep_segments_a``, ``sweep_consecutive_a``, ``sweep_segments_meet_a``, ``a_lane_dark``,
+       ``a_acc_read_once``, ``a_acc_shares_paired``, ``acc_write_share1_follows_a``,
+       ``job_constants_a``, ``rotations_in_range_a``, ``hiding_draws_a``, ``sweep_setup_a``,
+       ``sweep_walk_a``
+
+The exceptions are auxiliary invariants that the induction needs and that speak only of the harness
+or of the multiplier's token pipeline. The DMA harness asserts that its own memory model keeps its
+queue pointers in step with its counts and holds nothing before the first read, which no checker
+repeats. The multiplier harness asserts, for every token still in the five pipeline stages of a
+sweep, its kind, read and write positions and flags, and the branch read addresses and checker
+counts that follow from them. These are not written as concurrent assertions, and the sweep rule
+they support is checked directly by ``sweep_consecutive_a`` and ``sweep_segments_meet_a``.
+
+The checkers of dpk_cmp check the held offer and the key-state registers only while the enable has
+stayed high through the key beats of the command, which the proof assumes. The unit test drops the
+enable there on purpose. At the top level ``key_enable_held_a`` asserts the assumption itself, and
+it fails in ``test-top-keyport-stop``, which is a known failure. An abort or an alarm while a key
+beat is offered takes the sequencer to its drain state, which enables the DMA alone, so the beat is
+withdrawn by the enable and not by a clear as the proof has it. No beat is transferred and the clear
+follows, so the key is not exposed, but the held-offer rule of the proof covers only commands that
+end without an abort or an alarm.
 
 The tasks, their engines and their run times are listed below in the order in which ``make -j``
 starts them. The times come from one run of ``make -j4 formal`` on the 8-core development machine
