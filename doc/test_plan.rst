@@ -735,7 +735,7 @@ environment assumptions are asserted too, where the environment exists in simula
        ``rm_field_quiet_a``, ``rm_first_window_bits_a``, ``rm_second_window_bits_a``,
        ``rm_third_window_bits_a``, ``draw_steps_a``, ``rm_window_holds_a``,
        ``no_step_without_draw_a``, ``offer_held_a``, ``rm_window_tracked_a``,
-       ``rm_window_count_a``. Assumption: ``rm_draw_alone_a``
+       ``rm_window_count_a``, ``step_bits_taken_by_windows_a``. Assumption: ``rm_draw_alone_a``
    * - ``formal-mul``
      - ``sweep_segments_a``, ``sweep_consecutive_a``, ``sweep_segments_meet_a``, ``a_lane_dark``,
        ``a_acc_read_once``, ``a_acc_shares_paired``, ``acc_write_share1_follows_a``,

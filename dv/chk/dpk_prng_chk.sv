@@ -479,6 +479,10 @@ module dpk_prng_field_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       win_q == rm_win_q && (rm_win_q == '0 || mode_run));
 
+  step_bits_taken_by_windows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      taken_q == (((win_q != '0) ? Window0Bits : '0) | ((win_q == 2'd2) ? Window1Bits : '0)));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
