@@ -749,6 +749,9 @@ repeats. The multiplier harness asserts, for every token still in the five pipel
 sweep, its kind, read and write positions and flags, and the branch read addresses and checker
 counts that follow from them. These are not written as concurrent assertions, and the sweep rule
 they support is checked directly by ``sweep_consecutive_a`` and ``sweep_segments_meet_a``.
+The proof holds n fixed for the whole run, so it asserts the job constants and the rotation ranges
+in every cycle. The unit takes a new n with each job, and ``job_constants_a`` and
+``rotations_in_range_a`` check them only while a job runs.
 
 The checkers of dpk_cmp check the held offer and the key-state registers only while the enable has
 stayed high through the key beats of the command, which the proof assumes. The unit test drops the
