@@ -5,6 +5,7 @@
   longint unsigned offsets_request = 0;
   longint unsigned offsets_arrival = 0;
   longint unsigned offsets_done = 0;
+  longint unsigned offsets_record = 0;
   string offsets_landed = "";
   string offsets_trace[$];
 
@@ -18,6 +19,10 @@
         offsets_landed = dut.u_seq.state_q.name();
       end
       if (offsets_done == 0 && dut.u_seq.seq_host_done_o) offsets_done = cycle;
+      if (offsets_record == 0 && m_axi_awvalid && m_axi_awready && m_axi_awid == 0
+          && m_axi_awaddr >= fw_cpl_base[offsets_ctx]
+          && m_axi_awaddr < fw_cpl_base[offsets_ctx] + 16 * fw_cpl_size[offsets_ctx])
+        offsets_record = cycle;
     end
   end
 
@@ -27,21 +32,28 @@
     offsets_request = 0;
     offsets_arrival = 0;
     offsets_done = 0;
+    offsets_record = 0;
     offsets_landed = "";
     offsets_trace.delete();
     offsets_watch = 1'b1;
   endtask
 
+  // parameter block that the scoreboard takes for the posted jobs, where not the small set
+  bit offsets_block_own = 1'b0;
+  dpk_tb_block_t offsets_block;
+
   // post a job and return the cycle of its descriptor fetch
   task automatic offsets_post(input int unsigned ctx, input int unsigned tag,
-                              input int unsigned status, output longint unsigned fetch);
+                              input int unsigned status, output longint unsigned fetch,
+                              input int unsigned flags = 0);
     int unsigned seen;
     seen = admissions.size();
     offsets_arm(ctx);
     // every job draws the same entropy words, so its secrets, and with them the sampler's steps
     // and the early reseed, are those of the reference job
     u_entropy.cfg.restart = 1'b1;
-    post_slot_job(ctx, OpKeygen, 0, 0, 0, 0, tag, status);
+    post_slot_job(ctx, OpKeygen, 0, 0, 0, flags, tag, status);
+    if (offsets_block_own) cjobs[cjobs.size()-1].param = offsets_block;
     while (admissions.size() == seen) @(posedge clk);
     fetch = admissions[admissions.size()-1].cycle;
   endtask
@@ -76,11 +88,12 @@
   // sequencer, or for an abort that comes too late, to the cycle it reaches the context.
   task automatic offsets_run(input int unsigned ctx, input int unsigned tag, input bit alarm_cause,
                              input longint unsigned delay, output longint signed offset,
-                             output string landed);
+                             output string landed, input int unsigned flags = 0);
     longint unsigned fetch;
     longint unsigned fire;
+    longint unsigned alarm_low;
     int unsigned status;
-    offsets_post(ctx, tag, alarm_cause ? StAlarm : StAbort, fetch);
+    offsets_post(ctx, tag, alarm_cause ? StAlarm : StAbort, fetch, flags);
     fire = fetch + delay;
     while (cycle < fire) @(posedge clk);
     if (alarm_cause) begin
@@ -89,6 +102,7 @@
       while (offsets_arrival == 0) @(posedge clk);
       wait_cycles(20);
       alarm = 1'b0;
+      alarm_low = cycle;
     end else begin
       reg_write(ctx_reg(ctx, CtxCtrl), 32'h3);
       while (offsets_request == 0) @(posedge clk);
@@ -106,8 +120,14 @@
              alarm_cause ? "alarm" : "abort", delay, offsets_seed - fetch, offset, landed,
              status_name(status));
     if (alarm_cause) begin
+      // the record waits for the synchronized input to fall, and the alarm stays latched
+      if (offsets_record <= alarm_low)
+        fail($sformatf("alarm record written in cycle %0d, before alarm_i fell in cycle %0d",
+                       offsets_record, alarm_low));
+      reg_expect(RegStatus, 32'h1, 32'h3, "STATUS after the alarm");
       reg_write(RegAlarmClear, 32'h1);
       reg_poll(RegStatus, 32'hB, 32'h0, 100000, "alarm cleared and zeroization done");
+      reg_expect(ctx_reg(ctx, CtxCplTail), fw_cpl_head[ctx], 32'hFFFF, "one record for the alarm");
     end else begin
       reg_expect(ctx_reg(ctx, CtxCtrl), 32'h0, 32'h3, "CTRL after the abort");
       reg_write(ctx_reg(ctx, CtxCtrl), 32'h1);
