@@ -13,6 +13,7 @@
 `DPK_TEST("top_cpl_full", test_cpl_full())
 `DPK_TEST("top_reset", test_reset())
 `DPK_TEST("top_abort_offsets", test_abort_offsets())
+`DPK_TEST("top_mul_abort_offsets", test_mul_abort_offsets())
 `DPK_TEST("top_idle", test_idle())
 `DPK_TEST("top_keygen", test_keygen())
 `DPK_TEST("top_entropy", test_entropy())

@@ -142,6 +142,7 @@ module tb_dpk_top;
   `include "tests/top_secret.svh"
   `include "tests/top_steps.svh"
   `include "tests/top_abort_offsets.svh"
+  `include "tests/top_mul_offsets.svh"
 `endif
   `include "dpk_tb_monitor.svh"
   `include "dpk_tb_zero.svh"

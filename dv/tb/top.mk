@@ -50,8 +50,12 @@ TOP_TESTS += test-top-ctx-abort-seed8
 # an abort and an alarm in each one-cycle state and at the end of the closing sweep of a short job
 TOP_TESTS += test-top-abort-offsets
 
+# an abort and an alarm whose multiplier clear lands at each cycle of one chunk's conversions, with
+# and without hiding
+TOP_TESTS += test-top-mul-abort-offsets
+
 TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
-  test-top-reset-ports test-top-secret-word test-top-abort-offsets
+  test-top-reset-ports test-top-secret-word test-top-abort-offsets test-top-mul-abort-offsets
 TOP_TESTS_POWER := test-top-power test-top-power-steps
 TOP_TESTS_SEEDED := test-top-ctx-abort-seed8
 

@@ -55,7 +55,7 @@ VL_KEM_REJECT := $(addprefix kem-reject-class-,$(KEM_REJECT_CLASSES))
 # resets in mid-traffic on each port
 VL_PORTS := reset-ports
 # shell tests whose records are checked, the short job's aborts against the model over DPI
-VL_CHECKED := abort-offsets entropy
+VL_CHECKED := abort-offsets mul-abort-offsets entropy
 
 # longest first, so that under make -j the last to finish is a short one
 VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_KEM) $(VL_KEM_REJECT) $(VL_KEM_OP) $(VL_KG) $(VL_JOBS_TOP) \
