@@ -253,8 +253,10 @@ secrets and the requirements' figures held in every case tried.
        on a zero bus. A holding gate opens only while the bus carries that register's own
        conversion or zero, and a checker asserts it.
      - ``make test-mul`` (a clear at every cycle offset of one chunk's conversions, with and
-       without hiding, the share register gate checker on and a full product checked after) and
-       ``make check-domains-mul`` (no register input cone reaches two staged shares of a chunk)
+       without hiding, the share register gate checker on and a full product checked after),
+       ``make test-top-mul-abort-offsets`` (an abort and an alarm whose clear lands at every cycle
+       of the same span at the top level, with and without hiding) and ``make check-domains-mul``
+       (no register input cone reaches two staged shares of a chunk)
    * - U3
      - A ciphertext that differs only in its salt changes theta' and with it the dense RAM read
        addresses of the re-encryption. A comparison with the valid twin alone would hide that the

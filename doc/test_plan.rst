@@ -399,6 +399,17 @@ Multiplier
        model, P2, P4 and P5 active on every used lane and quiet on unused ones, random bits per
        cycle, latency at 4 lanes, alarm, entropy stalls and short reseed limits inside sweeps (R3)
      - each parameter set at 4 lanes with hiding, reseed inside and outside the sweep
+   * - ``top_mul_abort_offsets``
+     - At the top level, an abort through CTRL.ABORT and an alarm through ``alarm_i`` are aimed by
+       replaying the entropy of a reference key generation, so that the multiplier's clear lands
+       at every cycle from the first conversion request of chunk 1 to two cycles after its last
+       result, one job per cycle and cause. The cycle of each clear is measured, and an offset
+       that no clear hit fails the test. Every job completes with ABORT or ALARM, the alarm is
+       cleared as specified, the gate checker stays quiet, and the secret RAMs, the staged shares
+       and the result copy are zero at the record write. A job checked against the model follows
+       each sweep.
+     - 4 lanes, the small set without hiding and the k = 8 set (m = 21) with hiding, 83 offsets
+       each
 
 Reed-Solomon
 ------------
