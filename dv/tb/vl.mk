@@ -55,11 +55,13 @@ VL_KEM_REJECT := $(addprefix kem-reject-class-,$(KEM_REJECT_CLASSES))
 # resets in mid-traffic on each port
 VL_PORTS := reset-ports
 # shell tests whose records are checked, the short job's aborts against the model over DPI
-VL_CHECKED := abort-offsets mul-abort-offsets entropy
+VL_CHECKED := abort-offsets entropy
+# some 340 jobs, as long as the longest KEM run
+VL_CHECKED_LONG := mul-abort-offsets
 
 # longest first, so that under make -j the last to finish is a short one
-VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_KEM) $(VL_KEM_REJECT) $(VL_KEM_OP) $(VL_KG) $(VL_JOBS_TOP) \
-  $(VL_CHECKED) $(VL_MUL) $(VL_KEM_PLAIN) $(VL_PORTS) $(VL_SHELL))
+VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_CHECKED_LONG) $(VL_KEM) $(VL_KEM_REJECT) $(VL_KEM_OP) \
+  $(VL_KG) $(VL_JOBS_TOP) $(VL_CHECKED) $(VL_MUL) $(VL_KEM_PLAIN) $(VL_PORTS) $(VL_SHELL))
 
 .PHONY: vl-test $(VL_TOP_TESTS)
 
@@ -70,7 +72,7 @@ VL_RUN = dv/tb/vl_run.sh $(VL_BIN) $(VL_OUT)/$(1) $(SEED) $(VL_COV)/top-$(1).dat
 $(addprefix vl-test-top-,$(VL_SHELL)): vl-test-top-%: $(VL_BIN)
 	$(call VL_RUN,$*,0) +test=top_$(subst -,_,$*)
 
-$(addprefix vl-test-top-,$(VL_CHECKED)): vl-test-top-%: $(VL_BIN)
+$(addprefix vl-test-top-,$(VL_CHECKED) $(VL_CHECKED_LONG)): vl-test-top-%: $(VL_BIN)
 	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*)
 
 $(addprefix vl-test-top-,$(VL_JOBS_TOP)): vl-test-top-%: $(VL_BIN) venv
