@@ -407,7 +407,8 @@ Multiplier
        that no clear hit fails the test. Every job completes with ABORT or ALARM, the alarm is
        cleared as specified, the gate checker stays quiet, and the secret RAMs, the staged shares
        and the result copy are zero at the record write. A job checked against the model follows
-       each sweep.
+       each sweep. The 342 jobs take 925,168 cycles, about 2 minutes in the simulator and 6 in
+       Verilator.
      - 4 lanes, the small set without hiding and the k = 8 set (m = 21) with hiding, 83 offsets
        each
 
