@@ -29,7 +29,14 @@ module dpk_samp_chk
     input logic            [ CoefAddrW:0] wp_q,
     input logic                           vect_take,
     input logic                           word_mode_q,
-    input logic                           ctrl_en
+    input logic                           ctrl_en,
+    input logic                           in_pipe,
+    input logic                           in_match,
+    input logic            [ CoefAddrW:0] rp_q,
+    input logic            [ CoefAddrW:0] sp_q,
+    input logic            [ CoefAddrW:0] left_q,
+    input logic            [         4:0] settle_q,
+    input logic            [InflightW-1:0] inflight_q
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -49,8 +56,28 @@ module dpk_samp_chk
   assign in_fill = (state_q == StFill) || (state_q == StDrain);
 
   // randomness handshake
+  logic rand_need, rand_stall;
+  logic [$bits(dpk_samp_state_e)+5*(CoefAddrW+1)+5+InflightW+BankSize-1:0] frozen;
+
+  assign rand_need = seq_samp_en_i && !seq_samp_clear_i && (in_pipe || in_match);
+  assign rand_stall = rand_need && !prng_samp_valid_i;
+  assign frozen = {state_q, wp_q, rp_q, sp_q, left_q, step_q, settle_q, inflight_q, accept_q};
+
   draw_needs_valid_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) samp_prng_draw_o |-> prng_samp_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      samp_prng_draw_o |-> prng_samp_valid_i && seq_samp_en_i && !seq_samp_clear_i);
+
+  draw_issue_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rand_need && prng_samp_valid_i |-> samp_prng_draw_o);
+
+  rand_stall_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rand_stall |-> !samp_keccak_ready_o);
+
+  rand_stall_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rand_stall |=> reset_seen_q || $stable(
+      frozen
+  ) && !samp_seq_done_o);
 
   conv_moves_with_draw_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) samp_conv_adv_o |-> samp_prng_draw_o);
