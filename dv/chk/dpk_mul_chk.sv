@@ -34,7 +34,11 @@ module dpk_mul_chk
     input dpk_submodn_rsp_t                  conv_result,
     input logic             [MaxLanes-1:0][NW-1:0] stage_rot,
     input logic             [MaxLanes-1:0][NW-1:0] stage_pos,
-    input logic             [         255:0] state_digest
+    input logic             [         255:0] state_digest,
+    input logic                              rand_run,
+    input logic                              rand_need,
+    input logic [3+SelBufW+SelCountW+(MaskWords+2)*WordW+NW-1:0] rand_frozen,
+    input logic [3*StepW+2*PosW+3-1:0] sweep_frozen
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -80,6 +84,15 @@ module dpk_mul_chk
   a_draw_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mul_prng_draw_o |-> prng_mul_valid_i && seq_mul_en_i);
+  a_draw_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rand_need && prng_mul_valid_i |-> mul_prng_draw_o);
+  a_rand_stall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rand_run && !prng_mul_valid_i |=> reset_seen_q || $stable(rand_frozen) && !mul_seq_done_o);
+  a_rand_stall_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rand_run && !prng_mul_valid_i && !ctrl_setup |=> reset_seen_q || $stable(sweep_frozen));
   a_advance_draw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_advance |-> mul_prng_draw_o);
   a_req_not_stalled :

@@ -54,7 +54,21 @@ bind dpk_mul dpk_mul_chk u_mul_chk (
       branch_wr_word[0],
       u_wr0.out_q,
       u_wr1.addr_q
-    }))
+    })),
+    .rand_run(seq_mul_en_i && !seq_mul_clear_i && (u_ctrl.state_q != u_ctrl.CtrlIdle)),
+    .rand_need(seq_mul_en_i && !seq_mul_clear_i && (u_ctrl.state_q != u_ctrl.CtrlIdle)
+               && (((u_ctrl.state_q == u_ctrl.CtrlSweep) && !(u_ctrl.both && (u_ctrl.sel_count_q == '0)))
+                   || prep_ctrl_aux_busy || ((u_ctrl.state_q == u_ctrl.CtrlWait) && !u_ctrl.primed))),
+    .rand_frozen({
+      u_ctrl.prime_q,
+      u_ctrl.sel_q,
+      u_ctrl.sel_count_q,
+      u_mask.shift_q,
+      u_mask.sigma_q,
+      u_mask.sigma_out_q,
+      u_prep.rot_q
+    }),
+    .sweep_frozen({u_ctrl.issued_q, u_ctrl.pos_q, u_ctrl.drain_q, u_ctrl.step_q})
 );
 
 bind dpk_mul dpk_p4_chk u_p4_chk (
