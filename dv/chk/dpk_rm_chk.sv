@@ -78,6 +78,24 @@ module dpk_rm_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       adv && !prng_rm_valid_i |-> !rand_need);
 
+  // an advancing cycle that needs randomness draws any offer, and without one the decoder holds
+  logic dec_need;
+
+  assign dec_need = seq_rm_en_i && !seq_rm_clear_i && !seq_rm_start_i && dec_busy_q && rand_need
+      && !(sym_valid_q && !rs_rm_ready_i);
+
+  draw_issue_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_need && prng_rm_valid_i |-> rm_prng_draw_o);
+
+  rand_stall_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_need && !prng_rm_valid_i |=> reset_seen_q || $stable(
+      {dec_busy_q, ld_run_q, ld_byte_q, ld_addr_q, ld_copy_q, ld_count_q}
+  ) && $stable(
+      {fht_state_q, fht_level_q, fht_count_q, sum_full_q, lane0_q, lane1_q, sym_count_q}
+  ));
+
   // each gadget bit is fed exactly while its gadget works on data: a conversion lane while it takes
   // a codeword bit, a skewed adder position while the operands that entered it i cycles before
   // pass, and a select while the pair it takes was issued MagW + 1 cycles before, each as the
