@@ -29,6 +29,8 @@ module dpk_rs_chk
     input logic                          rs_prng_draw_o,
     input dpk_rs_state_e                 state_q,
     input logic          [  SymIdxW-1:0] idx_q,
+    input logic          [   CoefIdxW:0] grp_q,
+    input logic          [    StepW-1:0] step_q,
     input logic                          adv,
     input logic                          sym_take,
     input logic                          word_take,
@@ -114,6 +116,17 @@ module dpk_rs_chk
 
   masked_step_draws_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) masked && adv |-> rs_prng_draw_o);
+
+  // a masked step without an offer holds its position and the registers its gadgets feed
+  logic rand_stall;
+
+  assign rand_stall = masked && seq_rs_en_i && !seq_rs_clear_i && !seq_rs_start_i
+      && !prng_rs_valid_i;
+
+  rand_stall_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rand_stall |=> reset_seen_q || $stable(
+      {state_q, idx_q, grp_q, step_q, gam0_q, gam1_q, dsc0_q, dsc1_q, kc0_q, kc1_q}
+  ) && !rs_seq_done_o);
 
   // share domains move in lockstep
   in_sym_lockstep_a :
