@@ -100,6 +100,18 @@ module dpk_cmp_chk
   draw_only_masked_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_prng_draw_o |-> masked && run);
 
+  // a masked step draws any offer, a word step once both streams offer a word
+  draw_issue_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run && !seq_cmp_start_i && prng_cmp_valid_i && masked
+      && (state_q != StWords || acc_cmp_strm0_i.valid && ct_cmp_strm_i.valid) |-> cmp_prng_draw_o);
+
+  rand_stall_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run && !seq_cmp_start_i && !prng_cmp_valid_i && masked |=> reset_seen_q || $stable(
+      {state_q, word_q, vld_q, hold0_q, hold1_q}
+  ) && !cmp_seq_done_o);
+
   // no gadget register moves without a draw
   gadgets_need_draw_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
