@@ -1,0 +1,6 @@
+dpk_pkg.sv
+dpk_hpc3_and.sv
+dpk_cmp_pkg.sv
+dpk_cmp_zero.sv
+dpk_cmp.sv
+dpk_cmp_draw_fv.sv
