@@ -428,9 +428,10 @@ unit's largest sizes. Masks are drawn afresh for every symbol and word.
        total cycle count in the run without gaps (bound checker and testbench)
      - 0, 1, delta and delta + 1 errors
    * - ``unit_rs_ports``
-     - Draws only with valid randomness and only in the masked steps, share domains in lockstep,
-       outputs held until taken and zero while not valid, strobes low-contiguous, state held while
-       disabled, every secret register zero after a clear (bound checker)
+     - Draws only with valid randomness and only in the masked steps, a masked step without an
+       offer holding its position, share domains in lockstep, outputs held until taken and zero
+       while not valid, strobes low-contiguous, state held while disabled, every secret register
+       zero after a clear (bound checker)
      - stall in each masked step, clear after each command
 
 Key generation
@@ -533,9 +534,9 @@ Decapsulation
        count of advancing cycles and of draws for every vector of one size, and the same total
        cycles without stalls (R8). Share 1 of the vector is a fresh mask each run. The bound
        checker asserts a draw exactly in the advancing cycles in which a gadget holds data, no
-       advance without randomness in such a cycle, each bit of the draw fed to one gadget bit at
-       most in a cycle, and each gadget bit fed exactly while the gadget's own valid lines show
-       data at its position
+       advance without randomness in such a cycle and the reader and transform held through it,
+       each bit of the draw fed to one gadget bit at most in a cycle, and each gadget bit fed
+       exactly while the gadget's own valid lines show data at its position
      - rm_dup 1, 3, 5, 9, 170 and 255, errors inside, at and beyond the decoding radius, random
        vectors, ties of equal and of opposite sign, abort part way, gaps in the randomness, the
        enable and the symbol consumer
@@ -668,6 +669,17 @@ that the antecedent of each property is reached from reset.
        such draw steps the unit except the decoder's first two windows of a step. An open offer
        waits unchanged until it is drawn, and a field is zero while it is not offered
      - k-induction, length 2. Cover to depth 60
+   * - ``formal-draw``
+     - dpk_keccak, dpk_samp, dpk_mul, dpk_rm, dpk_rs and dpk_cmp, each alone with every input free,
+       no reduction. The multiplier's lane gates stay open and its gated share registers load as
+       enables, as in ``formal-mul``
+     - For each consumer of the PRNG, a draw only from a valid offer while the unit is enabled, and
+       a draw in every cycle that needs randomness while an offer is valid. A cycle that needs
+       randomness without an offer holds the registers listed below into the next cycle, takes
+       and gives nothing on its streams and RAM ports, and raises no done
+     - k-induction, length 2, for each unit. Covers to depths 6 to 20: the waits are first reached
+       at step 2 (sampler, compare, multiplier's sampler and mask words), 4 (Keccak, decoder), 12
+       (multiplier sweep) and 16 (Reed-Solomon)
    * - ``formal-mul``
      - dpk_mul at 1, 2 or 4 lanes and weights of at most 3, with a conversion stand-in of latency 2
        that returns any value below n. Tasks at m = 4, 6 and 16 without hiding and at m = 16 and 17
@@ -683,8 +695,70 @@ that the antecedent of each property is reached from reset.
 The reductions keep the shipped RTL and set parameters that default to the shipped values
 (``RdDepth`` of dpk_dma, ``ZeroWords`` and ``ResetWords`` of dpk_seq). The sequencer's reduction keeps
 every branch of the sweep control, because only the two end compares depend on the lengths.
-The consumers' side of a stall on randomness (a draw only with valid) is asserted in their own
-checkers, not proved here.
+The consumers' side of the randomness handshake is proved in ``formal-draw``, from any state, with
+the definitions of "needs randomness" that the units' checkers use. A clear or a start counts as a
+restart and is left out, because dpk_keccak, dpk_rm, dpk_rs and dpk_cmp reload their counters on a
+start in any state. The held registers are those below. For dpk_keccak they include the checker's
+frozen set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 54
+
+   * - Unit
+     - Needs randomness
+     - Held through a cycle without an offer
+   * - dpk_keccak
+     - A chi group is issued (``chi_issue``)
+     - Both state shares, phase and round, the sponge state, lane, byte and word counts, the pad
+       flag and both chi gadget outputs. No absorb beat and no squeeze word loaded, done low
+   * - dpk_samp
+     - The sample pipeline or the compares run (``in_pipe``, ``in_match``)
+     - State, every pointer and count, samples in flight, the byte buffer, the bank, the accept
+       bits and the registers of every pipeline stage, compare and select. No squeeze word taken,
+       no conversion step, no coefficient or dense RAM access, done low
+   * - dpk_mul
+     - A sweep step (``ctrl_advance``), the sampler or conversions of the next chunk
+       (``prep_ctrl_aux_busy``), the mask words of a new job, and the hiding start, jitter and
+       select bits while the auxiliary word is free
+     - In every running cycle without an offer: the mask register, the select buffer, the mask
+       word count and the sampled rotation. The sweep counters and tokens outside the setup cycle,
+       the sampler's slot walk outside a chunk kick-off, the hiding start outside a chunk load, the
+       chunk state in a sweep and the sampler's state while it is busy. No conversion request,
+       coefficient read or accumulator or dense RAM access, and the control does not reach done
+   * - dpk_rm
+     - An advancing cycle in which a gadget holds data (``rand_need``), with the symbol register
+       free
+     - The codeword reader, the lane groups, every stage from the bit conversion to the tournament,
+       the transform control, the symbol count and the valid lines of the randomness gate. No
+       accumulator read and no symbol loaded. A symbol already offered can still be taken, and only
+       the encoder can raise done
+   * - dpk_rs
+     - A masked step (``masked``)
+     - State, index, group and step, the received symbols, syndromes, both BM polynomials, omega,
+       the public accumulators, every multiplier lane, the held select words, the pipeline tags and
+       the zero tests. No symbol or word taken or given, done low
+   * - dpk_cmp
+     - An init, drain or select multiply step, or a word step once both streams offer a word
+     - State, word and drain counts, the difference words and their valid line, the zero test,
+       accumulator and select gadgets, the select difference and the held key words. Nothing taken
+       from the streams or the scratch, done low
+
+Each induction closes at length 2. From an arbitrary state it needs three auxiliary invariants,
+proved with the rest: dpk_samp never runs a vector command in word mode, dpk_rm decodes only in
+decode mode and never past its last symbol, and dpk_cmp loads share 1 of the key only in its gap
+cycle. The multiplier's eligibility and pick lookahead is not in its held set, because the sweep
+reads it only in an advancing cycle and reloads it from the held counters and select buffer in
+every sweep cycle.
+Each unit has a cover task of its own (``formal-draw-reach_keccak`` and so on), which reaches from
+reset each kind of wait in the table and a draw that ends a wait. One cover model of all six units
+took 3.5 minutes to read in and several seconds a step, so the covers are split by unit, each to
+its own depth. The one wait not covered is that of the sampler's compares, which start only after
+the first sample has passed the word scaling, more than 70 cycles after a start. Its induction
+holds from any state like the rest, and the sampler's unit test drops the randomness valid at
+random in every state, where ``rand_stall_hold_a`` checks the same hold. The base case of length 2
+ends before the first wait, so a fault in the hold shows up as a failed induction step and the
+task ends UNKNOWN, which fails its target.
 The PRNG proof marks one symbolic watched bit as given once a consumer draws it, and clears the
 mark whenever the generator state is written. Its induction closes at length 2 with four auxiliary
 invariants: the harness's count of the decoder's windows in the step matches the unit's, that count
@@ -707,7 +781,10 @@ order runs on abc bmc3, which unrolls the same 18 steps in about half the CPU ti
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
 every net of the 50-step cover trace and 17 minutes for the 81-step one. The two PRNG tasks were timed
 before the decoder took three windows of a step. After that change their proof and cover took 62 s
-and 54 s of wall time on a more heavily loaded machine.
+and 54 s of wall time on a more heavily loaded machine. The ``formal-draw`` tasks were timed in one
+run of ``make -j2 formal-draw``, which took 345 s of wall time and 490 s of CPU time while other
+jobs held the load average at 16. Split over the two jobs, its CPU time comes to about 4 minutes.
+All of them run on bitwuzla, which finished the Keccak proof in 34 s where yices took 227 s.
 
 .. list-table::
    :header-rows: 1
@@ -725,14 +802,30 @@ and 54 s of wall time on a more heavily loaded machine.
      - smtbmc bitwuzla
      - 233
      - 107
+   * - ``formal-draw-rs``
+     - smtbmc bitwuzla
+     - 128
+     - 104
    * - ``formal-prng-fields``
      - smtbmc yices
      - 118
      - 52
+   * - ``formal-draw-reach_rs``
+     - smtbmc bitwuzla
+     - 74
+     - 63
+   * - ``formal-draw-rm``
+     - smtbmc bitwuzla
+     - 129
+     - 91
    * - ``formal-mul-hide_m16_wrap``
      - smtbmc bitwuzla
      - 88
      - 39
+   * - ``formal-draw-reach_rm``
+     - smtbmc bitwuzla
+     - 72
+     - 52
    * - ``formal-mul-hide_m16``
      - smtbmc bitwuzla
      - 61
@@ -741,6 +834,14 @@ and 54 s of wall time on a more heavily loaded machine.
      - smtbmc yices
      - 59
      - 35
+   * - ``formal-draw-reach_keccak``
+     - smtbmc bitwuzla
+     - 45
+     - 31
+   * - ``formal-draw-samp``
+     - smtbmc bitwuzla
+     - 79
+     - 57
    * - ``formal-dma-read``
      - abc bmc3
      - 74
@@ -753,6 +854,14 @@ and 54 s of wall time on a more heavily loaded machine.
      - smtbmc yices
      - 64
      - 28
+   * - ``formal-draw-reach_samp``
+     - smtbmc bitwuzla
+     - 55
+     - 35
+   * - ``formal-draw-keccak``
+     - smtbmc bitwuzla
+     - 58
+     - 42
    * - ``formal-mul-plain_m4``
      - smtbmc bitwuzla
      - 47
@@ -797,6 +906,22 @@ and 54 s of wall time on a more heavily loaded machine.
      - smtbmc yices
      - 19
      - 13
+   * - ``formal-draw-reach_mul``
+     - smtbmc bitwuzla
+     - 7
+     - 5
+   * - ``formal-draw-reach_cmp``
+     - smtbmc bitwuzla
+     - 7
+     - 4
+   * - ``formal-draw-mul``
+     - smtbmc bitwuzla
+     - 7
+     - 5
+   * - ``formal-draw-cmp``
+     - smtbmc bitwuzla
+     - 5
+     - 4
 
 Each proof was shown to fail on a copy of the tree with one planted line, and a task that ends
 undecided or out of time was shown to fail its target:
@@ -832,6 +957,24 @@ undecided or out of time was shown to fail its target:
        ends before the first offer at step 56. Offering the keccak and mul fields again after the
        decoder's first window fails the same way in 246 s, on the rule that they are offered only
        while the decoder holds no window of the step
+   * - ``formal-draw-keccak``
+     - The permutation advances in a chi cycle without an offer
+     - Ends UNKNOWN, the induction step fails on the held state and round, which fails the target
+   * - ``formal-draw-samp``
+     - The control steps in a pipeline cycle without an offer
+     - Ends UNKNOWN, the induction step fails on the held set
+   * - ``formal-draw-mul``
+     - The sweep step counter counts every sweep cycle, not only the advancing ones
+     - Ends UNKNOWN, the induction step fails on the held sweep counters
+   * - ``formal-draw-rm``
+     - The codeword reader steps in every enabled cycle of a run
+     - Ends UNKNOWN, the induction step fails on a codeword read in a wait
+   * - ``formal-draw-rs``
+     - The step position advances in a masked step without an offer
+     - Ends UNKNOWN, the induction step fails on the held set
+   * - ``formal-draw-cmp``
+     - The drain count advances in every enabled drain cycle
+     - Ends UNKNOWN, the induction step fails on the held set
    * - ``formal-cmp-keyport``
      - A time-out of 5 s in the task's options
      - Ends TIMEOUT, which fails the target
