@@ -748,17 +748,19 @@ Each induction closes at length 2. From an arbitrary state it needs three auxili
 proved with the rest: dpk_samp never runs a vector command in word mode, dpk_rm decodes only in
 decode mode and never past its last symbol, and dpk_cmp loads share 1 of the key only in its gap
 cycle. The multiplier's eligibility and pick lookahead is not in its held set, because the sweep
-reads it only in an advancing cycle and reloads it from the held counters and select buffer in
-every sweep cycle.
-Each unit has a cover task of its own (``formal-draw-reach_keccak`` and so on), which reaches from
-reset each kind of wait in the table and a draw that ends a wait. One cover model of all six units
-took 3.5 minutes to read in and several seconds a step, so the covers are split by unit, each to
-its own depth. The one wait not covered is that of the sampler's compares, which start only after
-the first sample has passed the word scaling, more than 70 cycles after a start. Its induction
-holds from any state like the rest, and the sampler's unit test drops the randomness valid at
-random in every state, where ``rand_stall_hold_a`` checks the same hold. The base case of length 2
-ends before the first wait, so a fault in the hold shows up as a failed induction step and the
-task ends UNKNOWN, which fails its target.
+reads it only in an advancing cycle and reloads it from the held counters and select buffer in every
+sweep cycle.
+
+Each unit has a cover task of its own (``formal-draw-reach_keccak`` and so on, all six run by
+``formal-draw-reach``), which reaches from reset each kind of wait in the table and a draw that ends
+a wait. One cover model of all six units took 3.5 minutes to read in and several seconds a step, so
+the covers are split by unit, each to its own depth. The one wait not covered is that of the
+sampler's compares, which start only after the first sample has passed the word scaling, more than
+70 cycles after a start. Its induction holds from any state like the rest, and the sampler's unit
+test drops the randomness valid at random in every state, where ``rand_stall_hold_a`` checks the
+same hold. The base case of length 2 ends before the first wait, so a fault in the hold shows up as
+a failed induction step and the task ends UNKNOWN, which fails its target.
+
 The PRNG proof marks one symbolic watched bit as given once a consumer draws it, and clears the
 mark whenever the generator state is written. Its induction closes at length 2 with four auxiliary
 invariants: the harness's count of the decoder's windows in the step matches the unit's, that count

@@ -33,3 +33,7 @@ $(eval $(call FORMAL_template,seq,dv/formal/seq/seq.sby,$(FORMAL_OUT)/seq,sweep 
 $(eval $(call FORMAL_template,prng,dv/formal/prng/prng.sby,$(FORMAL_OUT)/prng,fields reach))
 $(eval $(call FORMAL_template,draw,dv/formal/draw/draw.sby,$(FORMAL_OUT)/draw,\
   rs reach_rs rm reach_rm reach_keccak samp reach_samp keccak reach_mul reach_cmp mul cmp))
+
+# the covers of the randomness hold, one task per unit
+.PHONY: formal-draw-reach
+formal-draw-reach: $(addprefix formal-draw-reach_,keccak samp mul rm rs cmp)
