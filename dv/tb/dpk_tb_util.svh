@@ -16,8 +16,6 @@
 
   // one process runs the RAM scan so that the scan code exists once
   bit zeroize_on_cpl = 1'b1;
-  // the zero check also reads the multiplier's staged shares and result copy
-  bit share_zero_check = 1'b0;
   int unsigned zeroize_request = 0;
   int unsigned zeroize_done = 0;
   string zeroize_what;

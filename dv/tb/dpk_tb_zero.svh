@@ -110,17 +110,15 @@
       if (word !== '0)
         fail($sformatf("%s: %s read data is 0x%0h", when, kg_ram_name(ram), word));
     end
-    // by the ports of the bound gate checker
-    if (share_zero_check) begin
-      for (int unsigned lane = 0; lane < MaxLanes; lane++)
-        for (int unsigned share = 0; share < 2; share++)
-          if (dut.u_mul.u_prep.u_gate_chk.share_q[lane][share] !== '0)
-            fail($sformatf("%s: staged share %0d of lane %0d holds 0x%0h", when, share, lane,
-                           dut.u_mul.u_prep.u_gate_chk.share_q[lane][share]));
-      if (dut.u_mul.u_prep.u_gate_chk.result_q !== '0)
-        fail($sformatf("%s: multiplier result copy holds 0x%0h", when,
-                       dut.u_mul.u_prep.u_gate_chk.result_q));
-    end
+    // staged shares and result copy, by the ports of the bound gate checker
+    for (int unsigned lane = 0; lane < MaxLanes; lane++)
+      for (int unsigned share = 0; share < 2; share++)
+        if (dut.u_mul.u_prep.u_gate_chk.share_q[lane][share] !== '0)
+          fail($sformatf("%s: staged share %0d of lane %0d holds 0x%0h", when, share, lane,
+                         dut.u_mul.u_prep.u_gate_chk.share_q[lane][share]));
+    if (dut.u_mul.u_prep.u_gate_chk.result_q !== '0)
+      fail($sformatf("%s: multiplier result copy holds 0x%0h", when,
+                     dut.u_mul.u_prep.u_gate_chk.result_q));
   endfunction
 
   // known nonzero words, with the count of each RAM

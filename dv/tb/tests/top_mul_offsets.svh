@@ -185,7 +185,6 @@
     load_param("top_param_k8.hex", sets[1], block);
     fair_reset();
     admission_watch = 1'b1;
-    share_zero_check = 1'b1;
     ctx = 3;
     tag = 32'hA500_0000;
     u_mem.cfg.zero_wait();
@@ -215,6 +214,5 @@
     if (mul_offsets_gate_cycles == 0) fail("the gate checker saw no share gate open");
     $display("mul offsets: share gates open in %0d enabled cycles", mul_offsets_gate_cycles);
     offsets_block_own = 1'b0;
-    share_zero_check = 1'b0;
     admission_watch = 1'b0;
   endtask
