@@ -66,6 +66,10 @@ module tb_dpk_top;
 
   `include "dpk_tb_harness.svh"
 
+  // scripted entropy words, for jobs that need the same secrets under other masks
+  logic [63:0] kg_script[$];
+  bit kg_script_on = 1'b0;
+
   logic model_entropy_valid, script_entropy_valid;
   logic [63:0] model_entropy_data, script_entropy_data;
 
@@ -76,10 +80,6 @@ module tb_dpk_top;
     .ready_i(entropy_ready && !kg_script_on),
     .data_o (model_entropy_data)
   );
-
-  // scripted entropy words, for jobs that need the same secrets under other masks
-  logic [63:0] kg_script[$];
-  bit kg_script_on = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin

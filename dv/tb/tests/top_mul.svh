@@ -213,7 +213,7 @@
                           input longint unsigned seed, output mul_job_t job);
     longint unsigned base;
     base = region(MulCtx);
-    job = '{default: 0};
+    job = '{set: "", default: 0};
     job.set = set;
     job.block = block;
     job.n = block[0][15:0];
