@@ -72,15 +72,18 @@ module dpk_cmp_fv
   );
 
   // the key command, the words it took and the beats given since its start
-  logic clear, start, key_mode_q, give;
+  logic clear, start, key_mode_q, give, stop;
   logic [KeyIdxW-1:0] taken_q;
   logic [KeyWords-1:0][WordW-1:0] share0_q, share1_q;
   logic [CtxW-1:0] ctx_q;
-  logic owed1_q, gave0_q, gave1_q, gap_q, withdrawn_q;
+  logic owed1_q, gave0_q, gave1_q, gap_q, withdrawn_q, key_open_q, stopped_q;
 
   assign clear = en_in && clear_in;
   assign start = en_in && !clear_in && start_in;
   assign give  = key_valid && key_ready_in;
+
+  // the enable falls while a key command is started and not yet done
+  assign stop  = key_open_q && !en_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,12 +97,16 @@ module dpk_cmp_fv
       gave1_q <= 1'b0;
       gap_q <= 1'b0;
       withdrawn_q <= 1'b0;
+      key_open_q <= 1'b0;
+      stopped_q <= 1'b0;
     end else begin
       gap_q <= give && !key_share;
       if (clear) begin
         key_mode_q <= 1'b0;
         owed1_q <= 1'b0;
         withdrawn_q <= 1'b1;
+        key_open_q <= 1'b0;
+        stopped_q <= 1'b0;
       end else if (start) begin
         key_mode_q <= (cmd_in.mode == CmpKeyOut);
         taken_q <= '0;
@@ -108,7 +115,13 @@ module dpk_cmp_fv
         gave0_q <= 1'b0;
         gave1_q <= 1'b0;
         withdrawn_q <= 1'b0;
+        key_open_q <= (cmd_in.mode == CmpKeyOut);
       end else begin
+        if (done) key_open_q <= 1'b0;
+        if (stop) begin
+          withdrawn_q <= 1'b1;
+          stopped_q   <= 1'b1;
+        end
         if (key_mode_q && scratch_ready && scratch_valid_in) begin
           share0_q[taken_q] <= scratch_data0_in;
           share1_q[taken_q] <= scratch_data1_in;
@@ -123,16 +136,14 @@ module dpk_cmp_fv
     end
   end
 
-  // the sequencer keeps the unit enabled through the key beats and changes the context only
-  // between jobs; a new command starts only once the last one is done
+  // An abort or an alarm drops the enable in the middle of a key command, and the sequencer
+  // enables the unit again only to clear it. The context changes only between jobs, and a new
+  // command starts only once the last one is done.
   always @(*) begin
     if (rst_ni) begin
-      if (!en_in) begin
-        assume (u_dut.state_q != StKeyOut0 && u_dut.state_q != StKeyGap
-                && u_dut.state_q != StKeyOut1);
-      end
+      if (stopped_q && en_in) assume (clear_in);
       if (u_dut.state_q != StIdle && u_dut.state_q != StDone) assume (ctx_in == ctx_q);
-      if (start_in && en_in) assume (u_dut.state_q == StIdle || u_dut.state_q == StDone);
+      if (start) assume (u_dut.state_q == StIdle || u_dut.state_q == StDone);
     end
   end
 
@@ -158,8 +169,9 @@ module dpk_cmp_fv
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      // zero while not offered
+      // zero while not offered, and nothing offered while disabled
       if (!key_valid) assert (key_data == '0 && key_ctx == '0 && !key_share);
+      if (!en_in) assert (!key_valid && key_data == '0);
 
       // share 0 first, then one cycle low and zero, then share 1 of the same command
       if (key_valid) begin
@@ -174,14 +186,19 @@ module dpk_cmp_fv
       if (key_valid && !key_share) assert (key_data == share0_q);
       if (key_valid && key_share) assert (key_data == share1_q);
 
-      // held while waiting, unless an abort or an alarm clears the unit
-      if (offer_q && !clear) begin
+      // held while waiting, unless the enable's fall or a clear withdraws it, which leaves the port
+      // zero at once
+      if (offer_q && en_in && !clear_in) begin
         assert (key_valid);
         assert (key_data == data_q && key_ctx == key_ctx_q && key_share == share_q);
       end
+      if (offer_q && (!en_in || clear_in)) begin
+        assert (!key_valid && key_data == '0 && key_ctx == '0 && !key_share);
+      end
 
-      // a clear withdraws the beat at once and no beat follows until a new command
+      // no beat after a withdrawal until a new command
       if (clear) assert (!key_valid && key_data == '0);
+      if (withdrawn_q) assert (!key_valid);
 
       // a key command is done only after both beats
       if (done && key_mode_q) assert (gave0_q && gave1_q);
@@ -207,7 +224,8 @@ module dpk_cmp_fv
       if (u_dut.state_q == StKeyGap) begin
         assert (u_dut.load1_q && !u_dut.key_valid_q && u_dut.key1_q == '0);
         assert (u_dut.hold1_q == share1_q && u_dut.hold0_q == '0 && !u_dut.show0_q);
-        assert (gap_q && owed1_q && gave0_q && !gave1_q && key_mode_q && taken_q == '0);
+        assert (owed1_q && gave0_q && !gave1_q && key_mode_q && taken_q == '0);
+        assert (gap_q || stopped_q);
       end
       if (u_dut.state_q == StKeyOut1) begin
         assert (!u_dut.load1_q && u_dut.key_valid_q && u_dut.key_share_q && !u_dut.show0_q);
@@ -230,16 +248,25 @@ module dpk_cmp_fv
                 && u_dut.state_q != StKeyGap && u_dut.state_q != StKeyOut1);
       end
       if (!key_mode_q) assert (!owed1_q);
-      if (withdrawn_q) assert (u_dut.state_q == StIdle && !key_mode_q);
+      if (withdrawn_q) assert (stopped_q || u_dut.state_q == StIdle && !key_mode_q);
+      if (stopped_q) assert (key_open_q && withdrawn_q);
+      if (key_open_q) begin
+        assert (key_mode_q && !withdrawn_q || stopped_q);
+        assert (u_dut.state_q != StIdle);
+      end
+      if (key_mode_q && u_dut.state_q != StDone) assert (key_open_q);
       if (u_dut.state_q != StKeyGap) assert (!gap_q || u_dut.state_q == StIdle);
     end
   end
 
-  // both beats of a key are given, one after a stall, and a beat is withdrawn by a clear
+  // both beats of a key are given, one after a stall, and a beat is withdrawn by a clear or by the
+  // enable's fall
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover (give && key_share && offer_q);
       cover (offer_q && clear);
+      cover (offer_q && !en_in);
+      cover (stopped_q && clear && u_dut.state_q == StKeyOut1);
       cover (done && key_mode_q);
     end
   end
