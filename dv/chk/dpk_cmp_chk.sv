@@ -361,7 +361,8 @@ module dpk_cmp_key_chk
     input logic                                     load1_q
 );
 
-  logic clear, start, give, key_mode_q, owed1_q, gave0_q, gave1_q, withdrawn_q;
+  logic clear, start, give, stop, key_mode_q, owed1_q, gave0_q, gave1_q, withdrawn_q;
+  logic key_open_q, stopped_q;
   logic [KeyIdxW-1:0] taken_q;
   logic [KeyWords-1:0][WordW-1:0] share0_q, share1_q;
   logic [CtxW-1:0] ctx_q;
@@ -369,6 +370,7 @@ module dpk_cmp_key_chk
   assign clear = seq_cmp_en_i && seq_cmp_clear_i;
   assign start = seq_cmp_en_i && !seq_cmp_clear_i && seq_cmp_start_i;
   assign give  = key_valid_o && key_ready_i;
+  assign stop  = key_open_q && !seq_cmp_en_i;
 
   // key words as taken, and the beats given since the command started
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -382,10 +384,14 @@ module dpk_cmp_key_chk
       gave0_q <= 1'b0;
       gave1_q <= 1'b0;
       withdrawn_q <= 1'b0;
+      key_open_q <= 1'b0;
+      stopped_q <= 1'b0;
     end else if (clear) begin
       key_mode_q <= 1'b0;
       owed1_q <= 1'b0;
       withdrawn_q <= 1'b1;
+      key_open_q <= 1'b0;
+      stopped_q <= 1'b0;
     end else if (start) begin
       key_mode_q <= (seq_cmp_cmd_i.mode == CmpKeyOut);
       taken_q <= '0;
@@ -394,7 +400,13 @@ module dpk_cmp_key_chk
       gave0_q <= 1'b0;
       gave1_q <= 1'b0;
       withdrawn_q <= 1'b0;
+      key_open_q <= (seq_cmp_cmd_i.mode == CmpKeyOut);
     end else begin
+      if (cmp_seq_done_o) key_open_q <= 1'b0;
+      if (stop) begin
+        withdrawn_q <= 1'b1;
+        stopped_q   <= 1'b1;
+      end
       if (key_mode_q && cmp_scratch_ready_o && scratch_cmp_strm0_i.valid) begin
         share0_q[taken_q] <= scratch_cmp_strm0_i.data;
         share1_q[taken_q] <= scratch_cmp_strm1_i.data;
@@ -451,7 +463,18 @@ module dpk_cmp_key_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear |-> !key_valid_o && key_data_o == '0);
 
-  key_none_after_clear_a :
+  // a beat withdrawn by the enable's fall or a clear leaves the port zero in that cycle
+  key_withdrawn_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o && !key_ready_i ##1 (!seq_cmp_en_i || seq_cmp_clear_i) |->
+      reset_seen_q || !key_valid_o && key_data_o == '0 && key_ctx_o == '0 && !key_share_o);
+
+  // the enable returns to a stopped key command only with the clear, as the sequencer gives it
+  key_reenable_clears_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stopped_q && seq_cmp_en_i |-> seq_cmp_clear_i);
+
+  key_none_after_withdrawal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) withdrawn_q |-> !key_valid_o);
 
   key_done_after_both_a :
@@ -460,10 +483,8 @@ module dpk_cmp_key_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
-  // The proof assumes the enable held through the key beats. The rules below skip a command whose
-  // enable dropped there, which the unit testbench does on purpose and the sequencer does on an
-  // abort or an alarm.
-  logic gap_q, offer_q, held_ok, key_state, key_beat_state, dropped_q, steady;
+  // previous offer
+  logic gap_q, offer_q, held_ok, key_state;
   logic [KeyW-1:0] data_q;
   logic [CtxW-1:0] key_ctx_prev_q;
   logic share_q;
@@ -475,10 +496,7 @@ module dpk_cmp_key_chk
       data_q <= '0;
       key_ctx_prev_q <= '0;
       share_q <= 1'b0;
-      dropped_q <= 1'b0;
     end else begin
-      if (clear || start) dropped_q <= 1'b0;
-      else if (key_beat_state && !seq_cmp_en_i) dropped_q <= 1'b1;
       gap_q <= give && !key_share_o;
       offer_q <= key_valid_o && !key_ready_i;
       data_q <= key_data_o;
@@ -497,8 +515,6 @@ module dpk_cmp_key_chk
   end
 
   assign key_state = state_q inside {StKeyIn, StKeyOut0, StKeyGap, StKeyOut1};
-  assign key_beat_state = state_q inside {StKeyOut0, StKeyGap, StKeyOut1};
-  assign steady = !dropped_q && (seq_cmp_en_i || !key_beat_state);
 
   /* verilator lint_off SYNCASYNCNET */
 
@@ -507,7 +523,7 @@ module dpk_cmp_key_chk
 
   key_offer_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      steady && offer_q && !clear |-> key_valid_o && key_data_o == data_q && key_ctx_o == key_ctx_prev_q
+      offer_q && seq_cmp_en_i && !seq_cmp_clear_i |-> key_valid_o && key_data_o == data_q && key_ctx_o == key_ctx_prev_q
       && key_share_o == share_q);
 
   key_ctx_fixed_a :
@@ -516,30 +532,30 @@ module dpk_cmp_key_chk
 
   key_state_in_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      steady && state_q == StKeyIn |-> key_mode_q && word_q == taken_q && held_ok && !gave0_q && !gave1_q
+      state_q == StKeyIn |-> key_mode_q && word_q == taken_q && held_ok && !gave0_q && !gave1_q
       && !owed1_q);
 
   key_state_out0_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      steady && state_q == StKeyOut0 |-> held_ok && !gave0_q && !gave1_q && !owed1_q && show0_q
+      state_q == StKeyOut0 |-> held_ok && !gave0_q && !gave1_q && !owed1_q && show0_q
       && key_valid_q && !key_share_q && !load1_q && key1_q == '0 && key_ctx_q == ctx_q
       && key_mode_q && taken_q == '0);
 
   key_state_gap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      steady && state_q == StKeyGap |-> load1_q && !key_valid_q && key1_q == '0 && hold1_q == share1_q
-      && hold0_q == '0 && !show0_q && gap_q && owed1_q && gave0_q && !gave1_q && key_mode_q
+      state_q == StKeyGap |-> load1_q && !key_valid_q && key1_q == '0 && hold1_q == share1_q
+      && hold0_q == '0 && !show0_q && (gap_q || stopped_q) && owed1_q && gave0_q && !gave1_q && key_mode_q
       && taken_q == '0);
 
   key_state_out1_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      steady && state_q == StKeyOut1 |-> !load1_q && key_valid_q && key_share_q && !show0_q
+      state_q == StKeyOut1 |-> !load1_q && key_valid_q && key_share_q && !show0_q
       && key1_q == share1_q && hold1_q == '0 && hold0_q == '0 && key_ctx_q == ctx_q && owed1_q
       && gave0_q && !gave1_q && key_mode_q && taken_q == '0);
 
   key_state_done_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      steady && state_q == StDone && key_mode_q |-> gave0_q && gave1_q);
+      state_q == StDone && key_mode_q |-> gave0_q && gave1_q);
 
   key_registers_quiet_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -549,7 +565,10 @@ module dpk_cmp_key_chk
   key_mode_states_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (key_mode_q ? (key_state || state_q == StDone) : (!key_state && !owed1_q))
-      && (!withdrawn_q || state_q == StIdle && !key_mode_q)
+      && (!withdrawn_q || stopped_q || state_q == StIdle && !key_mode_q)
+      && (!stopped_q || key_open_q && withdrawn_q)
+      && (!key_open_q || (key_mode_q && !withdrawn_q || stopped_q) && state_q != StIdle)
+      && (!key_mode_q || state_q == StDone || key_open_q)
       && (state_q == StKeyGap || state_q == StIdle || !gap_q));
 
   /* verilator lint_on SYNCASYNCNET */

@@ -103,7 +103,17 @@ module tb_cmp;
     end
   end
 
-  assign en = en_on && !(en_drop && !start && !clear);
+  // The enable pauses anywhere but in a key command, which the sequencer holds enabled until done
+  // and drops only on a stop, followed by the clear.
+  logic key_cmd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) key_cmd_q <= 1'b0;
+    else if (en && (clear || start)) key_cmd_q <= !clear && (cmd.mode == CmpKeyOut);
+    else if (done) key_cmd_q <= 1'b0;
+  end
+
+  assign en = en_on && !(en_drop && !start && !clear && !key_cmd_q);
   assign out_ready = !stall_out;
   assign key_ready = !stall_key;
 
@@ -474,8 +484,9 @@ module tb_cmp;
     clear_unit();
   endtask
 
-  // abort in the key-out command: before share 0 is taken, or after it and before share 1
-  task automatic abort_in_key_out(input int after_share0);
+  // abort in the key-out command: before share 0 is taken, or after it and before share 1; by the
+  // clear alone, or by the enable's fall and the clear with the returning enable
+  task automatic abort_in_key_out(input int after_share0, input int by_enable);
     int t;
     ctx = CtxW'($urandom());
     for (int w = 0; w < 4; w++) begin
@@ -513,6 +524,16 @@ module tb_cmp;
     end
     repeat ($urandom_range(0, 3)) @(negedge clk);
     force key_ready = 1'b1;
+    if (by_enable != 0) begin
+      en_on = 1'b0;
+      #1;
+      if (key_valid || key_data != '0 || key_ctx != '0 || key_share) begin
+        $error("stop: beat not withdrawn with the enable");
+        errors++;
+      end
+      repeat ($urandom_range(1, 3)) @(negedge clk);
+      en_on = 1'b1;
+    end
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
@@ -660,10 +681,14 @@ module tb_cmp;
     end
 
     // aborts and resets in the middle, each followed by a clean job
-    abort_in_key_out(0);
+    abort_in_key_out(0, 0);
     run_job(4, 300, TamperNone, TamperNone, 4'd9);
-    abort_in_key_out(1);
+    abort_in_key_out(1, 0);
     run_job(4, 300, TamperFirst, TamperNone, 4'd10);
+    abort_in_key_out(0, 1);
+    run_job(4, 300, TamperNone, TamperNone, 4'd15);
+    abort_in_key_out(1, 1);
+    run_job(4, 300, TamperNone, TamperOneBit, 4'd1);
     abort_in_words();
     run_job(4, 300, TamperNone, TamperNone, 4'd11);
     abort_in_select();
