@@ -25,21 +25,41 @@ endmodule
 
 bind dpk_top dpk_top_chk u_top_chk (.*);
 
-// the comparator's key beats run with its enable held, which its formal proof assumes
+// Once the comparator's enable falls between the start of a key command and its done, the sequencer
+// enables the unit again only with its clear, which its formal proof assumes.
 module dpk_top_key_chk
-  import dpk_cmp_pkg::*;
+  import dpk_pkg::*;
 (
-    input logic           clk_i,
-    input logic           rst_n,
-    input logic           cmp_en,
-    input dpk_cmp_state_e cmp_state
+    input logic         clk_i,
+    input logic         rst_n,
+    input logic         cmp_en,
+    input logic         cmp_clear,
+    input logic         cmp_start,
+    input dpk_cmp_cmd_t cmp_cmd,
+    input logic         cmp_done
 );
+
+  logic key_open_q, stopped_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      key_open_q <= 1'b0;
+      stopped_q  <= 1'b0;
+    end else if (cmp_en && cmp_clear) begin
+      key_open_q <= 1'b0;
+      stopped_q  <= 1'b0;
+    end else if (cmp_en && cmp_start) begin
+      key_open_q <= (cmp_cmd.mode == CmpKeyOut);
+    end else begin
+      if (cmp_done) key_open_q <= 1'b0;
+      if (key_open_q && !cmp_en) stopped_q <= 1'b1;
+    end
+  end
 
   /* verilator lint_off SYNCASYNCNET */
 
-  key_enable_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      cmp_state inside {StKeyOut0, StKeyGap, StKeyOut1} |-> cmp_en);
+  key_reenable_clears_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) stopped_q && cmp_en |-> cmp_clear);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -49,5 +69,8 @@ bind dpk_top dpk_top_key_chk u_top_key_chk (
     .clk_i    (clk_i),
     .rst_n    (rst_n),
     .cmp_en   (seq_all_unit_en[dpk_pkg::UnitCmp]),
-    .cmp_state(u_cmp.state_q)
+    .cmp_clear(seq_all_clear[dpk_pkg::UnitCmp]),
+    .cmp_start(seq_all_start[dpk_pkg::UnitCmp]),
+    .cmp_cmd  (seq_cmp_cmd),
+    .cmp_done (all_seq_done[dpk_pkg::UnitCmp])
 );

@@ -30,10 +30,7 @@ TOP_TESTS += test-top-param-layout
 TOP_TESTS += test-top-ctx-mix
 TOP_TESTS += test-top-ctx-abort-steps
 TOP_TESTS += test-top-keyport
-# The comparator's key-port proof assumes its enable held through the key beats. An abort or an
-# alarm with a beat offered takes the sequencer to its drain, which enables the DMA alone, so
-# key_enable_held_a fails here.
-TOP_TESTS_KNOWN_FAIL += test-top-keyport-stop
+TOP_TESTS += test-top-keyport-stop
 TOP_TESTS += test-top-power
 TOP_TESTS += test-top-reset-ports
 
