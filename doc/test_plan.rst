@@ -564,8 +564,9 @@ Decapsulation
      - rm_dup 1, 3, 5 and 170, gaps in the symbol stream and the enable, abort part way
    * - ``unit_cmp`` (``make test-cmp``)
      - Word compare with padding bits included, the masked key select with the same cycles for both
-       outcomes, the key port under backpressure, abort and reset in mid-transfer, and the share
-       domains of the elaborated netlist
+       outcomes, the key port under backpressure, abort and reset in mid-transfer, a stop by the
+       enable's fall and the clear that follows it, and the share domains of the elaborated netlist.
+       The enable pauses in every command but key out, which the sequencer never pauses
      - mismatch in one bit, a padding bit, the first, the last and several words
 
 Idle power
@@ -643,14 +644,16 @@ cover task per proof shows that the antecedent of each property is reached from 
      - k-induction, length 12. Read order bounded to depth 18 and write bursts to depth 12. Covers to
        depth 24 and 20
    * - ``formal-cmp``
-     - dpk_cmp, with the enable held through the key beats and the context fixed during a command,
-       as the sequencer and dpk_host provide
-     - Share 0, then a cycle with ``key_valid_o`` low and ``key_data_o`` zero, then share 1 of the
-       same command. Each beat is exactly the share taken from the scratch, so the two shares never
-       meet on the port. Data, context and share are held while the beat waits, unless a clear
-       withdraws it at once. No beat after a clear until a new command, and a key command is done
-       only after both transfers
-     - k-induction, length 6. Cover to depth 24
+     - dpk_cmp, no reduction. Once the enable falls between the start of a key command and its
+       done, the unit is enabled again only with the clear, and the context is fixed during a
+       command, as the sequencer and dpk_host provide
+     - No beat and a zero port while the enable is low. Share 0, then a cycle with ``key_valid_o``
+       low and ``key_data_o`` zero, then share 1 of the same command. Each beat is exactly the share
+       taken from the scratch, so the two shares never meet on the port. Data, context and share
+       are held while the beat waits, unless the enable's fall or a clear withdraws it, and then
+       the port is zero in that cycle. No beat after a withdrawal until a new command, and a key
+       command is done only after both transfers
+     - k-induction, length 6. Cover to depth 24, a beat withdrawn by the enable at step 8
    * - ``formal-host``
      - dpk_host_job, 16 contexts, no reduction
      - A context that stays eligible is admitted within 15 admissions of others. One job at a
@@ -725,13 +728,14 @@ environment assumptions are asserted too, where the environment exists in simula
        ``write_beats_with_aw_a``, ``write_domain_apart_a``, ``write_idle_zero_a``,
        ``write_response_counted_a``, ``write_responses_owed_a``, ``write_bursts_open_a``
    * - ``formal-cmp``
-     - ``key_quiet_a``, ``key_share1_owed_a``, ``key_none_after_clear_a``,
-       ``key_offer_between_words_a``, ``key_gap_zero_a``, ``key_share0_alone_a``,
-       ``key_share1_alone_a``, ``key_offer_held_a``, ``key_clear_withdraws_a``,
-       ``key_done_after_both_a``, ``key_state_in_a``, ``key_state_out0_a``, ``key_state_gap_a``,
-       ``key_state_out1_a``, ``key_state_done_a``, ``key_registers_quiet_a``,
-       ``key_mode_states_a``. Assumptions: ``start_when_idle_a``, ``key_ctx_fixed_a``,
-       ``key_enable_held_a`` (top level)
+     - ``key_quiet_a``, ``disabled_quiet_a``, ``key_share1_owed_a``,
+       ``key_none_after_withdrawal_a``, ``key_offer_between_words_a``, ``key_gap_zero_a``,
+       ``key_share0_alone_a``, ``key_share1_alone_a``, ``key_offer_held_a``,
+       ``key_withdrawn_zero_a``, ``key_clear_withdraws_a``, ``key_done_after_both_a``,
+       ``key_state_in_a``, ``key_state_out0_a``, ``key_state_gap_a``, ``key_state_out1_a``,
+       ``key_state_done_a``, ``key_registers_quiet_a``, ``key_mode_states_a``. Assumptions:
+       ``start_when_idle_a``, ``key_ctx_fixed_a``, ``key_reenable_clears_a`` (in the unit's checker
+       and, on the sequencer's outputs, at the top level)
    * - ``formal-host``
      - Not covered by this table
    * - ``formal-seq``
@@ -761,14 +765,15 @@ The proof holds n fixed for the whole run, so it asserts the job constants and t
 in every cycle. The unit takes a new n with each job, and ``job_constants_a`` and
 ``rotations_in_range_a`` check them only while a job runs.
 
-The checkers of dpk_cmp check the held offer and the key-state registers only while the enable has
-stayed high through the key beats of the command, which the proof assumes. The unit test drops the
-enable there on purpose. At the top level ``key_enable_held_a`` asserts the assumption itself, and
-it fails in ``test-top-keyport-stop``, which is a known failure. An abort or an alarm while a key
-beat is offered takes the sequencer to its drain state, which enables the DMA alone, so the beat is
-withdrawn by the enable and not by a clear as the proof has it. No beat is transferred and the clear
-follows, so the key is not exposed, but the held-offer rule of the proof covers only commands that
-end without an abort or an alarm.
+An abort or an alarm while a key beat is offered takes the sequencer to its drain state, which
+enables the DMA alone, so the compare unit's enable falls in the middle of the beat and the clear
+follows in the next cycle. The unit gates its key port with the enable, so the beat is withdrawn
+in the cycle in which the enable falls, as the specification requires, and the proof covers this
+case. Its assumption is only that the enable, once it falls between the start of a key command and
+its done, comes back with the clear. The sequencer holds the enable through every command until its
+done and drops it in the middle only at the drain, so the assumption holds, and
+``key_reenable_clears_a`` asserts it at the top level in every test. The unit test keeps the enable
+high through key commands for the same reason, and pauses it in the other commands only.
 
 The tasks, their engines and their run times are listed below in the order in which ``make -j``
 starts them. The times come from one run of ``make -j4 formal`` on the 8-core development machine
@@ -778,7 +783,8 @@ order runs on abc bmc3, which unrolls the same 18 steps in about half the CPU ti
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
 every net of the 50-step cover trace and 17 minutes for the 81-step one. The two PRNG tasks were timed
 before the decoder took three windows of a step. After that change their proof and cover took 62 s
-and 54 s of wall time on a more heavily loaded machine.
+and 54 s of wall time on a more heavily loaded machine. The two compare unit tasks were timed in a
+run of ``make -j2 formal-cmp`` alone, after the proof took the enable's fall under a key beat.
 
 .. list-table::
    :header-rows: 1
@@ -818,8 +824,8 @@ and 54 s of wall time on a more heavily loaded machine.
      - 33
    * - ``formal-cmp-keyport``
      - smtbmc yices
-     - 78
-     - 31
+     - 29
+     - 25
    * - ``formal-dma-reach``
      - smtbmc yices
      - 64
@@ -850,7 +856,7 @@ and 54 s of wall time on a more heavily loaded machine.
      - 17
    * - ``formal-cmp-reach``
      - smtbmc yices
-     - 14
+     - 9
      - 8
    * - ``formal-host-admit``
      - smtbmc yices
@@ -882,6 +888,13 @@ undecided or out of time was shown to fail its target:
    * - ``formal-cmp``
      - The share-1 key register loads share 1 whenever it is enabled, also beside share 0
      - Fails at step 5, share 0 not alone on the port
+   * - ``formal-cmp-keyport``
+     - ``key_valid_o`` gated by the clear alone, so an offered beat stays on the port while the enable
+       is low
+     - Ends UNKNOWN in 8 s (the induction step fails where the enable falls under an offered beat),
+       which fails the target. At depth 12 the base case fails at step 7 on the same rule, a beat
+       offered with the enable low. The earlier proof, which assumed the enable held through the key
+       beats, passed this fault. ``make test-cmp`` fails on ``disabled_quiet_a`` and ``key_withdrawn_zero_a``
    * - ``formal-host``
      - An abort of any context counts as an abort of the running job
      - Fails at step 5, abort seen without one of the job's context
