@@ -26,6 +26,6 @@ formal: formal-mul-hide_m17 formal-mul-reach_hide formal-prng-fields formal-mul-
 $(eval $(call FORMAL_template,mul,dv/formal/mul/sweep.sby,$(BUILD)/mul/formal,$(MUL_FORMAL_TASKS)))
 $(eval $(call FORMAL_template,dma,dv/formal/dma/dma.sby,$(FORMAL_OUT)/dma,flight read write reach reach_read))
 $(eval $(call FORMAL_template,cmp,dv/formal/cmp/cmp.sby,$(FORMAL_OUT)/cmp,keyport reach))
-$(eval $(call FORMAL_template,host,dv/formal/host/host.sby,$(FORMAL_OUT)/host,admit reach))
+$(eval $(call FORMAL_template,host,dv/formal/host/host.sby,$(FORMAL_OUT)/host,admit reach rings reach_rings))
 $(eval $(call FORMAL_template,seq,dv/formal/seq/seq.sby,$(FORMAL_OUT)/seq,sweep reach))
 $(eval $(call FORMAL_template,prng,dv/formal/prng/prng.sby,$(FORMAL_OUT)/prng,fields reach))
