@@ -30,23 +30,27 @@ module dpk_host_chk
     input logic                       alarm_sync_i,
     input logic                       job_idle_i,
 
-    input logic                  host_seq_start_o,
-    input dpk_desc_t             desc_i,
-    input dpk_param_t            param_i,
-    input logic       [CtxW-1:0] ctx_i,
-    input logic                  host_seq_abort_o,
-    input logic                  seq_host_done_i,
-    input logic                  seq_host_ready_i,
-    input logic                  cpl_valid_i,
-    input logic                  cpl_last_i,
-    input logic       [    15:0] cpl_index_i,
-    input logic                  dma_host_ready_i,
-    input logic                  cmd_valid_i,
-    input logic                  owner_i,
-    input dpk_strm_t             wr_strm_i,
-    input logic                  job_busy_i,
-    input logic                  irq_i,
-    input logic       [NumCtx:0] irq_status_i
+    input logic                    host_seq_start_o,
+    input dpk_desc_t               desc_i,
+    input dpk_param_t              param_i,
+    input logic         [CtxW-1:0] ctx_i,
+    input logic                    host_seq_abort_o,
+    input logic                    seq_host_done_i,
+    input logic                    seq_host_ready_i,
+    input logic                    cpl_valid_i,
+    input logic                    cpl_last_i,
+    input logic         [    15:0] cpl_index_i,
+    input logic                    dma_host_ready_i,
+    input logic                    cmd_valid_i,
+    input logic                    owner_i,
+    input dpk_strm_t               wr_strm_i,
+    input logic                    job_busy_i,
+    input dpk_dma_cmd_t            cmd_i,
+    input logic                    cmd_ready_i,
+    input logic         [    15:0] desc_slot_i,
+    input logic         [    15:0] cpl_slot_i,
+    input logic                    irq_i,
+    input logic         [NumCtx:0] irq_status_i
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -243,6 +247,90 @@ module dpk_host_chk
     ) == CtxW'(c));
   end
 
+  // ring bases of the running job, taken as the job snapshots them a cycle after admission
+  logic snap_q, fetched_q, cut_q;
+  logic [AxiAddrW-1:0] desc_base_q, cpl_base_q;
+  dpk_host_ctx_t job_state;
+  logic record_cmd;
+
+  assign job_state  = ctx_state_i[ctx_i];
+  assign record_cmd = cmd_valid_i && cmd_ready_i && cmd_i.write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) snap_q <= 1'b0;
+    else snap_q <= admit_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_base_q <= '0;
+      cpl_base_q  <= '0;
+    end else if (snap_q) begin
+      desc_base_q <= job_state.desc_base;
+      cpl_base_q  <= job_state.cpl_base;
+    end
+  end
+
+  // an abort of the job's context seen before its fetch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetched_q <= 1'b0;
+      cut_q <= 1'b0;
+    end else if (admit_i) begin
+      fetched_q <= 1'b0;
+      cut_q <= ctx_state_i[admit_ctx_i].abort_req;
+    end else begin
+      if (fetch_i) fetched_q <= 1'b1;
+      if (job_busy_i && !fetched_q && job_state.abort_req) cut_q <= 1'b1;
+    end
+  end
+
+  // a posted descriptor is fetched from the head of its own ring, never after an abort
+  fetch_posted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_i |-> event_ctx_i == ctx_i && job_state.desc_head != job_state.desc_tail &&
+      desc_slot_i == job_state.desc_head);
+
+  fetch_head_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_i |-> cmd_i.addr == desc_base_q + (AxiAddrW'(job_state.desc_head) << $clog2(
+      DescBytes
+  )));
+
+  fetch_not_aborted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_i |-> !cut_q && !job_state.abort_req);
+
+  // a record goes to the next slot of its own ring, which is free
+  record_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_cmd |-> cpl_slot_i == job_state.cpl_tail &&
+      cmd_i.addr == cpl_base_q + (AxiAddrW'(job_state.cpl_tail) << $clog2(
+      CplBytes
+  )));
+
+  record_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_cmd || written_i |-> cpl_free(
+      job_state.cpl_tail, job_state.cpl_size, job_state.cpl_head
+  ));
+
+  // ring indices advance by one slot at a time
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_step
+    desc_head_next_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+        ctx_state_i[c].desc_head
+    ) |-> ctx_state_i[c].desc_head == ring_next(
+        $past(ctx_state_i[c].desc_head), $past(ctx_state_i[c].desc_size)
+    ));
+
+    cpl_tail_next_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+        ctx_state_i[c].cpl_tail
+    ) |-> ctx_state_i[c].cpl_tail == ring_next(
+        $past(ctx_state_i[c].cpl_tail), $past(ctx_state_i[c].cpl_size)
+    ));
+  end
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -288,6 +376,10 @@ bind dpk_host dpk_host_chk u_host_chk (
     .owner_i         (host_dma_owner_o),
     .wr_strm_i       (host_dma_strm_o),
     .job_busy_i      (job_regs_busy),
+    .cmd_i           (host_dma_cmd_o),
+    .cmd_ready_i     (dma_host_cmd_ready_i),
+    .desc_slot_i     (u_job.desc_index_q),
+    .cpl_slot_i      (u_job.cpl_index_q),
     .irq_i           (irq_o),
     .irq_status_i    (u_regs.irq_status)
 );
