@@ -21,7 +21,8 @@ endef
 
 # the longest tasks first, so that make -j starts them first
 formal: formal-mul-hide_m17 formal-mul-reach_hide formal-prng-fields formal-mul-hide_m16_wrap \
-  formal-mul-hide_m16 formal-prng-reach formal-dma-read formal-cmp-keyport formal-dma-reach
+  formal-host-reach_rings formal-host-rings formal-mul-hide_m16 formal-prng-reach formal-dma-read \
+  formal-cmp-keyport formal-dma-reach
 
 $(eval $(call FORMAL_template,mul,dv/formal/mul/sweep.sby,$(BUILD)/mul/formal,$(MUL_FORMAL_TASKS)))
 $(eval $(call FORMAL_template,dma,dv/formal/dma/dma.sby,$(FORMAL_OUT)/dma,flight read write reach reach_read))

@@ -2,8 +2,8 @@ module dpk_host_ring_fv
   import dpk_pkg::*;
   import dpk_host_pkg::*;
 #(
-    // largest ring size firmware writes. The rings task sets 8, because the induction step at the
-    // shipped limit does not return in the time of a task.
+    // largest ring size firmware writes. The rings task sets 8, because at the shipped limit the
+    // induction takes about seven minutes, over the budget of a task.
     parameter int unsigned RingLimit = (1 << RingIdxW) - 1,
     parameter bit          Guided    = 1'b0
 ) (
