@@ -644,12 +644,24 @@ that the antecedent of each property is reached from reset.
        only after both transfers
      - k-induction, length 6. Cover to depth 24
    * - ``formal-host``
-     - dpk_host_job, 16 contexts, no reduction
+     - dpk_host_job alone, 16 contexts, no reduction (``admit``). dpk_host_regs with its 16
+       dpk_host_ctx and dpk_host_job, register writes driven freely, ring sizes of at most 8 entries
+       (``rings``)
      - A context that stays eligible is admitted within 15 admissions of others. One job at a
        time. Each descriptor is fetched once per admission, each fetched descriptor gets exactly one
        completion record (or the ring fault of its record write) before the next admission, events
-       carry the context of the job, and an abort reaches only the job of its own context
-     - k-induction, length 8. Cover to depth 30
+       carry the context of the job, and an abort reaches only the job of its own context.
+       With the rings, for one symbolic watched context, descriptor slot and record slot: a fetch
+       takes the slot at DESC_HEAD of the job's own ring, at DESC_BASE + 128 * DESC_HEAD, only while
+       the ring holds a posted descriptor, and DESC_HEAD then moves to next(DESC_HEAD). The watched
+       slot is fetched only after a doorbell posted it and stays between DESC_HEAD and DESC_TAIL
+       until then, so each posted descriptor is fetched exactly once and in ring order. No fetch
+       follows an abort of the context seen since its admission, and the descriptor stays in the
+       ring. The record is written to CPL_BASE + 16 * CPL_TAIL of the job's own ring, carries the
+       index of the fetched slot, and CPL_TAIL moves to next(CPL_TAIL) only on its write response.
+       A record is never written while the ring is full, and never to the watched slot while it
+       holds a record that firmware has not consumed through CPL_HEAD
+     - k-induction, length 8 (``admit``) and 2 (``rings``). Covers to depth 30 and 24
    * - ``formal-seq``
      - dpk_seq with sweeps of 4 words after a job and 8 words after reset or alarm (1,024 and 2,048
        shipped)
@@ -691,6 +703,31 @@ invariants: the harness's count of the decoder's windows in the step matches the
 stays below three, the watched bit is marked exactly when it lies in a window the decoder has taken
 in the step, and the decoder holds part of a step only in the run mode.
 
+The ring proof watches one context, chosen freely at reset, and assumes for it only the register use
+that the specification asks of firmware. DESC_SIZE and CPL_SIZE are written while ENABLE is 0, the
+context has no job and both rings are empty, and leave the current index inside the ring. A
+DESC_TAIL write moves the tail forward over free slots only, and a CPL_HEAD write moves the head
+forward over written records only. All other registers, the other contexts and the AXI-Lite address
+range are written freely (writes reach mapped registers only, as dpk_host_axil passes them). The
+harness parameter ``RingLimit`` bounds the ring sizes that firmware may write and defaults to the
+shipped limit of 65,535 entries. The task sets it to 8, which keeps every wrap and full-ring case of
+the index arithmetic. At the shipped limit the same induction of length 2 also passed in one run,
+but took 446 s of wall time (278 s CPU) at a load average of about 15, which is over the budget of a
+CI task. The solver then has to relate the ring intervals through 16-bit compares and increments.
+
+The induction closes with these auxiliary invariants: the watched descriptor is posted exactly when
+its slot lies between DESC_HEAD and DESC_TAIL, the watched record is unread exactly when its slot
+lies between CPL_HEAD and CPL_TAIL, every index stays below its ring size (or at 0 while the size is
+0), an eligible context idle in the job engine has a posted descriptor and a free record, the job's
+snapshot and slot addresses match the context's registers, and the job state tells whether its
+descriptor has been fetched and recorded. The admission bound is left to ``admit``, whose free
+eligibility, abort and register inputs include every behaviour of the register file. The cover task
+``reach_rings`` writes only the watched context with full strobes, keeps the alarm low and the
+sequencer and the DMA ready, and returns no read data, so a job ends on a bus error of its
+descriptor fetch and then writes its record. It reaches a job cut by an abort before its fetch at
+step 9, the fetch of the posted watched slot at step 10, a record that fills a 2-entry ring at step
+18 and the consumption of the watched record through CPL_HEAD at step 19.
+
 The two bounded DMA proofs did not close by k-induction or by abc pdr in runs of up to 12 minutes.
 Their depths reach every case of their covers from reset. With a 2-word buffer the word held in a
 reused slot leaves its stream at step 16 of 18, after a full buffer and a change of read ID at step
@@ -701,7 +738,8 @@ asserts so), and the alarm and clear drains are left to the unit test.
 
 The tasks, their engines and their run times are listed below in the order in which ``make -j``
 starts them. The times come from one run of ``make -j4 formal`` on the 8-core development machine
-while other jobs held its load average between 19 and 24, and the run took 358 s. CPU time is that
+while other jobs held its load average between 19 and 24, and the run took 358 s. The two ring tasks
+of ``formal-host`` were timed alone, at a load average of about 13. CPU time is that
 of SymbiYosys and its solvers, which depends less on the load than the wall time does. The DMA read
 order runs on abc bmc3, which unrolls the same 18 steps in about half the CPU time that yices takes.
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
@@ -733,6 +771,14 @@ and 54 s of wall time on a more heavily loaded machine.
      - smtbmc bitwuzla
      - 88
      - 39
+   * - ``formal-host-reach_rings``
+     - smtbmc yices
+     - 60
+     - 50
+   * - ``formal-host-rings``
+     - smtbmc yices
+     - 55
+     - 38
    * - ``formal-mul-hide_m16``
      - smtbmc bitwuzla
      - 61
@@ -814,6 +860,20 @@ undecided or out of time was shown to fail its target:
    * - ``formal-host``
      - An abort of any context counts as an abort of the running job
      - Fails at step 5, abort seen without one of the job's context
+   * - ``formal-host-rings``
+     - DESC_HEAD stays in place on a fetch, so the next admission fetches the same descriptor again
+     - Ends UNKNOWN in 14 s (the induction step fails), which fails the target. A bounded run of the
+       guided environment under abc bmc3 fails at step 11 from reset, with the watched descriptor
+       fetched but its slot still between DESC_HEAD and DESC_TAIL
+   * - ``formal-host-rings``
+     - CPL_TAIL stays in place after a record, so the next record of the context lands on it
+     - Ends UNKNOWN in 12 s (the induction step fails). The bounded run fails at step 19, the
+       watched record written while CPL_TAIL still points at its slot
+   * - ``formal-host-rings``
+     - Ring readiness leaves out the full completion ring
+     - Ends UNKNOWN in 16 s (the induction step fails). The bounded run fails at step 20, the
+       context eligible with its completion ring full. In simulation ``test-host`` fails on
+       ``record_room_a`` of the bound checker
    * - ``formal-dma``
      - A read of the other ID no longer waits for the reads in flight to finish
      - Fails at step 8, a read of the other ID issued with a read owed
