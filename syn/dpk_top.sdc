@@ -20,8 +20,8 @@ if {![info exists ::env(TIME_RESET_PINS)] || !$::env(TIME_RESET_PINS)} {
   set_false_path -to [all_registers -async_pins]
 }
 
-# Clock gates. Every gate cell's enable comes from a flop on the free clock and is checked against
-# the cell's clock pin with these margins, on top of the cell's own setup and hold.
+# Clock gates. Every gate cell's enable comes from one flop and is checked against the cell's clock
+# pin with these margins, on top of the cell's own setup and hold.
 set gate_cells [get_cells -hierarchical -filter "ref_name =~ ICG*"]
 if {[llength $gate_cells] == 0} {
   error "no clock gate cells found"
