@@ -1653,11 +1653,26 @@ units keep their explicit enables.
    * - dpk_dma
      - the DMA's gate flop, loaded from ``seq_dma_gate_next_o`` or the DMA's hold term
      - as above, or the DMA holds work
+   * - each staged arithmetic share of a multiplier lane, behind the multiplier's gate
+     - a flop beside the register, loaded from the result copy's own conversion or the clear
+     - the cycle after the result copy took that register's own SubModN result, or one cycle after a
+       clear or a chunk start zeroed the copy
+   * - each share word of a PRNG secret draw slot, behind the PRNG's gate
+     - a flop beside the register, loaded from the capture or the wipe of that slot
+     - the cycle after a word of that share was taken for the slot, or the cycle after a clear or the
+       slot's beat, which then loads zero
 
-Each enable except the DMA's is a flop in dpk_seq, loaded from the sequencer's next state, so a gate
+Each unit and lane enable is a flop in dpk_seq, loaded from the sequencer's next state, so a gate
 is open in the first cycle of a step and stays open through the cycle of the unit's last update.
 Drain, clear and zeroization open every gate, the lanes included, so that clears reach every flop.
 The gates are also open for the zeroization after reset and after an alarm.
+
+The staged arithmetic shares of the multiplier and the share words of the PRNG's secret draw slots
+load from a bus that carries other shares of the same secret in other cycles. Each such register
+therefore has its own gate, with the bus straight on its data input and no hold multiplexer, so that
+no register input sees two of them. Every gate enable in the block is a single flop. Static timing of
+the synthesized and the routed netlist traces each gate cell's enable back to one register through
+buffers alone and applies the clock gating check of the constraints to it.
 
 The DMA's gate enable is a single flop in dpk_dma on the free-running clock, so the gate cell never
 sees a glitch. dpk_seq gives the DMA's next gate value on ``seq_dma_gate_next_o``, and the flop
