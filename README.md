@@ -32,12 +32,14 @@ without the hiding mode (`make test-kem-basic`, `make test-kem-hiding`). Byte la
 the ciphertext, the order of every hash input and the position of its domain byte are programmable
 per job. The shared secret leaves through memory as two share buffers, through the key port, or both.
 Every unit except dpk_host and dpk_seq runs on a clock gate of its own, opened by the sequencer's
-registered step enables, so an idle unit sees no clock edge.
+registered step enables, so an idle unit sees no clock edge. Each staged arithmetic share of the
+multiplier and each share word of a PRNG secret draw has a gate of its own too, and every gate
+enable is a single flop, which static timing checks on the synthesized and routed netlists.
 
 | unit | contents |
 |---|---|
 | dpk_host | registers, 16 contexts with rings, windows and interrupt enables, round robin, DESC, PARAM (layout included) and WINDOW checks, records, abort, alarm |
-| dpk_dma | 64-bit AXI4 manager, INCR bursts of up to 16 beats split at 4 KB, a 128-word read buffer per share domain, eight reads in flight, byte strobes from the write stream, a clock gate held open while it holds work |
+| dpk_dma | 64-bit AXI4 manager, INCR bursts of up to 16 beats split at 4 KB, a 128-word read buffer per share domain, eight reads in flight, byte strobes from the write stream, a clock gate enabled by one flop and held open while it holds work |
 | dpk_seq | key-generation, encapsulation and decapsulation programs, registered step commands, per-step unit enables and clock gate enables, an early reseed ahead of a multiplication, zeroization after reset, at job end, on error, abort and alarm |
 | dpk_prng | six Keccak-p[400] instances, reseed per job, health test, secret and salt draws with a spacer word between the shares, the decoder's draw as three windows of a step |
 | dpk_keccak | masked Keccak-f[1600] with HPC3 chi on 16 slices, SHAKE256 with byte-exact absorb at any rate position, domain byte first or last, a separate opening register for public results |
@@ -51,14 +53,17 @@ registered step enables, so an idle unit sees no clock edge.
 Unit testbenches exist for the multiplier, the decoders, the conversions, the samplers, Keccak, the
 PRNG, the DMA, the compare unit and the host, with expected values from Python (hashlib, galois,
 reedsolo, NumPy) or from a model written from the specification. One top-level testbench,
-`tb_dpk_top`, runs every top-level test in the simulator and 59 runs in Verilator. One scoreboard
+`tb_dpk_top`, runs every top-level test in the simulator and 60 runs in Verilator. One scoreboard
 checks every completion record and runs every finished job in the C reference model over DPI, and
 the job dumps are recomputed in Python, with every bound checker on, from random initial register
 state. Each operation at each of the six parameter sets and each tampered ciphertext class also
-runs as a job of its own on keys and ciphertexts that the model made (`make test-kem-split`). The share-domain netlist check runs
-on every masked unit (`make check-domains`). SymbiYosys proves the multiplier sweep, the DMA's read
-tracking and write bursts, the key port, admission and records, zeroization before admission and the
-PRNG fields (`make formal`, depths and reductions in the test plan).
+runs as a job of its own on keys and ciphertexts that the model made (`make test-kem-split`). The
+share-domain netlist check runs on every masked unit (`make check-domains`). SymbiYosys proves the
+multiplier sweep, the DMA's read tracking and write bursts, the key port (also when an abort or an
+alarm withdraws a beat), admission, the descriptor and completion rings, zeroization before
+admission, the PRNG fields, and for each of the six units that draw randomness that a draw waits for
+an offer and the unit holds meanwhile (`make formal`, depths and reductions in the test plan). Each
+proved property also stands as a concurrent assertion in its unit's bound checker.
 
 Two departures from the masked HQC paper are stated in the specification. The implicit-rejection key
 is K_bar = J(H(ek) || sigma || c), so rejected ciphertexts that differ give unrelated keys. The dense
@@ -90,11 +95,12 @@ Each figure names the make target that measured it. Targets are the requirements
 | Reed-Muller decode of 46 codewords at rm_dup 3 | 6,472 cycles | 9,000 (budget) | `make test-rm` |
 | Reed-Solomon decode at (46, 16, 15) | 1,294 cycles, the same for every error count | 3,000 (budget) | `make test-rs` |
 | r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,420 cycles | 4,000 (budget) | `make test-samp` |
-| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | -89.7 / +50.7 / +559.5 and +42.5 ps | 0 or more | `make synth` |
-| cells, cell area, flops, clock gate cells | 511,915 cells, 106,313 um2, 94,866 flops, 30 clock gates | none set | `make synth` |
-| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 615,432 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
-| layout: instance area, utilization | 113,330 um2, 42.5% | none set | `make pnr` |
-| layout: worst setup and hold slack after extraction, WC and BC | WC +380.3 and +57.0 ps, BC +1,180.3 and +22.0 ps | no negative slack | `make pnr` |
+| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | -58.6 / +75.9 / +590.0 and +42.5 ps | 0 or more | `make synth` |
+| cells, cell area, flops, clock gate cells | 513,071 cells, 106,539 um2, 94,865 flops, 30 clock gates | none set | `make synth` |
+| clock gate enables: gates whose enable is one register through buffers alone, worst enable slack (synthesized netlist; routed netlist over WC and BC) | 30 of 30; setup +2,434.1 and hold +103.1 ps; setup +1,808.6 and hold +90.3 ps | every gate, no negative slack | `make synth`, `make pnr` |
+| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 618,304 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
+| layout: instance area, utilization | 113,660 um2, 42.5% | none set | `make pnr` |
+| layout: worst setup and hold slack after extraction, WC and BC | WC +375.2 and +49.3 ps, BC +1,178.7 and +21.4 ps | no negative slack | `make pnr` |
 | equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off) | proved | `make eq` (`eq-synth`, `eq-route`) |
 | synthesized and routed netlists started from X: every control output known in reset and after | pass, pass | pass | `make gate-xstart` |
 | synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 141,744 cycles each | pass | `make gate-test` |
@@ -126,14 +132,13 @@ Failing check, kept in `make test-known-fail`:
 
 Missed figure:
 
-- `make synth`, netlist view: -89.7 ps (total -596.0 ps) from the DMA's checked command register
-  (`u_dma/u_req.chk_cmd_q`) into its burst length counters (`u_dma/u_req.gen_left_q`). The failing
-  path moves between runs with small changes of the RTL: -129.8 ps into the Keccak unit's squeeze
-  word count before the register files were split, -29.8 ps on the sampler's vectors into the same
-  counter before the decoder's narrower draw. The layout estimate meets the clock by 50.7 ps, static
-  timing without wires by 559.5 ps, and the routed design meets it at both corners after extraction.
-  The read-address paths of the four multiplier lanes, restructured so that each address register
-  loads through one adder and a two-way select from flops, are no longer among the failing paths.
+- `make synth`, netlist view: -58.6 ps (total -372.7 ps) from the Reed-Solomon decoder's step
+  register (`u_rs/u_ctrl.step_q`) into its syndrome registers (`u_rs/syn0_q`, `u_rs/syn1_q`). The
+  failing path moves between runs with small changes of the RTL: -89.7 ps into the DMA's burst length
+  counters before the DMA's gate enable became one flop, -129.8 ps into the Keccak unit's squeeze
+  word count before the register files were split. The layout estimate meets the clock by 75.9 ps,
+  static timing without wires by 590.0 ps, and the routed design meets it at both corners after
+  extraction.
 
 Limits of what was built:
 
@@ -156,13 +161,19 @@ Weaknesses found by review and by the tests:
   cone that reaches two staged shares of one chunk), and by reading. There is no leakage test and no
   probing proof. The domain check trusts the gadgets and takes s_A^(1) as randomness.
 - The formal proofs of the DMA keep the unit enabled, with no alarm, no clear and no window check,
-  and prove read order and write bursts only to depths 18 and 12. The host proof covers dpk_host_job
-  alone, so the order of records in each completion ring is checked only in simulation. The PRNG
-  proof assumes that the Reed-Muller decoder draws alone, which the sequencer checker asserts.
+  and prove read order and write bursts only to depths 18 and 12. The ring proof
+  (`formal-host-rings`) takes the register file and the job engine together with rings of at most 8
+  entries (at the shipped 65,535 the same induction passed once in 446 s, over the CI budget), assumes
+  the specification's firmware rules for DESC_SIZE, CPL_SIZE, DESC_TAIL and CPL_HEAD on the watched
+  context, and leaves the admission bound to `formal-host-admit`. The PRNG proof assumes that the
+  Reed-Muller decoder draws alone, which the sequencer checker asserts. A fault planted into a
+  proved unit mostly ends its induction undecided rather than with a trace from reset; either fails
+  the target.
 - The RAMs sit on the route's clock gate, so an unselected macro still sees clock edges in a step
-  that enables the route. The DMA's gate enable is the OR of two flops and stays open one cycle past
-  its work. Synthesis applies the clock gating check to the gate cells, but the reports were not read
-  for it.
+  that enables the route. The DMA's gate stays open one cycle past its work.
+- `make test-top-mul-abort-offsets` puts an abort and an alarm on every cycle of one chunk's
+  conversions, at one seed and two parameter sets (n = 960 without hiding, n = 1,283 with it), with
+  no memory or entropy stalls and never both at once.
 - The "byte of u that changes m'" tampered class rewrites all of u, because a single byte of u is
   corrected by the decoder.
 - The DMA read buffer's macro keeps the last word read between commands until the sweep at job end.
