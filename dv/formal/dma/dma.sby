@@ -23,8 +23,8 @@ read: abc bmc3
 
 [script]
 flight: read_slang -G CheckRead=0 -G CheckWrite=0 --top dpk_dma_fv -f dma_fv.f
-read: read_slang -G RdDepth=2 -G MaxWords=2 -G CheckFlight=0 -G CheckWrite=0 --top dpk_dma_fv -f dma_fv.f
-write: read_slang -G CheckFlight=0 -G CheckRead=0 --top dpk_dma_fv -f dma_fv.f
+read: read_slang -G RdDepth=2 -G MaxWords=2 -G CheckFlight=0 -G CheckWrite=0 -G CheckDrain=0 --top dpk_dma_fv -f dma_fv.f
+write: read_slang -G CheckFlight=0 -G CheckRead=0 -G CheckDrain=0 --top dpk_dma_fv -f dma_fv.f
 reach: read_slang --top dpk_dma_fv -f dma_fv.f
 reach_read: read_slang -G RdDepth=2 -G MaxWords=2 --top dpk_dma_fv -f dma_fv.f
 prep -top dpk_dma_fv

@@ -6,7 +6,8 @@ module dpk_dma_fv
     parameter int unsigned MaxWords = 8,
     parameter bit CheckFlight = 1'b1,
     parameter bit CheckRead = 1'b1,
-    parameter bit CheckWrite = 1'b1
+    parameter bit CheckWrite = 1'b1,
+    parameter bit CheckDrain = 1'b1
 ) (
     input logic               clk_i,
     input logic               gate_next_in,
@@ -19,9 +20,12 @@ module dpk_dma_fv
     input logic               awready_in,
     input logic               wready_in,
     input logic               rvalid_in,
+    input logic         [1:0] rresp_in,
     input logic               bvalid_in,
     input logic               bid_in,
     input logic         [1:0] bresp_in,
+    input logic               alarm_in,
+    input logic               clear_in,
     input logic               watch_domain_in,
     input logic         [5:0] watch_beat_in
 );
@@ -31,6 +35,8 @@ module dpk_dma_fv
   localparam int unsigned QueuePtrW = 3;
   localparam int unsigned FlightW = 5;
   localparam int unsigned QueueCountW = $clog2(MaxWrites + 1);
+  localparam int unsigned AwQueueDepth = 16;
+  localparam int unsigned AwPtrW = 4;
 
   // reset for the first cycle; the proof starts from the declared value of the counter, which only
   // the formal tools honour
@@ -75,6 +81,16 @@ module dpk_dma_fv
   logic [WordW-1:0] wdata;
   logic [StrbW-1:0] wstrb;
 
+  // cycles in which the unit drops what it holds, and the first cycle after a drain
+  logic wipe, drain_end_q;
+
+  assign wipe = u_dut.en && u_dut.wipe;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drain_end_q <= 1'b0;
+    else drain_end_q <= u_dut.en && u_dut.flush;
+  end
+
   // read memory model: bursts answered in order. One watched beat of one domain carries a one in bit
   // 0 and every other beat carries zero, so a beat lost, repeated or moved shows at the streams.
   logic [QueueDepth-1:0][8:0] ar_queue_q;
@@ -109,13 +125,16 @@ module dpk_dma_fv
         r_beat_q <= r_last ? '0 : r_beat_q + 1'b1;
         if (r_last) ar_head_q <= ar_head_q + 1'b1;
       end
+      if (wipe) r_seq_q <= '0;
       reads_q <= reads_q + FlightW'(ar_take) - FlightW'(r_beat && r_last);
     end
   end
 
   // write memory model: a response per burst once its AW and its last W beat are both seen
-  logic [QueueDepth-1:0][8:0] aw_queue_q;
-  logic [QueuePtrW-1:0] aw_head_q, aw_tail_q;
+  // The unit's queue holds eight bursts, and one more can wait on its last beat in the data
+  // register, so the model keeps sixteen.
+  logic [AwQueueDepth-1:0][8:0] aw_queue_q;
+  logic [AwPtrW-1:0] aw_head_q, aw_tail_q;
   logic [FlightW-1:0] aw_count_q;
   logic [7:0] w_beat_q;
   logic aw_waiting_q, aw_new, w_take, w_id, w_prev_valid_q, w_prev_id_q;
@@ -165,12 +184,15 @@ module dpk_dma_fv
     end
   end
 
-  // stimulus: the unit enabled throughout, no drain, no error response, no window check, and short
-  // commands in the first two pages, which still cross a page boundary
+  // stimulus: the unit enabled throughout, alarm and clear at any time, no window check, and short
+  // commands in the first two pages, which still cross a page boundary. The read order takes OKAY
+  // responses only, because an error drops the rest of its command's words.
   always @(*) begin
     assume (cmd_in.bytes <= ByteLenW'(8 * MaxWords));
     assume (cmd_in.addr[AxiAddrW-1:13] == '0 && !window_in.check);
-    assume (!bresp_in[1]);
+    if (CheckRead) assume (!rresp_in[1]);
+    // the sequencer clears the unit only in a cycle whose edge the gate passes
+    if (clear_in) assume (u_dut.gate_q);
     // write data is taken only for an address already taken, so a response follows both
     if (rst_ni && wready_in) assume (aw_open_q != '0 || aw_take);
   end
@@ -182,8 +204,8 @@ module dpk_dma_fv
       .rst_ni             (rst_ni),
       .seq_dma_en_i       (1'b1),
       .seq_dma_gate_next_i(gate_next_in),
-      .seq_dma_clear_i    (1'b0),
-      .alarm_i            (1'b0),
+      .seq_dma_clear_i    (clear_in),
+      .alarm_i            (alarm_in),
       .cmd_valid_i        (cmd_valid_in),
       .cmd_i              (cmd_in),
       .cmd_ready_o        (cmd_ready),
@@ -230,7 +252,7 @@ module dpk_dma_fv
       .m_axi_rready_o     (rready),
       .m_axi_rid_i        (AxiIdW'(r_id)),
       .m_axi_rdata_i      (rdata),
-      .m_axi_rresp_i      (2'b00),
+      .m_axi_rresp_i      (rresp_in),
       .m_axi_rlast_i      (r_last)
   );
 
@@ -269,6 +291,7 @@ module dpk_dma_fv
       for (int d = 0; d < 2; d++) begin
         if (rd_take[d]) out_seq_q[d] <= out_seq_q[d] + 1'b1;
       end
+      if (wipe) out_seq_q <= '0;
     end
   end
 
@@ -346,13 +369,117 @@ module dpk_dma_fv
                 + QueueCountW'(aw_new && awid[0] == 1'(d)));
         assert (b_due_q[d] <= b_owed_q[d]);
       end
-      assert (aw_count_q <= FlightW'(MaxWrites));
+      assert (aw_count_q <= FlightW'(MaxWrites + 1));
+      assert (AwPtrW'(aw_tail_q - aw_head_q) == AwPtrW'(aw_count_q));
+      assert (b_owed_q[0] - b_due_q[0] + b_owed_q[1] - b_due_q[1] == aw_count_q);
+      assert (b_owed_q[1] - b_due_q[1] == aw_count_ids(aw_queue_q, aw_head_q, aw_count_q));
+    end
+  end
+
+  // bursts of domain 1 among those the write model holds
+  function automatic logic [FlightW-1:0] aw_count_ids(input logic [AwQueueDepth-1:0][8:0] queue,
+                                                      input logic [AwPtrW-1:0] head,
+                                                      input logic [FlightW-1:0] count);
+    logic [FlightW-1:0] ones;
+    ones = '0;
+    for (int i = 0; i < int'(AwQueueDepth); i++) begin
+      if (FlightW'(i) < count) ones = ones + FlightW'(queue[AwPtrW'(head+AwPtrW'(i))][8]);
+    end
+    return ones;
+  endfunction
+
+  // Alarm and clear drains. The bus gets every beat and response it is owed, then the unit holds
+  // nothing and its read buffers hold zero. The invariants in a drain make the rules inductive.
+  always @(posedge clk_i) begin
+    if (rst_ni && CheckDrain) begin
+      if (drain_end_q) begin
+        assert (reads_q == '0 && !arvalid);
+        assert (aw_count_q == '0 && aw_open_q == '0 && !awvalid && !wvalid);
+        assert (b_owed_q == '0 && b_due_q == '0);
+        assert (u_dut.u_rd.reserved_q == '0 && u_dut.u_rd.track_count == '0);
+        assert (u_dut.u_wr.queue_count == '0);
+      end
+
+      if (u_dut.drain_q) assert (u_dut.gate_q && u_dut.live_q);
+      if (aw_waiting_q) assert (awvalid);
+      assert (aw_open_q + FlightW'(awvalid && !aw_new) == aw_count_q);
+      assert (aw_open_q <= aw_count_q);
+      assert (u_dut.u_wr.queue_count <= QueueCountW'(MaxWrites));
+      assert (u_dut.u_wr.resp_count[0] <= QueueCountW'(MaxWrites));
+      assert (u_dut.u_wr.resp_count[1] <= QueueCountW'(MaxWrites));
+      assert (aw_count_q <= FlightW'(MaxWrites + 1));
+      assert (AwPtrW'(aw_tail_q - aw_head_q) == AwPtrW'(aw_count_q));
+      assert (b_owed_q[0] - b_due_q[0] + b_owed_q[1] - b_due_q[1] == aw_count_q);
+      assert (b_owed_q[1] - b_due_q[1] == aw_count_ids(aw_queue_q, aw_head_q, aw_count_q));
+      assert ((u_dut.u_wr.queue_count + QueueCountW'(wvalid && wlast))
+              == QueueCountW'(aw_count_q) + QueueCountW'(aw_new));
+      if (!wvalid) assert (u_dut.u_wr.w_data_q[0] == '0 && u_dut.u_wr.w_data_q[1] == '0);
+      for (int d = 0; d < 2; d++) begin
+        assert (u_dut.u_wr.resp_count[d] == QueueCountW'(b_owed_q[d])
+                + QueueCountW'(aw_new && awid[0] == 1'(d)));
+        assert (b_due_q[d] <= b_owed_q[d] && b_owed_q[d] <= FlightW'(MaxWrites));
+        if (!u_dut.u_rd.cap_valid_q[d]) assert (u_dut.u_rd.cap_word_q[d] == '0);
+      end
+
+      if (drain_end_q || u_dut.drain_q) begin
+        assert (u_dut.u_rd.cap_valid_q == '0);
+        assert (u_dut.u_rd.buf_count[0] == '0 && u_dut.u_rd.buf_count[1] == '0);
+        assert (u_dut.u_wr.buf_count[0] == '0 && u_dut.u_wr.buf_count[1] == '0);
+        assert (u_dut.u_wr.claimed_q[0] == '0 && u_dut.u_wr.claimed_q[1] == '0);
+        for (int i = 0; i < int'(RdOutDepth); i++) begin
+          assert (u_dut.u_rd.g_capture[0].u_buf.u_out.slot_q[i] == '0);
+          assert (u_dut.u_rd.g_capture[1].u_buf.u_out.slot_q[i] == '0);
+        end
+        for (int i = 0; i < int'(WrBufDepth); i++) begin
+          assert (u_dut.u_wr.g_buffer[0].u_buf.slot_q[i] == '0);
+          assert (u_dut.u_wr.g_buffer[1].u_buf.slot_q[i] == '0);
+        end
+      end
+    end
+  end
+
+  // read buffer rams: a sweep zeroes the words below its pointer, and a drain past its sweep, or
+  // its end, finds every word and the read register at zero
+  for (genvar d = 0; d < 2; d++) begin : g_sweep
+    always @(posedge clk_i) begin
+      if (rst_ni && CheckDrain) begin
+        if (u_dut.u_rd.g_capture[d].u_buf.sweep_q) begin
+          assert (u_dut.drain_q);
+          for (int i = 0; i < int'(RdDepth); i++) begin
+            if (i < int'(u_dut.u_rd.g_capture[d].u_buf.sweep_ptr_q))
+              assert (u_dut.u_rd.g_capture[d].u_buf.u_data.g_flops.mem_q[i] == '0);
+          end
+        end else if (u_dut.drain_q || drain_end_q) begin
+          assert (u_dut.u_rd.g_capture[d].u_buf.u_data.g_flops.rd_data_q == '0);
+          for (int i = 0; i < int'(RdDepth); i++) begin
+            assert (u_dut.u_rd.g_capture[d].u_buf.u_data.g_flops.mem_q[i] == '0);
+          end
+        end
+      end
+    end
+  end
+
+  // a drain that met read beats and write bursts owed on the bus
+  logic drain_reads_q, drain_writes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_reads_q  <= 1'b0;
+      drain_writes_q <= 1'b0;
+    end else if (drain_end_q) begin
+      drain_reads_q  <= 1'b0;
+      drain_writes_q <= 1'b0;
+    end else if (wipe) begin
+      if (r_beat) drain_reads_q <= 1'b1;
+      if (w_take) drain_writes_q <= 1'b1;
     end
   end
 
   // the interesting cases are reached
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      cover (drain_end_q && drain_reads_q && drain_writes_q);
+      cover (drain_end_q && alarm_in && drain_reads_q);
       if (RdDepth >= MaxReads) cover (reads_q == FlightW'(MaxReads));
       cover (ar_new && ar_any_q && (arid[0] != ar_id_q));
       cover (rd_take[1] && rd_data[1][0] && watch_beat_q == SeqW'(RdDepth));
