@@ -1,17 +1,17 @@
 [tasks]
-flight
+flight yices
 read
 write
-reach cover
-reach_read cover
+reach cover yices
+reach_read cover yices
 
 [options]
 flight: mode prove
 flight: depth 12
 read: mode bmc
 read: depth 18
-write: mode bmc
-write: depth 12
+write: mode prove
+write: depth 4
 reach: depth 24
 reach_read: depth 20
 cover: mode cover
@@ -19,7 +19,9 @@ cover: mode cover
 [engines]
 # bit-level BMC checks the same 18 steps of the read order in about a third of the time
 read: abc bmc3
-~read: smtbmc yices
+# yices stalls on the write induction at length 4, which bitwuzla closes in about half a minute
+write: smtbmc bitwuzla
+yices: smtbmc yices
 
 [script]
 flight: read_slang -G CheckRead=0 -G CheckWrite=0 --top dpk_dma_fv -f dma_fv.f

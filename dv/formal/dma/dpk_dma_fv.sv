@@ -367,14 +367,66 @@ module dpk_dma_fv
       for (int d = 0; d < 2; d++) begin
         assert (u_dut.u_wr.resp_count[d] == QueueCountW'(b_owed_q[d])
                 + QueueCountW'(aw_new && awid[0] == 1'(d)));
-        assert (b_due_q[d] <= b_owed_q[d]);
+        assert (b_due_q[d] <= b_owed_q[d] && b_owed_q[d] <= FlightW'(MaxWrites));
+        assert (u_dut.u_wr.resp_count[d] <= QueueCountW'(MaxWrites));
       end
+      assert (aw_open_q + FlightW'(awvalid && !aw_new) == aw_count_q && aw_open_q <= aw_count_q);
       assert (aw_count_q <= FlightW'(MaxWrites + 1));
       assert (AwPtrW'(aw_tail_q - aw_head_q) == AwPtrW'(aw_count_q));
       assert (b_owed_q[0] - b_due_q[0] + b_owed_q[1] - b_due_q[1] == aw_count_q);
       assert (b_owed_q[1] - b_due_q[1] == aw_count_ids(aw_queue_q, aw_head_q, aw_count_q));
+
+      // The model's bursts are those in the unit's queue, after the one whose last beat waits in
+      // the data register. The beat counts agree, which makes the rules inductive.
+      assert ((u_dut.u_wr.queue_count + QueueCountW'(wvalid && wlast))
+              == QueueCountW'(aw_count_q) + QueueCountW'(aw_new));
+      assert (u_dut.u_wr.queue_count <= QueueCountW'(MaxWrites));
+      assert (3'(u_dut.u_wr.u_queue.write_ptr_q - u_dut.u_wr.u_queue.read_ptr_q)
+              == 3'(u_dut.u_wr.queue_count));
+      if (aw_waiting_q) assert (awvalid);
+      if (u_dut.u_req.gen_valid_q[1]) assert (u_dut.u_req.gen_left_q[1] != '0);
+      for (int i = 0; i < int'(MaxWrites); i++) begin
+        if (FlightW'(i) < FlightW'(u_dut.u_wr.queue_count)) begin
+          assert (queue_burst(u_dut.u_wr.u_queue.slot_q[3'(u_dut.u_wr.u_queue.read_ptr_q+3'(i))]) [
+                  7:0] < 8'(MaxBeats));
+        end
+        if (FlightW'(i) + FlightW'(aw_new) < FlightW'(u_dut.u_wr.queue_count)) begin
+          assert (aw_queue_q[AwPtrW'(aw_head_q+AwPtrW'(wvalid&&wlast)+AwPtrW'(i))] ==
+                  queue_burst(u_dut.u_wr.u_queue.slot_q[3'(u_dut.u_wr.u_queue.read_ptr_q+3'(i))]));
+        end
+      end
+      if (aw_new) begin
+        assert (u_dut.u_wr.queue_count != '0);
+        assert ({awid[0], awlen} == queue_burst(
+            u_dut.u_wr.u_queue.slot_q[3'(u_dut.u_wr.u_queue.write_ptr_q-3'd1)]
+        ));
+      end
+      if (wvalid) begin
+        assert (!u_dut.u_wr.w_gap_q && u_dut.u_wr.w_share_q == w_id);
+        if (wlast) begin
+          assert (u_dut.u_wr.w_beat_q == '0 && w_beat_q == aw_queue_q[aw_head_q][7:0]);
+        end else begin
+          assert (8'(u_dut.u_wr.w_beat_q) == w_beat_q + 8'd1);
+          assert (w_beat_q < aw_queue_q[aw_head_q][7:0]);
+        end
+        assert (aw_count_q != '0);
+      end else begin
+        assert (u_dut.u_wr.w_gap_q);
+        assert (8'(u_dut.u_wr.w_beat_q) == w_beat_q);
+        if (aw_count_q != '0)
+          assert (w_beat_q <= aw_queue_q[aw_head_q][7:0]);
+          else if (aw_new)
+            assert (w_beat_q <= awlen);
+            else assert (w_beat_q == '0);
+      end
+      if (w_prev_valid_q && wvalid) assert (w_prev_id_q == u_dut.u_wr.w_share_q);
     end
   end
+
+  // a burst of the unit's write queue as the model holds it
+  function automatic logic [8:0] queue_burst(input dpk_dma_burst_t burst);
+    return {burst.share, 8'(burst.beats - 1'b1)};
+  endfunction
 
   // bursts of domain 1 among those the write model holds
   function automatic logic [FlightW-1:0] aw_count_ids(input logic [AwQueueDepth-1:0][8:0] queue,
