@@ -308,27 +308,30 @@ module dpk_dma_flight_chk
   import dpk_pkg::*;
   import dpk_dma_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              m_axi_arvalid_o,
-    input logic              m_axi_arready_i,
-    input logic              ar_id,
-    input logic              m_axi_rvalid_i,
-    input logic              m_axi_rready_o,
-    input logic              m_axi_rlast_i,
-    input logic              m_axi_awvalid_o,
-    input logic              m_axi_awready_i,
-    input logic              aw_id,
-    input logic              m_axi_wvalid_o,
-    input logic              m_axi_wready_i,
-    input logic              m_axi_wlast_o,
-    input logic              m_axi_bvalid_i,
-    input logic              m_axi_bready_o,
-    input logic              b_id,
-    input logic [       3:0] track_count,
-    input logic              rd_share_q,
-    input logic [       3:0] resp_count0,
-    input logic [       3:0] resp_count1
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                m_axi_arvalid_o,
+    input logic                m_axi_arready_i,
+    input logic                ar_id,
+    input logic                m_axi_rvalid_i,
+    input logic                m_axi_rready_o,
+    input logic                m_axi_rlast_i,
+    input logic                m_axi_awvalid_o,
+    input logic                m_axi_awready_i,
+    input logic                aw_id,
+    input logic                m_axi_wvalid_o,
+    input logic                m_axi_wready_i,
+    input logic                m_axi_wlast_o,
+    input logic                m_axi_bvalid_i,
+    input logic                m_axi_bready_o,
+    input logic                b_id,
+    input logic [         3:0] track_count,
+    input logic                rd_share_q,
+    input logic [         3:0] resp_count0,
+    input logic [         3:0] resp_count1,
+    input logic [         3:0] queue_count,
+    input logic [RdCountW-1:0] reserved_q,
+    input logic                drain_flush
 );
 
   logic ar_take, ar_new, r_end, aw_new, w_end, b_beat, w_id;
@@ -340,6 +343,7 @@ module dpk_dma_flight_chk
   logic [3:0] resp_count[2];
   logic [1:0] owed_ok, due_ok;
   logic reads_one_domain;
+  logic drain_end_q;
 
   assign ar_take = m_axi_arvalid_o && m_axi_arready_i;
   assign ar_new = m_axi_arvalid_o && !ar_waiting_q;
@@ -400,6 +404,12 @@ module dpk_dma_flight_chk
     end
   end
 
+  // first cycle after a drain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drain_end_q <= 1'b0;
+    else drain_end_q <= drain_flush;
+  end
+
   always_comb begin
     for (int d = 0; d < 2; d++) begin
       owed_ok[d] = int'(resp_count[d]) == owed_q[d] + int'(aw_new && aw_id == 1'(d));
@@ -428,6 +438,18 @@ module dpk_dma_flight_chk
   write_responses_owed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_ok == 2'b11 && due_ok == 2'b11);
 
+  // the queue holds every offered burst whose last beat has not left the data register
+  write_queue_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(queue_count) + int'(m_axi_wvalid_o && m_axi_wlast_o) == writes_open_q + int'(aw_new));
+
+  // a drain ends with every beat and response the bus owed taken and nothing left in the unit
+  drain_end_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_end_q |-> reads_q == 0 && !m_axi_arvalid_o && writes_open_q == 0 && !m_axi_awvalid_o
+      && !m_axi_wvalid_o && owed_q[0] == 0 && owed_q[1] == 0 && due_q[0] == 0 && due_q[1] == 0
+      && track_count == '0 && queue_count == '0 && reserved_q == '0);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -453,5 +475,8 @@ bind dpk_dma dpk_dma_flight_chk u_dma_flight_chk (
     .track_count    (4'(u_rd.track_count)),
     .rd_share_q     (u_rd.rd_share_q),
     .resp_count0    (4'(u_wr.resp_count[0])),
-    .resp_count1    (4'(u_wr.resp_count[1]))
+    .resp_count1    (4'(u_wr.resp_count[1])),
+    .queue_count    (4'(u_wr.queue_count)),
+    .reserved_q     (u_rd.reserved_q),
+    .drain_flush    (en && flush)
 );
