@@ -642,18 +642,23 @@ cover task per proof shows that the antecedent of each property is reached from 
      - Properties
      - Method
    * - ``formal-dma``
-     - dpk_dma always enabled, with the sequencer's next gate value free, no alarm, no clear, no
-       window check, OKAY responses and commands of at most 8 words in the first 8 KB. Read buffer
+     - dpk_dma always enabled, with the sequencer's next gate value free, the alarm free and the
+       clear free in any cycle whose edge the gate passes, no window check and commands of at most
+       8 words in the first 8 KB. SLVERR on R and B, except OKAY on R for the read order. Read buffer
        of 8 words per domain (128 shipped), 2 words and commands of at most 2 words for the read
        order
      - At most 8 reads in flight and none lost by the burst tracker, and a read of the other ID only
-       after the last beat of the current one and an idle cycle (k-induction). Each R beat held in
-       exactly one place between the bus and its stream, no slot written before it is released, and
-       each word leaving its stream once and in arrival order, for one symbolic watched beat (bounded).
-       W beats follow the offered AW bursts with WLAST on the last beat, W idle between domains, and
-       each B response taken once by the tracker of its ID (bounded)
-     - k-induction, length 12. Read order bounded to depth 18 and write bursts to depth 12. Covers to
-       depth 24 and 20
+       after the last beat of the current one and an idle cycle. A drain ends only after every R
+       beat and B response the bus owed has been taken and counted once, with no address or W beat
+       offered, the burst and response trackers, reservations and buffers empty, and every read
+       buffer word, RAM read register, capture register, output stage and write buffer slot at zero
+       (k-induction). Each R beat held in exactly one place between the bus and its stream, no slot
+       written before it is released, and each word leaving its stream once and in arrival order,
+       for one symbolic watched beat, across drains (bounded). W beats follow the offered AW bursts
+       with WLAST on the last beat, W idle between domains, and each B response taken once by the
+       tracker of its ID (k-induction)
+     - k-induction, length 12 for the flight and drain rules and length 4 for the write bursts.
+       Read order bounded to depth 20. Covers to depth 24 and 20
    * - ``formal-cmp``
      - dpk_cmp, with the enable held through the key beats and the context fixed during a command,
        as the sequencer and dpk_host provide
@@ -711,13 +716,28 @@ invariants: the harness's count of the decoder's windows in the step matches the
 stays below three, the watched bit is marked exactly when it lies in a window the decoder has taken
 in the step, and the decoder holds part of a step only in the run mode.
 
-The two bounded DMA proofs did not close by k-induction or by abc pdr in runs of up to 12 minutes.
-Their depths reach every case of their covers from reset. With a 2-word buffer the word held in a
-reused slot leaves its stream at step 16 of 18, after a full buffer and a change of read ID at step
-9. The write proof sees a multi-beat burst end at step 8 and a response of one ID while the other
-owes one at step 6, both within 12. The 8 reads in flight (step 17) fall in the inductive part.
-Disabling the unit while it is busy is excluded because the sequencer never does it (its checker
-asserts so), and the alarm and clear drains are left to the unit test.
+The DMA harness raises the alarm and the clear as dpk_seq can. The clear is taken only in a cycle
+whose edge the unit's gate passes, because the sequencer opens the gate for every state that
+clears. The read beats count from zero again in every cycle in which the unit wipes its buffers, so
+the read order holds for the words of every drain-free stretch and no word of a drained read
+reaches a stream. The read order keeps OKAY responses because an error drops the remaining words of
+its command. The drain rules close with auxiliary invariants: a drain keeps the gate open, a sweep
+zeroes the words below its pointer, the buffers are empty during a drain, and the write model's
+open bursts, responses owed and due, and queue pointers agree with the unit's write queue and
+response trackers. The write bursts close at length 4 once the model's bursts are tied to the
+unit's queue entries, its data register and its beat count, and the W domain to the register's
+domain and gap flag. yices had not finished that induction after 10 minutes, and bitwuzla proves
+it in under a minute. The model keeps 16 bursts, because the unit's queue holds 8 and the burst
+whose last beat waits in the data register makes a ninth.
+
+The read order did not close by k-induction or by abc pdr in runs of up to 12 minutes, so it stays
+bounded. Depth 20 is the deepest that abc bmc3 finishes in about 3 minutes of wall time on the
+loaded development machine (step 19 took 104 s of CPU time, and each further step about doubles it).
+The depth reaches every case of its covers from reset. With a 2-word buffer the word held in a
+reused slot leaves its stream at step 16, after a full buffer and a change of read ID at step 9.
+The drain covers end a drain that took read beats and W beats at step 17, and one under the alarm
+at step 16. Disabling the unit while it is busy is excluded because the sequencer never does it
+(its checker asserts so).
 
 Every assertion of a harness has a concurrent counterpart in the checker bound to its unit, with the
 exceptions given below the table. A property that the proof states for one symbolic watched beat,
@@ -735,7 +755,9 @@ environment assumptions are asserted too, where the environment exists in simula
        ``read_domain_change_a``, ``read_issue_domain_a``, ``read_owed_domain_a``,
        ``read_in_order_a``, ``read_words_kept_a``, ``read_slots_reserved_a``,
        ``write_beats_with_aw_a``, ``write_domain_apart_a``, ``write_idle_zero_a``,
-       ``write_response_counted_a``, ``write_responses_owed_a``, ``write_bursts_open_a``
+       ``write_response_counted_a``, ``write_responses_owed_a``, ``write_bursts_open_a``,
+       ``write_queue_count_a``, ``drain_end_quiet_a``, ``drain_end_zero_a``, ``sweep_in_drain_a``,
+       ``drain_gate_open_a``
    * - ``formal-cmp``
      - ``key_quiet_a``, ``key_share1_owed_a``, ``key_none_after_clear_a``,
        ``key_offer_between_words_a``, ``key_gap_zero_a``, ``key_share0_alone_a``,
@@ -765,7 +787,12 @@ environment assumptions are asserted too, where the environment exists in simula
 The exceptions are auxiliary invariants that the induction needs and that speak only of the harness
 or of the multiplier's token pipeline. The DMA harness asserts that its own memory model keeps its
 queue pointers in step with its counts and holds nothing before the first read, which no checker
-repeats. The multiplier harness asserts, for every token still in the five pipeline stages of a
+repeats. Its write induction ties each burst of the model to an entry of the unit's write queue and
+to the beat count of the data register, and its drain rules name each RAM word, output stage slot
+and write buffer slot. The checker states the same rules on the queue count and, at the end of a
+drain, through ``drain_end_zero_a`` and the zero count of every read buffer word. The checker's
+``write_bursts_open_a`` bounds the open write bursts at 8, while the proof allows 9. No trace of 9
+has been seen, and none was searched for. The multiplier harness asserts, for every token still in the five pipeline stages of a
 sweep, its kind, read and write positions and flags, and the branch read addresses and checker
 counts that follow from them. These are not written as concurrent assertions, and the sweep rule
 they support is checked directly by ``sweep_consecutive_a`` and ``sweep_segments_meet_a``.
@@ -786,7 +813,10 @@ The tasks, their engines and their run times are listed below in the order in wh
 starts them. The times come from one run of ``make -j4 formal`` on the 8-core development machine
 while other jobs held its load average between 19 and 24, and the run took 358 s. CPU time is that
 of SymbiYosys and its solvers, which depends less on the load than the wall time does. The DMA read
-order runs on abc bmc3, which unrolls the same 18 steps in about half the CPU time that yices takes.
+order runs on abc bmc3, which unrolled the 18 steps of the earlier bound in about half the CPU time
+that yices took.
+The DMA rows come from a later run of ``make -j2 formal-dma``, which took 130 s of wall
+time at a load average of about 4, after the drains and the write induction were added.
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
 every net of the 50-step cover trace and 17 minutes for the 81-step one. The two PRNG tasks were timed
 before the decoder took three windows of a step. After that change their proof and cover took 62 s
@@ -826,16 +856,16 @@ and 54 s of wall time on a more heavily loaded machine.
      - 35
    * - ``formal-dma-read``
      - abc bmc3
-     - 74
-     - 33
+     - 115
+     - 115
    * - ``formal-cmp-keyport``
      - smtbmc yices
      - 78
      - 31
    * - ``formal-dma-reach``
      - smtbmc yices
-     - 64
-     - 28
+     - 30
+     - 33
    * - ``formal-mul-plain_m4``
      - smtbmc bitwuzla
      - 47
@@ -850,16 +880,16 @@ and 54 s of wall time on a more heavily loaded machine.
      - 17
    * - ``formal-dma-flight``
      - smtbmc yices
-     - 16
-     - 6
+     - 32
+     - 33
    * - ``formal-dma-write``
-     - smtbmc yices
-     - 21
-     - 9
+     - smtbmc bitwuzla
+     - 46
+     - 46
    * - ``formal-dma-reach_read``
      - smtbmc yices
-     - 38
-     - 17
+     - 20
+     - 21
    * - ``formal-cmp-reach``
      - smtbmc yices
      - 14
@@ -900,6 +930,18 @@ undecided or out of time was shown to fail its target:
    * - ``formal-dma``
      - A read of the other ID no longer waits for the reads in flight to finish
      - Fails at step 8, a read of the other ID issued with a read owed
+   * - ``formal-dma``
+     - A drain ends without waiting for the read burst tracker to empty
+     - Fails the induction step. As a 22-step bounded run it fails at step 16 with a read owed on
+       the bus after the drain and the tracker count off by the dropped bursts. The unit test fails
+       on ``drain_end_quiet_a`` and ``read_tracker_count_a``
+   * - ``formal-dma``
+     - The zero sweep of a read buffer ends one word early
+     - Fails at step 11 of the base case, a RAM word not zero once the sweep is over
+   * - ``formal-dma-write``
+     - A write response pops the trackers of both IDs
+     - Fails the induction step, and as a 14-step bounded run at step 9, the response trackers no
+       longer matching the responses owed
    * - ``formal-dma-read``
      - An assertion that the word held in a reused slot never leaves its stream
      - Fails at step 16 under abc bmc3, the step at which ``formal-dma-reach_read`` first covers that

@@ -9,7 +9,7 @@ reach_read cover yices
 flight: mode prove
 flight: depth 12
 read: mode bmc
-read: depth 18
+read: depth 20
 write: mode prove
 write: depth 4
 reach: depth 24
@@ -17,9 +17,9 @@ reach_read: depth 20
 cover: mode cover
 
 [engines]
-# bit-level BMC checks the same 18 steps of the read order in about a third of the time
+# bit-level BMC unrolls the read order faster than yices
 read: abc bmc3
-# yices stalls on the write induction at length 4, which bitwuzla closes in about half a minute
+# yices stalls on the write induction at length 4, which bitwuzla closes in under a minute
 write: smtbmc bitwuzla
 yices: smtbmc yices
 
