@@ -645,8 +645,8 @@ cover task per proof shows that the antecedent of each property is reached from 
      - dpk_dma always enabled, with the sequencer's next gate value free, the alarm free and the
        clear free in any cycle whose edge the gate passes, no window check and commands of at most
        8 words in the first 8 KB. SLVERR on R and B, except OKAY on R for the read order. Read buffer
-       of 8 words per domain (128 shipped), 2 words and commands of at most 2 words for the read
-       order
+       of 8 words per domain (128 shipped), and 2 words with commands of at most 2 words for one of
+       the covers
      - At most 8 reads in flight and none lost by the burst tracker, and a read of the other ID only
        after the last beat of the current one and an idle cycle. A drain ends only after every R
        beat and B response the bus owed has been taken and counted once, with no address or W beat
@@ -654,11 +654,11 @@ cover task per proof shows that the antecedent of each property is reached from 
        buffer word, RAM read register, capture register, output stage and write buffer slot at zero
        (k-induction). Each R beat held in exactly one place between the bus and its stream, no slot
        written before it is released, and each word leaving its stream once and in arrival order,
-       for one symbolic watched beat, across drains (bounded). W beats follow the offered AW bursts
+       for one symbolic watched beat, across drains (k-induction). W beats follow the offered AW bursts
        with WLAST on the last beat, W idle between domains, and each B response taken once by the
        tracker of its ID (k-induction)
-     - k-induction, length 12 for the flight and drain rules and length 4 for the write bursts.
-       Read order bounded to depth 20. Covers to depth 24 and 20
+     - k-induction, length 12 for the flight and drain rules, 6 for the read order and 4 for the
+       write bursts. Covers to depth 24 and, at the 2-word buffer, 20
    * - ``formal-cmp``
      - dpk_cmp, with the enable held through the key beats and the context fixed during a command,
        as the sequencer and dpk_host provide
@@ -730,14 +730,19 @@ domain and gap flag. yices had not finished that induction after 10 minutes, and
 it in under a minute. The model keeps 16 bursts, because the unit's queue holds 8 and the burst
 whose last beat waits in the data register makes a ninth.
 
-The read order did not close by k-induction or by abc pdr in runs of up to 12 minutes, so it stays
-bounded. Depth 20 is the deepest that abc bmc3 finishes in about 3 minutes of wall time on the
-loaded development machine (step 19 took 104 s of CPU time, and each further step about doubles it).
-The depth reaches every case of its covers from reset. With a 2-word buffer the word held in a
-reused slot leaves its stream at step 16, after a full buffer and a change of read ID at step 9.
-The drain covers end a drain that took read beats and W beats at step 17, and one under the alarm
-at step 16. Disabling the unit while it is busy is excluded because the sequencer never does it
-(its checker asserts so).
+The read order closes at length 6 with the flight and drain rules and these invariants: the burst
+tracker holds the model's owed bursts in order, with the one on the address channel last, and the
+reservation equals their beats still to come. Every word held in an output stage slot, the RAM
+read register, a RAM word or the capture register carries the watched bit exactly when its place in
+the order of its domain is the watched beat. After a drain under the alarm the unit stays empty
+until the alarm falls, and no read error is held. yices and abc pdr had not closed the read order
+in runs of up to 12 minutes before these invariants were added.
+
+The covers reach every case of the properties from reset. At the 8-word buffer the word held in a
+reused slot leaves its stream at step 19, and with a 2-word buffer at step 16, after a full buffer
+and a change of read ID at step 9. A drain that took read beats and W beats ends at step 17, and a
+drain under the alarm at step 16. Disabling the unit while it is busy is excluded because the
+sequencer never does it (its checker asserts so).
 
 Every assertion of a harness has a concurrent counterpart in the checker bound to its unit, with the
 exceptions given below the table. A property that the proof states for one symbolic watched beat,
@@ -757,7 +762,7 @@ environment assumptions are asserted too, where the environment exists in simula
        ``write_beats_with_aw_a``, ``write_domain_apart_a``, ``write_idle_zero_a``,
        ``write_response_counted_a``, ``write_responses_owed_a``, ``write_bursts_open_a``,
        ``write_queue_count_a``, ``drain_end_quiet_a``, ``drain_end_zero_a``, ``sweep_in_drain_a``,
-       ``drain_gate_open_a``
+       ``drain_gate_open_a``, ``alarm_held_empty_a``
    * - ``formal-cmp``
      - ``key_quiet_a``, ``key_share1_owed_a``, ``key_none_after_clear_a``,
        ``key_offer_between_words_a``, ``key_gap_zero_a``, ``key_share0_alone_a``,
@@ -788,11 +793,14 @@ The exceptions are auxiliary invariants that the induction needs and that speak 
 or of the multiplier's token pipeline. The DMA harness asserts that its own memory model keeps its
 queue pointers in step with its counts and holds nothing before the first read, which no checker
 repeats. Its write induction ties each burst of the model to an entry of the unit's write queue and
-to the beat count of the data register, and its drain rules name each RAM word, output stage slot
-and write buffer slot. The checker states the same rules on the queue count and, at the end of a
-drain, through ``drain_end_zero_a`` and the zero count of every read buffer word. The checker's
-``write_bursts_open_a`` bounds the open write bursts at 8, while the proof allows 9. No trace of 9
-has been seen, and none was searched for. The multiplier harness asserts, for every token still in the five pipeline stages of a
+to the beat count of the data register. Its read induction ties the model's owed bursts to the
+burst tracker and the reservation, and the watched bit to each held word. Its drain rules name
+each RAM word, output stage slot and write buffer slot. The checker states these rules through
+``write_queue_count_a``, through ``read_in_order_a`` and ``read_words_kept_a`` for every beat at
+once, and at the end of a drain through ``drain_end_zero_a`` and the zero count of every read
+buffer word. The checker's ``write_bursts_open_a`` bounds the open write bursts at 8, while the
+proof allows 9. No trace of 9 has been seen, and none was searched for.
+The multiplier harness asserts, for every token still in the five pipeline stages of a
 sweep, its kind, read and write positions and flags, and the branch read addresses and checker
 counts that follow from them. These are not written as concurrent assertions, and the sweep rule
 they support is checked directly by ``sweep_consecutive_a`` and ``sweep_segments_meet_a``.
@@ -813,10 +821,9 @@ The tasks, their engines and their run times are listed below in the order in wh
 starts them. The times come from one run of ``make -j4 formal`` on the 8-core development machine
 while other jobs held its load average between 19 and 24, and the run took 358 s. CPU time is that
 of SymbiYosys and its solvers, which depends less on the load than the wall time does. The DMA read
-order runs on abc bmc3, which unrolled the 18 steps of the earlier bound in about half the CPU time
-that yices took.
-The DMA rows come from a later run of ``make -j2 formal-dma``, which took 130 s of wall
-time at a load average of about 4, after the drains and the write induction were added.
+order and write bursts run on bitwuzla.
+The DMA rows come from a later run of ``make -j2 formal-dma``, which took 92 s of wall time at
+a load average of about 2, after the drains and the two inductions were added.
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
 every net of the 50-step cover trace and 17 minutes for the 81-step one. The two PRNG tasks were timed
 before the decoder took three windows of a step. After that change their proof and cover took 62 s
@@ -855,17 +862,17 @@ and 54 s of wall time on a more heavily loaded machine.
      - 59
      - 35
    * - ``formal-dma-read``
-     - abc bmc3
-     - 115
-     - 115
+     - smtbmc bitwuzla
+     - 45
+     - 47
    * - ``formal-cmp-keyport``
      - smtbmc yices
      - 78
      - 31
    * - ``formal-dma-reach``
      - smtbmc yices
-     - 30
      - 33
+     - 36
    * - ``formal-mul-plain_m4``
      - smtbmc bitwuzla
      - 47
@@ -880,16 +887,16 @@ and 54 s of wall time on a more heavily loaded machine.
      - 17
    * - ``formal-dma-flight``
      - smtbmc yices
-     - 32
-     - 33
+     - 27
+     - 28
    * - ``formal-dma-write``
      - smtbmc bitwuzla
-     - 46
-     - 46
+     - 43
+     - 43
    * - ``formal-dma-reach_read``
      - smtbmc yices
      - 20
-     - 21
+     - 22
    * - ``formal-cmp-reach``
      - smtbmc yices
      - 14
@@ -944,8 +951,15 @@ undecided or out of time was shown to fail its target:
        longer matching the responses owed
    * - ``formal-dma-read``
      - An assertion that the word held in a reused slot never leaves its stream
-     - Fails at step 16 under abc bmc3, the step at which ``formal-dma-reach_read`` first covers that
-       case, and ``make -j4 formal`` fails
+     - Ends UNKNOWN (the induction step fails on that assertion), which fails the target in 65 s.
+       The base case of length 6 ends before ``formal-dma-reach`` first covers that case at step 19
+   * - ``formal-dma-read``
+     - A read buffer reads its RAM at the write pointer
+     - Ends UNKNOWN, the induction step failing where an output stage slot holds a word out of its
+       place. As a 20-step bounded run with the 2-word buffer on abc bmc3 it fails at step 10
+   * - ``test-dma``
+     - The alarm no longer stops new requests once its drain is over
+     - Fails on ``alarm_held_empty_a`` (24 times), with data mismatches in the drain phase
    * - ``formal-seq``
      - The short sweep ends one word early
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready

@@ -162,6 +162,12 @@ module dpk_dma_chk
       drain_q && seq_dma_en_i && idle |-> (rd_sweep == '0) && (rd_ram_data0 == '0) &&
       (rd_ram_data1 == '0));
 
+  // after a drain under the alarm nothing is taken in until the alarm falls
+  alarm_held_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alarm_seen_q && !drain_q |-> !chk_valid_q && (gen_valid_q == '0) && (cap_valid_q == '0) &&
+      (rd_count0 == '0) && (rd_count1 == '0));
+
   sweep_in_drain_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_sweep != '0 |-> drain_q);
 

@@ -8,8 +8,8 @@ reach_read cover yices
 [options]
 flight: mode prove
 flight: depth 12
-read: mode bmc
-read: depth 20
+read: mode prove
+read: depth 6
 write: mode prove
 write: depth 4
 reach: depth 24
@@ -17,15 +17,14 @@ reach_read: depth 20
 cover: mode cover
 
 [engines]
-# bit-level BMC unrolls the read order faster than yices
-read: abc bmc3
 # yices stalls on the write induction at length 4, which bitwuzla closes in under a minute
+read: smtbmc bitwuzla
 write: smtbmc bitwuzla
 yices: smtbmc yices
 
 [script]
 flight: read_slang -G CheckRead=0 -G CheckWrite=0 --top dpk_dma_fv -f dma_fv.f
-read: read_slang -G RdDepth=2 -G MaxWords=2 -G CheckFlight=0 -G CheckWrite=0 -G CheckDrain=0 --top dpk_dma_fv -f dma_fv.f
+read: read_slang -G CheckWrite=0 --top dpk_dma_fv -f dma_fv.f
 write: read_slang -G CheckFlight=0 -G CheckRead=0 -G CheckDrain=0 --top dpk_dma_fv -f dma_fv.f
 reach: read_slang --top dpk_dma_fv -f dma_fv.f
 reach_read: read_slang -G RdDepth=2 -G MaxWords=2 --top dpk_dma_fv -f dma_fv.f

@@ -37,6 +37,7 @@ module dpk_dma_fv
   localparam int unsigned QueueCountW = $clog2(MaxWrites + 1);
   localparam int unsigned AwQueueDepth = 16;
   localparam int unsigned AwPtrW = 4;
+  localparam int unsigned AddrWFv = (RdDepth > 1) ? $clog2(RdDepth) : 1;
 
   // reset for the first cycle; the proof starts from the declared value of the counter, which only
   // the formal tools honour
@@ -346,6 +347,105 @@ module dpk_dma_fv
     end
   end
 
+  // The read order's induction: the burst tracker matches the model's owed bursts, the reservation
+  // counts their beats still to come, and every word held between the bus and a stream carries the
+  // watched bit exactly at its place in the order.
+  function automatic logic [8:0] track_burst(input dpk_dma_burst_t burst);
+    return {burst.share, 8'(burst.beats - 1'b1)};
+  endfunction
+
+  logic [RdCountW-1:0] beats_owed;
+
+  always @(*) begin
+    beats_owed = '0;
+    for (int i = 0; i < int'(MaxReads); i++) begin
+      if (FlightW'(i) < FlightW'(u_dut.u_rd.track_count))
+        beats_owed = beats_owed + RdCountW'(track_burst(
+          u_dut.u_rd.u_track.slot_q[3'(u_dut.u_rd.u_track.read_ptr_q+3'(i))]
+        )) + RdCountW'(1);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && CheckRead && CheckFlight) begin
+      assert (3'(u_dut.u_rd.u_track.write_ptr_q - u_dut.u_rd.u_track.read_ptr_q)
+              == 3'(u_dut.u_rd.track_count));
+      for (int i = 0; i < int'(MaxReads); i++) begin
+        if (FlightW'(i) < reads_q)
+          assert (ar_queue_q[3'(ar_head_q+3'(i))] == track_burst(
+              u_dut.u_rd.u_track.slot_q[3'(u_dut.u_rd.u_track.read_ptr_q+3'(i))]
+          ));
+        if (FlightW'(i) < FlightW'(u_dut.u_rd.track_count))
+          assert (track_burst(
+              u_dut.u_rd.u_track.slot_q[3'(u_dut.u_rd.u_track.read_ptr_q+3'(i))]
+          ) [7:0] < 8'(MaxBeats));
+      end
+      if (arvalid)
+        assert ({arid[0], arlen} == track_burst(
+            u_dut.u_rd.u_track.slot_q[3'(u_dut.u_rd.u_track.write_ptr_q-3'd1)]
+        ));
+      if (reads_q != '0)
+        assert (r_beat_q <= ar_queue_q[ar_head_q][7:0]);
+        else assert (r_beat_q == '0);
+      assert (u_dut.u_rd.reserved_q == beats_owed - RdCountW'(r_beat_q));
+      if (u_dut.u_req.gen_valid_q[0]) assert (u_dut.u_req.gen_left_q[0] != '0);
+      assert (!u_dut.u_rd.err_q);
+
+      // after a drain under the alarm the unit stays empty until the alarm falls
+      if (u_dut.alarm_seen_q && !u_dut.drain_q) begin
+        assert (u_dut.u_rd.track_count == '0 && !u_dut.u_req.chk_valid_q);
+        assert (u_dut.u_req.gen_valid_q == '0 && u_dut.u_rd.cap_valid_q == '0);
+        assert (u_dut.u_rd.buf_count[0] == '0 && u_dut.u_rd.buf_count[1] == '0);
+      end
+    end
+  end
+
+  for (genvar d = 0; d < 2; d++) begin : g_order
+    logic [SeqW-1:0] place;
+
+    always @(posedge clk_i) begin
+      if (rst_ni && CheckRead && CheckFlight) begin
+        assert (AddrWFv'(u_dut.u_rd.g_capture[d].u_buf.wr_ptr_q - u_dut.u_rd.g_capture[d].u_buf.rd_ptr_q)
+                == AddrWFv'(u_dut.u_rd.g_capture[d].u_buf.ram_count_q));
+        assert (u_dut.u_rd.g_capture[d].u_buf.ram_count_q <= RdCountW'(RdDepth));
+        assert (2'(u_dut.u_rd.g_capture[d].u_buf.u_out.write_ptr_q
+                - u_dut.u_rd.g_capture[d].u_buf.u_out.read_ptr_q)
+                == 2'(u_dut.u_rd.g_capture[d].u_buf.u_out.count_q));
+        assert (32'(u_dut.u_rd.g_capture[d].u_buf.u_out.count_q)
+                + 32'(u_dut.u_rd.g_capture[d].u_buf.pending_q) <= RdOutDepth);
+        if (u_dut.u_rd.g_capture[d].u_buf.sweep_q)
+          assert (u_dut.u_rd.g_capture[d].u_buf.ram_count_q == '0
+                  && !u_dut.u_rd.g_capture[d].u_buf.pending_q);
+
+        for (int k = 0; k < int'(RdOutDepth); k++) begin
+          if (k < int'(u_dut.u_rd.g_capture[d].u_buf.u_out.count_q))
+            assert (u_dut.u_rd.g_capture[d].u_buf.u_out.slot_q[2'(
+                    u_dut.u_rd.g_capture[d].u_buf.u_out.read_ptr_q + 2'(k))][0]
+                    == watched(
+                1'(d), out_seq_q[d] + SeqW'(k)
+            ));
+        end
+        place = out_seq_q[d] + SeqW'(u_dut.u_rd.g_capture[d].u_buf.u_out.count_q);
+        if (u_dut.u_rd.g_capture[d].u_buf.pending_q)
+          assert (u_dut.u_rd.g_capture[d].u_buf.u_data.g_flops.rd_data_q[0] == watched(
+              1'(d), place
+          ));
+        place = place + SeqW'(u_dut.u_rd.g_capture[d].u_buf.pending_q);
+        for (int k = 0; k < int'(RdDepth); k++) begin
+          if (k < int'(u_dut.u_rd.g_capture[d].u_buf.ram_count_q))
+            assert (u_dut.u_rd.g_capture[d].u_buf.u_data.g_flops.mem_q[AddrWFv'(
+                    u_dut.u_rd.g_capture[d].u_buf.rd_ptr_q + AddrWFv'(k))][0]
+                    == watched(
+                1'(d), place + SeqW'(k)
+            ));
+        end
+        place = place + SeqW'(u_dut.u_rd.g_capture[d].u_buf.ram_count_q);
+        if (u_dut.u_rd.cap_valid_q[d])
+          assert (u_dut.u_rd.cap_word_q[d].data[0] == watched(1'(d), place));
+      end
+    end
+  end
+
   // write tracking
   always @(posedge clk_i) begin
     if (rst_ni && CheckWrite) begin
@@ -426,6 +526,11 @@ module dpk_dma_fv
   // a burst of the unit's write queue as the model holds it
   function automatic logic [8:0] queue_burst(input dpk_dma_burst_t burst);
     return {burst.share, 8'(burst.beats - 1'b1)};
+  endfunction
+
+  // the watched bit of a beat at a place in the order of its domain
+  function automatic logic watched(input logic domain, input logic [SeqW-1:0] seq);
+    return (domain == watch_domain_q) && (seq == watch_beat_q);
   endfunction
 
   // bursts of domain 1 among those the write model holds
