@@ -37,7 +37,7 @@ module dpk_dma_fv
   localparam int unsigned QueueCountW = $clog2(MaxWrites + 1);
   localparam int unsigned AwQueueDepth = 16;
   localparam int unsigned AwPtrW = 4;
-  localparam int unsigned AddrWFv = (RdDepth > 1) ? $clog2(RdDepth) : 1;
+  localparam int unsigned RdAddrW = (RdDepth > 1) ? $clog2(RdDepth) : 1;
 
   // reset for the first cycle; the proof starts from the declared value of the counter, which only
   // the formal tools honour
@@ -350,17 +350,13 @@ module dpk_dma_fv
   // The read order's induction: the burst tracker matches the model's owed bursts, the reservation
   // counts their beats still to come, and every word held between the bus and a stream carries the
   // watched bit exactly at its place in the order.
-  function automatic logic [8:0] track_burst(input dpk_dma_burst_t burst);
-    return {burst.share, 8'(burst.beats - 1'b1)};
-  endfunction
-
   logic [RdCountW-1:0] beats_owed;
 
   always @(*) begin
     beats_owed = '0;
     for (int i = 0; i < int'(MaxReads); i++) begin
       if (FlightW'(i) < FlightW'(u_dut.u_rd.track_count))
-        beats_owed = beats_owed + RdCountW'(track_burst(
+        beats_owed = beats_owed + RdCountW'(burst_entry(
           u_dut.u_rd.u_track.slot_q[3'(u_dut.u_rd.u_track.read_ptr_q+3'(i))]
         )) + RdCountW'(1);
     end
@@ -372,16 +368,16 @@ module dpk_dma_fv
               == 3'(u_dut.u_rd.track_count));
       for (int i = 0; i < int'(MaxReads); i++) begin
         if (FlightW'(i) < reads_q)
-          assert (ar_queue_q[3'(ar_head_q+3'(i))] == track_burst(
+          assert (ar_queue_q[3'(ar_head_q+3'(i))] == burst_entry(
               u_dut.u_rd.u_track.slot_q[3'(u_dut.u_rd.u_track.read_ptr_q+3'(i))]
           ));
         if (FlightW'(i) < FlightW'(u_dut.u_rd.track_count))
-          assert (track_burst(
+          assert (burst_entry(
               u_dut.u_rd.u_track.slot_q[3'(u_dut.u_rd.u_track.read_ptr_q+3'(i))]
           ) [7:0] < 8'(MaxBeats));
       end
       if (arvalid)
-        assert ({arid[0], arlen} == track_burst(
+        assert ({arid[0], arlen} == burst_entry(
             u_dut.u_rd.u_track.slot_q[3'(u_dut.u_rd.u_track.write_ptr_q-3'd1)]
         ));
       if (reads_q != '0)
@@ -405,8 +401,8 @@ module dpk_dma_fv
 
     always @(posedge clk_i) begin
       if (rst_ni && CheckRead && CheckFlight) begin
-        assert (AddrWFv'(u_dut.u_rd.g_capture[d].u_buf.wr_ptr_q - u_dut.u_rd.g_capture[d].u_buf.rd_ptr_q)
-                == AddrWFv'(u_dut.u_rd.g_capture[d].u_buf.ram_count_q));
+        assert (RdAddrW'(u_dut.u_rd.g_capture[d].u_buf.wr_ptr_q - u_dut.u_rd.g_capture[d].u_buf.rd_ptr_q)
+                == RdAddrW'(u_dut.u_rd.g_capture[d].u_buf.ram_count_q));
         assert (u_dut.u_rd.g_capture[d].u_buf.ram_count_q <= RdCountW'(RdDepth));
         assert (2'(u_dut.u_rd.g_capture[d].u_buf.u_out.write_ptr_q
                 - u_dut.u_rd.g_capture[d].u_buf.u_out.read_ptr_q)
@@ -433,8 +429,8 @@ module dpk_dma_fv
         place = place + SeqW'(u_dut.u_rd.g_capture[d].u_buf.pending_q);
         for (int k = 0; k < int'(RdDepth); k++) begin
           if (k < int'(u_dut.u_rd.g_capture[d].u_buf.ram_count_q))
-            assert (u_dut.u_rd.g_capture[d].u_buf.u_data.g_flops.mem_q[AddrWFv'(
-                    u_dut.u_rd.g_capture[d].u_buf.rd_ptr_q + AddrWFv'(k))][0]
+            assert (u_dut.u_rd.g_capture[d].u_buf.u_data.g_flops.mem_q[RdAddrW'(
+                    u_dut.u_rd.g_capture[d].u_buf.rd_ptr_q + RdAddrW'(k))][0]
                     == watched(
                 1'(d), place + SeqW'(k)
             ));
@@ -487,17 +483,17 @@ module dpk_dma_fv
       if (u_dut.u_req.gen_valid_q[1]) assert (u_dut.u_req.gen_left_q[1] != '0);
       for (int i = 0; i < int'(MaxWrites); i++) begin
         if (FlightW'(i) < FlightW'(u_dut.u_wr.queue_count)) begin
-          assert (queue_burst(u_dut.u_wr.u_queue.slot_q[3'(u_dut.u_wr.u_queue.read_ptr_q+3'(i))]) [
+          assert (burst_entry(u_dut.u_wr.u_queue.slot_q[3'(u_dut.u_wr.u_queue.read_ptr_q+3'(i))]) [
                   7:0] < 8'(MaxBeats));
         end
         if (FlightW'(i) + FlightW'(aw_new) < FlightW'(u_dut.u_wr.queue_count)) begin
           assert (aw_queue_q[AwPtrW'(aw_head_q+AwPtrW'(wvalid&&wlast)+AwPtrW'(i))] ==
-                  queue_burst(u_dut.u_wr.u_queue.slot_q[3'(u_dut.u_wr.u_queue.read_ptr_q+3'(i))]));
+                  burst_entry(u_dut.u_wr.u_queue.slot_q[3'(u_dut.u_wr.u_queue.read_ptr_q+3'(i))]));
         end
       end
       if (aw_new) begin
         assert (u_dut.u_wr.queue_count != '0);
-        assert ({awid[0], awlen} == queue_burst(
+        assert ({awid[0], awlen} == burst_entry(
             u_dut.u_wr.u_queue.slot_q[3'(u_dut.u_wr.u_queue.write_ptr_q-3'd1)]
         ));
       end
@@ -523,8 +519,8 @@ module dpk_dma_fv
     end
   end
 
-  // a burst of the unit's write queue as the model holds it
-  function automatic logic [8:0] queue_burst(input dpk_dma_burst_t burst);
+  // a burst of the unit's trackers and queue as the models hold it
+  function automatic logic [8:0] burst_entry(input dpk_dma_burst_t burst);
     return {burst.share, 8'(burst.beats - 1'b1)};
   endfunction
 
