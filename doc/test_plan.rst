@@ -728,7 +728,8 @@ response trackers. The write bursts close at length 4 once the model's bursts ar
 unit's queue entries, its data register and its beat count, and the W domain to the register's
 domain and gap flag. yices had not finished that induction after 10 minutes, and bitwuzla proves
 it in under a minute. The model keeps 16 bursts, because the unit's queue holds 8 and the burst
-whose last beat waits in the data register makes a ninth.
+whose last beat waits in the data register makes a ninth. A cover reaches 9 open write bursts at
+step 19, so ``write_bursts_open_a`` bounds them at 9 and not at 8.
 
 The read order closes at length 6 with the flight and drain rules and these invariants: the burst
 tracker holds the model's owed bursts in order, with the one on the address channel last, and the
@@ -798,8 +799,7 @@ burst tracker and the reservation, and the watched bit to each held word. Its dr
 each RAM word, output stage slot and write buffer slot. The checker states these rules through
 ``write_queue_count_a``, through ``read_in_order_a`` and ``read_words_kept_a`` for every beat at
 once, and at the end of a drain through ``drain_end_zero_a`` and the zero count of every read
-buffer word. The checker's ``write_bursts_open_a`` bounds the open write bursts at 8, while the
-proof allows 9. No trace of 9 has been seen, and none was searched for.
+buffer word.
 The multiplier harness asserts, for every token still in the five pipeline stages of a
 sweep, its kind, read and write positions and flags, and the branch read addresses and checker
 counts that follow from them. These are not written as concurrent assertions, and the sweep rule

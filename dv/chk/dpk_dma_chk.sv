@@ -438,8 +438,9 @@ module dpk_dma_flight_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reads_one_domain && (reads_q == 0 || !m_axi_arvalid_o || ar_id == ar_ids_q[0]));
 
+  // the queue's bursts and one whose last beat waits in the data register
   write_bursts_open_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_open_q <= int'(MaxWrites));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_open_q <= int'(MaxWrites) + 1);
 
   write_responses_owed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_ok == 2'b11 && due_ok == 2'b11);

@@ -639,6 +639,7 @@ module dpk_dma_fv
       cover (u_dut.u_rd.rd_req_free_o[0] == '0);
       cover (b_beat && bid_in && b_owed_q[0] != '0);
       cover (w_take && wlast && w_id && w_beat_q != '0);
+      cover (aw_count_q == FlightW'(MaxWrites + 1));
     end
   end
 
