@@ -822,8 +822,8 @@ starts them. The times come from one run of ``make -j4 formal`` on the 8-core de
 while other jobs held its load average between 19 and 24, and the run took 358 s. CPU time is that
 of SymbiYosys and its solvers, which depends less on the load than the wall time does. The DMA read
 order and write bursts run on bitwuzla.
-The DMA rows come from a later run of ``make -j2 formal-dma``, which took 92 s of wall time at
-a load average of about 2, after the drains and the two inductions were added.
+The DMA rows come from a later run of ``make -j2 formal-dma``, which took 92 s of wall time
+while the load average rose from about 2 to 34, after the drains and the two inductions were added.
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
 every net of the 50-step cover trace and 17 minutes for the 81-step one. The two PRNG tasks were timed
 before the decoder took three windows of a step. After that change their proof and cover took 62 s
@@ -863,16 +863,16 @@ and 54 s of wall time on a more heavily loaded machine.
      - 35
    * - ``formal-dma-read``
      - smtbmc bitwuzla
-     - 45
-     - 47
+     - 49
+     - 48
    * - ``formal-cmp-keyport``
      - smtbmc yices
      - 78
      - 31
    * - ``formal-dma-reach``
      - smtbmc yices
-     - 33
-     - 36
+     - 39
+     - 38
    * - ``formal-mul-plain_m4``
      - smtbmc bitwuzla
      - 47
@@ -887,16 +887,16 @@ and 54 s of wall time on a more heavily loaded machine.
      - 17
    * - ``formal-dma-flight``
      - smtbmc yices
-     - 27
-     - 28
+     - 30
+     - 30
    * - ``formal-dma-write``
      - smtbmc bitwuzla
-     - 43
-     - 43
+     - 39
+     - 37
    * - ``formal-dma-reach_read``
      - smtbmc yices
      - 20
-     - 22
+     - 20
    * - ``formal-cmp-reach``
      - smtbmc yices
      - 14
