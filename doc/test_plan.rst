@@ -644,18 +644,23 @@ cover task per proof shows that the antecedent of each property is reached from 
      - Properties
      - Method
    * - ``formal-dma``
-     - dpk_dma always enabled, with the sequencer's next gate value free, no alarm, no clear, no
-       window check, OKAY responses and commands of at most 8 words in the first 8 KB. Read buffer
-       of 8 words per domain (128 shipped), 2 words and commands of at most 2 words for the read
-       order
+     - dpk_dma always enabled, with the sequencer's next gate value free, the alarm free and the
+       clear free in any cycle whose edge the gate passes, no window check and commands of at most
+       8 words in the first 8 KB. SLVERR on R and B, except OKAY on R for the read order. Read buffer
+       of 8 words per domain (128 shipped), and 2 words with commands of at most 2 words for one of
+       the covers
      - At most 8 reads in flight and none lost by the burst tracker, and a read of the other ID only
-       after the last beat of the current one and an idle cycle (k-induction). Each R beat held in
-       exactly one place between the bus and its stream, no slot written before it is released, and
-       each word leaving its stream once and in arrival order, for one symbolic watched beat (bounded).
-       W beats follow the offered AW bursts with WLAST on the last beat, W idle between domains, and
-       each B response taken once by the tracker of its ID (bounded)
-     - k-induction, length 12. Read order bounded to depth 18 and write bursts to depth 12. Covers to
-       depth 24 and 20
+       after the last beat of the current one and an idle cycle. A drain ends only after every R
+       beat and B response the bus owed has been taken and counted once, with no address or W beat
+       offered, the burst and response trackers, reservations and buffers empty, and every read
+       buffer word, RAM read register, capture register, output stage and write buffer slot at zero
+       (k-induction). Each R beat held in exactly one place between the bus and its stream, no slot
+       written before it is released, and each word leaving its stream once and in arrival order,
+       for one symbolic watched beat, across drains (k-induction). W beats follow the offered AW bursts
+       with WLAST on the last beat, W idle between domains, and each B response taken once by the
+       tracker of its ID (k-induction)
+     - k-induction, length 12 for the flight and drain rules, 6 for the read order and 4 for the
+       write bursts. Covers to depth 24 and, at the 2-word buffer, 20
    * - ``formal-cmp``
      - dpk_cmp, no reduction. Once the enable falls between the start of a key command and its
        done, the unit is enabled again only with the clear, and the context is fixed during a
@@ -827,13 +832,34 @@ descriptor fetch and then writes its record. It reaches a job cut by an abort be
 step 9, the fetch of the posted watched slot at step 10, a record that fills a 2-entry ring at step
 18 and the consumption of the watched record through CPL_HEAD at step 19.
 
-The two bounded DMA proofs did not close by k-induction or by abc pdr in runs of up to 12 minutes.
-Their depths reach every case of their covers from reset. With a 2-word buffer the word held in a
-reused slot leaves its stream at step 16 of 18, after a full buffer and a change of read ID at step
-9. The write proof sees a multi-beat burst end at step 8 and a response of one ID while the other
-owes one at step 6, both within 12. The 8 reads in flight (step 17) fall in the inductive part.
-Disabling the unit while it is busy is excluded because the sequencer never does it (its checker
-asserts so), and the alarm and clear drains are left to the unit test.
+The DMA harness raises the alarm and the clear as dpk_seq can. The clear is taken only in a cycle
+whose edge the unit's gate passes, because the sequencer opens the gate for every state that
+clears. The read beats count from zero again in every cycle in which the unit wipes its buffers, so
+the read order holds for the words of every drain-free stretch and no word of a drained read
+reaches a stream. The read order keeps OKAY responses because an error drops the remaining words of
+its command. The drain rules close with auxiliary invariants: a drain keeps the gate open, a sweep
+zeroes the words below its pointer, the buffers are empty during a drain, and the write model's
+open bursts, responses owed and due, and queue pointers agree with the unit's write queue and
+response trackers. The write bursts close at length 4 once the model's bursts are tied to the
+unit's queue entries, its data register and its beat count, and the W domain to the register's
+domain and gap flag. yices had not finished that induction after 10 minutes, and bitwuzla proves
+it in under a minute. The model keeps 16 bursts, because the unit's queue holds 8 and the burst
+whose last beat waits in the data register makes a ninth. A cover reaches 9 open write bursts at
+step 19, so ``write_bursts_open_a`` bounds them at 9 and not at 8.
+
+The read order closes at length 6 with the flight and drain rules and these invariants: the burst
+tracker holds the model's owed bursts in order, with the one on the address channel last, and the
+reservation equals their beats still to come. Every word held in an output stage slot, the RAM
+read register, a RAM word or the capture register carries the watched bit exactly when its place in
+the order of its domain is the watched beat. After a drain under the alarm the unit stays empty
+until the alarm falls, and no read error is held. yices and abc pdr had not closed the read order
+in runs of up to 12 minutes before these invariants were added.
+
+The covers reach every case of the properties from reset. At the 8-word buffer the word held in a
+reused slot leaves its stream at step 19, and with a 2-word buffer at step 16, after a full buffer
+and a change of read ID at step 9. A drain that took read beats and W beats ends at step 17, and a
+drain under the alarm at step 16. Disabling the unit while it is busy is excluded because the
+sequencer never does it (its checker asserts so).
 
 Every assertion of a harness has a concurrent counterpart in the checker bound to its unit, with the
 exceptions given below the table. A property that the proof states for one symbolic watched beat,
@@ -851,7 +877,9 @@ environment assumptions are asserted too, where the environment exists in simula
        ``read_domain_change_a``, ``read_issue_domain_a``, ``read_owed_domain_a``,
        ``read_in_order_a``, ``read_words_kept_a``, ``read_slots_reserved_a``,
        ``write_beats_with_aw_a``, ``write_domain_apart_a``, ``write_idle_zero_a``,
-       ``write_response_counted_a``, ``write_responses_owed_a``, ``write_bursts_open_a``
+       ``write_response_counted_a``, ``write_responses_owed_a``, ``write_bursts_open_a``,
+       ``write_queue_count_a``, ``drain_end_quiet_a``, ``drain_end_zero_a``, ``sweep_in_drain_a``,
+       ``drain_gate_open_a``, ``alarm_held_empty_a``
    * - ``formal-cmp``
      - ``key_quiet_a``, ``disabled_quiet_a``, ``key_share1_owed_a``,
        ``key_none_after_withdrawal_a``, ``key_offer_between_words_a``, ``key_gap_zero_a``,
@@ -888,7 +916,14 @@ environment assumptions are asserted too, where the environment exists in simula
 The exceptions are auxiliary invariants that the induction needs and that speak only of the harness
 or of the multiplier's token pipeline. The DMA harness asserts that its own memory model keeps its
 queue pointers in step with its counts and holds nothing before the first read, which no checker
-repeats. The multiplier harness asserts, for every token still in the five pipeline stages of a
+repeats. Its write induction ties each burst of the model to an entry of the unit's write queue and
+to the beat count of the data register. Its read induction ties the model's owed bursts to the
+burst tracker and the reservation, and the watched bit to each held word. Its drain rules name
+each RAM word, output stage slot and write buffer slot. The checker states these rules through
+``write_queue_count_a``, through ``read_in_order_a`` and ``read_words_kept_a`` for every beat at
+once, and at the end of a drain through ``drain_end_zero_a`` and the zero count of every read
+buffer word.
+The multiplier harness asserts, for every token still in the five pipeline stages of a
 sweep, its kind, read and write positions and flags, and the branch read addresses and checker
 counts that follow from them. These are not written as concurrent assertions, and the sweep rule
 they support is checked directly by ``sweep_consecutive_a`` and ``sweep_segments_meet_a``.
@@ -911,7 +946,9 @@ starts them. The times come from one run of ``make -j4 formal`` on the 8-core de
 while other jobs held its load average between 19 and 24, and the run took 358 s. The two ring tasks
 of ``formal-host`` were timed alone, at a load average of about 13. CPU time is that
 of SymbiYosys and its solvers, which depends less on the load than the wall time does. The DMA read
-order runs on abc bmc3, which unrolls the same 18 steps in about half the CPU time that yices takes.
+order and write bursts run on bitwuzla.
+The DMA rows come from a later run of ``make -j2 formal-dma``, which took 92 s of wall time
+while the load average rose from about 2 to 34, after the drains and the two inductions were added.
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
 every net of the 50-step cover trace and 17 minutes for the 81-step one. The two PRNG tasks were
 timed before the decoder took three windows of a step. After that change their proof and cover took
@@ -987,17 +1024,17 @@ enable's fall under a key beat.
      - 79
      - 57
    * - ``formal-dma-read``
-     - abc bmc3
-     - 74
-     - 33
+     - smtbmc bitwuzla
+     - 49
+     - 48
    * - ``formal-cmp-keyport``
      - smtbmc yices
      - 29
      - 25
    * - ``formal-dma-reach``
      - smtbmc yices
-     - 64
-     - 28
+     - 39
+     - 38
    * - ``formal-draw-reach_samp``
      - smtbmc bitwuzla
      - 55
@@ -1020,16 +1057,16 @@ enable's fall under a key beat.
      - 17
    * - ``formal-dma-flight``
      - smtbmc yices
-     - 16
-     - 6
+     - 30
+     - 30
    * - ``formal-dma-write``
-     - smtbmc yices
-     - 21
-     - 9
+     - smtbmc bitwuzla
+     - 39
+     - 37
    * - ``formal-dma-reach_read``
      - smtbmc yices
-     - 38
-     - 17
+     - 20
+     - 20
    * - ``formal-cmp-reach``
      - smtbmc yices
      - 9
@@ -1107,10 +1144,29 @@ undecided or out of time was shown to fail its target:
    * - ``formal-dma``
      - A read of the other ID no longer waits for the reads in flight to finish
      - Fails at step 8, a read of the other ID issued with a read owed
+   * - ``formal-dma``
+     - A drain ends without waiting for the read burst tracker to empty
+     - Fails the induction step. As a 22-step bounded run it fails at step 16 with a read owed on
+       the bus after the drain and the tracker count off by the dropped bursts. The unit test fails
+       on ``drain_end_quiet_a`` and ``read_tracker_count_a``
+   * - ``formal-dma``
+     - The zero sweep of a read buffer ends one word early
+     - Fails at step 11 of the base case, a RAM word not zero once the sweep is over
+   * - ``formal-dma-write``
+     - A write response pops the trackers of both IDs
+     - Fails the induction step, and as a 14-step bounded run at step 9, the response trackers no
+       longer matching the responses owed
    * - ``formal-dma-read``
      - An assertion that the word held in a reused slot never leaves its stream
-     - Fails at step 16 under abc bmc3, the step at which ``formal-dma-reach_read`` first covers that
-       case, and ``make -j4 formal`` fails
+     - Ends UNKNOWN (the induction step fails on that assertion), which fails the target in 65 s.
+       The base case of length 6 ends before ``formal-dma-reach`` first covers that case at step 19
+   * - ``formal-dma-read``
+     - A read buffer reads its RAM at the write pointer
+     - Ends UNKNOWN, the induction step failing where an output stage slot holds a word out of its
+       place. As a 20-step bounded run with the 2-word buffer on abc bmc3 it fails at step 10
+   * - ``test-dma``
+     - The alarm no longer stops new requests once its drain is over
+     - Fails on ``alarm_held_empty_a`` (24 times), with data mismatches in the drain phase
    * - ``formal-seq``
      - The short sweep ends one word early
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
