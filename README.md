@@ -160,8 +160,9 @@ Weaknesses found by review and by the tests:
   (which also fails on a share-dependent enable of a register or gadget and on a register input
   cone that reaches two staged shares of one chunk), and by reading. There is no leakage test and no
   probing proof. The domain check trusts the gadgets and takes s_A^(1) as randomness.
-- The formal proofs of the DMA keep the unit enabled, with no alarm, no clear and no window check,
-  and prove read order and write bursts only to depths 18 and 12. The ring proof
+- The DMA proofs keep the unit enabled, with no window check, commands of at most 8 words in the
+  first 8 KB and a read buffer of 8 words per domain (128 shipped), and the read order takes OKAY
+  responses only. The alarm and the clear come at any time. The ring proof
   (`formal-host-rings`) takes the register file and the job engine together with rings of at most 8
   entries (at the shipped 65,535 the same induction passed once in 446 s, over the CI budget), assumes
   the specification's firmware rules for DESC_SIZE, CPL_SIZE, DESC_TAIL and CPL_HEAD on the watched
