@@ -17,6 +17,7 @@ prep -top dpk_cmp_fv
 async2sync
 
 [files]
+dv/formal/dpk_fv_reset.sv
 dv/formal/cmp/cmp_fv.f
 rtl/lib/dpk_pkg.sv
 rtl/lib/dpk_hpc3_and.sv

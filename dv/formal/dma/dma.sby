@@ -34,6 +34,7 @@ opt -full
 async2sync
 
 [files]
+dv/formal/dpk_fv_reset.sv
 dv/formal/dma/dma_fv.f
 rtl/lib/dpk_pkg.sv
 rtl/lib/dpk_fifo.sv

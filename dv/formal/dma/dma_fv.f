@@ -8,4 +8,5 @@ dpk_dma_rdbuf.sv
 dpk_dma_rd.sv
 dpk_dma_wr.sv
 dpk_dma.sv
+dpk_fv_reset.sv
 dpk_dma_fv.sv

@@ -39,16 +39,12 @@ module dpk_dma_fv
   localparam int unsigned AwPtrW = 4;
   localparam int unsigned RdAddrW = (RdDepth > 1) ? $clog2(RdDepth) : 1;
 
-  // reset for the first cycle; the proof starts from the declared value of the counter, which only
-  // the formal tools honour
-  /* verilator lint_off PROCASSINIT */
-  logic reset_done = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic rst_ni;
 
-  assign rst_ni = reset_done;
-
-  always @(posedge clk_i) reset_done <= 1'b1;
+  dpk_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_no(rst_ni)
+  );
 
   // write words carry no data, which the proof does not follow
   dpk_strm_t wr_strm0, wr_strm1;

@@ -3,4 +3,5 @@ dpk_hpc3_and.sv
 dpk_cmp_pkg.sv
 dpk_cmp_zero.sv
 dpk_cmp.sv
+dpk_fv_reset.sv
 dpk_cmp_draw_fv.sv

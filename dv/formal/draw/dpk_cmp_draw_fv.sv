@@ -19,16 +19,12 @@ module dpk_cmp_draw_fv
     input logic                         valid_in
 );
 
-  // reset for the first cycle; the proof starts from the declared value of the flag, which only the
-  // formal tools honour
-  /* verilator lint_off PROCASSINIT */
-  logic reset_done = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic rst_ni;
 
-  assign rst_ni = reset_done;
-
-  always @(posedge clk_i) reset_done <= 1'b1;
+  dpk_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_no(rst_ni)
+  );
 
   dpk_strm_t out_strm0, out_strm1;
   logic done, acc_ready, ct_ready, scratch_ready, draw;

@@ -18,16 +18,12 @@ module dpk_mul_draw_fv
     input logic             [      WordW-1:0] acc1_rdata_in
 );
 
-  // reset for the first cycle; the proof starts from the declared value of the flag, which only the
-  // formal tools honour
-  /* verilator lint_off PROCASSINIT */
-  logic reset_done = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic rst_ni;
 
-  assign rst_ni = reset_done;
-
-  always @(posedge clk_i) reset_done <= 1'b1;
+  dpk_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_no(rst_ni)
+  );
 
   dpk_dense_req_t dense_req[MaxLanes];
   logic [WordW-1:0] dense_rdata[MaxLanes];

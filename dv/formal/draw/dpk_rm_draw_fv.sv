@@ -17,16 +17,12 @@ module dpk_rm_draw_fv
     input logic                         valid_in
 );
 
-  // reset for the first cycle; the proof starts from the declared value of the flag, which only the
-  // formal tools honour
-  /* verilator lint_off PROCASSINIT */
-  logic reset_done = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic rst_ni;
 
-  assign rst_ni = reset_done;
-
-  always @(posedge clk_i) reset_done <= 1'b1;
+  dpk_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_no(rst_ni)
+  );
 
   logic done, rs_ready, draw;
   dpk_acc_rd_req_t acc0_rd, acc1_rd;

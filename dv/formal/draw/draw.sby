@@ -44,6 +44,7 @@ cmp_model: prep -top dpk_cmp_draw_fv
 async2sync
 
 [files]
+dv/formal/dpk_fv_reset.sv
 dv/formal/draw/keccak_fv.f
 dv/formal/draw/samp_fv.f
 dv/formal/draw/mul_fv.f

@@ -4,4 +4,5 @@ dpk_keccak_pkg.sv
 dpk_keccak_chi.sv
 dpk_keccak_share.sv
 dpk_keccak.sv
+dpk_fv_reset.sv
 dpk_keccak_draw_fv.sv

@@ -9,4 +9,5 @@ dpk_mul_gated_reg_fv.sv
 dpk_mul_prep.sv
 dpk_mul_ctrl.sv
 dpk_mul.sv
+dpk_fv_reset.sv
 dpk_mul_draw_fv.sv

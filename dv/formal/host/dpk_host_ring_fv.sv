@@ -27,16 +27,12 @@ module dpk_host_ring_fv
     input logic        [RingIdxW-1:0] cpl_slot_in
 );
 
-  // reset for the first cycle; the proof starts from the declared value of the flag, which only the
-  // formal tools honour
-  /* verilator lint_off PROCASSINIT */
-  logic reset_done = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic rst_ni;
 
-  assign rst_ni = reset_done;
-
-  always @(posedge clk_i) reset_done <= 1'b1;
+  dpk_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_no(rst_ni)
+  );
 
   // register file with its contexts, and the job engine
   dpk_host_event_t event_now;

@@ -26,6 +26,7 @@ ring: prep -top dpk_host_ring_fv
 async2sync
 
 [files]
+dv/formal/dpk_fv_reset.sv
 dv/formal/host/host_fv.f
 rtl/lib/dpk_pkg.sv
 rtl/host/dpk_host_pkg.sv

@@ -7,4 +7,5 @@ dpk_host_job.sv
 dpk_host_ctx.sv
 dpk_host_regs.sv
 dpk_host_fv.sv
+dpk_fv_reset.sv
 dpk_host_ring_fv.sv

@@ -22,16 +22,12 @@ module dpk_prng_fv
     input logic          [     10:0] watch_in
 );
 
-  // reset for the first cycle; the proof starts from the declared value of the flag, which only the
-  // formal tools honour
-  /* verilator lint_off PROCASSINIT */
-  logic reset_done = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic rst_ni;
 
-  assign rst_ni = reset_done;
-
-  always @(posedge clk_i) reset_done <= 1'b1;
+  dpk_fv_reset u_reset (
+      .clk_i (clk_i),
+      .rst_no(rst_ni)
+  );
 
   logic entropy_ready, seq_ready, seq_err;
   logic [RandKeccakW-1:0] keccak_rand;

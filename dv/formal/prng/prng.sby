@@ -17,6 +17,7 @@ prep -top dpk_prng_fv
 async2sync
 
 [files]
+dv/formal/dpk_fv_reset.sv
 dv/formal/prng/prng_fv.f
 rtl/lib/dpk_pkg.sv
 rtl/prng/dpk_prng_pkg.sv

@@ -17,6 +17,7 @@ prep -top dpk_seq_fv
 async2sync
 
 [files]
+dv/formal/dpk_fv_reset.sv
 dv/formal/seq/seq_fv.f
 rtl/lib/dpk_pkg.sv
 rtl/seq/dpk_seq_pkg.sv
