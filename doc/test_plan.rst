@@ -1291,13 +1291,12 @@ its reason. ``make coverage-lines`` takes the same runs and thresholds and repor
 without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
 runs, which take the full-width ones, because they take over 40 minutes there.
 
-``make coverage`` runs in ``make ci``. On the final RTL the shipped design reaches 4,609 of its 4,634
-lines (99.5%) and 5,253 of its 5,255 branches, and every unit but the sequencer is at 100% of both.
-Every uncovered line is in ``dpk_seq``. Most are case items that return from a function, counted as
-described below. The rest are the arms for an opcode without a program and for a DMA window error in
-the middle of a job, which the admission checks rule out, and two length codes that no step of the
-step ROM uses. They are left in the count rather than excluded, because the lines that hold them also
-hold arms that are reached.
+``make coverage`` runs in ``make ci``. On the final RTL the shipped design reaches 4,634 of its 4,639
+lines (99.9%) and 5,253 of its 5,255 branches, and every unit but the sequencer is at 100% of both.
+Every uncovered line is in ``dpk_seq``: the arms for an opcode without a program and for a DMA window
+error in the middle of a job, which the admission checks rule out, and two length codes that no step
+of the step ROM uses. They are left in the count rather than excluded, because the lines that hold
+them also hold arms that are reached.
 
 Checkers on a gated clock skip the first tick after an asynchronous reset, because Verilator tests
 ``disable iff`` only at the property's clock ticks and a gated clock has none during the reset. An
@@ -1305,7 +1304,7 @@ attempt that began before the reset would otherwise be judged after it, which th
 ``disable iff`` forbids. The simulator gives the same results with and without the skip.
 
 Verilator 5.052 counts no hit on a case item whose statement is a ``return`` from a function, so the
-items of such functions in the sequencer show as uncovered lines although every call takes one.
+sequencer's functions assign a result in each item and return once at their end.
 
 The cover points are bound into the units by the modules under ``dv/cov``, apart from the tampered
 ciphertext classes, which only the testbench knows. They run in the simulator as well, but

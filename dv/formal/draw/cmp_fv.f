@@ -4,4 +4,5 @@ dpk_cmp_pkg.sv
 dpk_cmp_zero.sv
 dpk_cmp.sv
 dpk_fv_reset.sv
+dpk_fv_draw_rules.sv
 dpk_cmp_draw_fv.sv

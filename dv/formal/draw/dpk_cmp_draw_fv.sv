@@ -67,22 +67,22 @@ module dpk_cmp_draw_fv
   // the word and drain counts in any state, so it counts as a restart here. The frozen set is the
   // checker's gadget registers with the control and the held key words.
   typedef struct packed {
-    dpk_cmp_state_e                      state;
-    logic [KeyIdxW-1:0]                  word;
-    logic [DrainW-1:0]                   drain;
-    logic [WordW-1:0]                    x0;
-    logic [WordW-1:0]                    x1;
-    logic [DrainCycles-1:0]              vld;
-    logic                                eq0;
-    logic                                eq1;
-    logic                                acc0;
-    logic                                acc1;
-    logic [WordW-1:0]                    sel0;
-    logic [WordW-1:0]                    sel1;
-    logic [WordW-1:0]                    diff0;
-    logic [WordW-1:0]                    diff1;
-    logic [KeyWords-1:0][WordW-1:0]      hold0;
-    logic [KeyWords-1:0][WordW-1:0]      hold1;
+    dpk_cmp_state_e                 state;
+    logic [KeyIdxW-1:0]             word;
+    logic [DrainW-1:0]              drain;
+    logic [WordW-1:0]               x0;
+    logic [WordW-1:0]               x1;
+    logic [DrainCycles-1:0]         vld;
+    logic                           eq0;
+    logic                           eq1;
+    logic                           acc0;
+    logic                           acc1;
+    logic [WordW-1:0]               sel0;
+    logic [WordW-1:0]               sel1;
+    logic [WordW-1:0]               diff0;
+    logic [WordW-1:0]               diff1;
+    logic [KeyWords-1:0][WordW-1:0] hold0;
+    logic [KeyWords-1:0][WordW-1:0] hold1;
   } frozen_t;
 
   logic run, masked, need, stall;
@@ -114,29 +114,29 @@ module dpk_cmp_draw_fv
           hold1: u_dut.hold1_q
       };
 
-  // previous cycle
   logic stall_q;
-  frozen_t frozen_q;
 
-  always @(posedge clk_i) begin
-    stall_q  <= rst_ni && stall;
-    frozen_q <= frozen;
-  end
+  dpk_fv_draw_rules #(
+      .HeldW($bits(frozen_t))
+  ) u_rules (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .draw_i   (draw),
+      .valid_i  (valid_in),
+      .allowed_i(run),
+      .need_i   (need),
+      .stall_i  (stall),
+      .held_i   (frozen),
+      .stall_q_o(stall_q)
+  );
 
   always @(*) begin
     if (rst_ni) begin
-      // a draw only from a valid offer, while enabled
-      if (draw) assert (valid_in && run);
-
-      // an offer that a masked step needs is drawn at once
-      if (need && valid_in) assert (draw);
-
       // no word is taken while the step waits
       if (stall) assert (!acc_ready && !ct_ready && !scratch_ready);
 
       // the wait holds every register the draw would feed, and the command is not done
       if (stall_q) begin
-        assert (frozen == frozen_q);
         assert (u_dut.state_q != StDone);
       end
 

@@ -2,16 +2,16 @@ module dpk_keccak_draw_fv
   import dpk_pkg::*;
   import dpk_keccak_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                en_in,
-    input logic                                clear_in,
-    input logic                                start_in,
-    input dpk_keccak_cmd_t                     cmd_in,
-    input dpk_strm_t                           abs_strm0_in,
-    input dpk_strm_t                           abs_strm1_in,
-    input logic                                sqz_ready_in,
-    input logic               [RandKeccakW-1:0] rand_in,
-    input logic                                valid_in
+    input logic                              clk_i,
+    input logic                              en_in,
+    input logic                              clear_in,
+    input logic                              start_in,
+    input dpk_keccak_cmd_t                   cmd_in,
+    input dpk_strm_t                         abs_strm0_in,
+    input dpk_strm_t                         abs_strm1_in,
+    input logic                              sqz_ready_in,
+    input logic            [RandKeccakW-1:0] rand_in,
+    input logic                              valid_in
 );
 
   logic rst_ni;
@@ -90,33 +90,39 @@ module dpk_keccak_draw_fv
       };
   assign result = '{sqz0: u_dut.sqz0_q, sqz1: u_dut.sqz1_q, sqz_open: u_dut.sqz_open_q};
 
+  logic stall_q;
+
+  dpk_fv_draw_rules #(
+      .HeldW($bits(frozen_t))
+  ) u_rules (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .draw_i   (draw),
+      .valid_i  (valid_in),
+      .allowed_i(en_in && !restart),
+      .need_i   (need),
+      .stall_i  (stall),
+      .held_i   (frozen),
+      .stall_q_o(stall_q)
+  );
+
   // previous cycle
-  logic stall_q, sqz_fire_q;
-  frozen_t frozen_q;
+  logic sqz_fire_q;
   result_t result_q;
 
   always @(posedge clk_i) begin
-    stall_q <= rst_ni && stall;
     sqz_fire_q <= sqz_fire;
-    frozen_q <= frozen;
-    result_q <= result;
+    result_q   <= result;
   end
 
   always @(*) begin
     if (rst_ni) begin
-      // a draw only from a valid offer, while enabled
-      if (draw) assert (valid_in && en_in && !restart);
-
-      // an offer that a chi group needs is drawn at once
-      if (need && valid_in) assert (draw);
-
       // nothing is absorbed while a chi group waits
       if (stall) assert (!abs_ready);
 
       // the wait holds the permutation, and no squeeze word or done follows from it; a word
       // already offered may still leave
       if (stall_q) begin
-        assert (frozen == frozen_q);
         assert (!u_dut.done_q);
         assert (result == result_q || (sqz_fire_q && result == '0));
       end

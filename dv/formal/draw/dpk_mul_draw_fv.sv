@@ -2,20 +2,20 @@ module dpk_mul_draw_fv
   import dpk_pkg::*;
   import dpk_mul_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           en_in,
-    input logic                           clear_in,
-    input logic                           start_in,
-    input dpk_mul_cmd_t                   cmd_in,
-    input dpk_param_t                     param_in,
-    input logic             [   RandMulW-1:0] rand_in,
-    input logic                           valid_in,
-    input dpk_submodn_rsp_t               conv_rsp_in,
-    input logic             [      CoefW-1:0] coef0_rdata_in,
-    input logic             [      CoefW-1:0] coef1_rdata_in,
-    input logic             [      WordW-1:0] dense_rdata_in,
-    input logic             [      WordW-1:0] acc0_rdata_in,
-    input logic             [      WordW-1:0] acc1_rdata_in
+    input logic                            clk_i,
+    input logic                            en_in,
+    input logic                            clear_in,
+    input logic                            start_in,
+    input dpk_mul_cmd_t                    cmd_in,
+    input dpk_param_t                      param_in,
+    input logic             [RandMulW-1:0] rand_in,
+    input logic                            valid_in,
+    input dpk_submodn_rsp_t                conv_rsp_in,
+    input logic             [   CoefW-1:0] coef0_rdata_in,
+    input logic             [   CoefW-1:0] coef1_rdata_in,
+    input logic             [   WordW-1:0] dense_rdata_in,
+    input logic             [   WordW-1:0] acc0_rdata_in,
+    input logic             [   WordW-1:0] acc1_rdata_in
 );
 
   logic rst_ni;
@@ -87,8 +87,7 @@ module dpk_mul_draw_fv
 
   assign state = u_dut.u_ctrl.state_q;
   assign run = en_in && !clear_in && state != CtrlIdle;
-  assign need_sweep = state == CtrlSweep
-      && !(u_dut.u_ctrl.both && u_dut.u_ctrl.sel_count_q == '0);
+  assign need_sweep = state == CtrlSweep && !(u_dut.u_ctrl.both && u_dut.u_ctrl.sel_count_q == '0);
   assign need_prime = state == CtrlWait && !u_dut.u_ctrl.primed;
   assign need_hiding = u_dut.u_ctrl.hide_q && u_dut.u_ctrl.aux_free && u_dut.u_ctrl.tj_wanted
       && !u_dut.u_ctrl.tj_valid_q;
@@ -103,41 +102,41 @@ module dpk_mul_draw_fv
   // sampler's slot walk restarts when the next chunk is kicked off and the hiding start is cleared
   // at a chunk load, so each of them holds outside that cycle.
   typedef struct packed {
-    logic [1:0][StepW-1:0]               issued;
-    logic [1:0][PosW-1:0]                pos;
-    logic [2:0]                          drain;
-    dpk_mul_tok_t [SweepDrain:1]         tok;
-    logic [StepW-1:0]                    step;
+    logic [1:0][StepW-1:0]       issued;
+    logic [1:0][PosW-1:0]        pos;
+    logic [2:0]                  drain;
+    dpk_mul_tok_t [SweepDrain:1] tok;
+    logic [StepW-1:0]            step;
   } sweep_t;
 
   typedef struct packed {
-    logic [2:0]                          prime;
-    logic [SelBufW-1:0]                  sel;
-    logic [SelCountW-1:0]                sel_count;
-    logic [MaskWords-1:0][WordW-1:0]     mask;
-    logic [WordW-1:0]                    sigma;
-    logic [WordW-1:0]                    sigma_out;
-    logic [NW-1:0]                       rot;
+    logic [2:0]                      prime;
+    logic [SelBufW-1:0]              sel;
+    logic [SelCountW-1:0]            sel_count;
+    logic [MaskWords-1:0][WordW-1:0] mask;
+    logic [WordW-1:0]                sigma;
+    logic [WordW-1:0]                sigma_out;
+    logic [NW-1:0]                   rot;
   } frozen_t;
 
   typedef struct packed {
-    logic [LaneW-1:0]                    lane;
-    logic                                second;
-    logic                                phase;
-    dpk_mul_slot_t [SlotCount-1:0]       tag;
-    logic [SlotCountW-1:0]               req_count;
-    logic [SlotCountW-1:0]               rsp_count;
+    logic [LaneW-1:0]              lane;
+    logic                          second;
+    logic                          phase;
+    dpk_mul_slot_t [SlotCount-1:0] tag;
+    logic [SlotCountW-1:0]         req_count;
+    logic [SlotCountW-1:0]         rsp_count;
   } walk_t;
 
   typedef struct packed {
-    logic                                valid;
-    logic [PosW-1:0]                     t1;
-    logic [StepW-1:0]                    len_a;
+    logic             valid;
+    logic [PosW-1:0]  t1;
+    logic [StepW-1:0] len_a;
   } hiding_t;
 
-  sweep_t sweep;
+  sweep_t  sweep;
   frozen_t frozen;
-  walk_t walk;
+  walk_t   walk;
   hiding_t hiding;
 
   assign sweep = '{
@@ -170,22 +169,35 @@ module dpk_mul_draw_fv
           len_a: u_dut.u_ctrl.len_a_q
       };
 
+  logic stall_q;
+
+  dpk_fv_draw_rules #(
+      .HeldW($bits(frozen_t))
+  ) u_rules (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .draw_i   (draw),
+      .valid_i  (valid_in),
+      .allowed_i(en_in),
+      .need_i   (need),
+      .stall_i  (stall),
+      .held_i   (frozen),
+      .stall_q_o(stall_q)
+  );
+
   // previous cycle
-  logic stall_q, aux_busy_q, kick_q;
+  logic aux_busy_q, kick_q;
   logic [2:0] state_q, prep_state_q;
-  sweep_t sweep_q;
-  frozen_t frozen_q;
-  walk_t walk_q;
+  sweep_t  sweep_q;
+  walk_t   walk_q;
   hiding_t hiding_q;
 
   always @(posedge clk_i) begin
-    stall_q <= rst_ni && stall;
     aux_busy_q <= u_dut.prep_ctrl_aux_busy;
     kick_q <= u_dut.ctrl_prep_start;
     state_q <= state;
     prep_state_q <= u_dut.u_prep.state_q;
     sweep_q <= sweep;
-    frozen_q <= frozen;
     walk_q <= walk;
     hiding_q <= hiding;
   end
@@ -199,12 +211,6 @@ module dpk_mul_draw_fv
 
   always @(*) begin
     if (rst_ni) begin
-      // a draw only from a valid offer, while enabled
-      if (draw) assert (valid_in && en_in);
-
-      // an offer that a step, the sampler or a buffer needs is drawn at once
-      if (need && valid_in) assert (draw);
-
       // no conversion request, coefficient read or accumulator access while nothing is offered
       if (stall) begin
         assert (!conv_req.valid && !coef0_req.cs && !coef1_req.cs);
@@ -213,7 +219,6 @@ module dpk_mul_draw_fv
 
       // the wait holds every register the draw would feed or advance, and no done follows
       if (stall_q) begin
-        assert (frozen == frozen_q);
         if (state_q != CtrlSetup) assert (sweep == sweep_q);
         if (!kick_q) assert (walk == walk_q);
         if (state_q != CtrlLoad) assert (hiding == hiding_q);

@@ -2,19 +2,19 @@ module dpk_rm_draw_fv
   import dpk_pkg::*;
   import dpk_rm_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         en_in,
-    input logic                         clear_in,
-    input logic                         start_in,
-    input dpk_rm_cmd_t                  cmd_in,
-    input dpk_param_t                   param_in,
-    input logic         [    WordW-1:0] acc0_rdata_in,
-    input logic         [    WordW-1:0] acc1_rdata_in,
-    input logic                         rs_ready_in,
-    input dpk_sym_t                     rs_sym0_in,
-    input dpk_sym_t                     rs_sym1_in,
-    input logic         [RandSampW-1:0] rand_in,
-    input logic                         valid_in
+    input logic                        clk_i,
+    input logic                        en_in,
+    input logic                        clear_in,
+    input logic                        start_in,
+    input dpk_rm_cmd_t                 cmd_in,
+    input dpk_param_t                  param_in,
+    input logic        [    WordW-1:0] acc0_rdata_in,
+    input logic        [    WordW-1:0] acc1_rdata_in,
+    input logic                        rs_ready_in,
+    input dpk_sym_t                    rs_sym0_in,
+    input dpk_sym_t                    rs_sym1_in,
+    input logic        [RandSampW-1:0] rand_in,
+    input logic                        valid_in
 );
 
   logic rst_ni;
@@ -61,43 +61,43 @@ module dpk_rm_draw_fv
   // pipeline stage from the conversion to the tournament, the transform control, the symbol count
   // and the valid lines of the gate.
   typedef struct packed {
-    logic                               dec_busy;
-    logic                               ld_run;
-    logic [2:0]                         ld_byte;
-    logic                               ld_half;
-    logic [7:0]                         ld_copy;
-    logic [7:0]                         ld_count;
-    logic [AccAddrW-1:0]                ld_addr;
-    logic                               tok_valid;
-    logic                               tok_first;
-    logic                               tok_last;
-    logic [2:0]                         tok_byte;
-    logic [Lanes-1:0]                   lane0;
-    logic [Lanes-1:0]                   lane1;
-    logic                               lane_valid;
-    logic                               lane_first;
-    logic                               lane_last;
-    logic [Lanes-1:0][ArithW-1:0]       arith0;
-    logic [Lanes-1:0][ArithW-1:0]       arith1;
-    logic                               add_valid;
-    logic                               add_first;
-    logic                               add_last;
-    dpk_rm_fht_state_e                  fht_state;
-    logic [2:0]                         fht_level;
-    logic [IdxW-1:0]                    fht_count;
-    logic                               sum_full;
-    logic                               fht_valid0;
-    logic [ArithW-1:0]                  fht_value0;
-    logic [ArithW-1:0]                  fht_value1;
-    logic                               bool_valid;
-    logic [ArithW-1:0]                  bool0;
-    logic [ArithW-1:0]                  bool1;
-    logic [IdxW:0]                      lvl_valid;
-    logic [IdxW:0][RecW-1:0]            lvl_rec0;
-    logic [IdxW:0][RecW-1:0]            lvl_rec1;
-    logic [7:0]                         sym_count;
-    logic [ArithW-1:1]                  a2b_line;
-    logic [MagW-1:1]                    abs_line;
+    logic                         dec_busy;
+    logic                         ld_run;
+    logic [2:0]                   ld_byte;
+    logic                         ld_half;
+    logic [7:0]                   ld_copy;
+    logic [7:0]                   ld_count;
+    logic [AccAddrW-1:0]          ld_addr;
+    logic                         tok_valid;
+    logic                         tok_first;
+    logic                         tok_last;
+    logic [2:0]                   tok_byte;
+    logic [Lanes-1:0]             lane0;
+    logic [Lanes-1:0]             lane1;
+    logic                         lane_valid;
+    logic                         lane_first;
+    logic                         lane_last;
+    logic [Lanes-1:0][ArithW-1:0] arith0;
+    logic [Lanes-1:0][ArithW-1:0] arith1;
+    logic                         add_valid;
+    logic                         add_first;
+    logic                         add_last;
+    dpk_rm_fht_state_e            fht_state;
+    logic [2:0]                   fht_level;
+    logic [IdxW-1:0]              fht_count;
+    logic                         sum_full;
+    logic                         fht_valid0;
+    logic [ArithW-1:0]            fht_value0;
+    logic [ArithW-1:0]            fht_value1;
+    logic                         bool_valid;
+    logic [ArithW-1:0]            bool0;
+    logic [ArithW-1:0]            bool1;
+    logic [IdxW:0]                lvl_valid;
+    logic [IdxW:0][RecW-1:0]      lvl_rec0;
+    logic [IdxW:0][RecW-1:0]      lvl_rec1;
+    logic [7:0]                   sym_count;
+    logic [ArithW-1:1]            a2b_line;
+    logic [MagW-1:1]              abs_line;
   } frozen_t;
 
   typedef struct packed {
@@ -171,19 +171,32 @@ module dpk_rm_draw_fv
     assign line[t] = u_dut.u_rand.g_level[t].line_q;
   end
 
+  logic stall_q;
+
+  dpk_fv_draw_rules #(
+      .HeldW($bits(frozen_t))
+  ) u_rules (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .draw_i   (draw),
+      .valid_i  (valid_in),
+      .allowed_i(en_in && !clear_in),
+      .need_i   (need),
+      .stall_i  (stall),
+      .held_i   (frozen),
+      .stall_q_o(stall_q)
+  );
+
   // previous cycle
-  logic stall_q, sym_take_q, done_q, enc_done_q;
-  frozen_t frozen_q;
+  logic sym_take_q, done_q, enc_done_q;
   result_t result_q;
   logic [IdxW-1:0] pair_q;
   logic [IdxW-1:0][MagW+1:1] line_q;
 
   always @(posedge clk_i) begin
-    stall_q <= rst_ni && stall;
     sym_take_q <= sym_take;
     done_q <= u_dut.done_q;
     enc_done_q <= u_dut.enc_done;
-    frozen_q <= frozen;
     result_q <= result;
     pair_q <= pair;
     line_q <= line;
@@ -191,12 +204,6 @@ module dpk_rm_draw_fv
 
   always @(*) begin
     if (rst_ni) begin
-      // a draw only from a valid offer, while enabled
-      if (draw) assert (valid_in && en_in && !clear_in);
-
-      // an offer that an advancing cycle needs is drawn at once
-      if (need && valid_in) assert (draw);
-
       // a wait reads no codeword word, loads no symbol and ends no decode
       if (stall) begin
         assert (!acc0_rd.cs && !acc1_rd.cs);
@@ -206,7 +213,6 @@ module dpk_rm_draw_fv
       // The wait holds every register the draw would feed or advance. A symbol already offered
       // may still be taken, and only the encoder can raise done.
       if (stall_q) begin
-        assert (frozen == frozen_q);
         assert (pair == pair_q && line == line_q);
         assert (result == result_q || (sym_take_q && result == '0));
         assert (u_dut.done_q == done_q || enc_done_q);

@@ -3,20 +3,20 @@ module dpk_rs_draw_fv
   import dpk_gf_pkg::*;
   import dpk_rs_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         en_in,
-    input logic                         clear_in,
-    input logic                         start_in,
-    input dpk_rs_cmd_t                  cmd_in,
-    input dpk_param_t                   param_in,
-    input dpk_sym_t                     rm_sym0_in,
-    input dpk_sym_t                     rm_sym1_in,
-    input logic                         rm_ready_in,
-    input dpk_strm_t                    scratch_strm0_in,
-    input dpk_strm_t                    scratch_strm1_in,
-    input logic                         scratch_ready_in,
-    input logic         [RandSampW-1:0] rand_in,
-    input logic                         valid_in
+    input logic                        clk_i,
+    input logic                        en_in,
+    input logic                        clear_in,
+    input logic                        start_in,
+    input dpk_rs_cmd_t                 cmd_in,
+    input dpk_param_t                  param_in,
+    input dpk_sym_t                    rm_sym0_in,
+    input dpk_sym_t                    rm_sym1_in,
+    input logic                        rm_ready_in,
+    input dpk_strm_t                   scratch_strm0_in,
+    input dpk_strm_t                   scratch_strm1_in,
+    input logic                        scratch_ready_in,
+    input logic        [RandSampW-1:0] rand_in,
+    input logic                        valid_in
 );
 
   logic rst_ni;
@@ -59,45 +59,45 @@ module dpk_rs_draw_fv
   // The masked steps of the checker need randomness. A wait holds the step position and every
   // register of the checker's list, with the multiplier lanes, their tags and the zero tests.
   typedef struct packed {
-    dpk_rs_state_e                 state;
-    logic [SymIdxW-1:0]            idx;
-    logic [CoefIdxW:0]             grp;
-    logic [StepW-1:0]              step;
-    logic [N1Max-1:0][GfW-1:0]     sym0;
-    logic [N1Max-1:0][GfW-1:0]     sym1;
-    logic [SynMax-1:0][GfW-1:0]    syn0;
-    logic [SynMax-1:0][GfW-1:0]    syn1;
-    logic [LamLen-1:0][GfW-1:0]    lam0;
-    logic [LamLen-1:0][GfW-1:0]    lam1;
-    logic [LamLen-1:0][GfW-1:0]    bb0;
-    logic [LamLen-1:0][GfW-1:0]    bb1;
-    logic [DeltaMax-1:0][GfW-1:0]  omg0;
-    logic [DeltaMax-1:0][GfW-1:0]  omg1;
-    logic [PubLanes-1:0][GfW-1:0]  acc0;
-    logic [PubLanes-1:0][GfW-1:0]  acc1;
-    logic [MulLanes-1:0][GfW-1:0]  lane0;
-    logic [MulLanes-1:0][GfW-1:0]  lane1;
-    logic [MulLanes-1:0][GfW-1:0]  keep0;
-    logic [MulLanes-1:0][GfW-1:0]  keep1;
-    gf_t                           gam0;
-    gf_t                           gam1;
-    gf_t                           dsc0;
-    gf_t                           dsc1;
-    gf_t                           kc0;
-    gf_t                           kc1;
-    gf_t                           fb0;
-    gf_t                           fb1;
-    dpk_rs_tag_t                   tag_s1;
-    dpk_rs_tag_t                   tag_s2;
-    logic                          last_s1;
-    logic [ChienLanes-1:0]         zero0;
-    logic [ChienLanes-1:0]         zero1;
+    dpk_rs_state_e                state;
+    logic [SymIdxW-1:0]           idx;
+    logic [CoefIdxW:0]            grp;
+    logic [StepW-1:0]             step;
+    logic [N1Max-1:0][GfW-1:0]    sym0;
+    logic [N1Max-1:0][GfW-1:0]    sym1;
+    logic [SynMax-1:0][GfW-1:0]   syn0;
+    logic [SynMax-1:0][GfW-1:0]   syn1;
+    logic [LamLen-1:0][GfW-1:0]   lam0;
+    logic [LamLen-1:0][GfW-1:0]   lam1;
+    logic [LamLen-1:0][GfW-1:0]   bb0;
+    logic [LamLen-1:0][GfW-1:0]   bb1;
+    logic [DeltaMax-1:0][GfW-1:0] omg0;
+    logic [DeltaMax-1:0][GfW-1:0] omg1;
+    logic [PubLanes-1:0][GfW-1:0] acc0;
+    logic [PubLanes-1:0][GfW-1:0] acc1;
+    logic [MulLanes-1:0][GfW-1:0] lane0;
+    logic [MulLanes-1:0][GfW-1:0] lane1;
+    logic [MulLanes-1:0][GfW-1:0] keep0;
+    logic [MulLanes-1:0][GfW-1:0] keep1;
+    gf_t                          gam0;
+    gf_t                          gam1;
+    gf_t                          dsc0;
+    gf_t                          dsc1;
+    gf_t                          kc0;
+    gf_t                          kc1;
+    gf_t                          fb0;
+    gf_t                          fb1;
+    dpk_rs_tag_t                  tag_s1;
+    dpk_rs_tag_t                  tag_s2;
+    logic                         last_s1;
+    logic [ChienLanes-1:0]        zero0;
+    logic [ChienLanes-1:0]        zero1;
   } frozen_t;
 
   logic need, stall;
   frozen_t frozen;
 
-  assign need = en_in && !clear_in && !start_in && u_dut.u_ctrl.masked;
+  assign need  = en_in && !clear_in && !start_in && u_dut.u_ctrl.masked;
   assign stall = need && !valid_in;
 
   always_comb begin
@@ -149,23 +149,24 @@ module dpk_rs_draw_fv
     frozen.zero1 = u_dut.zero1;
   end
 
-  // previous cycle
   logic stall_q;
-  frozen_t frozen_q;
 
-  always @(posedge clk_i) begin
-    stall_q  <= rst_ni && stall;
-    frozen_q <= frozen;
-  end
+  dpk_fv_draw_rules #(
+      .HeldW($bits(frozen_t))
+  ) u_rules (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .draw_i   (draw),
+      .valid_i  (valid_in),
+      .allowed_i(en_in && !clear_in),
+      .need_i   (need),
+      .stall_i  (stall),
+      .held_i   (frozen),
+      .stall_q_o(stall_q)
+  );
 
   always @(*) begin
     if (rst_ni) begin
-      // a draw only from a valid offer, while enabled
-      if (draw) assert (valid_in && en_in && !clear_in);
-
-      // an offer that a masked step needs is drawn at once
-      if (need && valid_in) assert (draw);
-
       // no symbol or word moves on either side while a masked step waits
       if (stall) begin
         assert (!rm_ready && !scratch_ready);
@@ -174,7 +175,6 @@ module dpk_rs_draw_fv
 
       // the wait holds every register the draw would feed or advance, and no done follows
       if (stall_q) begin
-        assert (frozen == frozen_q);
         assert (!done);
       end
     end

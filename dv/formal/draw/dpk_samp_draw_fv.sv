@@ -73,55 +73,55 @@ module dpk_samp_draw_fv
   localparam int unsigned PtrW = CoefAddrW + 1;
 
   typedef struct packed {
-    dpk_samp_state_e                   state;
-    logic [PtrW-1:0]                   wp;
-    logic [PtrW-1:0]                   rp;
-    logic [PtrW-1:0]                   sp;
-    logic [PtrW-1:0]                   vec_start;
-    logic [PtrW-1:0]                   vec_end;
-    logic [PtrW-1:0]                   left;
-    logic [1:0]                        vec_idx;
-    logic [BlockCountW-1:0]            block_words;
-    logic [BankCountW-1:0]             bank_count;
-    logic [PtrW-1:0]                   step;
-    logic [4:0]                        settle;
-    logic [WordCountW-1:0]             vect_count;
-    logic [PtrW-1:0]                   extract_count;
-    logic [PtrW-1:0]                   word_count;
-    logic [BankIdxW-1:0]               chain_source;
-    logic [1:0]                        chain_phase;
-    logic [InflightW-1:0]              inflight;
-    logic                              capture;
-    logic [BankIdxW-1:0]               capture_idx;
-    logic [BankSize-1:0][CoefW-1:0]    bank0;
-    logic [BankSize-1:0][CoefW-1:0]    bank1;
-    logic                              cmp_valid;
-    logic                              cmp_from_ram;
-    logic                              cmp_index;
-    logic [BankIdxW-1:0]               cmp_bank;
-    logic [BankSize-1:0]               accept;
-    logic                              below_threshold;
-    logic [NW-1:0]                     scale_index;
-    logic [NW-1:0]                     scale_span;
-    logic [BufferCountW-1:0]           byte_count;
-    logic [8*BufferBytes-1:0]          bytes0;
-    logic [8*BufferBytes-1:0]          bytes1;
-    logic                              thr_cout0;
-    logic                              thr_cout1;
-    logic                              slot_at_threshold;
-    logic                              accept_at_output;
-    logic [ReduceW-1:0]                rem0;
-    logic [ReduceW-1:0]                rem1;
-    logic                              rem_valid;
-    logic                              scale_valid;
-    logic [SupportW-1:0]               support0;
-    logic [SupportW-1:0]               support1;
-    logic [BankSize-1:0]               seen0;
-    logic [BankSize-1:0]               seen1;
-    logic [BankSize-1:0]               equal0;
-    logic [BankSize-1:0]               equal1;
-    logic [BankSize-1:0][CoefW-1:0]    final0;
-    logic [BankSize-1:0][CoefW-1:0]    final1;
+    dpk_samp_state_e                state;
+    logic [PtrW-1:0]                wp;
+    logic [PtrW-1:0]                rp;
+    logic [PtrW-1:0]                sp;
+    logic [PtrW-1:0]                vec_start;
+    logic [PtrW-1:0]                vec_end;
+    logic [PtrW-1:0]                left;
+    logic [1:0]                     vec_idx;
+    logic [BlockCountW-1:0]         block_words;
+    logic [BankCountW-1:0]          bank_count;
+    logic [PtrW-1:0]                step;
+    logic [4:0]                     settle;
+    logic [WordCountW-1:0]          vect_count;
+    logic [PtrW-1:0]                extract_count;
+    logic [PtrW-1:0]                word_count;
+    logic [BankIdxW-1:0]            chain_source;
+    logic [1:0]                     chain_phase;
+    logic [InflightW-1:0]           inflight;
+    logic                           capture;
+    logic [BankIdxW-1:0]            capture_idx;
+    logic [BankSize-1:0][CoefW-1:0] bank0;
+    logic [BankSize-1:0][CoefW-1:0] bank1;
+    logic                           cmp_valid;
+    logic                           cmp_from_ram;
+    logic                           cmp_index;
+    logic [BankIdxW-1:0]            cmp_bank;
+    logic [BankSize-1:0]            accept;
+    logic                           below_threshold;
+    logic [NW-1:0]                  scale_index;
+    logic [NW-1:0]                  scale_span;
+    logic [BufferCountW-1:0]        byte_count;
+    logic [8*BufferBytes-1:0]       bytes0;
+    logic [8*BufferBytes-1:0]       bytes1;
+    logic                           thr_cout0;
+    logic                           thr_cout1;
+    logic                           slot_at_threshold;
+    logic                           accept_at_output;
+    logic [ReduceW-1:0]             rem0;
+    logic [ReduceW-1:0]             rem1;
+    logic                           rem_valid;
+    logic                           scale_valid;
+    logic [SupportW-1:0]            support0;
+    logic [SupportW-1:0]            support1;
+    logic [BankSize-1:0]            seen0;
+    logic [BankSize-1:0]            seen1;
+    logic [BankSize-1:0]            equal0;
+    logic [BankSize-1:0]            equal1;
+    logic [BankSize-1:0][CoefW-1:0] final0;
+    logic [BankSize-1:0][CoefW-1:0] final1;
   } frozen_t;
 
   logic in_pipe, in_match, need, stall;
@@ -192,23 +192,24 @@ module dpk_samp_draw_fv
     end
   end
 
-  // previous cycle
   logic stall_q;
-  frozen_t frozen_q;
 
-  always @(posedge clk_i) begin
-    stall_q  <= rst_ni && stall;
-    frozen_q <= frozen;
-  end
+  dpk_fv_draw_rules #(
+      .HeldW($bits(frozen_t))
+  ) u_rules (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .draw_i   (draw),
+      .valid_i  (valid_in),
+      .allowed_i(en_in && !clear_in),
+      .need_i   (need),
+      .stall_i  (stall),
+      .held_i   (frozen),
+      .stall_q_o(stall_q)
+  );
 
   always @(*) begin
     if (rst_ni) begin
-      // a draw only from a valid offer, while enabled
-      if (draw) assert (valid_in && en_in && !clear_in);
-
-      // an offer that the pipeline or the compares need is drawn at once
-      if (need && valid_in) assert (draw);
-
       // a wait takes no squeeze word, moves no conversion and touches no ram
       if (stall) begin
         assert (!u_dut.take_word && !conv_adv && !b2a0_out.valid);
@@ -217,7 +218,6 @@ module dpk_samp_draw_fv
 
       // the wait holds every register the draw would feed or advance, and no done follows
       if (stall_q) begin
-        assert (frozen == frozen_q);
         assert (!done);
       end
 

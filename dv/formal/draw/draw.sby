@@ -44,6 +44,7 @@ cmp_model: prep -top dpk_cmp_draw_fv
 async2sync
 
 [files]
+dv/formal/draw/dpk_fv_draw_rules.sv
 dv/formal/dpk_fv_reset.sv
 dv/formal/draw/keccak_fv.f
 dv/formal/draw/samp_fv.f

@@ -5,4 +5,5 @@ dpk_keccak_chi.sv
 dpk_keccak_share.sv
 dpk_keccak.sv
 dpk_fv_reset.sv
+dpk_fv_draw_rules.sv
 dpk_keccak_draw_fv.sv

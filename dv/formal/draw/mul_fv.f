@@ -10,4 +10,5 @@ dpk_mul_prep.sv
 dpk_mul_ctrl.sv
 dpk_mul.sv
 dpk_fv_reset.sv
+dpk_fv_draw_rules.sv
 dpk_mul_draw_fv.sv

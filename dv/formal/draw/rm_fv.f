@@ -13,4 +13,5 @@ dpk_rm_rand.sv
 dpk_rm_enc.sv
 dpk_rm.sv
 dpk_fv_reset.sv
+dpk_fv_draw_rules.sv
 dpk_rm_draw_fv.sv

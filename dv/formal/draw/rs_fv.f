@@ -10,4 +10,5 @@ dpk_rs_pub.sv
 dpk_rs_forney.sv
 dpk_rs.sv
 dpk_fv_reset.sv
+dpk_fv_draw_rules.sv
 dpk_rs_draw_fv.sv

@@ -12,4 +12,5 @@ dpk_samp_scale.sv
 dpk_samp_resolve.sv
 dpk_samp.sv
 dpk_fv_reset.sv
+dpk_fv_draw_rules.sv
 dpk_samp_draw_fv.sv

@@ -104,7 +104,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off) | proved | `make eq` (`eq-synth`, `eq-route`) |
 | synthesized and routed netlists started from X: every control output known in reset and after | pass, pass | pass | `make gate-xstart` |
 | synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 141,744 cycles each | pass | `make gate-test` |
-| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | 99.5% of lines (4,609 of 4,634), 99.96% of branches (5,253 of 5,255), 62 of 62 cover points | 90%, 90%, every point | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | 99.9% of lines (4,634 of 4,639), 99.96% of branches (5,253 of 5,255), 62 of 62 cover points | 90%, 90%, every point | `make coverage` |
 
 `make synth` runs outside CI and prints the ten worst paths, the area and the flops per unit.
 
@@ -193,8 +193,6 @@ Weaknesses found by review and by the tests:
 - The flow reports a clock skew of about 430 ps, against 21 ps for the main tree after clock-tree
   synthesis, probably on the gated branches. Timing is met with it, but it was not looked into.
 - The accumulator read data passes a 16-to-1 select after the 64-word register files.
-- Verilator 5.052 counts no hit on a case item that returns from a function, so 22 lines of the
-  sequencer show as uncovered although the tests take every item.
 
 ## Build and test
 
