@@ -205,10 +205,10 @@ make ci
 It builds a Python environment for the independent checks (`make venv`), then runs `make lint elab`,
 `make test` together with the Verilator build of the top-level testbench, `make coverage`,
 `make formal` and `make mutants`, each stage timed, with as many simulations, proofs and mutants at
-once as the machine has cores. One `.ci/run` on a clean clone of the final RTL took 39 minutes on
-an 8-core development machine: lint and elab 72 s, test 850 s, coverage 684 s, formal
-136 s and mutants 587 s. The half-hour aim is missed because coverage joined the flow, and
-nothing was moved out of it. The team's tools are named only in `tools/`;
+once as the machine has cores. One `.ci/run` on a clean clone of the final RTL took 36 minutes on
+an 8-core development machine: lint and elab 59 s, test 857 s, coverage 636 s, formal 166 s (34
+proof and cover tasks) and mutants 438 s. The half-hour aim is missed because coverage joined the
+flow, and nothing was moved out of it. The team's tools are named only in `tools/`;
 `tools/README.rst` gives their versions and which step each runs.
 
 | target | what it runs |
@@ -216,7 +216,7 @@ nothing was moved out of it. The team's tools are named only in `tools/`;
 | `make lint` | Verilator `-Wall` and slang on the shipped design, waivers in `rtl/lint.vlt` |
 | `make elab` | synthesis elaboration of the whole design: no latch outside the clock gate cell, no loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests on fixed seeds, from random initial register state, and the share-domain check of every masked unit (`make check-domains`) |
-| `make formal` | the multiplier sweep proofs and the proofs of the DMA, the key port, admission and records, zeroization and the PRNG fields, with depths and reductions in the test plan |
+| `make formal` | the multiplier sweep proofs and the proofs of the DMA, the key port, admission and records, the rings, zeroization, the PRNG fields and the randomness consumers' holds, with depths and reductions in the test plan |
 | `make mutants` | the 30 drawn one-line faults (`dv/mutants/mutants.tsv`); these are deliberate test bugs applied to a copy of the tree |
 | `make vl-build`, `make vl-test-top-NAME` | the top-level testbench in Verilator, with line, branch and cover-point coverage |
 | `make coverage`, `make coverage-lines` | line and branch coverage of the shipped RTL from the Verilator runs, at 90% each, with every cover point (the second reports a point with no hit without failing) |
