@@ -11,7 +11,7 @@ package dpk_host_pkg;
   // global register values
   localparam logic [7:0] CutoffReset = 8'd16;
   localparam logic [7:0] CutoffMin = 8'd2;
-  localparam logic [15:0] ReseedLimitReset = 16'd4096;
+  localparam logic [15:0] ReseedLimitReset = 16'd36864;
 
   // context control bits
   localparam int unsigned CtrlEnable = 0;

@@ -29,7 +29,7 @@
 #define DPK_ENTROPY_CUTOFF_MASK       0xFFu
 #define DPK_ENTROPY_CUTOFF_RESET      16u
 #define DPK_RESEED_LIMIT_MASK         0xFFFFu
-#define DPK_RESEED_LIMIT_RESET        4096u
+#define DPK_RESEED_LIMIT_RESET        36864u
 
 /* context register blocks */
 #define DPK_NUM_CTX          16u

@@ -10,7 +10,7 @@ task automatic test_reset_values();
   check_reg(RegAlarmClear, 32'h0);
   check_reg(RegIrqStatus, 32'h0);
   check_reg(RegEntropyCutoff, 32'd16);
-  check_reg(RegReseedLimit, 32'd4096);
+  check_reg(RegReseedLimit, 32'd36864);
   expect_eq("prng settings after reset", 64'(prng_cfg), {40'b0, 16'd4096, 8'd16});
   expect_eq("irq after reset", 64'(irq), 64'd0);
 
