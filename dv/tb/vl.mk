@@ -12,6 +12,19 @@ VL_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user 
   -CFLAGS "$(VL_CFLAGS)" --top-module tb_dpk_top
 VL_SOURCES := dv/tb/vl.vlt -f $(RTL_LIST) -f dv/tb/tb.f $(abspath $(MODEL_DPI_A))
 
+# make -n runs every recipe line that names the sub-make, so the compile line is left out under
+# -n, or it would append a build result to build.log that never happened
+VL_DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
+define VL_COMPILE
+case " $$MAKEFLAGS" in *jobserver*) jobs= ;; *) jobs=-j$(VL_JOBS) ;; esac; \
+/usr/bin/time -f '%e %U %S' -o $(VL_OUT)/compile.time \
+  $(MAKE) $$jobs -C $(VL_OBJ) -f Vtb_dpk_top.mk $(VL_OPT) >> $(VL_OUT)/build.log 2>&1; rc=$$?; \
+cat $(VL_OUT)/verilate.time $(VL_OUT)/compile.time | awk -v rc=$$rc '{wall += $$1; cpu += $$2 + $$3} \
+  NR == 1 {verilate = $$1} END {printf "verilator build: exit %d, %d s (%d s to verilate), " \
+  "%d s of CPU\n", rc, wall, verilate, cpu}' | tee -a $(VL_OUT)/build.log; \
+if [ $$rc -ne 0 ]; then tail -n 40 $(VL_OUT)/build.log; exit 1; fi
+endef
+
 .PHONY: vl-build
 
 vl-build: $(VL_BIN)
@@ -26,13 +39,7 @@ $(VL_BIN): $(shell find rtl dv/tb dv/chk dv/cov -name '*.sv*' -o -name '*.f' 2>/
 	/usr/bin/time -f '%e %U %S' -o $(VL_OUT)/verilate.time \
 	  verilator $(VL_FLAGS) -Mdir $(VL_OBJ) $(VL_SOURCES) > $(VL_OUT)/build.log 2>&1 \
 	  || { tail -n 40 $(VL_OUT)/build.log; exit 1; }
-	case " $$MAKEFLAGS" in *jobserver*) jobs= ;; *) jobs=-j$(VL_JOBS) ;; esac; \
-	/usr/bin/time -f '%e %U %S' -o $(VL_OUT)/compile.time \
-	  $(MAKE) $$jobs -C $(VL_OBJ) -f Vtb_dpk_top.mk $(VL_OPT) >> $(VL_OUT)/build.log 2>&1; rc=$$?; \
-	cat $(VL_OUT)/verilate.time $(VL_OUT)/compile.time | awk -v rc=$$rc '{wall += $$1; cpu += $$2 + $$3} \
-	  NR == 1 {verilate = $$1} END {printf "verilator build: exit %d, %d s (%d s to verilate), " \
-	  "%d s of CPU\n", rc, wall, verilate, cpu}' | tee -a $(VL_OUT)/build.log; \
-	if [ $$rc -ne 0 ]; then tail -n 40 $(VL_OUT)/build.log; exit 1; fi
+	$(if $(VL_DRY_RUN),: the C++ compile is skipped under make -n,$(VL_COMPILE))
 	if grep -q -- '-march=native' $(VL_OUT)/build.log $(VL_OBJ)/*.mk; then \
 	  echo "FAIL -march=native in the C++ flags"; exit 1; fi
 
