@@ -28,21 +28,36 @@ include syn/eq.mk
 include dv/gate/gate.mk
 
 
+MUTANT_PHONY = $(addprefix mutant-,$(MUTANT_IDS))
 .PHONY: ci all lint lint-verilator lint-slang test elab synth formal mutants venv clean
 
 all: lint test elab
 
-# each stage prints its wall time; simulations and proofs run as many at once as there are cores
+# Every stage runs in one make, so proofs, mutants and the coverage runs fill the cores that the
+# tail of another stage leaves idle. Each stage prints when it is done, counted from the start.
 JOBS ?= $(shell nproc)
-CI_STAGE = @start=$$(date +%s); $(2) || { echo "stage $(1): FAIL after $$(( $$(date +%s) - start )) s"; \
-  exit 1; }; echo "stage $(1): $$(( $$(date +%s) - start )) s"
+DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
+CI_DONE = @echo "stage $(1): done $$(( $$(date +%s) - $(CI_START) )) s after the start"
 
 ci: venv
-	$(call CI_STAGE,lint and elab,$(MAKE) lint elab)
-	$(call CI_STAGE,test,$(MAKE) -j$(JOBS) test vl-build)
-	$(call CI_STAGE,coverage,$(MAKE) -j$(JOBS) coverage)
-	$(call CI_STAGE,formal,$(MAKE) -j$(JOBS) formal)
-	$(call CI_STAGE,mutants,MUTANT_JOBS=$(JOBS) $(MAKE) mutants)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) -j$(JOBS) --output-sync=target CI_START=$$start ci-stages || status=1; \
+	echo "ci: $$([ $$status -eq 0 ] && echo PASS || echo FAIL) after $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+.PHONY: ci-stages ci-lint ci-test ci-coverage ci-formal ci-mutants
+# the Verilator build heads the longest chain (build, Verilator runs, coverage report), so it starts first
+ci-stages: vl-build ci-lint ci-test ci-coverage ci-formal ci-mutants
+ci-lint: lint elab
+	$(call CI_DONE,lint and elab)
+ci-test: vl-build test
+	$(call CI_DONE,test)
+ci-coverage: coverage
+	$(call CI_DONE,coverage)
+ci-formal: formal
+	$(call CI_DONE,formal)
+ci-mutants: mutants
+	$(call CI_DONE,mutants)
 
 formal: formal-mul
 
@@ -69,7 +84,19 @@ synth:
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
-mutants: venv
+comma := ,
+# one target per row of the drawn units, each after its catching test has passed on the tree itself;
+# the copy's make shares this make's job slots
+MUTANT_ROWS := $(shell awk -F'\t' 'NR > 1 && NF >= 9 {print $$1 "," $$2 "," $$9}' dv/mutants/mutants.tsv)
+MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(if $(filter $(word 2,$(subst $(comma), ,$(r))),$(MUTANT_UNITS)),\
+  $(word 1,$(subst $(comma), ,$(r)))))
+define MUTANT_template
+mutant-$(word 1,$(subst $(comma), ,$(1))): $(word 3,$(subst $(comma), ,$(1))) venv
+	$$(if $$(DRY_RUN),: mutant $(word 1,$(subst $(comma), ,$(1))),+$$(PYTHON) dv/mutants/run.py --one $(word 1,$(subst $(comma), ,$(1))))
+endef
+$(foreach r,$(MUTANT_ROWS),$(eval $(call MUTANT_template,$(r))))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
 
 clean:

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the given units to a copy of the tree and run its catching test."""
-import os
+"""Applies one mutant to a copy of the tree and runs its catching test, or sums up the results.
+
+run.py --one ID    one row, result in build/mutants/results/ID
+run.py UNIT...     fails unless every row of the units was killed or waived
+"""
 import shutil
-from concurrent.futures import ThreadPoolExecutor
 import subprocess
 import sys
 from pathlib import Path
@@ -11,9 +13,19 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVED = ROOT / "dv/mutants/waived.tsv"
 WORK = ROOT / "build/mutants"
+RESULTS = WORK / "results"
 COPY = ["rtl", "dv", "syn", "tools", "Makefile"]
-WORKERS = int(os.environ.get("MUTANT_JOBS", "2"))
 TIMEOUT = 1200
+
+
+def table_rows():
+    return [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
+
+
+def waived_ids():
+    if not WAIVED.exists():
+        return set()
+    return {l.split("\t")[0] for l in WAIVED.read_text().splitlines()[1:] if l.strip()}
 
 
 def build_ok(tree):
@@ -41,6 +53,7 @@ def make_tree(name):
 
 
 def run_one(row, waived):
+    """Returns the status word of one row: killed, waived, SURVIVED, TIMED OUT or NO BUILD."""
     mid, unit, path, line, kind, op, old, new, test = row
     tree = make_tree(mid)
     target = tree / path
@@ -51,60 +64,58 @@ def run_one(row, waived):
         matches = [i for i, text in enumerate(lines) if text.strip() == old]
         if len(matches) != 1:
             print(f"{mid}: {path} no longer holds '{old}' exactly once")
-            return mid, False
+            return "LINE GONE"
         n = matches[0]
     lines[n] = lines[n].replace(old, new, 1)
     target.write_text("".join(lines))
     if not build_ok(tree):
         print(f"{mid}: the mutant does not build; remove its row with a note")
-        return mid, False
+        return "NO BUILD"
     # a wall-clock time-out is no kill, only a failing test is
     try:
         result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True,
                                 timeout=TIMEOUT)
-        killed = result.returncode != 0
-        status = "killed" if killed else ("waived" if mid in waived else "SURVIVED")
+        if result.returncode != 0:
+            status = "killed"
+        else:
+            status = "waived" if mid in waived else "SURVIVED"
     except subprocess.TimeoutExpired:
-        killed = False
         status = "TIMED OUT"
     print(f"{mid} {unit} {path}:{line} {op}: {status}", flush=True)
     shutil.rmtree(tree)
-    return mid, killed or (status == "waived")
+    return status
 
 
-def run_baseline(test):
-    tree = make_tree(f"baseline-{test}")
-    result = subprocess.run(["make", "-C", str(tree), test], capture_output=True, text=True)
-    if result.returncode != 0:
-        print(result.stdout[-3000:], result.stderr[-3000:], flush=True)
-        return test, False
-    shutil.rmtree(tree)
-    return test, True
+def one(mid):
+    rows = [r for r in table_rows() if r[0] == mid]
+    if len(rows) != 1:
+        sys.exit(f"{mid} is not exactly one row of the mutant table")
+    RESULTS.mkdir(parents=True, exist_ok=True)
+    result = RESULTS / mid
+    result.unlink(missing_ok=True)
+    status = run_one(rows[0], waived_ids())
+    result.write_text(status + "\n")
+    if status not in ("killed", "waived"):
+        sys.exit(1)
 
 
-def main():
-    units = sys.argv[1:]
-    rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
-    waived = set()
-    if WAIVED.exists():
-        waived = {l.split("\t")[0] for l in WAIVED.read_text().splitlines()[1:] if l.strip()}
-    rows = [r for r in rows if r[1] in units]
+def summary(units):
+    rows = [r for r in table_rows() if r[1] in units]
     if units and not rows:
         sys.exit(f"no mutants in the table for {' '.join(units)}")
-    # every catching test must pass on an unchanged copy first
-    with ThreadPoolExecutor(max_workers=WORKERS) as pool:
-        baselines = list(pool.map(run_baseline, sorted({r[8] for r in rows})))
-    failed = [test for test, ok in baselines if not ok]
-    if failed:
-        sys.exit(f"baseline {' '.join(failed)} fails on an unchanged copy")
-
-    with ThreadPoolExecutor(max_workers=WORKERS) as pool:
-        results = list(pool.map(lambda row: run_one(row, waived), rows))
-    survivors = [mid for mid, ok in results if not ok]
-    if survivors:
-        sys.exit(f"surviving mutants: {' '.join(survivors)}")
-    print(f"PASS mutants {' '.join(units)}")
+    bad = []
+    for row in rows:
+        result = RESULTS / row[0]
+        status = result.read_text().strip() if result.is_file() else "no result"
+        if status not in ("killed", "waived"):
+            bad.append(f"{row[0]} ({status})")
+    if bad:
+        sys.exit(f"mutants not killed: {' '.join(bad)}")
+    print(f"PASS mutants {' '.join(units)}: {len(rows)} rows killed or waived")
 
 
 if __name__ == "__main__":
-    main()
+    if len(sys.argv) == 3 and sys.argv[1] == "--one":
+        one(sys.argv[2])
+    else:
+        summary(sys.argv[1:])
