@@ -13,6 +13,8 @@ include tools/tools.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
+# true under make -n
+DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
 MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp seq
 
 -include dv/unit/*/unit.mk
@@ -36,7 +38,6 @@ all: lint test elab
 # Every stage runs in one make, so proofs, mutants and the coverage runs fill the cores that the
 # tail of another stage leaves idle. Each stage prints when it is done, counted from the start.
 JOBS ?= $(shell nproc)
-DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
 CI_DONE = @echo "stage $(1): done $$(( $$(date +%s) - $(CI_START) )) s after the start"
 
 ci: venv

@@ -14,7 +14,6 @@ VL_SOURCES := dv/tb/vl.vlt -f $(RTL_LIST) -f dv/tb/tb.f $(abspath $(MODEL_DPI_A)
 
 # make -n runs every recipe line that names the sub-make, so the compile line is left out under
 # -n, or it would append a build result to build.log that never happened
-VL_DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
 define VL_COMPILE
 case " $$MAKEFLAGS" in *jobserver*) jobs= ;; *) jobs=-j$(VL_JOBS) ;; esac; \
 /usr/bin/time -f '%e %U %S' -o $(VL_OUT)/compile.time \
@@ -39,7 +38,7 @@ $(VL_BIN): $(shell find rtl dv/tb dv/chk dv/cov -name '*.sv*' -o -name '*.f' 2>/
 	/usr/bin/time -f '%e %U %S' -o $(VL_OUT)/verilate.time \
 	  verilator $(VL_FLAGS) -Mdir $(VL_OBJ) $(VL_SOURCES) > $(VL_OUT)/build.log 2>&1 \
 	  || { tail -n 40 $(VL_OUT)/build.log; exit 1; }
-	$(if $(VL_DRY_RUN),: the C++ compile is skipped under make -n,$(VL_COMPILE))
+	$(if $(DRY_RUN),: the C++ compile is skipped under make -n,$(VL_COMPILE))
 	if grep -q -- '-march=native' $(VL_OUT)/build.log $(VL_OBJ)/*.mk; then \
 	  echo "FAIL -march=native in the C++ flags"; exit 1; fi
 
