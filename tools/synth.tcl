@@ -58,7 +58,7 @@ synthesize -stages $out_dir/stages
 
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.rpt
-report_checks -path_count 10 -format end > $out_dir/paths_end.rpt
+report_checks -path_count 20 -format end > $out_dir/paths_end.rpt
 report_checks -path_count 10 > $out_dir/paths.rpt
 report_checks -path_count 2000 -slack_max 0 -format end > $out_dir/failing_end.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt

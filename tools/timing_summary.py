@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "syn"))
 from gate_enables import gate_faults, gate_lines, worst  # noqa: E402
 
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
-PATH_COUNT = 10
+PATH_COUNT = 20
 
 
 class ReportError(Exception):
