@@ -17,7 +17,8 @@ module dpk_keccak
     input  logic                              sqz_ready_i,
     input  logic            [RandKeccakW-1:0] prng_keccak_rand_i,
     input  logic                              prng_keccak_valid_i,
-    output logic                              keccak_prng_draw_o
+    output logic                              keccak_prng_draw_o,
+    output logic                              keccak_prng_want_o
 );
 
   logic enable, clear, start, restart;
@@ -99,7 +100,8 @@ module dpk_keccak
   assign chi_issue = sponge_q == SpongePerm && phase_q != PhaseLinear;
   assign perm_final = round_q == RoundW'(Rounds);
   assign perm_advance = enable && sponge_q == SpongePerm && (!chi_issue || prng_keccak_valid_i);
-  assign keccak_prng_draw_o = enable && !restart && chi_issue && prng_keccak_valid_i;
+  assign keccak_prng_want_o = enable && !restart && chi_issue;
+  assign keccak_prng_draw_o = keccak_prng_want_o && prng_keccak_valid_i;
   assign issue_group = GroupW'(phase_q - PhaseW'(1));
 
   // chi write-back trails its issue by one cycle, and the last group lands with the next linear step

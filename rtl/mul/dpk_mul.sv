@@ -29,6 +29,7 @@ module dpk_mul
     input  logic             [   RandMulW-1:0] prng_mul_rand_i,
     input  logic                               prng_mul_valid_i,
     output logic                               mul_prng_draw_o,
+    output logic                               mul_prng_want_o,
     output logic                               mul_prng_boundary_o,
 
     // lane clock gates
@@ -117,6 +118,7 @@ module dpk_mul
       .ctrl_prep_start_o   (ctrl_prep_start),
       .mul_seq_done_o      (mul_seq_done_o),
       .mul_prng_draw_o     (mul_prng_draw_o),
+      .mul_prng_want_o     (mul_prng_want_o),
       .mul_prng_boundary_o (mul_prng_boundary_o),
       .mul_conv_stall_o    (mul_conv_stall_o)
   );

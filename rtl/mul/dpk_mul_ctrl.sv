@@ -38,6 +38,7 @@ module dpk_mul_ctrl
     output logic                                        ctrl_prep_start_o,
     output logic                                        mul_seq_done_o,
     output logic                                        mul_prng_draw_o,
+    output logic                                        mul_prng_want_o,
     output logic                                        mul_prng_boundary_o,
     output logic                                        mul_conv_stall_o
 );
@@ -70,12 +71,14 @@ module dpk_mul_ctrl
   logic primed;
   logic prime_en;
   logic draw;
+  logic want;
   logic [StepW-1:0] step_q;
   logic job_en;
   logic chunk_en;
   logic kick_en;
   logic step_en;
   logic start;
+  logic live;
   logic go;
   logic advance;
   logic sweep_end;
@@ -89,7 +92,8 @@ module dpk_mul_ctrl
   logic [8:0] chunks_in;
 
   assign start = seq_mul_start_i && (state_q == CtrlIdle);
-  assign go = seq_mul_en_i && prng_mul_valid_i && (state_q != CtrlIdle);
+  assign live = seq_mul_en_i && (state_q != CtrlIdle);
+  assign go = live && prng_mul_valid_i;
   assign last_chunk = (chunk_q + 9'd1 == chunks_q);
 
   // job constants
@@ -631,9 +635,16 @@ module dpk_mul_ctrl
   assign ctrl_prep_start_o = seq_mul_en_i && kick_q;
 
   assign mul_seq_done_o = seq_mul_en_i && (state_q == CtrlDone);
+  // draw terms without the offer. The select refill loses its exclusion of the hiding draw here,
+  // which changes which term is true but not their union.
+  assign want = live && (((state_q == CtrlSweep) && !(both && (sel_count_q == '0)))
+                      || prep_ctrl_aux_busy_i || ((state_q == CtrlWait) && !primed)
+                      || (hide_q && aux_free && tj_wanted && !tj_valid_q)
+                      || (hide_q && aux_free && !sel_full && (state_q != CtrlDone)));
   assign draw = advance || (go && (prep_ctrl_aux_busy_i || ((state_q == CtrlWait) && !primed)
                                    || tj_take || sel_refill));
   assign mul_prng_draw_o = draw;
+  assign mul_prng_want_o = want;
 
   // the mask register moves on the first draws of a job and then on advances only, so two
   // advances in a row always take neighbouring words, also across a chunk boundary

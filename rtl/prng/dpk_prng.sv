@@ -20,12 +20,14 @@ module dpk_prng
     output logic          [RandKeccakW-1:0] prng_keccak_rand_o,
     output logic                            prng_keccak_valid_o,
     input  logic                            keccak_prng_draw_i,
+    input  logic                            keccak_prng_want_i,
     output logic          [  RandSampW-1:0] prng_samp_rand_o,
     output logic                            prng_samp_valid_o,
     input  logic                            samp_prng_draw_i,
     output logic          [   RandMulW-1:0] prng_mul_rand_o,
     output logic                            prng_mul_valid_o,
     input  logic                            mul_prng_draw_i,
+    input  logic                            mul_prng_want_i,
     output logic          [  RandSampW-1:0] prng_rm_rand_o,
     output logic                            prng_rm_valid_o,
     input  logic                            rm_prng_draw_i,
@@ -52,7 +54,8 @@ module dpk_prng
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic clear, live;
-  logic fields_valid, fields_open, rm_draw, rm_last, step_draw, step_warm, step, phase_last;
+  logic fields_valid, fields_open, rm_draw, rm_last, held_end, step_draw, step_warm, step;
+  logic phase_last;
   logic seed_trigger, seed_start;
   logic entropy_take, word_ok;
   logic seed_word, seed_last;
@@ -67,16 +70,17 @@ module dpk_prng
   assign live = seq_prng_en_i && !seq_prng_clear_i && !err_q;
 
   // consumers. The decoder takes a step in three windows, and its third window, from the sampling
-  // field, steps the unit. Once it has taken a window of a step, the keccak and mul fields are
-  // withheld until the step ends, while the sampling field, which no earlier window touches, stays
-  // offered, so that a draw of it by another unit ends the step as well. The unit steps only
-  // when a consumer draws.
+  // field, steps the unit. Once it holds part of a step, the keccak and mul fields are withheld and
+  // the step ends at a draw of the sampling field or at a keccak or mul want. Its remaining windows
+  // are dropped, so no bit of the step is offered twice, and the next step is offered in the
+  // following cycle whatever order the microcode runs the units in.
   assign fields_valid = live && (mode_q == PrngRun);
   assign fields_open = fields_valid && (rm_win_q == '0);
   assign rm_draw = fields_valid && rm_prng_draw_i;
   assign rm_last = rm_win_q == RmWinW'(RmWindows - 1);
+  assign held_end = fields_valid && (rm_win_q != '0) && (keccak_prng_want_i || mul_prng_want_i);
   assign step_draw = (fields_open && (keccak_prng_draw_i || mul_prng_draw_i)) ||
-      (fields_valid && (samp_prng_draw_i || (rm_prng_draw_i && rm_last)));
+      (fields_valid && (samp_prng_draw_i || (rm_prng_draw_i && rm_last))) || held_end;
   assign step_warm = live && (mode_q == PrngWarm);
   assign step = step_draw || step_warm;
   assign phase_last = (phase_q == PhaseW'(Phases - 1));

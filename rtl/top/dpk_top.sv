@@ -519,11 +519,11 @@ module dpk_top
 
   // mask generator
   logic [RandKeccakW-1:0] prng_keccak_rand;
-  logic prng_keccak_valid, keccak_prng_draw;
+  logic prng_keccak_valid, keccak_prng_draw, keccak_prng_want;
   logic [RandSampW-1:0] prng_samp_rand;
   logic prng_samp_valid, samp_prng_draw;
   logic [RandMulW-1:0] prng_mul_rand;
-  logic prng_mul_valid, mul_prng_draw, mul_prng_boundary;
+  logic prng_mul_valid, mul_prng_draw, mul_prng_want, mul_prng_boundary;
   logic [RandSampW-1:0] prng_rm_rand;
   logic prng_rm_valid;
 
@@ -546,12 +546,14 @@ module dpk_top
       .prng_keccak_rand_o   (prng_keccak_rand),
       .prng_keccak_valid_o  (prng_keccak_valid),
       .keccak_prng_draw_i   (keccak_prng_draw),
+      .keccak_prng_want_i   (keccak_prng_want),
       .prng_samp_rand_o     (prng_samp_rand),
       .prng_samp_valid_o    (prng_samp_valid),
       .samp_prng_draw_i     (samp_prng_draw || rs_prng_draw || cmp_prng_draw),
       .prng_mul_rand_o      (prng_mul_rand),
       .prng_mul_valid_o     (prng_mul_valid),
       .mul_prng_draw_i      (mul_prng_draw),
+      .mul_prng_want_i      (mul_prng_want),
       .prng_rm_rand_o       (prng_rm_rand),
       .prng_rm_valid_o      (prng_rm_valid),
       .rm_prng_draw_i       (rm_prng_draw),
@@ -580,7 +582,8 @@ module dpk_top
       .sqz_ready_i        (sqz_ready),
       .prng_keccak_rand_i (prng_keccak_rand),
       .prng_keccak_valid_i(prng_keccak_valid),
-      .keccak_prng_draw_o (keccak_prng_draw)
+      .keccak_prng_draw_o (keccak_prng_draw),
+      .keccak_prng_want_o (keccak_prng_want)
   );
 
   // sparse-dense multiplier
@@ -617,6 +620,7 @@ module dpk_top
       .prng_mul_rand_i        (prng_mul_rand),
       .prng_mul_valid_i       (prng_mul_valid),
       .mul_prng_draw_o        (mul_prng_draw),
+      .mul_prng_want_o        (mul_prng_want),
       .mul_prng_boundary_o    (mul_prng_boundary),
       .seq_mul_lane_gate_i    (seq_mul_lane_gate)
   );

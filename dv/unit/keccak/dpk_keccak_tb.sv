@@ -35,7 +35,7 @@ module dpk_keccak_tb;
 
   logic [RandKeccakW-1:0] rand_bits;
   logic rand_valid, rand_stall;
-  logic draw;
+  logic draw, want;
 
   // case under test, written by the main process and read by the monitors
   logic [63:0] image[ImageWords];
@@ -86,7 +86,8 @@ module dpk_keccak_tb;
       .sqz_ready_i        (sqz_ready),
       .prng_keccak_rand_i (rand_bits),
       .prng_keccak_valid_i(rand_valid),
-      .keccak_prng_draw_o (draw)
+      .keccak_prng_draw_o (draw),
+      .keccak_prng_want_o (want)
   );
 
   function automatic logic [63:0] byte_mask(input int unsigned bytes);

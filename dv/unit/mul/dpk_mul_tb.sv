@@ -37,6 +37,7 @@ module dpk_mul_tb;
 
   logic prng_mul_valid;
   logic mul_prng_draw;
+  logic mul_prng_want;
   logic mul_prng_boundary;
 
   // lane clocks run only in enabled cycles, on the active lanes or for a clear
@@ -74,6 +75,7 @@ module dpk_mul_tb;
       .prng_mul_rand_i        (prng_mul_rand),
       .prng_mul_valid_i       (prng_mul_valid),
       .mul_prng_draw_o        (mul_prng_draw),
+      .mul_prng_want_o        (mul_prng_want),
       .mul_prng_boundary_o    (mul_prng_boundary),
       .seq_mul_lane_gate_i    (lane_gate)
   );
