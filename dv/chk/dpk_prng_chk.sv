@@ -19,12 +19,14 @@ module dpk_prng_chk
     input logic          [            RandKeccakW-1:0] prng_keccak_rand_o,
     input logic                                        prng_keccak_valid_o,
     input logic                                        keccak_prng_draw_i,
+    input logic                                        keccak_prng_want_i,
     input logic          [              RandSampW-1:0] prng_samp_rand_o,
     input logic                                        prng_samp_valid_o,
     input logic                                        samp_prng_draw_i,
     input logic          [               RandMulW-1:0] prng_mul_rand_o,
     input logic                                        prng_mul_valid_o,
     input logic                                        mul_prng_draw_i,
+    input logic                                        mul_prng_want_i,
     input logic          [              RandSampW-1:0] prng_rm_rand_o,
     input logic                                        prng_rm_valid_o,
     input logic                                        rm_prng_draw_i,
@@ -38,6 +40,7 @@ module dpk_prng_chk
     input prng_mode_e                                  mode_q,
     input logic                                        due_q,
     input logic                                        pending_q,
+    input logic                                        seed_start,
     input logic          [                  WordW-1:0] capture_q,
     input logic                                        capture_full_q,
     input prng_flop_en_t                               flop_en,
@@ -61,17 +64,20 @@ module dpk_prng_chk
     else reset_seen_q <= 1'b0;
   end
 
-  logic clear, any_draw, quiet, stream_live;
+  logic clear, live, any_draw, any_want, held_end, quiet, stream_live;
 
   assign clear = seq_prng_en_i && seq_prng_clear_i;
+  assign live = seq_prng_en_i && !seq_prng_clear_i && !prng_seq_err_o;
   assign any_draw = keccak_prng_draw_i || samp_prng_draw_i || mul_prng_draw_i;
+  assign any_want = keccak_prng_want_i || mul_prng_want_i;
+  assign held_end = prng_seq_ready_o && (rm_win_q != '0) && any_want;
 
   // a clear, a health failure or a dropped enable cuts a draw beat short on purpose
   assign stream_live = rst_ni && seq_prng_en_i && !seq_prng_clear_i && !prng_seq_err_o;
 
   // nothing that can move the unit
   assign quiet = seq_prng_en_i && !seq_prng_clear_i && !any_draw && !rm_prng_draw_i &&
-      !seq_prng_reseed_i &&
+      !held_end && !seq_prng_reseed_i &&
       !(due_q && (seq_prng_boundary_i || mul_prng_boundary_i)) && !pending_q &&
       ((mode_q == PrngIdle) || (mode_q == PrngRun) || prng_seq_err_o) && !capture_full_q &&
       !(entropy_valid_i && entropy_ready_o) && draw_idle && !seq_prng_draw_start_i;
@@ -113,6 +119,13 @@ module dpk_prng_chk
   mul_draw_when_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mul_prng_draw_i |-> prng_mul_valid_o);
 
+  keccak_draw_wanted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keccak_prng_draw_i |-> keccak_prng_want_i);
+
+  mul_draw_wanted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_prng_draw_i |-> mul_prng_want_i);
+
   samp_one_consumer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(route_samp_select_i));
 
@@ -135,7 +148,7 @@ module dpk_prng_chk
 
   rm_window_holds_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rm_prng_draw_i && (rm_win_q < RmWinW'(RmWindows - 1)) && !clear |=>
+      rm_prng_draw_i && (rm_win_q < RmWinW'(RmWindows - 1)) && !held_end && !clear |=>
       reset_seen_q || (rm_win_q == $past(rm_win_q) + 1'b1) && $stable(core_rate));
 
   rm_last_window_steps_a :
@@ -143,12 +156,23 @@ module dpk_prng_chk
       rm_prng_draw_i && (rm_win_q == RmWinW'(RmWindows - 1)) && !clear |=>
       reset_seen_q || (rm_win_q == '0) && !$stable(core_rate));
 
-  // a step the decoder has taken part of ends only by a draw
+  // a step the decoder has taken part of ends only by a draw or a keccak or mul want
   rm_window_waits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rm_win_q != '0) && !rm_prng_draw_i && !any_draw && !clear && !seq_prng_reseed_i &&
-      !pending_q && !(due_q && (seq_prng_boundary_i || mul_prng_boundary_i)) |=>
-      reset_seen_q || $stable(rm_win_q) && $stable(core_rate));
+      (rm_win_q != '0) && !rm_prng_draw_i && !any_draw && !any_want && !clear &&
+      !seq_prng_reseed_i && !pending_q && !(due_q && (seq_prng_boundary_i || mul_prng_boundary_i))
+      |=> reset_seen_q || $stable(rm_win_q) && $stable(core_rate));
+
+  // a want ends the held step at once, and the decoder's windows of it are never offered
+  held_step_ends_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_end && !clear |=> reset_seen_q || (rm_win_q == '0) && !$stable(core_rate));
+
+  // progress bound: a keccak or mul want is offered its field in the same or the next cycle
+  want_served_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prng_seq_ready_o && any_want && !seed_start && !prng_keccak_valid_o |=>
+      reset_seen_q || !live || prng_keccak_valid_o && prng_mul_valid_o);
 
   window_withholds_fields_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -281,12 +305,14 @@ module dpk_prng_field_chk
     input logic [RandKeccakW-1:0] prng_keccak_rand_o,
     input logic                   prng_keccak_valid_o,
     input logic                   keccak_prng_draw_i,
+    input logic                   keccak_prng_want_i,
     input logic [  RandSampW-1:0] prng_samp_rand_o,
     input logic                   prng_samp_valid_o,
     input logic                   samp_prng_draw_i,
     input logic [   RandMulW-1:0] prng_mul_rand_o,
     input logic                   prng_mul_valid_o,
     input logic                   mul_prng_draw_i,
+    input logic                   mul_prng_want_i,
     input logic [  RandSampW-1:0] prng_rm_rand_o,
     input logic                   prng_rm_valid_o,
     input logic                   rm_prng_draw_i,
@@ -300,7 +326,7 @@ module dpk_prng_field_chk
 
   localparam int unsigned KeccakHighW = RandRmW - RandRmHighW;
 
-  logic open, valid, rm_draw, field_draw, rm_last;
+  logic open, valid, rm_draw, field_draw, rm_last, held_end;
 
   assign open = prng_keccak_valid_o;
   assign valid = prng_samp_valid_o;
@@ -326,6 +352,7 @@ module dpk_prng_field_chk
   logic [RandMulW-1:0] mul_q;
 
   assign rm_last = win_q == RmWinW'(RmWindows - 1);
+  assign held_end = valid && (win_q != '0) && (keccak_prng_want_i || mul_prng_want_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) win_q <= '0;
@@ -389,19 +416,20 @@ module dpk_prng_field_chk
       valid && rm_last |-> prng_rm_rand_o == RandSampW'(prng_samp_rand_o[RandRmW-1:0]));
 
   draw_steps_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) field_draw || (rm_draw && rm_last) |->
-      step);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      field_draw || (rm_draw && rm_last) || held_end |-> step);
 
   rm_window_holds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rm_draw && !rm_last |-> !step);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rm_draw && !rm_last && !held_end |-> !step);
 
   no_step_without_draw_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_draw |-> field_draw || (rm_draw && rm_last));
+      step_draw |-> field_draw || (rm_draw && rm_last) || held_end);
 
   offer_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid && !field_draw && !rm_draw ##1 valid |-> reset_seen_q || $stable(
+      valid && !field_draw && !rm_draw && !held_end ##1 valid |-> reset_seen_q || $stable(
       prng_keccak_rand_o
   ) && $stable(
       prng_samp_rand_o
@@ -493,12 +521,14 @@ bind dpk_prng dpk_prng_field_chk u_dpk_prng_field_chk (
     .prng_keccak_rand_o (prng_keccak_rand_o),
     .prng_keccak_valid_o(prng_keccak_valid_o),
     .keccak_prng_draw_i (keccak_prng_draw_i),
+    .keccak_prng_want_i (keccak_prng_want_i),
     .prng_samp_rand_o   (prng_samp_rand_o),
     .prng_samp_valid_o  (prng_samp_valid_o),
     .samp_prng_draw_i   (samp_prng_draw_i),
     .prng_mul_rand_o    (prng_mul_rand_o),
     .prng_mul_valid_o   (prng_mul_valid_o),
     .mul_prng_draw_i    (mul_prng_draw_i),
+    .mul_prng_want_i    (mul_prng_want_i),
     .prng_rm_rand_o     (prng_rm_rand_o),
     .prng_rm_valid_o    (prng_rm_valid_o),
     .rm_prng_draw_i     (rm_prng_draw_i),
