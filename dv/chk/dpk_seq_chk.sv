@@ -35,6 +35,11 @@ module dpk_seq_chk
       samp_field_users
   ));
 
+  // decoder apart from keccak and mul
+  a_rm_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !zeroizing |->
+      !(seq_all_en_o[UnitRm] && (seq_all_en_o[UnitKeccak] || seq_all_en_o[UnitMul])));
+
   // an early reseed is taken only ahead of a multiplication, with the PRNG alone enabled
   a_early_before_mul: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == 4'd13) |-> step.en[UnitMul] && (seq_all_en_o == (dpk_unit_vec_t'(1) << UnitPrng)));

@@ -1,12 +1,15 @@
 module dpk_top_chk
   import dpk_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_n,
-    input logic samp_prng_draw,
-    input logic rm_prng_draw,
-    input logic rs_prng_draw,
-    input logic cmp_prng_draw
+    input logic          clk_i,
+    input logic          rst_n,
+    input dpk_unit_vec_t seq_all_unit_en,
+    input logic          keccak_prng_want,
+    input logic          mul_prng_want,
+    input logic          samp_prng_draw,
+    input logic          rm_prng_draw,
+    input logic          rs_prng_draw,
+    input logic          cmp_prng_draw
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -18,6 +21,15 @@ module dpk_top_chk
 
   samp_field_one_draw_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(samp_field_draws));
+
+  // a want only from an enabled unit
+  keccak_want_enabled_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      keccak_prng_want |-> seq_all_unit_en[UnitKeccak]);
+
+  mul_want_enabled_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      mul_prng_want |-> seq_all_unit_en[UnitMul]);
 
   /* verilator lint_on SYNCASYNCNET */
 
