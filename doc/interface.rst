@@ -1055,17 +1055,27 @@ its chunk boundaries. Reseeds come after the draws in the table, consume words t
 and so do not change any result. The entropy source in a test must supply words for as long as the
 job asks.
 
-Every PRNG step counts towards RESEED_LIMIT, and the PRNG steps only when a unit draws. The
-Reed-Muller decoder draws 448 bits at a time, and only in the cycles in which one of its gadgets
-works on data; it uses 444 of them, each in one gadget. It takes a step in three such windows: bits
-0 to 447 of the keccak field, then bits 448 to 799 of the keccak field with the mul field and the 15
-spare bits above it, then bits 0 to 447 of the sampling field, whose draw steps the PRNG. Once the
-decoder has taken a window of a step, the keccak and mul fields are withheld until the step ends,
-while the sampling field, which the first two windows leave whole, stays offered. A draw of the
-sampling field by another unit therefore ends a step the decoder holds, and the decoder's remaining
-windows of that step go unused. A pause of the decoder holds its step. At HQC-1 a decapsulation's
-decoder draws 6,448 times and ends 2,149 steps; the step it holds after its last draw is ended by
-the first draw of dpk_rs.
+Every PRNG step counts towards RESEED_LIMIT. The PRNG steps when a unit draws, and when a waiting
+unit ends a step that the decoder holds. The Reed-Muller decoder draws 448 bits at a time, and only
+in the cycles in which one of its gadgets works on data. It uses 444 of them, each in one gadget. It
+takes a step in three such windows: bits 0 to 447 of the keccak field, then bits 448 to 799 of the
+keccak field with the mul field and the 15 spare bits above it, then bits 0 to 447 of the sampling
+field, whose draw steps the PRNG. Once the decoder has taken a window of a step, the keccak and mul
+fields are withheld until the step ends, while the sampling field, which the first two windows leave
+whole, stays offered.
+
+A held step also ends at a draw of the sampling field by another unit, or in the first cycle in which
+dpk_keccak or dpk_mul wants randomness. A unit wants randomness (``keccak_prng_want_o``,
+``mul_prng_want_o``) in every cycle in which it would draw if its field were offered. The want is
+low while the unit is disabled and depends on the unit's control state only, not on secret data.
+The decoder's remaining windows of an ended step are discarded. The next step is offered from the
+following cycle, so while the PRNG runs a want is met by its field in the same or the next cycle,
+unless a reseed starts in that cycle. This bound holds for any order of the sequencer's steps. A
+pause of the decoder holds its step as long as no other unit draws or wants. The sequencer does not
+enable dpk_rm in a step that also enables dpk_keccak or dpk_mul.
+
+At HQC-1 a decapsulation's decoder draws 6,448 times and ends 2,149 steps. The step it holds after
+its last draw is ended by the first draw of dpk_rs.
 
 The health test counts runs of identical consecutive words over all words a job receives, the spacer
 words included. The run count restarts at each admission. When a run reaches max(ENTROPY_CUTOFF, 2)
