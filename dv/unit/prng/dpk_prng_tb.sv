@@ -24,6 +24,7 @@ module dpk_prng_tb;
   bit [WordW-1:0] ent_data;
   logic ent_ready;
   logic reseed, ready, err, seq_boundary, mul_boundary;
+  logic [PrngCountW-1:0] left;
   logic [RandKeccakW-1:0] keccak_rand;
   logic [RandSampW-1:0] samp_rand;
   logic [RandMulW-1:0] mul_rand;
@@ -57,6 +58,7 @@ module dpk_prng_tb;
       .seq_prng_reseed_i    (reseed),
       .prng_seq_ready_o     (ready),
       .prng_seq_err_o       (err),
+      .prng_seq_left_o      (left),
       .seq_prng_boundary_i  (seq_boundary),
       .mul_prng_boundary_i  (mul_boundary),
       .prng_keccak_rand_o   (keccak_rand),
@@ -131,8 +133,8 @@ module dpk_prng_tb;
   int unsigned field_errors;
 
   // the decoder takes a step in three windows, two from the keccak field and the bits from the mul
-  // field up, then the low part of the sampling field; a draw of the sampling field ends a step
-  // that the decoder holds
+  // field up, then the low part of the sampling field; a draw of the sampling field, or a keccak or
+  // mul want, ends a step that the decoder holds
   int unsigned rm_win;
   int unsigned rm_compared;
 
@@ -163,13 +165,13 @@ module dpk_prng_tb;
                check_set, step_index, rm_win);
         field_errors <= field_errors + 1;
       end
-      if (rm_draw) begin
-        rm_compared <= rm_compared + 1;
-        rm_win <= (rm_win == RmWindows - 1) ? 0 : rm_win + 1;
-        if (rm_win == RmWindows - 1) step_index <= step_index + 1;
-      end else if (samp_draw && !keccak_valid) begin
+      if (rm_draw) rm_compared <= rm_compared + 1;
+      if ((rm_draw && rm_win == RmWindows - 1)
+          || (!keccak_valid && (samp_draw || keccak_want || mul_want))) begin
         rm_win <= 0;
         step_index <= step_index + 1;
+      end else if (rm_draw) begin
+        rm_win <= rm_win + 1;
       end
     end
   end
@@ -336,6 +338,140 @@ module dpk_prng_tb;
     if (rm_compared - compared_before < VectorSteps)
       fail($sformatf("%0d decoder draws compared over %0d steps", rm_compared - compared_before,
                      VectorSteps));
+  endtask
+
+  // keccak and mul wants against the model's second set
+  localparam int unsigned WantSet = 1;
+
+  function automatic logic [PrngStepW-1:0] want_step(input int unsigned index);
+    return expected_step[WantSet*VectorSteps+index];
+  endfunction
+
+  task automatic rm_windows(input int unsigned count);
+    rm_want = 1'b1;
+    repeat (count) begin
+      if (!rm_valid) fail("decoder window not offered");
+      tick();
+    end
+    rm_want = 1'b0;
+  endtask
+
+  // every field and the decoder's first window of a fresh step
+  function automatic bit offers_step(input logic [PrngStepW-1:0] step);
+    return keccak_valid && mul_valid && samp_valid && rm_valid
+        && keccak_rand === step[RandKeccakLsb+:RandKeccakW]
+        && mul_rand === step[RandMulLsb+:RandMulW]
+        && samp_rand === step[RandSampLsb+:RandSampW] && rm_rand === rm_window(step, 0);
+  endfunction
+
+  // the decoder takes one or two windows of a step, then a keccak or mul want ends it; with hold
+  // the want stays high and draws the next step at once
+  task automatic want_case(input int unsigned index, input int unsigned windows, input bit keccak,
+                           input bit mul, input bit hold);
+    logic [PrngCountW-1:0] left_before;
+    string consumer, name;
+    consumer = mul ? (keccak ? "keccak and mul" : "mul") : "keccak";
+    name = $sformatf("%0s want after decoder window %0d", consumer, windows);
+    if (step_index != index || !offers_step(want_step(index))) begin
+      fail($sformatf("%0s: step %0d not offered at the start", name, index));
+    end
+    rm_windows(windows);
+    if (dut.rm_win_q != RmWinW'(windows)) fail($sformatf("%0s: windows not held", name));
+    if (keccak_valid || mul_valid) fail($sformatf("%0s: field offered beside a held step", name));
+    left_before = left;
+
+    keccak_want = keccak;
+    mul_want = mul;
+    tick();
+    if (!(keccak ? keccak_valid : mul_valid)) fail($sformatf("%0s: no valid within a cycle", name));
+    if (!offers_step(want_step(index + 1))) begin
+      fail($sformatf("%0s: step %0d not offered after the want", name, index + 1));
+    end
+    if (dut.rm_win_q != '0) fail($sformatf("%0s: decoder windows kept", name));
+
+    if (!hold) begin
+      set_wants(1'b0, 1'b0, 1'b0);
+      tick(2);
+      if (left != left_before - 1'b1) begin
+        fail($sformatf("%0s: ended step counted %0d times", name, left_before - left));
+      end
+      if (!offers_step(want_step(index + 1))) fail($sformatf("%0s: offer moved", name));
+      keccak_want = keccak;
+      mul_want = mul;
+    end
+    tick();
+    set_wants(1'b0, 1'b0, 1'b0);
+    tick(2);
+    if (left != left_before - 2'd2) begin
+      fail($sformatf("%0s: %0d steps counted for the end and a draw", name, left_before - left));
+    end
+    if (step_index != index + 2 || !offers_step(want_step(index + 2))) begin
+      fail($sformatf("%0s: step %0d not offered after the draw", name, index + 2));
+    end
+  endtask
+
+  // a decoder pause with no other want holds the step and its offers
+  task automatic pause_case(input int unsigned index, input int unsigned cycles);
+    logic [PrngCountW-1:0] left_before;
+    logic [ PrngStepW-1:0] held;
+    held = want_step(index);
+    rm_windows(1);
+    left_before = left;
+    repeat (cycles) begin
+      tick();
+      if (dut.rm_win_q != 2'd1 || keccak_valid || mul_valid || !samp_valid || !rm_valid) begin
+        fail("decoder pause did not hold the step");
+      end
+      if (rm_rand !== rm_window(held, 1) || samp_rand !== held[RandSampLsb+:RandSampW]) begin
+        fail("offer moved in a decoder pause");
+      end
+      if (left != left_before) fail("step counted in a decoder pause");
+    end
+    rm_windows(2);
+    tick();
+    if (left != left_before - 1'b1) fail("decoder step after a pause not counted once");
+    if (step_index != index + 1 || !offers_step(want_step(index + 1))) begin
+      fail($sformatf("step %0d not offered after the decoder's pause", index + 1));
+    end
+  endtask
+
+  task automatic test_want_vectors();
+    int unsigned took;
+    limit = 16'd1000;
+    for (int w = 0; w < PrngSeedWords; w++) source_q.push_back(seed_word[WantSet*PrngSeedWords+w]);
+    check_set = -1;
+    run_reseed(took);
+    check_set = WantSet;
+    tick();
+    want_case(0, 1, 1'b1, 1'b0, 1'b0);
+    want_case(2, 2, 1'b1, 1'b0, 1'b0);
+    want_case(4, 1, 1'b0, 1'b1, 1'b0);
+    want_case(6, 2, 1'b0, 1'b1, 1'b0);
+    pause_case(8, 20);
+    want_case(9, 1, 1'b1, 1'b1, 1'b1);
+    check_set = -1;
+    limit = '0;
+  endtask
+
+  // an ended step counts once towards the limit
+  task automatic test_want_due();
+    limit = 16'd4;
+    reseed_random();
+    draw_steps(2, 1'b0);
+    rm_windows(1);
+    mul_want = 1'b1;
+    tick();
+    mul_want = 1'b0;
+    tick();
+    if (dut.due_q) fail("step ended by the mul want counted twice");
+    rm_windows(2);
+    keccak_want = 1'b1;
+    tick();
+    keccak_want = 1'b0;
+    tick();
+    if (!dut.due_q) fail("step ended by the keccak want not counted");
+    reseed_random();
+    limit = '0;
   endtask
 
   // reset and the first cycle after it
@@ -781,9 +917,11 @@ module dpk_prng_tb;
     test_reset();
     test_vectors();
     test_rm_vectors();
+    test_want_vectors();
     test_idle();
     test_due_reseed(1'b1);
     test_due_reseed(1'b0);
+    test_want_due();
     test_no_limit();
     test_health();
     test_draw();
