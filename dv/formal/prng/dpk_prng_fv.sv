@@ -1,7 +1,9 @@
 module dpk_prng_fv
   import dpk_pkg::*;
   import dpk_prng_pkg::*;
-(
+#(
+    parameter bit Progress = 1'b0
+) (
     input logic                      clk_i,
     input logic                      en_in,
     input logic                      clear_in,
@@ -12,8 +14,10 @@ module dpk_prng_fv
     input logic                      reseed_in,
     input logic                      seq_boundary_in,
     input logic                      mul_boundary_in,
+    input logic                      keccak_want_in,
     input logic                      keccak_draw_in,
     input logic                      samp_draw_in,
+    input logic                      mul_want_in,
     input logic                      mul_draw_in,
     input logic                      rm_draw_in,
     input logic                      draw_start_in,
@@ -55,14 +59,14 @@ module dpk_prng_fv
       .prng_keccak_rand_o   (keccak_rand),
       .prng_keccak_valid_o  (keccak_valid),
       .keccak_prng_draw_i   (keccak_draw_in),
-      .keccak_prng_want_i   (1'b0),
+      .keccak_prng_want_i   (keccak_want_in),
       .prng_samp_rand_o     (samp_rand),
       .prng_samp_valid_o    (samp_valid),
       .samp_prng_draw_i     (samp_draw_in),
       .prng_mul_rand_o      (mul_rand),
       .prng_mul_valid_o     (mul_valid),
       .mul_prng_draw_i      (mul_draw_in),
-      .mul_prng_want_i      (1'b0),
+      .mul_prng_want_i      (mul_want_in),
       .prng_rm_rand_o       (rm_rand),
       .prng_rm_valid_o      (rm_valid),
       .rm_prng_draw_i       (rm_draw_in),
@@ -142,6 +146,14 @@ module dpk_prng_fv
     end
   end
 
+  logic field_draw, rm_draw, want_end;
+
+  assign field_draw = (open && (keccak_draw_in || mul_draw_in)) || (valid && samp_draw_in);
+  assign rm_draw = rm_valid && rm_draw_in;
+
+  // a keccak or mul want while the running unit's decoder holds part of a step
+  assign want_end = valid && (win_q != '0) && (keccak_want_in || mul_want_in);
+
   // offer and draw of the previous cycle
   logic offered_q, drawn_q;
   logic [RandKeccakW-1:0] keccak_rand_q;
@@ -158,7 +170,7 @@ module dpk_prng_fv
       rm_rand_q <= '0;
     end else begin
       offered_q <= valid;
-      drawn_q <= any_draw || rm_draw_in;
+      drawn_q <= any_draw || rm_draw_in || want_end;
       keccak_rand_q <= keccak_rand;
       samp_rand_q <= samp_rand;
       mul_rand_q <= mul_rand;
@@ -166,13 +178,20 @@ module dpk_prng_fv
     end
   end
 
-  logic field_draw, rm_draw;
+  logic want_end_q, want_clear_q;
 
-  assign field_draw = (open && (keccak_draw_in || mul_draw_in)) || (valid && samp_draw_in);
-  assign rm_draw = rm_valid && rm_draw_in;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_end_q   <= 1'b0;
+      want_clear_q <= 1'b0;
+    end else begin
+      want_end_q   <= want_end;
+      want_clear_q <= en_in && clear_in;
+    end
+  end
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && !Progress) begin
       // each bit of a step goes to at most one consumer, once, and is that bit of the step
       assert (takers <= 3'd1);
       if (takers != '0) assert (!taken_q);
@@ -193,18 +212,33 @@ module dpk_prng_fv
       if (!rm_valid) assert (rm_rand == '0);
       assert (rm_rand[RandSampW-1:RandRmW] == '0);
 
-      // a draw from an open offer steps, except the decoder's first two windows, and nothing else
-      // steps the unit
-      if (field_draw || (rm_draw && rm_last)) assert (u_dut.step);
-      if (rm_draw && !rm_last) assert (!u_dut.step);
-      if (u_dut.step_draw) assert (field_draw || (rm_draw && rm_last));
+      // a draw from an open offer steps, except the decoder's first two windows, a want that ends
+      // a held step steps, and nothing else steps the unit
+      if (field_draw || (rm_draw && rm_last) || want_end) assert (u_dut.step);
+      if (rm_draw && !rm_last && !want_end) assert (!u_dut.step);
+      if (u_dut.step_draw) assert (field_draw || (rm_draw && rm_last) || want_end);
 
-      // an open offer waits unchanged until it is drawn
+      // an open offer waits unchanged until it is drawn or a want ends its step
       if (offered_q && !drawn_q && valid) begin
         assert (keccak_rand == keccak_rand_q && samp_rand == samp_rand_q && mul_rand == mul_rand_q
                 && rm_rand == rm_rand_q);
       end
+    end
+  end
 
+  // a want that ends a held step is met in the next cycle, unless a reseed has started or the
+  // unit is cleared, disabled or failed
+  always @(posedge clk_i) begin
+    if (rst_ni && Progress && want_end_q) begin
+      assert (u_dut.rm_win_q == '0);
+      if (!want_clear_q && en_in && !clear_in && !seq_err && u_dut.mode_q != PrngSeed) begin
+        assert (keccak_valid && mul_valid);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
       // auxiliary invariants for the induction
       assert (win_q == u_dut.rm_win_q);
       assert (win_q < RmWinW'(RmWindows));
@@ -214,13 +248,17 @@ module dpk_prng_fv
   end
 
   // two consumers draw from one step, an offer waits, the decoder takes all three windows of a
-  // step, and a draw of the sampling field ends a step the decoder holds
+  // step, a draw of the sampling field or a want ends a step the decoder holds, and the next step
+  // is drawn right after a want
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover (open && keccak_draw_in && mul_draw_in);
       cover (offered_q && !drawn_q && valid);
       cover (rm_draw && rm_last && in_win2);
       cover (valid && (win_q != '0) && samp_draw_in && in_samp);
+      cover (want_end && (win_q == 2'd1) && keccak_want_in && !mul_want_in);
+      cover (want_end && (win_q == 2'd2) && mul_want_in && !keccak_want_in);
+      cover (want_end_q && keccak_valid && keccak_draw_in);
     end
   end
 

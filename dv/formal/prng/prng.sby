@@ -1,10 +1,11 @@
 [tasks]
-fields
+fields proof
+progress proof
 reach cover
 
 [options]
-fields: mode prove
-fields: depth 2
+proof: mode prove
+proof: depth 2
 cover: mode cover
 cover: depth 60
 
@@ -12,7 +13,8 @@ cover: depth 60
 smtbmc yices
 
 [script]
-read_slang --top dpk_prng_fv -f prng_fv.f
+~progress: read_slang --top dpk_prng_fv -f prng_fv.f
+progress: read_slang -G Progress=1 --top dpk_prng_fv -f prng_fv.f
 prep -top dpk_prng_fv
 async2sync
 
