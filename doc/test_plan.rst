@@ -297,11 +297,20 @@ PRNG
      - Cover points
    * - ``unit_prng_fields``
      - Keccak-p[400] output against a Python model, field positions and widths, a step only on a
-       draw, no bit given to two consumers. The decoder's three windows of a step against the
-       model, the keccak and mul fields withheld while it holds part of a step, the sampling field
-       offered and unchanged beside it
+       draw or on a want that ends a held step, no bit given to two consumers. The decoder's three
+       windows of a step against the model, the keccak and mul fields withheld while it holds part
+       of a step, the sampling field offered and unchanged beside it
      - each field drawn alone and together, a decoder pause that holds a step, a draw of the
        sampling field that ends a step the decoder holds
+   * - ``unit_prng_want``
+     - A keccak or mul want while the decoder holds one or two windows of a step ends that step.
+       In the next cycle the keccak and mul fields are valid and carry the model's next step, and
+       the decoder is offered the first window of that step, so no bit of the ended step is offered
+       again. The ended step counts exactly once, both in ``prng_seq_left_o`` and in the reseed
+       that falls due at RESEED_LIMIT. A decoder pause with no want holds the step, its offers and
+       its count
+     - keccak and mul wants after one and after two windows, both wants held into the draw of the
+       next step, a pause of 20 cycles after one window
    * - ``unit_prng_reseed``
      - Reseed from 24 words at job start, a due reseed taken only at a boundary pulse, RESEED_LIMIT 0
        does not reseed (R3)
@@ -699,16 +708,21 @@ cover task per proof shows that the antecedent of each property is reached from 
      - k-induction, length 30. Cover to depth 40
    * - ``formal-prng``
      - dpk_prng, no reduction. The decoder draws alone, as the sequencer provides
-       (``rm_draw_alone_a`` asserts it in simulation)
+       (``rm_draw_alone_a`` asserts it in simulation). The keccak and mul wants are free
      - Each bit of a step goes to at most one consumer and at most once, and the bit a consumer gets
        is that bit of the step. The decoder counts as a consumer of its three windows of a step,
        bits 0 to 447 of the keccak field, then bits 448 to 799 of it with the bits from the mul
        field up, then the low 448 bits of the sampling field. The keccak and mul fields are offered
        exactly while the decoder holds no window of the step, the sampling field and the decoder's
-       window whenever the unit runs. A step comes only from a draw from an open offer, and every
-       such draw steps the unit except the decoder's first two windows of a step. An open offer
-       waits unchanged until it is drawn, and a field is zero while it is not offered
-     - k-induction, length 2. Cover to depth 60
+       window whenever the unit runs. A step comes only from a draw from an open offer or from a
+       keccak or mul want while the running unit's decoder holds part of a step. Every such draw
+       or want steps the unit, except the decoder's first two windows of a step drawn without such
+       a want. An open offer waits unchanged until it is drawn or a want ends its step, and a field
+       is zero while it is not offered (``fields``). In the cycle after such a want the decoder
+       holds no window, and the keccak and mul fields are offered unless the unit is cleared or
+       disabled, has failed its health test or has started a reseed (``progress``)
+     - k-induction, length 2, for both tasks. Cover to depth 60, where a want ends a held step at
+       step 57 and the next step is drawn right after a want at step 58
    * - ``formal-draw``
      - dpk_keccak, dpk_samp, dpk_mul, dpk_rm, dpk_rs and dpk_cmp, each alone with every input free,
        no reduction. The multiplier's lane gates stay open and its gated share registers load as
@@ -805,7 +819,8 @@ The PRNG proof marks one symbolic watched bit as given once a consumer draws it,
 mark whenever the generator state is written. Its induction closes at length 2 with four auxiliary
 invariants: the harness's count of the decoder's windows in the step matches the unit's, that count
 stays below three, the watched bit is marked exactly when it lies in a window the decoder has taken
-in the step, and the decoder holds part of a step only in the run mode.
+in the step, and the decoder holds part of a step only in the run mode. The progress task asserts
+the progress bound and these four invariants alone, and closes at the same length.
 
 The ring proof watches one context, chosen freely at reset, and assumes for it only the register use
 that the specification asks of firmware. DESC_SIZE and CPL_SIZE are written while ENABLE is 0, the
@@ -950,9 +965,9 @@ order and write bursts run on bitwuzla.
 The DMA rows come from a later run of ``make -j2 formal-dma``, which took 92 s of wall time
 while the load average rose from about 2 to 34, after the drains and the two inductions were added.
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
-every net of the 50-step cover trace and 17 minutes for the 81-step one. The two PRNG tasks were
-timed before the decoder took three windows of a step. After that change their proof and cover took
-62 s and 54 s of wall time on a more heavily loaded machine. The ``formal-draw`` tasks were timed in
+every net of the 50-step cover trace and 17 minutes for the 81-step one. The three PRNG tasks were
+timed in one run of ``make -j2 formal-prng`` (66 s of wall time, load average 17 to 26) after the
+keccak and mul wants came to end a step the decoder holds. The ``formal-draw`` tasks were timed in
 one run of ``make -j2 formal-draw``, which took 345 s of wall time and 490 s of CPU time while other
 jobs held the load average at 16. Split over the two jobs, its CPU time comes to about 4 minutes.
 All of them run on bitwuzla, which finished the Keccak proof in 34 s where yices took 227 s. The two
@@ -981,8 +996,8 @@ enable's fall under a key beat.
      - 104
    * - ``formal-prng-fields``
      - smtbmc yices
-     - 118
-     - 52
+     - 66
+     - 46
    * - ``formal-draw-reach_rs``
      - smtbmc bitwuzla
      - 74
@@ -1013,8 +1028,8 @@ enable's fall under a key beat.
      - 32
    * - ``formal-prng-reach``
      - smtbmc yices
-     - 59
-     - 35
+     - 55
+     - 43
    * - ``formal-draw-reach_keccak``
      - smtbmc bitwuzla
      - 45
@@ -1043,6 +1058,10 @@ enable's fall under a key beat.
      - smtbmc bitwuzla
      - 58
      - 42
+   * - ``formal-prng-progress``
+     - smtbmc yices
+     - 5
+     - 3
    * - ``formal-mul-plain_m4``
      - smtbmc bitwuzla
      - 47
@@ -1170,6 +1189,18 @@ undecided or out of time was shown to fail its target:
    * - ``formal-seq``
      - The short sweep ends one word early
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
+   * - ``formal-prng-progress``
+     - The keccak and mul wants tied low inside the unit, so a want no longer ends a held step
+     - Ends UNKNOWN in 4 s, the induction step failing on both progress assertions, which fails the
+       target. A 64-step bounded run of the same harness fails at step 58, where the decoder still
+       holds its window in the cycle after the want. The same fault fails ``formal-prng-fields`` in
+       38 s on the rule that such a want steps the unit. With the mul want alone tied low,
+       ``formal-prng-progress`` ends UNKNOWN in the same way
+   * - ``test-prng``
+     - The keccak and mul wants tied low inside the unit
+     - Fails with 2,108 failed checks, the first that the keccak field is not valid in the cycle
+       after a want that follows the decoder's first window. With the mul want alone tied low, 77
+       checks fail, the first on the mul want after the decoder's first window
    * - ``formal-prng``
      - The decoder's second window of a step repeats the bits of its first, bits 0 to 447 of the
        keccak field
