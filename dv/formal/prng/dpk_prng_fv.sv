@@ -178,16 +178,11 @@ module dpk_prng_fv
     end
   end
 
-  logic want_end_q, want_clear_q;
+  logic want_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      want_end_q   <= 1'b0;
-      want_clear_q <= 1'b0;
-    end else begin
-      want_end_q   <= want_end;
-      want_clear_q <= en_in && clear_in;
-    end
+    if (!rst_ni) want_end_q <= 1'b0;
+    else want_end_q <= want_end;
   end
 
   always @(posedge clk_i) begin
@@ -231,7 +226,7 @@ module dpk_prng_fv
   always @(posedge clk_i) begin
     if (rst_ni && Progress && want_end_q) begin
       assert (u_dut.rm_win_q == '0);
-      if (!want_clear_q && en_in && !clear_in && !seq_err && u_dut.mode_q != PrngSeed) begin
+      if (en_in && !clear_in && !seq_err && u_dut.mode_q != PrngSeed) begin
         assert (keccak_valid && mul_valid);
       end
     end
