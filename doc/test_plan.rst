@@ -921,7 +921,8 @@ environment assumptions are asserted too, where the environment exists in simula
        ``rm_field_quiet_a``, ``rm_first_window_bits_a``, ``rm_second_window_bits_a``,
        ``rm_third_window_bits_a``, ``draw_steps_a``, ``rm_window_holds_a``,
        ``no_step_without_draw_a``, ``offer_held_a``, ``rm_window_tracked_a``,
-       ``rm_window_count_a``, ``step_bits_taken_by_windows_a``. Assumption: ``rm_draw_alone_a``
+       ``rm_window_count_a``, ``step_bits_taken_by_windows_a`` (``fields``). ``held_step_ends_a``,
+       ``want_served_a`` (``progress``). Assumption: ``rm_draw_alone_a``
    * - ``formal-mul``
      - ``sweep_segments_a``, ``sweep_consecutive_a``, ``sweep_segments_meet_a``, ``a_lane_dark``,
        ``a_acc_read_once``, ``a_acc_shares_paired``, ``acc_write_share1_follows_a``,
@@ -966,7 +967,7 @@ The DMA rows come from a later run of ``make -j2 formal-dma``, which took 92 s o
 while the load average rose from about 2 to 34, after the drains and the two inductions were added.
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
 every net of the 50-step cover trace and 17 minutes for the 81-step one. The three PRNG tasks were
-timed in one run of ``make -j2 formal-prng`` (66 s of wall time, load average 17 to 26) after the
+timed in one run of ``make -j2 formal-prng`` (65 s of wall time, load average 23 to 25) after the
 keccak and mul wants came to end a step the decoder holds. The ``formal-draw`` tasks were timed in
 one run of ``make -j2 formal-draw``, which took 345 s of wall time and 490 s of CPU time while other
 jobs held the load average at 16. Split over the two jobs, its CPU time comes to about 4 minutes.
@@ -996,8 +997,8 @@ enable's fall under a key beat.
      - 104
    * - ``formal-prng-fields``
      - smtbmc yices
-     - 66
-     - 46
+     - 64
+     - 42
    * - ``formal-draw-reach_rs``
      - smtbmc bitwuzla
      - 74
@@ -1028,8 +1029,8 @@ enable's fall under a key beat.
      - 32
    * - ``formal-prng-reach``
      - smtbmc yices
-     - 55
-     - 43
+     - 51
+     - 39
    * - ``formal-draw-reach_keccak``
      - smtbmc bitwuzla
      - 45
@@ -1060,8 +1061,8 @@ enable's fall under a key beat.
      - 42
    * - ``formal-prng-progress``
      - smtbmc yices
-     - 5
-     - 3
+     - 7
+     - 4
    * - ``formal-mul-plain_m4``
      - smtbmc bitwuzla
      - 47
@@ -1191,15 +1192,16 @@ undecided or out of time was shown to fail its target:
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
    * - ``formal-prng-progress``
      - The keccak and mul wants tied low inside the unit, so a want no longer ends a held step
-     - Ends UNKNOWN in 4 s, the induction step failing on both progress assertions, which fails the
+     - Ends UNKNOWN in 3 s, the induction step failing on both progress assertions, which fails the
        target. A 64-step bounded run of the same harness fails at step 58, where the decoder still
        holds its window in the cycle after the want. The same fault fails ``formal-prng-fields`` in
-       38 s on the rule that such a want steps the unit. With the mul want alone tied low,
+       46 s on the rule that such a want steps the unit. With the mul want alone tied low,
        ``formal-prng-progress`` ends UNKNOWN in the same way
    * - ``test-prng``
      - The keccak and mul wants tied low inside the unit
      - Fails with 2,108 failed checks, the first that the keccak field is not valid in the cycle
-       after a want that follows the decoder's first window. With the mul want alone tied low, 77
+       after a want that follows the decoder's first window. The checker fails ``held_step_ends_a``,
+       ``want_served_a`` and ``draw_steps_a`` 7 times each. With the mul want alone tied low, 77
        checks fail, the first on the mul want after the decoder's first window
    * - ``formal-prng``
      - The decoder's second window of a step repeats the bits of its first, bits 0 to 447 of the
