@@ -38,6 +38,7 @@ module dpk_rs
   logic [SymIdxW-1:0] idx_q;
   logic [CoefIdxW:0] grp_q, upd_hi, t, t2;
   logic [StepW-1:0] step_q;
+  logic [StepW-1:0] step_copy_q[StepCopies];
   logic [CoefIdxW-1:0] upd_steps_m1;
   logic [3:0] out_words_m1;
   logic [7:0] n1, k;
@@ -71,6 +72,7 @@ module dpk_rs
       .ctrl_idx_o          (idx_q),
       .ctrl_group_o        (grp_q),
       .ctrl_step_o         (step_q),
+      .ctrl_step_copy_o    (step_copy_q),
       .ctrl_clear_o        (clear),
       .ctrl_start_o        (start),
       .ctrl_adv_o          (adv),
@@ -126,6 +128,7 @@ module dpk_rs
       .ctrl_state_i     (state_q),
       .ctrl_coef_i      (chien_j),
       .ctrl_step_i      (step_q),
+      .ctrl_step_copy_i (step_copy_q),
       .ctrl_clear_i     (clear),
       .ctrl_start_i     (start),
       .ctrl_adv_i       (adv),

@@ -24,6 +24,7 @@ module dpk_rs_ctrl
     output logic          [ SymIdxW-1:0] ctrl_idx_o,
     output logic          [  CoefIdxW:0] ctrl_group_o,
     output logic          [   StepW-1:0] ctrl_step_o,
+    output logic          [   StepW-1:0] ctrl_step_copy_o    [StepCopies],
     output logic                         ctrl_clear_o,
     output logic                         ctrl_start_o,
     output logic                         ctrl_adv_o,
@@ -43,6 +44,7 @@ module dpk_rs_ctrl
   logic          [ SymIdxW-1:0] idx_q;
   logic          [  CoefIdxW:0] grp_q;
   logic          [   StepW-1:0] step_q;
+  logic          [   StepW-1:0] step_copy_q  [StepCopies];
   logic                         clear;
   logic                         start;
   logic                         adv;
@@ -61,6 +63,7 @@ module dpk_rs_ctrl
   assign ctrl_idx_o = idx_q;
   assign ctrl_group_o = grp_q;
   assign ctrl_step_o = step_q;
+  assign ctrl_step_copy_o = step_copy_q;
   assign ctrl_clear_o = clear;
   assign ctrl_start_o = start;
   assign ctrl_adv_o = adv;
@@ -294,6 +297,17 @@ module dpk_rs_ctrl
       idx_q   <= clear ? '0 : idx_d;
       grp_q   <= clear ? '0 : grp_d;
       step_q  <= clear ? '0 : step_d;
+    end
+  end
+
+  // The public lanes index the syndromes and the generator through adders on the step, and one
+  // step register would drive well over a hundred loads there. Each group of three lanes therefore
+  // has its own copy, which synthesis keeps apart from the step register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < StepCopies; c++) step_copy_q[c] <= '0;
+    end else if (clear || start || adv) begin
+      for (int c = 0; c < StepCopies; c++) step_copy_q[c] <= clear ? '0 : step_d;
     end
   end
 

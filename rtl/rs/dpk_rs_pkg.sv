@@ -15,6 +15,7 @@ package dpk_rs_pkg;
   localparam int unsigned PubLanes = 12;
   localparam int unsigned ChienLanes = 4;
   localparam int unsigned ChienPolys = 3;
+  localparam int unsigned StepCopies = 4;
 
   // randomness field, one draw per masked cycle
   localparam int unsigned MulRandW = 2 * GfW * GfW;

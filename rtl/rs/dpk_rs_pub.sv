@@ -10,6 +10,7 @@ module dpk_rs_pub
     input  dpk_rs_state_e                      ctrl_state_i,
     input  logic          [      CoefIdxW-1:0] ctrl_coef_i,
     input  logic          [         StepW-1:0] ctrl_step_i,
+    input  logic          [         StepW-1:0] ctrl_step_copy_i [StepCopies],
     input  logic                               ctrl_clear_i,
     input  logic                               ctrl_start_i,
     input  logic                               ctrl_adv_i,
@@ -23,14 +24,14 @@ module dpk_rs_pub
     input  gf_t                                store_pub_omg1_i,
     input  gf_t                                store_pub_fb0_i,
     input  gf_t                                store_pub_fb1_i,
-    input  gf_t                                store_pub_syn0_i [  SynMax],
-    input  gf_t                                store_pub_syn1_i [  SynMax],
+    input  gf_t                                store_pub_syn0_i [    SynMax],
+    input  gf_t                                store_pub_syn1_i [    SynMax],
     output gf_red_t                            pub_red_o,
-    output gf_t                                pub_acc0_o       [PubLanes],
-    output gf_t                                pub_acc1_o       [PubLanes],
-    output gf_t                                pub_y0_o         [PubLanes],
-    output gf_t                                pub_y1_o         [PubLanes],
-    output logic          [        CoefIdxW:0] pub_lfsr_idx_o   [PubLanes]
+    output gf_t                                pub_acc0_o       [  PubLanes],
+    output gf_t                                pub_acc1_o       [  PubLanes],
+    output gf_t                                pub_y0_o         [  PubLanes],
+    output gf_t                                pub_y1_o         [  PubLanes],
+    output logic          [        CoefIdxW:0] pub_lfsr_idx_o   [  PubLanes]
 );
 
   dpk_rs_state_e state_q;
@@ -124,12 +125,22 @@ module dpk_rs_pub
   gf_t pub_y1[PubLanes];
   logic [CoefIdxW:0] lfsr_j[PubLanes];
   logic [CoefIdxW:0] chien_j;
+  logic [StepW-1:0] lane_step[PubLanes];
 
   assign chien_j = {1'b0, ctrl_coef_i};
 
+  // each lane group reads its own step copy
+  if (PubLanes % StepCopies != 0) begin : gen_copy_fit
+    $error("step copies must split the public lanes evenly");
+  end
+
+  always_comb begin
+    for (int m = 0; m < PubLanes; m++) lane_step[m] = ctrl_step_copy_i[m/(PubLanes/StepCopies)];
+  end
+
   always_comb begin
     for (int m = 0; m < PubLanes; m++) begin
-      lfsr_j[m] = t2 - 7'd1 - 7'(PubLanes * int'(step_q)) - 7'(m);
+      lfsr_j[m] = t2 - 7'd1 - 7'(PubLanes * int'(lane_step[m])) - 7'(m);
       pub_a0[m] = acc0_q[m];
       pub_a1[m] = acc1_q[m];
       pub_c[m]  = cst_q[m];
