@@ -31,6 +31,7 @@ module dpk_rs_chk
     input logic          [  SymIdxW-1:0] idx_q,
     input logic          [   CoefIdxW:0] grp_q,
     input logic          [    StepW-1:0] step_q,
+    input logic          [    StepW-1:0] step_copy_q       [StepCopies],
     input logic                          adv,
     input logic                          sym_take,
     input logic                          word_take,
@@ -207,6 +208,13 @@ module dpk_rs_chk
   start_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_rs_en_i && seq_rs_start_i && !seq_rs_clear_i |-> state_q == StIdle || state_q == StDone);
+
+  // the step copies of the public lanes never leave the step register
+  for (genvar c = 0; c < StepCopies; c++) begin : g_step_copy
+    step_copy_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) step_copy_q[c] == step_q)
+    else $error("rs: step copy %0d holds %0d, the step register %0d", c, step_copy_q[c], step_q);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 
