@@ -420,6 +420,12 @@ received symbols and both outputs. The sets are (n1, k, delta) = (46, 16, 15), (
 (90, 32, 29) and (128, 64, 32). The last lies outside the parameter block's rule k <= 32 and covers the
 unit's largest sizes. Masks are drawn afresh for every symbol and word.
 
+The twelve public lanes read the step from four copies of the step register, one for each group of
+three lanes, because a single register fed the index adders of every lane and its decoded bits were
+the most heavily loaded nets on the failing paths into the syndrome registers. The copies load the
+step register's next value under the same enable, and the bound checker compares them with it in
+every cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 48 30
@@ -443,7 +449,7 @@ unit's largest sizes. Masks are drawn afresh for every symbol and word.
      - Draws only with valid randomness and only in the masked steps, a masked step without an
        offer holding its position, share domains in lockstep, outputs held until taken and zero
        while not valid, strobes low-contiguous, state held while disabled, every secret register
-       zero after a clear (bound checker)
+       zero after a clear, every step copy equal to the step register (bound checker)
      - stall in each masked step, clear after each command
 
 Key generation
