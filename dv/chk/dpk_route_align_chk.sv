@@ -74,14 +74,36 @@ module dpk_route_align_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !out_strm0_o.valid |->
       (out_strm0_o == '0) && (out_strm1_o == '0));
 
+  // A word offered and not taken is withdrawn while the enable is low and offered again unchanged
+  // at the next enabled tick, unless a clear empties the aligner there. The word is kept here
+  // because ticks with the enable low, as in a drain, can come in between.
+  logic held_q;
+  dpk_strm_t held0_q, held1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= 1'b0;
+      held0_q <= '0;
+      held1_q <= '0;
+    end else if (en_i) begin
+      held_q  <= out_strm0_o.valid && !out_ready_i && !clear_i;
+      held0_q <= out_strm0_o;
+      held1_q <= out_strm1_o;
+    end
+  end
+
   output_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_strm0_o.valid && !out_ready_i && en_i && !clear_i |=>
-      reset_seen_q || $stable(
-      out_strm0_o
-  ) && $stable(
-      out_strm1_o
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q && en_i && !clear_i |->
+      (out_strm0_o == held0_q) && (out_strm1_o == held1_q));
+
+  disabled_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !en_i |->
+      !out_strm0_o.valid && !out_strm1_o.valid && !in_ready_o && !done_o);
+
+  // a start while a word is held would hand that word to the sinks of the new transfer
+  start_when_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) en_i && start_i && !clear_i |->
+      !busy_q && !out_strm0_o.valid);
 
   // a transfer of no bytes would never end, and the step that started it would hang
   start_nonempty_a :
