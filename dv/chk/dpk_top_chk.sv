@@ -74,3 +74,36 @@ bind dpk_top dpk_top_key_chk u_top_key_chk (
     .cmp_cmd  (seq_cmp_cmd),
     .cmp_done (all_seq_done[dpk_pkg::UnitCmp])
 );
+
+// The byte aligner's transfer ends within its step. While it is busy or holds a word, the route
+// stays enabled and the step goes on, except when the job stops, and the clear after the drain
+// then empties it.
+module dpk_top_route_chk (
+    input logic clk_i,
+    input logic rst_n,
+    input logic route_en,
+    input logic align_busy,
+    input logic align_word,
+    input logic seq_step_end,
+    input logic seq_stop
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  align_within_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) align_busy || align_word |->
+      seq_stop || (route_en && !seq_step_end));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_top dpk_top_route_chk u_top_route_chk (
+    .clk_i       (clk_i),
+    .rst_n       (rst_n),
+    .route_en    (seq_all_unit_en[dpk_pkg::UnitRoute]),
+    .align_busy  (u_route.u_align.busy_q),
+    .align_word  (u_route.u_align.out0_q.valid),
+    .seq_step_end(u_seq.pc_en),
+    .seq_stop    (u_seq.stop_q)
+);
