@@ -121,8 +121,10 @@ module dpk_keccak_chk
     abs_strm0_i.valid |-> abs_strm0_i.last == abs_strm1_i.last
                        && abs_strm0_i.strb == abs_strm1_i.strb);
 
+  // a stop disables the sponge and the route in the same cycle, and the route withdraws its word
   abs_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abs_waiting |=> reset_seen_q || $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abs_waiting |=> reset_seen_q
+      || (!enable && !abs_strm0_i.valid && !abs_strm1_i.valid) || $stable(
       absorbed
   ));
 
