@@ -43,6 +43,7 @@
 `DPK_SIM_TEST("top_secret_word", test_secret_word())
 `DPK_SIM_TEST("top_decaps_steps", test_decaps_steps())
 `DPK_TEST("top_reset_ports", test_reset_ports())
+`DPK_SIM_TEST("top_align_stop", test_align_stop())
 `DPK_TEST("kg_basic", test_kg_basic(0))
 `DPK_SIM_TEST("kg_basic_hqc5", test_kg_basic(1))
 `DPK_SIM_TEST("kg_basic_hqc5w", test_kg_basic(2))

@@ -143,6 +143,7 @@ module tb_dpk_top;
   `include "tests/top_steps.svh"
   `include "tests/top_abort_offsets.svh"
   `include "tests/top_mul_offsets.svh"
+  `include "tests/top_align_stop.svh"
 `endif
   `include "dpk_tb_monitor.svh"
   `include "dpk_tb_zero.svh"

@@ -54,8 +54,12 @@ TOP_TESTS += test-top-abort-offsets
 # and without hiding
 TOP_TESTS += test-top-mul-abort-offsets
 
+# aborts and alarms of encapsulations while the byte aligner holds a word the sponge has not taken
+TOP_TESTS += test-top-align-stop
+
 TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
-  test-top-reset-ports test-top-secret-word test-top-abort-offsets test-top-mul-abort-offsets
+  test-top-reset-ports test-top-secret-word test-top-abort-offsets test-top-mul-abort-offsets \
+  test-top-align-stop
 TOP_TESTS_POWER := test-top-power test-top-power-steps
 TOP_TESTS_SEEDED := test-top-ctx-abort-seed8
 
