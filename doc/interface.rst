@@ -1457,6 +1457,10 @@ for the field's bytes only, so the first and last beat of a field that does not 
 word boundary carry partial strobes. A word that holds bytes of two fields is read or written once
 for each field.
 
+A byte aligner in dpk_route shifts each field between these words and the sinks of its step. The
+sequencer ends that step, or disables the route, only after the aligner's last word has been taken,
+except in the drain of a job that stops early, whose clear in the next cycle discards the held word.
+
 Hash input order
 ~~~~~~~~~~~~~~~~
 
