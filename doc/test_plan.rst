@@ -191,6 +191,14 @@ Alarm
        and each job without a completed record write gets an ALARM record after the drain.
      - alarm in each step, during a write burst, during the record write before and after its
        response, after a failed admission check
+   * - ``top_align_stop``
+     - Encapsulations at the small set are stopped in the ek read, once the byte aligner has held a
+       word for three cycles while the sponge permutes. Aborts and alarms alternate until each has
+       met a held word at the drain twice, and the test fails if that takes more than 16 jobs. Each
+       stopped job gets its record and leaves the aligner empty, and the encapsulation that follows
+       agrees with the model. ``align_within_step_a`` allows the route's enable to fall under the
+       held word only in the drain.
+     - abort and alarm with an aligner word held for the sponge
 
 Reset
 -----
@@ -697,6 +705,19 @@ cover task per proof shows that the antecedent of each property is reached from 
      - No admission before the sweep has zeroed every address since the last admission, and the
        first admission after reset waits for the full sweep
      - k-induction, length 30. Cover to depth 40
+   * - ``formal-route``
+     - dpk_seq with every input free and the sweeps of ``formal-seq`` (``steps``). dpk_route_align
+       alone with every input free, no reduction (``hold``)
+     - A step that starts the route waits for the route's done, or else starts the sponge with the
+       aligned field as its whole absorb input, has the sponge as the only sink of the aligned
+       stream and waits for the sponge or the sampler. While that done is owed, the program counter
+       does not advance, the route is not started again, and its enable falls only when the job
+       stops, after which the route is enabled again only with its clear. The aligner's output is
+       quiet while the enable is low, and a word offered and not taken is offered again unchanged
+       at the next enabled cycle unless a clear empties the aligner
+     - abc pdr, unbounded, for both. Covers to depth 40 (a route done owed and given at step 20, a
+       stop with a done owed at step 21, a step fed to the sponge ended by the sampler at step 32)
+       and 12 (a held word withdrawn and offered again at step 6)
    * - ``formal-prng``
      - dpk_prng, no reduction. The decoder draws alone, as the sequencer provides
        (``rm_draw_alone_a`` asserts it in simulation)
@@ -900,6 +921,9 @@ environment assumptions are asserted too, where the environment exists in simula
    * - ``formal-seq``
      - ``admit_after_sweep_a``, ``sweep_in_range_a``, ``sweep_counter_a``, ``sweep_upwards_a``,
        ``swept_when_ready_a``, ``first_job_after_sweep_a``. Assumption: ``a_start_when_ready``
+   * - ``formal-route``
+     - ``align_within_step_a`` (at the top level), ``start_when_empty_a`` (``steps``).
+       ``output_held_a``, ``disabled_quiet_a`` (``hold``)
    * - ``formal-prng``
      - ``step_bit_one_taker_a``, ``step_bit_taken_once_a``, ``fields_are_step_bits_a``,
        ``rm_window_step_bits_a``, ``fields_one_offer_a``, ``fields_quiet_a``,
@@ -941,6 +965,22 @@ done and drops it in the middle only at the drain, so the assumption holds, and
 ``key_reenable_clears_a`` asserts it at the top level in every test. The unit test keeps the enable
 high through key commands for the same reason, and pauses it in the other commands only.
 
+The byte aligner meets the same drain. An abort or an alarm while it holds a word that its sink has
+not taken disables the route in the drain state with the word held, and the clear in the next cycle
+empties it. The aligner withdraws its output while the enable is low and would offer the word again
+unchanged, which ``hold`` proves, so ``output_held_a`` compares the next enabled cycle with the word
+kept by the checker. ``formal-route-steps`` proves the sequencer's side with its inputs free. There
+the route's done stands for an empty aligner, because the route counts the aligner's last word among
+the agents of its done. The steps of y and x, of h, of r2, e and r1, and of y alone in decapsulation
+end on the sampler or the sponge instead. The sponge cannot squeeze before it has absorbed its whole
+input, and the proof shows that this input is exactly the aligned field, so the aligner is empty
+before either unit is done. These two facts span two units and have no concurrent counterpart of
+their own. ``align_within_step_a`` checks the joint result at the top level in every test, on the
+free-running clock. While the aligner is busy or holds a word, the route stays enabled and the
+sequencer's program counter does not advance, unless the job stops. The same drain withdraws the
+absorb stream from the sponge, and ``abs_held_a`` of the Keccak checker allows that withdrawal in
+the cycle in which the stop disables the sponge. ``top_align_stop`` stops jobs at such words.
+
 The tasks, their engines and their run times are listed below in the order in which ``make -j``
 starts them. The times come from one run of ``make -j4 formal`` on the 8-core development machine
 while other jobs held its load average between 19 and 24, and the run took 358 s. The two ring tasks
@@ -958,6 +998,8 @@ jobs held the load average at 16. Split over the two jobs, its CPU time comes to
 All of them run on bitwuzla, which finished the Keccak proof in 34 s where yices took 227 s. The two
 compare unit tasks were timed in a run of ``make -j2 formal-cmp`` alone, after the proof took the
 enable's fall under a key beat.
+The route tasks were timed in one run of ``make -j2 formal-route``, which took 33 s of wall time
+at a load average of about 15.
 
 .. list-table::
    :header-rows: 1
@@ -1087,6 +1129,22 @@ enable's fall under a key beat.
      - smtbmc yices
      - 19
      - 13
+   * - ``formal-route-reach``
+     - smtbmc yices
+     - 34
+     - 32
+   * - ``formal-route-steps``
+     - abc pdr
+     - 9
+     - 7
+   * - ``formal-route-hold``
+     - abc pdr
+     - 4
+     - 3
+   * - ``formal-route-reach_hold``
+     - smtbmc yices
+     - 2
+     - 1
    * - ``formal-draw-reach_mul``
      - smtbmc bitwuzla
      - 7
@@ -1170,6 +1228,32 @@ undecided or out of time was shown to fail its target:
    * - ``formal-seq``
      - The short sweep ends one word early
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
+   * - ``formal-route-steps``
+     - The entropy draw steps wait for the PRNG in place of the route
+     - Fails at step 19, a route start in a step that waits for neither the route nor the sponge
+   * - ``formal-route-steps``
+     - r2, e and r1 absorb seed_bytes bytes of theta in place of 32
+     - Fails at step 55, with seed_bytes other than 32 and the absorb length apart from the aligned
+       field's
+   * - ``formal-route-steps``
+     - A step leaves its wait without its dones
+     - Fails at step 21, the program counter advancing with the route's done owed
+   * - ``formal-route-steps``
+     - The route's enable falls in the wait state in a cycle in which the sampler reports done
+     - Fails at step 20, the enable low with a done owed and no stop
+   * - ``formal-route-steps``
+     - The drain goes straight to the sweep, skipping the clear
+     - Fails at step 21, the route enabled again after the drain without its clear
+   * - ``formal-route-hold``
+     - The aligner's output is not gated by the enable
+     - Fails at step 5, a word offered while the enable is low
+   * - ``formal-route-hold``
+     - A clear acts while the enable is low
+     - Fails at step 7, a held word lost across a low enable without an enabled clear
+   * - ``test-top-encaps``
+     - The steps that absorb the inputs of G and J wait for no done
+     - Fails on ``align_within_step_a`` (3 times), ``start_when_empty_a`` (2 times) and the
+       aligner's byte scoreboard
    * - ``formal-prng``
      - The decoder's second window of a step repeats the bits of its first, bits 0 to 447 of the
        keccak field
