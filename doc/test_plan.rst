@@ -1,5 +1,6 @@
 Test plan
-==
+=========
+
 Dupion-KEM is verified against its interface specification. Expected values come from the C
 reference model, called from the testbench over DPI, or from an independent implementation:
 ``hashlib.shake_256`` for SHAKE256, galois and NumPy for products in GF(2)[x]/(x^n - 1), and galois
@@ -1266,7 +1267,6 @@ undecided or out of time was shown to fail its target:
        after a want that follows the decoder's first window. The checker fails ``held_step_ends_a``,
        ``want_served_a`` and ``draw_steps_a`` 7 times each. With the mul want alone tied low, 77
        checks fail, the first on the mul want after the decoder's first window
-=======
    * - ``formal-route-steps``
      - The entropy draw steps wait for the PRNG in place of the route
      - Fails at step 19, a route start in a step that waits for neither the route nor the sponge
