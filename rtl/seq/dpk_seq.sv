@@ -895,7 +895,7 @@ module dpk_seq
   always_comb begin
     gate_d = '0;
     unique case (state_d)
-      StSeed, StReseed: gate_d = dpk_unit_vec_t'(1) << UnitPrng;
+      StSeed, StReseed, StEarly: gate_d = dpk_unit_vec_t'(1) << UnitPrng;
       StIssue, StWait, StLoad, StNext: gate_d = step_en_next;
       StDrain, StClear, StSweep, StFlush: gate_d = BuiltUnits;
       default: ;
