@@ -6,6 +6,7 @@ module dpk_seq_chk
     input dpk_unit_vec_t                seq_all_en_o,
     input dpk_unit_vec_t                seq_all_start_o,
     input dpk_unit_vec_t                seq_all_clear_o,
+    input dpk_unit_vec_t                seq_all_gate_o,
     input logic                         seq_host_done_o,
     input logic                         seq_host_ready_o,
     input logic                         host_seq_start_i,
@@ -43,6 +44,11 @@ module dpk_seq_chk
   // an early reseed is taken only ahead of a multiplication, with the PRNG alone enabled
   a_early_before_mul: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == 4'd13) |-> step.en[UnitMul] && (seq_all_en_o == (dpk_unit_vec_t'(1) << UnitPrng)));
+  // every enabled unit has its clock; the dma's gate adds its own hold term outside this unit
+  a_gate_covers_en :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (seq_all_en_o & ~seq_all_gate_o & ~(dpk_unit_vec_t'(1) << UnitDma)) == '0);
+
   // starts and clears reach enabled units only
   a_start_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (seq_all_start_o & ~seq_all_en_o) == '0);
