@@ -15,6 +15,9 @@ package dpk_tb_pkg;
   localparam int unsigned DkBytes = 96;
   localparam int unsigned KeyBytes = 32;
 
+  // RESEED_LIMIT after reset
+  localparam logic [31:0] ResetReseedLimit = 32'd36864;
+
   function automatic int unsigned words_of(input int unsigned bits);
     return (bits + 63) / 64;
   endfunction

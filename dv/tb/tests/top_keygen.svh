@@ -261,9 +261,9 @@
                        i == 3 ? " and reseed limit 2" : "", differ, reference.size()));
     end
     if (entropy_used <= reference_entropy)
-      fail($sformatf("reseed limit 2 took %0d entropy words, limit 4096 took %0d", entropy_used,
-                     reference_entropy));
-    reg_write(RegReseedLimit, 32'd4096);
+      fail($sformatf("reseed limit 2 took %0d entropy words, limit %0d took %0d", entropy_used,
+                     ResetReseedLimit, reference_entropy));
+    reg_write(RegReseedLimit, ResetReseedLimit);
   endtask
 
   // error responses on the output buffers of a running job

@@ -16,7 +16,7 @@
     reg_expect(RegStatus, 32'h0, 32'h0000_0F0F, "STATUS");
     reg_expect(RegIrqStatus, 32'h0, '1, "IRQ_STATUS");
     reg_expect(RegEntropyCutoff, 32'd16, '1, "ENTROPY_CUTOFF");
-    reg_expect(RegReseedLimit, 32'd4096, '1, "RESEED_LIMIT");
+    reg_expect(RegReseedLimit, ResetReseedLimit, '1, "RESEED_LIMIT");
 
     // context reset values
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
@@ -51,7 +51,7 @@
       reg_expect(RegReseedLimit, {16'd0, data[15:0]}, '1, "RESEED_LIMIT");
     end
     reg_write(RegEntropyCutoff, 32'd16);
-    reg_write(RegReseedLimit, 32'd4096);
+    reg_write(RegReseedLimit, ResetReseedLimit);
     u_axil.order = 3;
 
     // context read-write fields, distinct values per context
@@ -108,13 +108,13 @@
     reg_expect(RegEntropyCutoff, 32'd16, '1, "ENTROPY_CUTOFF after upper byte write");
     reg_write(RegReseedLimit, 32'h0000_0700, 4'b0010);
     reg_expect(RegReseedLimit, 32'h0000_0700, '1, "RESEED_LIMIT after byte 1 write");
-    reg_write(RegReseedLimit, 32'd4096);
+    reg_write(RegReseedLimit, ResetReseedLimit);
 
     // address bits 1:0 are ignored
     reg_expect(RegId | 12'h3, BlockId, '1, "ID at byte offset 3");
     reg_write(RegReseedLimit | 12'h2, 32'h0000_0123);
     reg_expect(RegReseedLimit, 32'h0000_0123, '1, "RESEED_LIMIT written at byte offset 2");
-    reg_write(RegReseedLimit, 32'd4096);
+    reg_write(RegReseedLimit, ResetReseedLimit);
 
     // unmapped addresses answer SLVERR and read as zero
     unmapped = '{12'h01C, 12'h020, 12'h0FC, 12'h134, 12'h138, 12'h13C, 12'h4F4, 12'h500,
@@ -128,7 +128,7 @@
         fail($sformatf("write to unmapped 0x%03h gave %b", unmapped[i], resp));
     end
     reg_expect(RegEntropyCutoff, 32'd16, '1, "ENTROPY_CUTOFF after unmapped writes");
-    reg_expect(RegReseedLimit, 32'd4096, '1, "RESEED_LIMIT after unmapped writes");
+    reg_expect(RegReseedLimit, ResetReseedLimit, '1, "RESEED_LIMIT after unmapped writes");
 
     // nothing touched memory
     if (u_mem.store.bursts.size() != 0) fail("register accesses caused memory traffic");

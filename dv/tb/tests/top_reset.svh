@@ -50,7 +50,7 @@
       // registers are back at their reset values
       mark = bus_mark();
       u_mem.cfg.zero_wait();
-      reg_expect(RegReseedLimit, 32'd4096, '1, "RESEED_LIMIT after reset");
+      reg_expect(RegReseedLimit, ResetReseedLimit, '1, "RESEED_LIMIT after reset");
       reg_expect(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after reset");
       for (int unsigned ctx = 0; ctx < 4; ctx++) begin
         reg_expect(ctx_reg(ctx, CtxCtrl), 32'h0, '1, "CTRL after reset");

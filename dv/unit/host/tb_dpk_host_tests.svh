@@ -10,8 +10,9 @@ task automatic test_reset_values();
   check_reg(RegAlarmClear, 32'h0);
   check_reg(RegIrqStatus, 32'h0);
   check_reg(RegEntropyCutoff, 32'd16);
-  check_reg(RegReseedLimit, 32'd36864);
-  expect_eq("prng settings after reset", 64'(prng_cfg), {40'b0, 16'd4096, 8'd16});
+  check_reg(RegReseedLimit, dpk_tb_pkg::ResetReseedLimit);
+  expect_eq("prng settings after reset", 64'(prng_cfg),
+            {40'b0, dpk_tb_pkg::ResetReseedLimit[15:0], 8'd16});
   expect_eq("irq after reset", 64'(irq), 64'd0);
 
   for (int c = 0; c < NumCtx; c++) begin
@@ -98,7 +99,8 @@ task automatic test_register_access();
   check_reg(RegReseedLimit, 32'h0000_7745);
   write_reg(RegReseedLimit, 32'h0000_8899, 4'b0001);
   check_reg(RegReseedLimit, 32'h0000_7799);
-  expect_eq("prng settings before admission", 64'(prng_cfg), {40'b0, 16'd4096, 8'd16});
+  expect_eq("prng settings before admission", 64'(prng_cfg),
+            {40'b0, dpk_tb_pkg::ResetReseedLimit[15:0], 8'd16});
 
   // back to reset values
   for (int offset = 0; offset <= int'(CtxWinEnd); offset += 4) write_reg(ctx_reg(c, 6'(offset)), 0);
@@ -225,7 +227,7 @@ task automatic test_good_jobs();
   check_reg(ctx_reg(c, CtxCtrl), 32'h5);
   write_reg(ctx_reg(c, CtxIrq), 32'h3);
   write_reg(RegEntropyCutoff, 32'd16);
-  write_reg(RegReseedLimit, 32'd4096);
+  write_reg(RegReseedLimit, dpk_tb_pkg::ResetReseedLimit);
 endtask
 
 task automatic expect_no_start(input string what, input int first);
