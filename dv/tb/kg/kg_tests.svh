@@ -600,7 +600,7 @@
         u_axil.write32(RegReseedLimit, 32'h0000_0123, resp, 4'hF, 1'b1);
         if (resp !== RespOkay) fail($sformatf("write in the first cycle after reset: resp %b", resp));
         reg_expect(RegReseedLimit, 32'h123, '1, "RESEED_LIMIT written in the first cycle");
-        reg_write(RegReseedLimit, 32'd4096);
+        reg_write(RegReseedLimit, ResetReseedLimit);
       end
 
       // registers at their reset values, nothing of the lost job left
@@ -612,7 +612,7 @@
       reg_expect(ctx_reg(0, CtxDescHead), 32'h0, '1, "DESC_HEAD after reset");
       reg_expect(ctx_reg(0, CtxCplTail), 32'h0, '1, "CPL_TAIL after reset");
       reg_expect(ctx_reg(0, CtxStatus), 32'h4, '1, "context STATUS after reset");
-      if (round == 0) reg_expect(RegReseedLimit, 32'd4096, '1, "RESEED_LIMIT after reset");
+      if (round == 0) reg_expect(RegReseedLimit, ResetReseedLimit, '1, "RESEED_LIMIT after reset");
       if (kg_records.size() != records) fail("record written for the job cut by reset");
       kg_expect_idle(300, "after reset");
     end

@@ -257,5 +257,5 @@
     finish_job(cjobs.size() - 1, "job after the alarms");
     offsets_watch = 1'b0;
     admission_watch = 1'b0;
-    reg_write(RegReseedLimit, 32'h1000);
+    reg_write(RegReseedLimit, ResetReseedLimit);
   endtask

@@ -120,7 +120,7 @@
                        axil_responses - responses, round));
       wait_cycles(3);
       if (s_axil_bvalid || s_axil_rvalid) fail("register port: response after reset");
-      reg_expect(RegReseedLimit, 32'h1000, '1, "RESEED_LIMIT after reset");
+      reg_expect(RegReseedLimit, ResetReseedLimit, '1, "RESEED_LIMIT after reset");
       reg_poll(RegStatus, 32'h8, 32'h0, 40000, "zeroization after reset");
       keygen_after_reset(round, "register port");
     end
