@@ -105,11 +105,12 @@ top-cases: venv
 # recomputed outside the simulator with hashlib
 MUL_TOP_TESTS := test-top-mul-lanes test-top-mul-lanes-hiding test-top-mul-latency-noreseed
 MUL_TOP_TESTS += test-top-mul-stall test-top-mul-stall-hiding test-top-mul-param test-top-mul-sweep
+
+# latency at the reset RESEED_LIMIT, which lies above every four-lane bound
+MUL_TOP_TESTS += test-top-mul-latency
 TOP_TESTS += $(MUL_TOP_TESTS)
 
-# At the reset RESEED_LIMIT one reseed falls inside the HQC-1 multiplication, and the latency lies
-# at 5,050 to 5,053 cycles by the rejection sampling of s_A^(1), against a limit of 5,051.04.
-MUL_TOP_TESTS_KNOWN_FAIL := test-top-mul-latency
+MUL_TOP_TESTS_KNOWN_FAIL :=
 
 MUL_TOP_TESTS += test-top-mul-sweep-hqc5w
 TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)

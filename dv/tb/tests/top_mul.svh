@@ -5,7 +5,6 @@
   localparam int unsigned MulCtx = 9;
   localparam int unsigned MulHidingChunkCycles = 5;
   localparam real MulLatencyTolerance = 0.02;
-  localparam int unsigned MulResetReseedLimit = 4096;
 
   // one multiplier run, from the cycle in which the sequencer starts it (its bits of seq_all_start
   // and seq_all_unit_en) to the cycle of its done (all_seq_done) or of a clear; the latency is the
@@ -371,17 +370,27 @@
     end
   endtask
 
-  // start to done of the multiplier at four lanes at the given RESEED_LIMIT, averaged over several
-  // entropy seeds, with an entropy source that never stalls and zero-wait memory
-  task automatic test_mul_latency(input int unsigned reseed_limit);
+  // start to done of the multiplier at four lanes, at the reset value of RESEED_LIMIT or with no
+  // reseed within a job, averaged over several entropy seeds, with an entropy source that never
+  // stalls and zero-wait memory
+  task automatic test_mul_latency(input bit at_reset);
     string pairs[3] = '{"kg_param_hqc1", "kg_param_hqc3", "kg_param_hqc5"};
     int unsigned seeds;
+    logic [31:0] reseed_limit;
     mul_job_t job;
     if (!$value$plusargs("seeds=%d", seeds)) seeds = 3;
     mul_setup(100000 + 3 * seeds * 120000);
     u_mem.cfg.zero_wait();
     u_entropy.cfg.valid_pct = 100;
-    reg_write(RegReseedLimit, reseed_limit);
+    if (at_reset) begin
+      reg_read(RegReseedLimit, reseed_limit);
+      if (reseed_limit != ResetReseedLimit)
+        fail($sformatf("RESEED_LIMIT reads %0d after reset, expected %0d", reseed_limit,
+                       ResetReseedLimit));
+    end else begin
+      reseed_limit = 0;
+      reg_write(RegReseedLimit, reseed_limit);
+    end
     foreach (pairs[i]) begin
       dpk_tb_param_t p;
       real sum;
@@ -393,6 +402,8 @@
         mul_job(pairs[i], 2, 1'b0, {$urandom, $urandom}, StOk, job);
         mul_print(job);
         if (job.status == StOk) mul_check_run(job);
+        $display("LATENCY n %0d omega %0d seed %016h: %0d cycles, %0d reseeds in the sweep",
+                 p.n, p.omega, job.seed, job.latency, job.run.reseeds);
         sum += real'(job.latency);
       end
       average = sum / real'(seeds);
@@ -406,7 +417,7 @@
         fail($sformatf("multiplier latency at n %0d omega %0d is %0.1f cycles, target %0d",
                        p.n, p.omega, average, target));
     end
-    reg_write(RegReseedLimit, MulResetReseedLimit);
+    if (!at_reset) reg_write(RegReseedLimit, ResetReseedLimit);
   endtask
 
   // cycles from one chunk boundary to the next, m + 12 without hiding and m + 16 with it, more
@@ -474,7 +485,7 @@
                $sformatf("%0d without, at most %0.2f more per chunk, target %0d", plain,
                          real'(worst) / chunks, mul_target(p.n, p.omega, 4)));
     end
-    reg_write(RegReseedLimit, MulResetReseedLimit);
+    reg_write(RegReseedLimit, ResetReseedLimit);
   endtask
 
   // unit enables between a post and its record, for jobs that must not reach the datapath
@@ -543,7 +554,7 @@
       if (job.status == StOk) mul_check_run(job);
       if (job.run.reseeds < 2) fail($sformatf("%0d reseeds inside the sweep", job.run.reseeds));
     end
-    reg_write(RegReseedLimit, MulResetReseedLimit);
+    reg_write(RegReseedLimit, ResetReseedLimit);
   endtask
 
   // hiding needs m of 16 or more (R5); the small jobs also run with a long read latency
