@@ -28,6 +28,7 @@
     int unsigned entropy_words;
     int unsigned reseeds;
     int unsigned reseeds_unaligned;
+    int unsigned reseeds_chunk;
     longint unsigned dense_reads;
     longint unsigned dense_jumps;
     int unsigned last_dense;
@@ -40,6 +41,7 @@
   mul_run_t mul_now;
   bit mul_active = 1'b0;
   bit mul_boundary_seen = 1'b0;
+  bit mul_chunk_seen = 1'b0;
   bit mul_reseeding = 1'b0;
   // entropy words since the last draw of any unit, so that a reseed that opens at the step boundary
   // a cycle before the multiplier starts is counted whole
@@ -64,6 +66,7 @@
         mul_now.start = cycle;
         mul_active = 1'b1;
         mul_boundary_seen = 1'b1;
+        mul_chunk_seen = 1'b0;
         mul_reseeding = 1'b0;
         if (mul_pre_words != 0) begin
           mul_now.entropy_words = mul_pre_words;
@@ -108,17 +111,20 @@
           mul_now.last_boundary = cycle;
           mul_now.boundaries++;
           mul_boundary_seen = 1'b1;
+          mul_chunk_seen = 1'b1;
         end
         if (entropy_word) begin
           mul_now.entropy_words++;
           if (!mul_reseeding) begin
             mul_now.reseeds++;
             if (!mul_boundary_seen) mul_now.reseeds_unaligned++;
+            if (mul_chunk_seen) mul_now.reseeds_chunk++;
           end
           mul_reseeding = 1'b1;
         end
         if (handshake) begin
           mul_boundary_seen = 1'b0;
+          mul_chunk_seen = 1'b0;
           mul_reseeding = 1'b0;
         end
 
@@ -540,8 +546,12 @@
 
     // short reseed limits with a slow source and a long stall in each sweep (R3)
     for (int unsigned lanes_log2 = 0; lanes_log2 < 3; lanes_log2++) begin
-      reg_write(RegReseedLimit, lanes_log2 == 1 ? 32'd16 : 32'd5);
+      int unsigned agreed;
+      int unsigned limit;
+      limit = lanes_log2 == 1 ? 16 : 5;
+      reg_write(RegReseedLimit, limit);
       u_entropy.cfg.valid_pct = 40;
+      agreed = sb_jobs_agreed;
       mul_post("kg_param_hqc1", mul_block["kg_param_hqc1"], lanes_log2, hiding,
                {$urandom, $urandom}, job);
       wait (mul_active);
@@ -552,7 +562,15 @@
       mul_finish(job, StOk);
       mul_print(job);
       if (job.status == StOk) mul_check_run(job);
-      if (job.run.reseeds < 2) fail($sformatf("%0d reseeds inside the sweep", job.run.reseeds));
+      $display("R3: lanes %0d hiding %0d limit %0d: %0d reseeds, %0d at chunk boundaries, %0d %s",
+               job.lanes, hiding, limit, job.run.reseeds, job.run.reseeds_chunk,
+               job.run.reseeds_unaligned, "between them");
+      if (job.run.reseeds < 2 || job.run.reseeds_chunk == 0 || job.run.reseeds_unaligned != 0)
+        fail($sformatf("R3 at %0d lanes: %0d reseeds in the sweep, %0d at chunk boundaries, %0d %s",
+                       job.lanes, job.run.reseeds, job.run.reseeds_chunk,
+                       job.run.reseeds_unaligned, "between them"));
+      if (sb_jobs_agreed != agreed + 1)
+        fail($sformatf("R3 at %0d lanes: outputs not found equal to the model's", job.lanes));
     end
     reg_write(RegReseedLimit, ResetReseedLimit);
   endtask
