@@ -34,6 +34,7 @@
 `DPK_SIM_TEST("top_mul_stall", test_mul_stall(1'b0))
 `DPK_SIM_TEST("top_mul_stall_hiding", test_mul_stall(1'b1))
 `DPK_SIM_TEST("top_mul_param", test_mul_param())
+`DPK_SIM_TEST("top_mul_reseed_sweeps", test_mul_reseed_sweeps())
 `DPK_TEST("top_ctx_mix", test_ctx_mix())
 `DPK_SIM_TEST("top_ctx_abort_steps", test_ctx_abort_steps())
 `DPK_TEST("top_keyport", test_keyport())

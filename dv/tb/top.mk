@@ -108,6 +108,9 @@ MUL_TOP_TESTS += test-top-mul-stall test-top-mul-stall-hiding test-top-mul-param
 
 # latency at the reset RESEED_LIMIT, which lies above every four-lane bound
 MUL_TOP_TESTS += test-top-mul-latency
+
+# reseeds around the sweeps of key generation and encapsulation at the reset RESEED_LIMIT
+MUL_TOP_TESTS += test-top-mul-reseed-sweeps
 TOP_TESTS += $(MUL_TOP_TESTS)
 
 MUL_TOP_TESTS_KNOWN_FAIL :=

@@ -2,6 +2,9 @@
   localparam longint unsigned MulOffEk = 64'h8000;
   localparam longint unsigned MulOffDk0 = 64'hC000;
   localparam longint unsigned MulOffDk1 = 64'hC100;
+  localparam longint unsigned MulOffKey0 = 64'hC180;
+  localparam longint unsigned MulOffKey1 = 64'hC1C0;
+  localparam longint unsigned MulOffCt = 64'hC200;
   localparam int unsigned MulCtx = 9;
   localparam int unsigned MulHidingChunkCycles = 5;
   localparam real MulLatencyTolerance = 0.02;
@@ -29,6 +32,9 @@
     int unsigned reseeds;
     int unsigned reseeds_unaligned;
     int unsigned reseeds_chunk;
+    longint unsigned steps_before;
+    int unsigned words_before;
+    longint unsigned steps_at_reseed;
     longint unsigned dense_reads;
     longint unsigned dense_jumps;
     int unsigned last_dense;
@@ -46,6 +52,10 @@
   // entropy words since the last draw of any unit, so that a reseed that opens at the step boundary
   // a cycle before the multiplier starts is counted whole
   int unsigned mul_pre_words = 0;
+  // PRNG steps since the last reseed opened, and the count at which it opened
+  longint unsigned mul_steps = 0;
+  longint unsigned mul_steps_open = 0;
+  bit mul_words_open = 1'b0;
 
   // sampled on the clock edge, so every figure belongs to the cycle that ends there
   always @(posedge clk) begin
@@ -60,24 +70,39 @@
       handshake = dut.mul_prng_draw && dut.prng_mul_valid;
       entropy_word = entropy_valid && entropy_ready;
 
-      // a step start is a boundary too, so a reseed may open the run
+      // a step start is a boundary too, so a reseed may open the run. Whole reseeds ahead of the
+      // start were taken before the multiplier ran and stay out of the run.
       if (!mul_active && enabled && dut.seq_all_start[UnitMul]) begin
         mul_now = '{default: 0};
         mul_now.start = cycle;
+        mul_now.steps_before = mul_steps;
+        mul_now.words_before = mul_pre_words - mul_pre_words % PrngSeedWords;
+        if (mul_now.words_before != 0) mul_now.steps_at_reseed = mul_steps_open;
         mul_active = 1'b1;
         mul_boundary_seen = 1'b1;
         mul_chunk_seen = 1'b0;
         mul_reseeding = 1'b0;
-        if (mul_pre_words != 0) begin
-          mul_now.entropy_words = mul_pre_words;
+        if (mul_pre_words % PrngSeedWords != 0) begin
+          mul_now.entropy_words = mul_pre_words % PrngSeedWords;
           mul_now.reseeds = 1;
           mul_reseeding = 1'b1;
         end
       end
       if (handshake || (dut.keccak_prng_draw && dut.prng_keccak_valid)
-          || (dut.samp_prng_draw && dut.prng_samp_valid))
+          || (dut.samp_prng_draw && dut.prng_samp_valid) || dut.u_prng.step_draw)
         mul_pre_words = 0;
       else if (entropy_word) mul_pre_words++;
+
+      // steps counted as RESEED_LIMIT counts them, restarted by each run of entropy words
+      if (entropy_word && !mul_words_open) begin
+        mul_steps_open = mul_steps;
+        mul_steps = 0;
+      end
+      if (entropy_word) mul_words_open = 1'b1;
+      if (dut.u_prng.step_draw) begin
+        mul_words_open = 1'b0;
+        mul_steps++;
+      end
 
       if (mul_active) begin
         if (enabled) mul_now.enabled++;
@@ -190,12 +215,14 @@
     return mul_chunks(omega, lanes) * (words_of(n) + 11) + 4 * lanes + 40;
   endfunction
 
-  // a keygen job and what the multiplier did in it
+  // a job and what the multiplier did in it
   typedef struct {
     string set;
     dpk_tb_block_t block;
+    int unsigned opcode;
     int unsigned n;
     int unsigned omega;
+    int unsigned omega_r;
     int unsigned lanes;
     bit hiding;
     longint unsigned seed;
@@ -211,6 +238,12 @@
     mul_run_t run;
   } mul_job_t;
 
+  // memory words that the job in flight reads, as they were at its post
+  longint unsigned mul_image_addr[$];
+  logic [63:0] mul_image_data[$];
+  longint unsigned mul_image_lo[$];
+  longint unsigned mul_image_hi[$];
+
   int unsigned mul_job_count = 0;
   // place the parameter block and the descriptor with a restarted entropy sequence, then ring
   task automatic mul_post(input string set, input dpk_tb_block_t block,
@@ -221,8 +254,10 @@
     job = '{set: "", default: 0};
     job.set = set;
     job.block = block;
+    job.opcode = OpKeygen;
     job.n = block[0][15:0];
     job.omega = block[0][23:16];
+    job.omega_r = block[0][31:24];
     job.lanes = 1 << lanes_log2;
     job.hiding = hiding;
     job.seed = seed;
@@ -237,8 +272,12 @@
     u_mem.store.forget(job.desc.addr[1], MulOffDk0 - MulOffEk);
     u_mem.store.forget(job.desc.addr[2], DkBytes);
     u_mem.store.forget(job.desc.addr[3], DkBytes);
+    mul_image_clear();
+    mul_ring(job);
+  endtask
 
-    u_entropy.cfg.seed = seed;
+  task automatic mul_ring(inout mul_job_t job);
+    u_entropy.cfg.seed = job.seed;
     u_entropy.cfg.restart = 1'b1;
     wait_cycles(3);
     job.entropy_mark = u_entropy.cfg.taken.size();
@@ -247,17 +286,92 @@
     post(MulCtx, desc_block(job.desc), job.slot);
   endtask
 
+  function automatic void mul_image_clear();
+    mul_image_addr.delete();
+    mul_image_data.delete();
+    mul_image_lo.delete();
+    mul_image_hi.delete();
+  endfunction
+
+  function automatic void mul_image(input longint unsigned addr, input int unsigned bytes);
+    mul_image_lo.push_back(addr);
+    mul_image_hi.push_back(addr + span_of(bytes));
+    for (int unsigned w = 0; w < span_of(bytes) / 8; w++) begin
+      mul_image_addr.push_back(addr + 8 * w);
+      mul_image_data.push_back(u_mem.store.read64(addr + 8 * w));
+    end
+  endfunction
+
+  // encapsulation on the keys of the last key generation, K to memory
+  task automatic mul_encaps_post(input mul_job_t keys, input int unsigned lanes_log2,
+                                 input bit hiding, input longint unsigned seed,
+                                 output mul_job_t job);
+    longint unsigned base;
+    int unsigned ct_len;
+    base = region(MulCtx);
+    job = '{set: "", default: 0};
+    job.set = keys.set;
+    job.block = keys.block;
+    job.opcode = OpEncaps;
+    job.n = keys.n;
+    job.omega = keys.omega;
+    job.omega_r = keys.omega_r;
+    job.lanes = 1 << lanes_log2;
+    job.hiding = hiding;
+    job.seed = seed;
+    ct_len = job.block[15][63:48];
+    if (MulOffCt + span_of(ct_len) > RegionBytes)
+      fail($sformatf("%s: a ciphertext of %0d bytes does not fit the region", job.set, ct_len));
+
+    job.desc = job_desc(MulCtx, OpEncaps, 32'h3000_0000 + mul_job_count, 0);
+    job.desc.flags = desc_flags(lanes_log2, hiding, 1'b1, 1'b0);
+    job.desc.addr[1] = base + MulOffEk;
+    job.desc.addr[4] = base + MulOffCt;
+    job.desc.addr[5] = base + MulOffKey0;
+    job.desc.addr[6] = base + MulOffKey1;
+    mul_job_count++;
+    u_mem.store.write_block(job.desc.addr[0], job.block);
+    mul_image_clear();
+    mul_image(job.desc.addr[1], job.block[13][47:32]);
+    u_mem.store.forget(job.desc.addr[4], span_of(ct_len));
+    u_mem.store.forget(job.desc.addr[5], KeyBytes);
+    u_mem.store.forget(job.desc.addr[6], KeyBytes);
+    mul_ring(job);
+  endtask
+
+  function automatic string mul_op_name(input int unsigned opcode);
+    return opcode == OpKeygen ? "keygen" : "encaps";
+  endfunction
+
+  // multiplications of a job and the sparse weight of each, y in key generation and r2 in both
+  // products of an encapsulation
+  function automatic int unsigned mul_sweeps(input int unsigned opcode);
+    return opcode == OpKeygen ? 1 : 2;
+  endfunction
+
+  function automatic int unsigned mul_weight(input mul_job_t job);
+    return job.opcode == OpKeygen ? job.omega : job.omega_r;
+  endfunction
+
   // wait for the record, then check the outputs against the model and dump them
   task automatic mul_finish(inout mul_job_t job, input int unsigned status,
                             input int unsigned budget = 400000);
     dpk_tb_cpl_t cpl;
     sb_job_t check;
+    int unsigned ended;
     wait_cpl(MulCtx, cpl, budget);
     check = sb_model_job(MulCtx, desc_block(job.desc), job.block, job.slot, status,
-                         $sformatf("%s at %0d lanes, hiding %0d", job.set, job.lanes, job.hiding));
+                         $sformatf("%s %s at %0d lanes, hiding %0d", job.set,
+                                   mul_op_name(job.opcode), job.lanes, job.hiding));
+    foreach (mul_image_addr[i]) begin
+      check.image_addr.push_back(mul_image_addr[i]);
+      check.image_data.push_back(mul_image_data[i]);
+    end
     sb_entropy_taken(check, job.entropy_mark, u_entropy.cfg.taken.size());
-    check.dump_label = $sformatf("%s lanes %0d hiding %0d seed %016h", job.set, job.lanes,
-                                 job.hiding, job.seed);
+    // the dump is recomputed as key generations only
+    if (job.opcode == OpKeygen)
+      check.dump_label = $sformatf("%s lanes %0d hiding %0d seed %016h", job.set, job.lanes,
+                                   job.hiding, job.seed);
     sb_check(check, cpl);
     job.status = cpl.status;
     job.cycles = cpl.cycles;
@@ -266,9 +380,11 @@
     if (job.runs != 0 && job.run.done) job.latency = job.run.stop - job.run.start;
     if (cpl.status != StOk || status != StOk) return;
 
-    if (job.runs != 1 || !job.run.done)
-      fail($sformatf("%s: %0d multiplier runs in the job, expected one that ends with done",
-                     job.set, job.runs));
+    ended = 0;
+    for (int unsigned i = job.run_mark; i < mul_runs.size(); i++) if (mul_runs[i].done) ended++;
+    if (job.runs != mul_sweeps(job.opcode) || ended != job.runs)
+      fail($sformatf("%s %s: %0d multiplier runs in the job, %0d ended with done, expected %0d",
+                     job.set, mul_op_name(job.opcode), job.runs, ended, mul_sweeps(job.opcode)));
 
     // bursts only to the job's own buffers, its ring slots and its parameter block
     for (int unsigned i = job.bus_mark; i < bus_mark(); i++) begin
@@ -277,19 +393,32 @@
       bit allowed;
       b = u_mem.store.bursts[i];
       hi = b.addr + 8 * b.beats;
-      if (b.write)
+      if (job.opcode == OpKeygen && b.write)
         allowed = (b.addr >= job.desc.addr[1] && hi <= job.desc.addr[1] + span_of(ek_bytes(job.n)))
             || (b.addr >= job.desc.addr[2] && hi <= job.desc.addr[2] + DkBytes && b.id == 0)
-            || (b.addr >= job.desc.addr[3] && hi <= job.desc.addr[3] + DkBytes && b.id == 1)
-            || (b.addr >= fw_cpl_base[MulCtx] && hi <= fw_cpl_base[MulCtx] + 16 * 16 && b.id == 0);
+            || (b.addr >= job.desc.addr[3] && hi <= job.desc.addr[3] + DkBytes && b.id == 1);
+      else if (b.write)
+        allowed = (b.addr >= job.desc.addr[4]
+                   && hi <= job.desc.addr[4] + span_of(job.block[15][63:48]))
+            || (b.addr >= job.desc.addr[5] && hi <= job.desc.addr[5] + KeyBytes && b.id == 0)
+            || (b.addr >= job.desc.addr[6] && hi <= job.desc.addr[6] + KeyBytes && b.id == 1);
       else
         allowed = (b.addr >= job.desc.addr[0] && hi <= job.desc.addr[0] + 128)
-            || (b.addr >= fw_desc_base[MulCtx] && hi <= fw_desc_base[MulCtx] + 128 * 16);
+            || (b.addr >= fw_desc_base[MulCtx] && hi <= fw_desc_base[MulCtx] + 128 * 16)
+            || mul_image_covers(b.addr, hi);
+      if (b.write)
+        allowed |= b.addr >= fw_cpl_base[MulCtx] && hi <= fw_cpl_base[MulCtx] + 16 * 16
+            && b.id == 0;
       if (!allowed)
         fail($sformatf("%s: %s burst of %0d beats at 0x%08h with ID %0d", job.set,
                        b.write ? "write" : "read", b.beats, b.addr, b.id));
     end
   endtask
+
+  function automatic bit mul_image_covers(input longint unsigned lo, input longint unsigned hi);
+    foreach (mul_image_lo[i]) if (lo >= mul_image_lo[i] && hi <= mul_image_hi[i]) return 1'b1;
+    return 1'b0;
+  endfunction
 
   task automatic mul_job(input string set, input int unsigned lanes_log2, input bit hiding,
                          input longint unsigned seed, input int unsigned status,
@@ -317,43 +446,49 @@
              job.run.conversions);
   endfunction
 
-  // randomness, reseeds and checker activity of a run
-  function automatic void mul_check_run(input mul_job_t job);
+  // randomness, reseeds and checker activity of one of the job's sweeps
+  function automatic void mul_check_run(input mul_job_t job, input int unsigned index = 0);
     string what;
-    what = $sformatf("%s at %0d lanes, hiding %0d", job.set, job.lanes, job.hiding);
-    if (job.run.port_peak > RandMulW || job.run.taken_peak > RandMulW)
+    mul_run_t run;
+    int unsigned weight;
+    if (index >= job.runs) return;
+    run = mul_runs[job.run_mark+index];
+    weight = mul_weight(job);
+    what = $sformatf("%s %s sweep %0d at %0d lanes, hiding %0d", job.set, mul_op_name(job.opcode),
+                     index, job.lanes, job.hiding);
+    if (run.port_peak > RandMulW || run.taken_peak > RandMulW)
       fail($sformatf("%s: %0d bits drawn and %0d taken in one cycle, at most %0d", what,
-                     job.run.port_peak, job.run.taken_peak, RandMulW));
-    if (job.run.draws == 0 || job.run.taken_bits == 0)
+                     run.port_peak, run.taken_peak, RandMulW));
+    if (run.draws == 0 || run.taken_bits == 0)
       fail($sformatf("%s: no random bits drawn", what));
-    if (job.run.other_draws != 0)
+    if (run.other_draws != 0)
       fail($sformatf("%s: %0d draws of other units' fields in the run", what,
-                     job.run.other_draws));
-    if (job.run.reseeds_unaligned != 0)
+                     run.other_draws));
+    if (run.reseeds_unaligned != 0)
       fail($sformatf("%s: %0d reseeds started between chunk boundaries", what,
-                     job.run.reseeds_unaligned));
-    if (job.run.entropy_words != PrngSeedWords * job.run.reseeds)
-      fail($sformatf("%s: %0d entropy words in %0d reseeds", what, job.run.entropy_words,
-                     job.run.reseeds));
+                     run.reseeds_unaligned));
+    if (run.entropy_words != PrngSeedWords * run.reseeds)
+      fail($sformatf("%s: %0d entropy words in %0d reseeds", what, run.entropy_words,
+                     run.reseeds));
     for (int r = 0; r < MaxLanes; r++) begin
-      if (r < job.lanes && (job.run.taps[r] == 0 || job.run.stages[r] == 0))
+      if (r < job.lanes && (run.taps[r] == 0 || run.stages[r] == 0))
         fail($sformatf("%s: lane %0d met the P4 and P5 checkers %0d and %0d times", what, r,
-                       job.run.taps[r], job.run.stages[r]));
-      if (r >= job.lanes && (job.run.taps[r] != 0 || job.run.stages[r] != 0))
-        fail($sformatf("%s: idle lane %0d advanced %0d times", what, r, job.run.taps[r]));
+                       run.taps[r], run.stages[r]));
+      if (r >= job.lanes && (run.taps[r] != 0 || run.stages[r] != 0))
+        fail($sformatf("%s: idle lane %0d advanced %0d times", what, r, run.taps[r]));
     end
-    if (job.run.conversions == 0) fail($sformatf("%s: the P2 checker saw no conversion", what));
+    if (run.conversions == 0) fail($sformatf("%s: the P2 checker saw no conversion", what));
 
     // lane 0 reads each dense word once per chunk, in order only without hiding
-    if (job.run.dense_reads != mul_chunks(job.omega, job.lanes) * words_of(job.n))
+    if (run.dense_reads != mul_chunks(weight, job.lanes) * words_of(job.n))
       fail($sformatf("%s: %0d dense reads on lane 0, %0d chunks of %0d words", what,
-                     job.run.dense_reads, mul_chunks(job.omega, job.lanes), words_of(job.n)));
-    if (!job.hiding && job.run.dense_jumps > 2 * mul_chunks(job.omega, job.lanes))
+                     run.dense_reads, mul_chunks(weight, job.lanes), words_of(job.n)));
+    if (!job.hiding && run.dense_jumps > 2 * mul_chunks(weight, job.lanes))
       fail($sformatf("%s: %0d dense reads out of order without hiding", what,
-                     job.run.dense_jumps));
-    if (job.hiding && job.run.dense_jumps < job.run.dense_reads / 4)
+                     run.dense_jumps));
+    if (job.hiding && run.dense_jumps < run.dense_reads / 4)
       fail($sformatf("%s: only %0d of %0d dense reads out of order with hiding", what,
-                     job.run.dense_jumps, job.run.dense_reads));
+                     run.dense_jumps, run.dense_reads));
   endfunction
 
   task automatic mul_setup(input int unsigned budget);
@@ -492,6 +627,100 @@
                          real'(worst) / chunks, mul_target(p.n, p.omega, 4)));
     end
     reg_write(RegReseedLimit, ResetReseedLimit);
+  endtask
+
+  // upper bound on a multiplication's PRNG steps, which the sequencer compares with the steps left
+  // before RESEED_LIMIT
+  function automatic int unsigned mul_bound(input int unsigned n, input int unsigned weight,
+                                            input int unsigned lanes, input bit hiding);
+    return mul_chunks(weight, lanes) * (words_of(n) + 16 + 5 * hiding) + 4 * lanes + 40;
+  endfunction
+
+  // reseeds around each sweep of a job at the given limit: none inside, and one just ahead of the
+  // start exactly when fewer steps than the bound are left
+  function automatic void mul_check_reseeds(input mul_job_t job, input int unsigned limit,
+                                            inout int unsigned early, inout int unsigned in_sweeps);
+    int unsigned job_inside;
+    int unsigned job_ahead;
+    job_inside = 0;
+    job_ahead = 0;
+    for (int unsigned index = 0; index < job.runs; index++) begin
+      mul_run_t run;
+      int unsigned bound;
+      string what;
+      run = mul_runs[job.run_mark+index];
+      bound = mul_bound(job.n, mul_weight(job), job.lanes, job.hiding);
+      what = $sformatf("%s %s sweep %0d, hiding %0d", job.set, mul_op_name(job.opcode), index,
+                       job.hiding);
+      $display("RESEED %s: bound %0d, %0d steps since the last reseed at the start, %s, %0d %s",
+               what, bound, run.steps_before,
+               run.words_before == 0 ? "no reseed ahead" :
+               $sformatf("a reseed ahead opened at %0d steps", run.steps_at_reseed),
+               run.reseeds, "reseeds in the sweep");
+      if (bound > limit)
+        fail($sformatf("%s: bound %0d is above the limit %0d", what, bound, limit));
+      if (run.reseeds != 0)
+        fail($sformatf("%s: %0d reseeds opened inside the sweep at the limit %0d", what,
+                       run.reseeds, limit));
+      if (run.words_before != 0 && run.words_before != PrngSeedWords)
+        fail($sformatf("%s: %0d entropy words ahead of the start", what, run.words_before));
+      if (run.words_before == 0 && run.steps_before + bound > limit)
+        fail($sformatf("%s: %0d steps left before the limit, fewer than the bound, and no %s",
+                       what, limit - run.steps_before, "reseed ahead of the start"));
+      if (run.words_before != 0 && run.steps_at_reseed + bound <= limit)
+        fail($sformatf("%s: reseed ahead of the start with %0d steps left", what,
+                       limit - run.steps_at_reseed));
+      if (run.words_before != 0 && run.steps_at_reseed < limit) job_ahead++;
+      job_inside += run.reseeds;
+    end
+    $display("RESEEDS %s %s hiding %0d: %0d sweeps, %0d reseeds inside them, %0d early %s",
+             job.set, mul_op_name(job.opcode), job.hiding, job.runs, job_inside, job_ahead,
+             "reseeds ahead of them");
+    early += job_ahead;
+    in_sweeps += job_inside;
+  endfunction
+
+  // Key generation and encapsulation at every parameter set at four lanes, with and without
+  // hiding, at the reset value of RESEED_LIMIT. Each job starts from its own reseed, so the early
+  // reseeds come from the steps taken earlier in the job: the sampling ahead of an HQC-5 key
+  // generation, and the first product of an encapsulation at HQC-3 and HQC-5.
+  task automatic test_mul_reseed_sweeps();
+    string sets[6] = '{"kg_param_hqc1", "kg_param_hqc1w", "kg_param_hqc3", "kg_param_hqc3w",
+                       "kg_param_hqc5", "kg_param_hqc5w"};
+    logic [31:0] limit;
+    int unsigned early;
+    int unsigned in_sweeps;
+    int unsigned jobs;
+    mul_setup(100000 + 2 * $size(sets) * 300000);
+    u_mem.cfg.zero_wait();
+    u_entropy.cfg.valid_pct = 100;
+    reg_read(RegReseedLimit, limit);
+    if (limit != ResetReseedLimit)
+      fail($sformatf("RESEED_LIMIT reads %0d after reset, expected %0d", limit, ResetReseedLimit));
+    early = 0;
+    in_sweeps = 0;
+    jobs = 0;
+    foreach (sets[i]) begin
+      for (int unsigned hiding = 0; hiding < 2; hiding++) begin
+        mul_job_t keys;
+        mul_job_t job;
+        mul_job(sets[i], 2, hiding, {$urandom, $urandom}, StOk, keys);
+        mul_print(keys);
+        if (keys.status != StOk) continue;
+        mul_check_run(keys);
+        mul_check_reseeds(keys, limit, early, in_sweeps);
+        mul_encaps_post(keys, 2, hiding, {$urandom, $urandom}, job);
+        mul_finish(job, StOk);
+        mul_print(job);
+        if (job.status != StOk) continue;
+        for (int unsigned index = 0; index < job.runs; index++) mul_check_run(job, index);
+        mul_check_reseeds(job, limit, early, in_sweeps);
+        jobs += 2;
+      end
+    end
+    $display("RESEEDS over %0d jobs at the limit %0d: %0d inside sweeps, %0d early ahead of them",
+             jobs, limit, in_sweeps, early);
+    if (early == 0) fail("no early reseed seen ahead of a multiplication");
   endtask
 
   // unit enables between a post and its record, for jobs that must not reach the datapath
@@ -648,3 +877,4 @@
       fail("read latency or outstanding read count of the memory model wrong");
     u_mem.read_latency = 0;
   endtask
+
