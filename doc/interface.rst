@@ -357,8 +357,9 @@ Global registers
    * - 0x018
      - RESEED_LIMIT
      - RW
-     - 0x00001000
-     - [15:0] PRNG steps between reseeds. 0 means no reseed within a job.
+     - 0x00009000
+     - [15:0] PRNG steps between reseeds. 0 means no reseed within a job. The reset value, 36,864,
+       is above the largest step bound of a four-lane multiplication (see Entropy port).
 
 .. list-table:: Global STATUS fields
    :header-rows: 1
@@ -1054,6 +1055,12 @@ before the multiplier is started. A multiplication of more than RESEED_LIMIT ste
 its chunk boundaries. Reseeds come after the draws in the table, consume words that only feed masks,
 and so do not change any result. The entropy source in a test must supply words for as long as the
 job asks.
+
+The reset value of RESEED_LIMIT must be at least the largest B of a four-lane multiplication with
+hiding over the three HQC parameter sets and the same sets with each weight raised by one, so that
+no reseed falls inside a multiplication at the reset value. The largest B is that of r2 at
+n = 57,637 with omega_r + 1 = 150, ceil(150/4) * (901 + 21) + 16 + 40 = 35,092 steps. The reset
+value is 36,864, this bound rounded up to a multiple of 4,096.
 
 Every PRNG step counts towards RESEED_LIMIT, and the PRNG steps only when a unit draws. The
 Reed-Muller decoder draws 448 bits at a time, and only in the cycles in which one of its gadgets
@@ -1840,11 +1847,3 @@ has been written, whatever its status:
 Every such word is zero at that point, and so is the read data output of each of these RAMs
 (``rdata_o`` of the coefficient and scratch RAMs, ``rd_data_o`` of the accumulator RAMs). The dense
 and ciphertext RAMs hold public data and are cleared only after reset and after an alarm.
-
-Known issues
-------------
-
-* A four-lane multiplication at the HQC-1 size takes about 4,950 PRNG steps, more than the reset
-  value of RESEED_LIMIT (4,096), so one reseed still falls inside it, and the larger sizes have
-  several. The reseed before the multiplication only keeps their number to the fewest that the
-  limit allows.
