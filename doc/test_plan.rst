@@ -393,12 +393,35 @@ Multiplier
      - The hidden sweep visits each word once and adds at most 5 cycles per chunk, with t1 = m - 1
        and the jitter wrapping, also as a proof in ``make formal`` at m = 16 and 17 (R5)
      - t1 = 1 and m - 1, j = 0 and 7
-   * - ``top_mul_lanes``, ``top_mul_lanes_hiding``, ``top_mul_stall``, ``top_mul_stall_hiding``,
-       ``top_mul_sweep``, ``top_mul_latency``, ``top_mul_latency_noreseed``
+   * - ``top_mul_lanes``, ``top_mul_lanes_hiding``, ``top_mul_sweep``
      - At the top level: key generation at 1, 2 and 4 lanes with and without hiding against the
        model, P2, P4 and P5 active on every used lane and quiet on unused ones, random bits per
-       cycle, latency at 4 lanes, alarm, entropy stalls and short reseed limits inside sweeps (R3)
-     - each parameter set at 4 lanes with hiding, reseed inside and outside the sweep
+       cycle, and the cycles that hiding adds to each chunk
+     - each parameter set at 4 lanes with hiding
+   * - ``top_mul_latency``, ``top_mul_latency_noreseed``
+     - Start to done of the multiplier in key generation at 4 lanes without hiding, three jobs at
+       each of HQC-1, HQC-3 and HQC-5 with zero-wait memory and a source that never stalls. Each
+       job's latency is printed, and the average of each set must lie within 2% of
+       ceil(omega/4) * (m + 11) + 56 cycles. ``top_mul_latency`` reads RESEED_LIMIT back after
+       reset and runs at that value, ``top_mul_latency_noreseed`` sets it to 0.
+     - RESEED_LIMIT at its reset value and at 0
+   * - ``top_mul_stall``, ``top_mul_stall_hiding``
+     - An entropy stall of 3,000 cycles in a sweep, and an alarm while a sweep waits for entropy.
+       Short reseed limits (R3) at 1, 2 and 4 lanes, RESEED_LIMIT 5 or 16 with a source valid 40%
+       of the time and a stall of 2,000 cycles in each sweep: at least two reseeds open inside the
+       sweep, at least one of them at a chunk boundary and none between boundaries, and the
+       outputs equal the model's.
+     - reseed due in mid-sweep, stall during a reseed, with and without hiding
+   * - ``top_mul_reseed_sweeps``
+     - Key generation and encapsulation at each of the six parameter sets at 4 lanes, with and
+       without hiding, at the reset value of RESEED_LIMIT as read back after reset, every job
+       against the model. No reseed may open inside a multiplier sweep, and ahead of each
+       multiplication a reseed is taken exactly when fewer than B steps are left before the limit
+       (Dupion-KEM interface specification, Entropy port). Reseeds in sweeps and early reseeds are
+       printed per job, and the test fails if no early reseed is seen at all. The 24 jobs take
+       about 1.02 million cycles, under 2 minutes in the simulator.
+     - early reseed after the sampling of an HQC-5 key generation and after the first product of
+       an HQC-3 and HQC-5 encapsulation, the bound of r2 at omega_r + 1 = 150
    * - ``top_mul_abort_offsets``
      - At the top level, an abort through CTRL.ABORT and an alarm through ``alarm_i`` are aimed by
        replaying the entropy of a reference key generation, so that the multiplier's clear lands
