@@ -29,6 +29,9 @@
 #define DPK_ENTROPY_CUTOFF_MASK       0xFFu
 #define DPK_ENTROPY_CUTOFF_RESET      16u
 #define DPK_RESEED_LIMIT_MASK         0xFFFFu
+/* at least the largest step bound of a four-lane multiplication with hiding over the six
+   parameter sets (35,092 steps, r2 at n = 57,637 with omega_r = 150), so that no reseed falls
+   inside such a multiplication at the reset value; firmware that lowers the limit gives that up */
 #define DPK_RESEED_LIMIT_RESET        36864u
 
 /* context register blocks */
