@@ -276,9 +276,52 @@ secrets and the requirements' figures held in every case tried.
      - Before a multiplication the sequencer reseeds early when fewer steps are left than an upper
        bound on the multiplication's steps. Longer multiplications still reseed at chunk
        boundaries.
-     - ``make test-top-mul-latency`` (reset limit, four lanes, the three HQC pairs against 2%; HQC-1
-       averages 2.01% over three jobs and the test is a known failure) and
-       ``make test-top-mul-stall`` (limits of 16 and 5 steps, reseeds at chunk boundaries with the
-       P4 checker on and every product checked). At the reset limit of 4,096 steps a four-lane
-       HQC-1 multiplication still needs about 4,950 steps, so one reseed falls inside it (interface
-       specification, known issues).
+     - ``make test-top-mul-latency`` (reset limit, four lanes, the three HQC pairs against 2%, each
+       job printed), ``make test-top-mul-reseed-sweeps`` (the six parameter sets at four lanes with
+       and without hiding at the reset limit, no reseed inside a sweep and the early reseeds
+       counted) and ``make test-top-mul-stall`` (limits of 16 and 5 steps, reseeds at chunk
+       boundaries with the P4 checker on and every product checked)
+
+Review of the conformance plan
+------------------------------
+
+After the first release the plan was extended for conformance to the HQC standard, a known-answer
+mode, the reset value of the reseed limit and a PRNG step held part-used by the Reed-Muller decoder.
+One reviewer read the requirements and the extended plan. The conformance cases (V1 to V4) belong to
+the conformance work, which is not built yet, and are not listed here. The two cases below come
+from the first release's own tests and known-issues list. The reviewer worked the plan's fix for
+each through and found it to hold. The clock gate fault in W1 was found later, by the test that
+counts reseeds inside sweeps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - At the reset RESEED_LIMIT of 4,096 a four-lane HQC-1 multiplication needs about 4,950 PRNG
+       steps, so a reseed falls inside it and the multiplier misses its latency target (+2.01%).
+       The tests then showed that the reseed before a multiplication was never taken, because the
+       PRNG's clock gate stayed shut in the sequencer's early reseed state.
+     - medium
+     - The reset value is at least the largest early-reseed bound of a four-lane multiplication
+       with hiding over the six parameter sets (35,092 steps), and is 36,864. The PRNG's gate is
+       open in the early reseed state, and the sequencer checker asserts that every enabled unit
+       has its clock.
+     - ``make test-top-mul-latency``, ``make test-top-mul-reseed-sweeps``, ``make test-kem-cycles``
+       (a decapsulation at the reset value and at a limit of 4,096)
+   * - W2
+     - While the Reed-Muller decoder holds part of a PRNG step, the keccak and mul fields wait for a
+       draw of the sampling field. A microcode order that puts a keccak or multiplier step after the
+       decoder with no sampling draw between hangs the job.
+     - medium
+     - A keccak or mul want ends a held step, and the next step is offered in the following cycle.
+       The PRNG checker asserts the one-cycle bound, and the sequencer checker that dpk_rm never
+       runs beside dpk_keccak or dpk_mul.
+     - ``make test-prng`` (decoder windows followed by keccak and mul wants), ``make
+       formal-prng-progress`` (the bound by k-induction), ``make formal-prng-fields`` (every bit
+       used once), the keccak and mul draw proofs in ``make formal``

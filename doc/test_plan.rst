@@ -584,7 +584,9 @@ Decapsulation
      - one step for every three Reed-Muller draws
    * - ``kem_cycles`` (``make test-kem-cycles``)
      - At the HQC-1 set with 4 lanes and zero-wait memory, at most 75,000 cycles from doorbell to
-       completion (R6, R8)
+       completion (R6, R8), for a decapsulation at the reset value of RESEED_LIMIT, which takes only
+       the job's first 24 entropy words, and for one at a limit of 4,096 steps, which must take more
+       (W1)
      - key generation, encapsulation and decapsulation
    * - ``unit_rm_decode``
      - Reed-Muller decoding with duplication against a NumPy model of Decode(w), every symbol and its
@@ -1212,7 +1214,10 @@ at a load average of about 15.
      - 4
 
 Each proof was shown to fail on a copy of the tree with one planted line, and a task that ends
-undecided or out of time was shown to fail its target:
+undecided or out of time was shown to fail its target. The same was done for the sequencer checker's
+clock rule: with the PRNG's gate shut in the early reseed state (the fault that the first release
+had), ``make test-top-mul-reseed-sweeps`` fails on ``a_gate_covers_en`` and on reseeds inside
+sweeps.
 
 .. list-table::
    :header-rows: 1

@@ -511,19 +511,50 @@
     kg_open(ctx);
   endtask
 
-  // decapsulation of a valid ciphertext after a reset, on scripted entropy words, at the reset
-  // value of RESEED_LIMIT, against the cycle target
+  // decapsulation of a valid ciphertext after a reset, on scripted entropy words, against the cycle
+  // target: once at the reset value of RESEED_LIMIT, where the job's first reseed is its only one,
+  // and once at a limit of 4,096 steps, where further reseeds fall inside the job
+  localparam int unsigned KemCyclesShortLimit = 4096;
+
+  task automatic kem_cycles_decaps(input int unsigned ctx, input kg_job_t keys,
+                                   input kem_result_t encaps, input int unsigned reseed_limit);
+    kem_job_t job;
+    kem_result_t decaps;
+    kg_record_t rec;
+    logic [63:0] decaps_words[$];
+    for (int i = 0; i < KemDecapsWords; i++) decaps_words.push_back(kem_random_word());
+    kem_restart(ctx, decaps_words);
+    if (reseed_limit != 0) reg_write(RegReseedLimit, reseed_limit);
+    else reg_expect(RegReseedLimit, ResetReseedLimit, '1, "RESEED_LIMIT after reset");
+    job = kem_make(keys, OpDecaps, 2, 1'b1, 1'b1, "valid");
+    kem_post(job);
+    kem_collect(job, StOk, rec, decaps);
+    if (decaps.entropy_words >= KemDecapsWords)
+      fail($sformatf("%s: the %0d scripted entropy words ran out", kem_what(job), KemDecapsWords));
+    if (reseed_limit == 0 && decaps.entropy_words != KemReseedWords)
+      fail($sformatf("%0d entropy words at the reset value of RESEED_LIMIT, %0d expected",
+                     decaps.entropy_words, KemReseedWords));
+    if (reseed_limit != 0 && decaps.entropy_words < 2 * KemReseedWords)
+      fail($sformatf("%0d entropy words at a limit of %0d, so no reseed fell inside the decapsulation",
+                     decaps.entropy_words, reseed_limit));
+
+    kem_expect_same_key("valid ciphertext", encaps, decaps);
+    $display("decapsulation at n = 17669, four lanes, zero wait, RESEED_LIMIT %0d: %0d cycles from the doorbell to the record's write response, %0d entropy words, limit %0d",
+             reseed_limit == 0 ? ResetReseedLimit : reseed_limit, decaps.cycles,
+             decaps.entropy_words, KemDecapsLimit);
+    if (decaps.cycles > KemDecapsLimit)
+      fail($sformatf("decapsulation took %0d cycles from the doorbell, the target is %0d",
+                     decaps.cycles, KemDecapsLimit));
+  endtask
+
   task automatic test_kem_cycles();
     kg_job_t keys;
     kem_job_t job;
     kem_result_t encaps;
-    kem_result_t decaps;
-    kg_record_t rec;
-    logic [63:0] decaps_words[$];
     int unsigned ctx;
     kg_load_all();
-    cycle_budget = 100000 + KgJobBudget + 2 * (KemJobBudget + 100000);
-    kg_jobs_expected = 3;
+    cycle_budget = 100000 + KgJobBudget + 3 * (KemJobBudget + 100000);
+    kg_jobs_expected = 4;
     u_mem.cfg.zero_wait();
     u_key.cfg.ready_pct = 100;
     ctx = 10;
@@ -531,23 +562,8 @@
 
     kem_keygen(ctx, "kg_param_hqc1", keys);
     kem_run(keys, OpEncaps, 2, 1'b1, 1'b1, "valid", job, encaps);
-    for (int i = 0; i < KemDecapsWords; i++) decaps_words.push_back(kem_random_word());
-    kem_restart(ctx, decaps_words);
-    job = kem_make(keys, OpDecaps, 2, 1'b1, 1'b1, "valid");
-    kem_post(job);
-    kem_collect(job, StOk, rec, decaps);
-    if (decaps.entropy_words >= KemDecapsWords)
-      fail($sformatf("%s: the %0d scripted entropy words ran out", kem_what(job), KemDecapsWords));
-    if (decaps.entropy_words < 2 * KemReseedWords)
-      fail($sformatf("%0d entropy words, so no reseed fell inside the decapsulation",
-                     decaps.entropy_words));
-
-    kem_expect_same_key("valid ciphertext", encaps, decaps);
-    $display("decapsulation at n = 17669, four lanes, zero wait: %0d cycles from the doorbell to the record's write response, limit %0d",
-             decaps.cycles, KemDecapsLimit);
-    if (decaps.cycles > KemDecapsLimit)
-      fail($sformatf("decapsulation took %0d cycles from the doorbell, the target is %0d",
-                     decaps.cycles, KemDecapsLimit));
+    kem_cycles_decaps(ctx, keys, encaps, 0);
+    kem_cycles_decaps(ctx, keys, encaps, KemCyclesShortLimit);
     kg_expect_idle(500, "after the last job");
   endtask
 
