@@ -77,7 +77,7 @@
       kg_sweep_entropy = 0;
     end else begin
       // the zeroization after reset enables the multiplier too, so a job's sweep counts only
-      // after its first entropy word
+      // once the job's first reseed is in; further reseeds are rare at the reset RESEED_LIMIT
       if (entropy_valid && entropy_ready && kg_entropy.size() == kg_entropy_mark) begin
         kg_sweep_first = 0;
         kg_sweep_last = 0;
@@ -85,7 +85,7 @@
       end
 `ifndef DPK_NETLIST
       kg_sweep_now = (dut.seq_all_unit_en[UnitMul] === 1'b1)
-          && kg_entropy.size() >= kg_entropy_mark + 40;
+          && kg_entropy.size() >= kg_entropy_mark + PrngSeedWords;
 `else
       kg_sweep_now = 1'b0;
 `endif
