@@ -21,7 +21,7 @@ module dpk_keccak_draw_fv
       .rst_no(rst_ni)
   );
 
-  logic done, abs_ready, draw;
+  logic done, abs_ready, draw, want;
   dpk_strm_t sqz_strm0, sqz_strm1;
 
   dpk_keccak u_dut (
@@ -40,7 +40,8 @@ module dpk_keccak_draw_fv
       .sqz_ready_i        (sqz_ready_in),
       .prng_keccak_rand_i (rand_in),
       .prng_keccak_valid_i(valid_in),
-      .keccak_prng_draw_o (draw)
+      .keccak_prng_draw_o (draw),
+      .keccak_prng_want_o (want)
   );
 
   // a chi group waits for its randomness; the checker's frozen set, with the sponge control and
@@ -93,7 +94,8 @@ module dpk_keccak_draw_fv
   logic stall_q;
 
   dpk_fv_draw_rules #(
-      .HeldW($bits(frozen_t))
+      .HeldW  ($bits(frozen_t)),
+      .HasWant(1'b1)
   ) u_rules (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -103,6 +105,7 @@ module dpk_keccak_draw_fv
       .need_i   (need),
       .stall_i  (stall),
       .held_i   (frozen),
+      .want_i   (want),
       .stall_q_o(stall_q)
   );
 
