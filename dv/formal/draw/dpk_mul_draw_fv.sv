@@ -32,7 +32,7 @@ module dpk_mul_draw_fv
   dpk_acc_wr_req_t acc0_wr, acc1_wr;
   dpk_submodn_req_t conv_req;
   logic [RandMulAuxW-1:0] conv_rand;
-  logic done, draw, boundary, conv_stall;
+  logic done, draw, want, boundary, conv_stall;
 
   for (genvar r = 0; r < MaxLanes; r++) begin : g_rdata
     assign dense_rdata[r] = dense_rdata_in;
@@ -67,6 +67,7 @@ module dpk_mul_draw_fv
       .prng_mul_rand_i        (rand_in),
       .prng_mul_valid_i       (valid_in),
       .mul_prng_draw_o        (draw),
+      .mul_prng_want_o        (want),
       .mul_prng_boundary_o    (boundary),
       .seq_mul_lane_gate_i    ('1)
   );
@@ -77,23 +78,27 @@ module dpk_mul_draw_fv
   localparam logic [2:0] CtrlLoad = 3'd2;
   localparam logic [2:0] CtrlSetup = 3'd3;
   localparam logic [2:0] CtrlSweep = 3'd4;
+  localparam logic [2:0] CtrlBound = 3'd5;
   localparam logic [2:0] CtrlDone = 3'd6;
 
   // Randomness is needed by a sweep step (ctrl_advance), by the sampler and the conversions of the
   // next chunk (prep_ctrl_aux_busy), by the mask words of a new job and by the hiding start,
-  // jitter and select bits while the auxiliary word is free. Every one of them waits on go.
+  // jitter and select bits while the auxiliary word is free. Every one of them waits on go. The
+  // clear does not gate go, so a running unit also needs and draws in the cycle it is cleared, and
+  // the hold applies only to a running cycle without a clear.
   logic [2:0] state;
-  logic run, need_sweep, need_prime, need_hiding, need_select, need, stall;
+  logic live, run, need_sweep, need_prime, need_hiding, need_select, need, stall;
 
   assign state = u_dut.u_ctrl.state_q;
-  assign run = en_in && !clear_in && state != CtrlIdle;
+  assign live = en_in && state != CtrlIdle;
+  assign run = live && !clear_in;
   assign need_sweep = state == CtrlSweep && !(u_dut.u_ctrl.both && u_dut.u_ctrl.sel_count_q == '0);
   assign need_prime = state == CtrlWait && !u_dut.u_ctrl.primed;
   assign need_hiding = u_dut.u_ctrl.hide_q && u_dut.u_ctrl.aux_free && u_dut.u_ctrl.tj_wanted
       && !u_dut.u_ctrl.tj_valid_q;
   assign need_select = u_dut.u_ctrl.hide_q && u_dut.u_ctrl.aux_free && !need_hiding
       && !u_dut.u_ctrl.sel_full && state != CtrlDone;
-  assign need = run && (need_sweep || u_dut.prep_ctrl_aux_busy || need_prime || need_hiding
+  assign need = live && (need_sweep || u_dut.prep_ctrl_aux_busy || need_prime || need_hiding
       || need_select);
   assign stall = run && !valid_in;
 
@@ -172,7 +177,8 @@ module dpk_mul_draw_fv
   logic stall_q;
 
   dpk_fv_draw_rules #(
-      .HeldW($bits(frozen_t))
+      .HeldW  ($bits(frozen_t)),
+      .HasWant(1'b1)
   ) u_rules (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -182,6 +188,7 @@ module dpk_mul_draw_fv
       .need_i   (need),
       .stall_i  (stall),
       .held_i   (frozen),
+      .want_i   (want),
       .stall_q_o(stall_q)
   );
 
@@ -225,6 +232,20 @@ module dpk_mul_draw_fv
         if (state_q == CtrlSweep) assert (state == CtrlSweep);
         if (aux_busy_q && !kick_q) assert (u_dut.u_prep.state_q == prep_state_q);
         assert (state != CtrlDone);
+      end
+
+      // Control states, for the induction. A waiting sweep step reads the lookahead again in the
+      // next cycle, so the lookahead must match the held counters in every sweep cycle.
+      assert (state != 3'd7);
+      if (u_dut.prep_ctrl_aux_busy) begin
+        assert (state == CtrlIdle || state == CtrlWait || state == CtrlBound
+            || ((state == CtrlSetup || state == CtrlSweep) && !u_dut.u_ctrl.last_chunk));
+      end
+      if (u_dut.u_ctrl.kick_q) begin
+        assert (state == CtrlWait || (state == CtrlSetup && !u_dut.u_ctrl.last_chunk));
+      end
+      if (state == CtrlSweep && !(en_in && clear_in) && !u_dut.u_ctrl.issue) begin
+        assert (u_dut.u_ctrl.elig_q == u_dut.u_ctrl.elig_d);
       end
     end
   end
