@@ -16,6 +16,7 @@ module dpk_keccak_chk
     input logic                                 sqz_ready_i,
     input logic                                 prng_keccak_valid_i,
     input logic                                 keccak_prng_draw_o,
+    input logic                                 keccak_prng_want_o,
     input dpk_keccak_sponge_e                   sponge_q,
     input logic                                 public_q,
     input logic               [   ByteLenW-1:0] abs_left_q,
@@ -81,6 +82,21 @@ module dpk_keccak_chk
   draw_issue_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     chi_issue && prng_keccak_valid_i && enable && !restart |-> keccak_prng_draw_o);
+
+  // wants
+  want_issue_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    keccak_prng_want_o == (chi_issue && enable && !restart));
+
+  draw_wanted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    keccak_prng_draw_o == (keccak_prng_want_o && prng_keccak_valid_i));
+
+  // an unmet want draws the offer of the next cycle
+  want_next_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    keccak_prng_want_o && !prng_keccak_valid_i |=> reset_seen_q || !enable || restart
+                                                   || !prng_keccak_valid_i || keccak_prng_draw_o);
 
   rand_stall_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rand_stall |=> reset_seen_q || $stable(
