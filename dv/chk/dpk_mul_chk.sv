@@ -9,6 +9,7 @@ module dpk_mul_chk
     input logic                              mul_seq_done_o,
     input logic                              prng_mul_valid_i,
     input logic                              mul_prng_draw_o,
+    input logic                              mul_prng_want_o,
     input logic                              mul_prng_boundary_o,
     input logic                              mul_conv_stall_o,
     input dpk_submodn_req_t                  mul_conv_submodn_o,
@@ -93,6 +94,16 @@ module dpk_mul_chk
   a_rand_stall_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rand_run && !prng_mul_valid_i && !ctrl_setup |=> reset_seen_q || $stable(sweep_frozen));
+  a_want_need :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_prng_want_o == rand_need);
+  a_draw_wanted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mul_prng_draw_o == (mul_prng_want_o && prng_mul_valid_i));
+  // an unmet want draws the offer of the next cycle, unless the clear ends the job
+  a_want_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mul_prng_want_o && !seq_mul_clear_i && !prng_mul_valid_i |=> reset_seen_q || !seq_mul_en_i
+                                                               || !prng_mul_valid_i || mul_prng_draw_o);
   a_advance_draw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_advance |-> mul_prng_draw_o);
   a_req_not_stalled :
@@ -366,7 +377,8 @@ module dpk_mul_sweep_chk
 
 endmodule
 
-// job constants, rotations and segment registers, which the sweep rule of the proof builds on
+// job constants, rotations and segment registers, which the sweep rule of the proof builds on, and
+// the control states that the randomness hold proof builds on
 module dpk_mul_job_chk
   import dpk_pkg::*;
   import dpk_mul_pkg::*;
@@ -388,13 +400,23 @@ module dpk_mul_job_chk
     input logic           [           1:0][StepW-1:0] issued_q,
     input logic           [           1:0][ PosW-1:0] pos_q,
     input logic           [           2:0]          drain_q,
-    input logic           [3*MaxLanes+3:0][NW-1:0] rot
+    input logic           [3*MaxLanes+3:0][NW-1:0] rot,
+    input logic                                     seq_mul_en_i,
+    input logic                                     seq_mul_clear_i,
+    input logic                                     last_chunk,
+    input logic                                     kick_q,
+    input logic                                     aux_busy,
+    input logic                                     issue,
+    input logic           [           1:0]          elig_q,
+    input logic           [           1:0]          elig_d
 );
 
   localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateWait = 3'd1;
   localparam logic [2:0] StateLoad = 3'd2;
   localparam logic [2:0] StateSetup = 3'd3;
   localparam logic [2:0] StateSweep = 3'd4;
+  localparam logic [2:0] StateBound = 3'd5;
 
   // a whole remainder, because a job of one word wraps at every token
   function automatic logic [StepW-1:0] mod_m(input logic [StepW+1:0] value,
@@ -462,6 +484,24 @@ module dpk_mul_job_chk
 
   sweep_walk_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StateSweep |-> walk_ok);
+
+  // control states
+  state_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != 3'd7);
+
+  prep_busy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aux_busy |-> state_q == StateIdle || state_q == StateWait || state_q == StateBound
+      || (state_q == StateSetup || state_q == StateSweep) && !last_chunk);
+
+  kick_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kick_q |-> state_q == StateWait || state_q == StateSetup && !last_chunk);
+
+  // the lookahead matches the counters in every sweep cycle, also one that waits
+  lookahead_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StateSweep && !(seq_mul_en_i && seq_mul_clear_i) && !issue |-> elig_q == elig_d);
 
   /* verilator lint_on SYNCASYNCNET */
 

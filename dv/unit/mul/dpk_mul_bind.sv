@@ -6,6 +6,7 @@ bind dpk_mul dpk_mul_chk u_mul_chk (
     .mul_seq_done_o(mul_seq_done_o),
     .prng_mul_valid_i(prng_mul_valid_i),
     .mul_prng_draw_o(mul_prng_draw_o),
+    .mul_prng_want_o(mul_prng_want_o),
     .mul_prng_boundary_o(mul_prng_boundary_o),
     .mul_conv_stall_o(mul_conv_stall_o),
     .mul_conv_submodn_o(mul_conv_submodn_o),
@@ -56,9 +57,12 @@ bind dpk_mul dpk_mul_chk u_mul_chk (
       u_wr1.addr_q
     })),
     .rand_run(seq_mul_en_i && !seq_mul_clear_i && (u_ctrl.state_q != u_ctrl.CtrlIdle)),
-    .rand_need(seq_mul_en_i && !seq_mul_clear_i && (u_ctrl.state_q != u_ctrl.CtrlIdle)
+    .rand_need(seq_mul_en_i && (u_ctrl.state_q != u_ctrl.CtrlIdle)
                && (((u_ctrl.state_q == u_ctrl.CtrlSweep) && !(u_ctrl.both && (u_ctrl.sel_count_q == '0)))
-                   || prep_ctrl_aux_busy || ((u_ctrl.state_q == u_ctrl.CtrlWait) && !u_ctrl.primed))),
+                   || prep_ctrl_aux_busy || ((u_ctrl.state_q == u_ctrl.CtrlWait) && !u_ctrl.primed)
+                   || (u_ctrl.hide_q && u_ctrl.aux_free
+                       && ((u_ctrl.tj_wanted && !u_ctrl.tj_valid_q)
+                           || (!u_ctrl.sel_full && (u_ctrl.state_q != u_ctrl.CtrlDone)))))),
     .rand_frozen({
       u_ctrl.prime_q,
       u_ctrl.sel_q,
@@ -214,5 +218,13 @@ bind dpk_mul dpk_mul_job_chk u_job_chk (
       u_prep.rot_q,
       u_wr1.rot_q,
       u_wr0.rot_q
-    })
+    }),
+    .seq_mul_en_i(seq_mul_en_i),
+    .seq_mul_clear_i(seq_mul_clear_i),
+    .last_chunk(u_ctrl.last_chunk),
+    .kick_q(u_ctrl.kick_q),
+    .aux_busy(prep_ctrl_aux_busy),
+    .issue(u_ctrl.issue),
+    .elig_q(u_ctrl.elig_q),
+    .elig_d(u_ctrl.elig_d)
 );
