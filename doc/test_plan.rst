@@ -716,10 +716,14 @@ cover task per proof shows that the antecedent of each property is reached from 
      - For each consumer of the PRNG, a draw only from a valid offer while the unit is enabled, and
        a draw in every cycle that needs randomness while an offer is valid. A cycle that needs
        randomness without an offer holds the registers listed below into the next cycle, takes
-       and gives nothing on its streams and RAM ports, and raises no done
+       and gives nothing on its streams and RAM ports, and raises no done. For dpk_keccak and
+       dpk_mul, the want output equals the need in every cycle and is low while the unit may not
+       draw, a draw is exactly a want met by a valid offer, and, under the PRNG's bound as an
+       assumption, a want not met in its cycle is drawn in the next one
      - k-induction, length 2, for each unit. Covers to depths 6 to 20: the waits are first reached
        at step 2 (sampler, compare, multiplier's sampler and mask words), 4 (Keccak, decoder), 12
-       (multiplier sweep) and 16 (Reed-Solomon)
+       (multiplier sweep) and 16 (Reed-Solomon). A wait ended by the next cycle's offer is reached
+       at step 3 (multiplier) and 5 (Keccak)
    * - ``formal-mul``
      - dpk_mul at 1, 2 or 4 lanes and weights of at most 3, with a conversion stand-in of latency 2
        that returns any value below n. Tasks at m = 4, 6 and 16 without hiding and at m = 16 and 17
@@ -738,8 +742,9 @@ every branch of the sweep control, because only the two end compares depend on t
 The consumers' side of the randomness handshake is proved in ``formal-draw``, from any state, with
 the definitions of "needs randomness" that the units' checkers use. A clear or a start counts as a
 restart and is left out, because dpk_keccak, dpk_rm, dpk_rs and dpk_cmp reload their counters on a
-start in any state. The held registers are those below. For dpk_keccak they include the checker's
-frozen set.
+start in any state. dpk_mul is the exception for the clear. Its draw does not depend on the clear,
+so it needs randomness and draws in a cycle that clears it, and only its hold leaves that cycle
+out. The held registers are those below. For dpk_keccak they include the checker's frozen set.
 
 .. list-table::
    :header-rows: 1
@@ -760,7 +765,7 @@ frozen set.
    * - dpk_mul
      - A sweep step (``ctrl_advance``), the sampler or conversions of the next chunk
        (``prep_ctrl_aux_busy``), the mask words of a new job, and the hiding start, jitter and
-       select bits while the auxiliary word is free
+       select bits while the auxiliary word is free, in any enabled cycle outside the idle state
      - In every running cycle without an offer: the mask register, the select buffer, the mask
        word count and the sampled rotation. The sweep counters and tokens outside the setup cycle,
        the sampler's slot walk outside a chunk kick-off, the hiding start outside a chunk load, the
@@ -787,9 +792,33 @@ frozen set.
 Each induction closes at length 2. From an arbitrary state it needs three auxiliary invariants,
 proved with the rest: dpk_samp never runs a vector command in word mode, dpk_rm decodes only in
 decode mode and never past its last symbol, and dpk_cmp loads share 1 of the key only in its gap
-cycle. The multiplier's eligibility and pick lookahead is not in its held set, because the sweep
-reads it only in an advancing cycle and reloads it from the held counters and select buffer in every
-sweep cycle.
+cycle. The multiplier's eligibility and pick lookahead is not in its held set, because it is
+reloaded from the held counters and select buffer in every sweep cycle.
+
+The wants of dpk_keccak (``keccak_prng_want_o``) and dpk_mul (``mul_prng_want_o``) are connected in
+their harnesses. The want must equal the harness's need in every cycle, so it never comes a cycle
+early or late, and it must be low whenever the unit may not draw (enable low, and for dpk_keccak
+also a restart). A draw must equal the want and the valid together. The progress half assumes the
+PRNG's bound, written as one expression, that the valid is high in every cycle that follows a cycle
+with a want and no valid. Under it, a want that is not met in its cycle must be drawn in the next
+cycle, unless the unit is disabled or restarted in that cycle or, for dpk_mul, was cleared in the
+cycle of the want. The PRNG gives the bound only in run mode and outside a cycle in which a reseed
+starts, and its checker asserts it as ``want_served_a``. Both inductions still close at length 2.
+The multiplier's progress needs four more auxiliary invariants of its control, also proved with the
+rest:
+
+- The state is one of the seven of its enum.
+- The sampler and conversions of the next chunk are busy only in the idle, wait and boundary
+  states, or in the setup and sweep of a chunk that is not the last. A want of the done state
+  would otherwise end without a draw, because done moves to idle without randomness.
+- A chunk kick-off is pending only in the wait state or in the setup of a chunk that is not the
+  last.
+- In every sweep cycle without an issue or a clear, the lookahead equals the value that the
+  counters give. A waiting sweep step reads the lookahead again in the next cycle.
+
+In the planted faults below, the progress rule fails only together with the rule that the want
+equals the need, because a unit that withdraws its want in a wait leaves the need of its held state
+without a want.
 
 Each unit has a cover task of its own (``formal-draw-reach_keccak`` and so on, all six run by
 ``formal-draw-reach``), which reaches from reset each kind of wait in the table and a draw that ends
@@ -912,6 +941,12 @@ environment assumptions are asserted too, where the environment exists in simula
        ``a_acc_read_once``, ``a_acc_shares_paired``, ``acc_write_share1_follows_a``,
        ``job_constants_a``, ``rotations_in_range_a``, ``hiding_draws_a``, ``sweep_setup_a``,
        ``sweep_walk_a``
+   * - ``formal-draw`` (wants)
+     - ``want_issue_a``, ``draw_wanted_a``, ``want_next_a`` (dpk_keccak). ``a_want_need``,
+       ``a_draw_wanted``, ``a_want_next``, ``state_known_a``, ``prep_busy_a``, ``kick_a``,
+       ``lookahead_a`` (dpk_mul, with ``rand_need`` of its bind equal to the harness's need). The
+       progress rule is asserted with the next cycle's valid in its antecedent in place of the
+       assumption, which the PRNG checker asserts as ``want_served_a``
 
 The exceptions are auxiliary invariants that the induction needs and that speak only of the harness
 or of the multiplier's token pipeline. The DMA harness asserts that its own memory model keeps its
@@ -955,9 +990,10 @@ timed before the decoder took three windows of a step. After that change their p
 62 s and 54 s of wall time on a more heavily loaded machine. The ``formal-draw`` tasks were timed in
 one run of ``make -j2 formal-draw``, which took 345 s of wall time and 490 s of CPU time while other
 jobs held the load average at 16. Split over the two jobs, its CPU time comes to about 4 minutes.
-All of them run on bitwuzla, which finished the Keccak proof in 34 s where yices took 227 s. The two
-compare unit tasks were timed in a run of ``make -j2 formal-cmp`` alone, after the proof took the
-enable's fall under a key beat.
+All of them run on bitwuzla, which finished the Keccak proof in 34 s where yices took 227 s. The
+Keccak and multiplier rows were timed again after their wants were connected, in runs of
+``make -j2`` at a load average of 18 to 26. The two compare unit tasks were timed in a run of
+``make -j2 formal-cmp`` alone, after the proof took the enable's fall under a key beat.
 
 .. list-table::
    :header-rows: 1
@@ -1017,8 +1053,8 @@ enable's fall under a key beat.
      - 35
    * - ``formal-draw-reach_keccak``
      - smtbmc bitwuzla
-     - 45
-     - 31
+     - 36
+     - 30
    * - ``formal-draw-samp``
      - smtbmc bitwuzla
      - 79
@@ -1041,8 +1077,8 @@ enable's fall under a key beat.
      - 35
    * - ``formal-draw-keccak``
      - smtbmc bitwuzla
-     - 58
-     - 42
+     - 37
+     - 36
    * - ``formal-mul-plain_m4``
      - smtbmc bitwuzla
      - 47
@@ -1089,16 +1125,16 @@ enable's fall under a key beat.
      - 13
    * - ``formal-draw-reach_mul``
      - smtbmc bitwuzla
-     - 7
-     - 5
+     - 6
+     - 6
    * - ``formal-draw-reach_cmp``
      - smtbmc bitwuzla
      - 7
      - 4
    * - ``formal-draw-mul``
      - smtbmc bitwuzla
-     - 7
-     - 5
+     - 13
+     - 10
    * - ``formal-draw-cmp``
      - smtbmc bitwuzla
      - 5
@@ -1181,6 +1217,60 @@ undecided or out of time was shown to fail its target:
    * - ``formal-draw-keccak``
      - The permutation advances in a chi cycle without an offer
      - Ends UNKNOWN, the induction step fails on the held state and round, which fails the target
+   * - ``formal-draw-keccak``
+     - The want is registered, so it trails the chi issue by a cycle, and the draw keeps its own
+       term
+     - Ends UNKNOWN in 66 s, the induction step fails on the want equal to the need, low while
+       the unit may not draw, and the draw equal to the want with the valid. As a 20-step bounded
+       run it fails at step 4 on the want equal to the need. ``make test-keccak`` fails on
+       ``want_issue_a``, ``draw_wanted_a`` and ``want_next_a``
+   * - ``formal-draw-keccak``
+     - The want is the chi issue alone, without the enable and the restart
+     - Ends UNKNOWN in 33 s, and fails at step 4 as a bounded run, on the want equal to the need
+       and low while the unit may not draw
+   * - ``formal-draw-keccak``
+     - The draw leaves out the restart, so it also draws in a restarting cycle
+     - Ends UNKNOWN in 40 s, and fails at step 4 as a bounded run, on the draw only while the unit
+       may draw and the draw equal to the want with the valid
+   * - ``formal-draw-keccak``
+     - The want, and with it the draw, is withdrawn after one cycle without an offer
+     - Ends UNKNOWN in 44 s, and fails at step 5 as a bounded run, on the progress rule, the want
+       equal to the need and the draw of a needed offer. ``make test-keccak`` fails on
+       ``want_issue_a``, ``draw_issue_a`` and ``want_next_a``
+   * - ``formal-draw-mul``
+     - The want is registered, so it trails the need by a cycle
+     - Ends UNKNOWN in 5 s. As a bounded run it fails at step 2 on the want equal to the need and
+       the draw equal to the want with the valid. The unit test fails on ``a_want_need`` and
+       ``a_draw_wanted``
+   * - ``formal-draw-mul``
+     - The want leaves out the enable
+     - Ends UNKNOWN in 5 s, and fails at step 2 as a bounded run, on the want equal to the need and
+       low while the unit is disabled
+   * - ``formal-draw-mul``
+     - The select refill is no longer drawn
+     - Ends UNKNOWN in 4 s, and fails at step 9 as a bounded run, on the draw of a needed offer and
+       the draw equal to the want with the valid
+   * - ``formal-draw-mul``
+     - The want and the draw are withdrawn after one cycle without an offer
+     - Ends UNKNOWN in 5 s, and fails at step 3 as a bounded run, on the progress rule, the want
+       equal to the need and the draw of a needed offer. The unit test with stalls fails on
+       ``a_want_need``, ``a_want_next`` and ``a_draw_issue``
+   * - ``formal-draw-mul``
+     - The next chunk is kicked off at the load of the last chunk too
+     - Ends UNKNOWN in 7 s, and fails at step 11 as a bounded run, on the kick-off invariant. The
+       unit test fails on ``kick_a`` and ``prep_busy_a``
+   * - ``formal-draw-mul``
+     - The wait state moves to the load without the next chunk being ready
+     - Ends UNKNOWN in 6 s, and fails at step 10 as a bounded run, on the busy invariant. The unit
+       test fails on ``prep_busy_a``
+   * - ``formal-draw-mul``
+     - The load moves to the unused eighth state
+     - Ends UNKNOWN in 6 s, and fails at step 11 as a bounded run, on the state invariant. The unit
+       test fails on ``state_known_a``
+   * - ``formal-draw-mul``
+     - The lookahead clears in a sweep cycle without an issue
+     - Ends UNKNOWN in 6 s, and fails at step 12 as a bounded run, on the lookahead invariant. The
+       unit test fails on ``lookahead_a``
    * - ``formal-draw-samp``
      - The control steps in a pipeline cycle without an offer
      - Ends UNKNOWN, the induction step fails on the held set
@@ -1202,6 +1292,10 @@ undecided or out of time was shown to fail its target:
    * - ``formal-cmp-keyport``
      - Induction length 1 in place of 6
      - Ends UNKNOWN (the induction step fails), which fails the target
+
+The want faults change up to four lines each, and their bounded runs are 20 steps of the same
+harness from reset. The multiplier's unit test was run on one case of ``dv/unit/mul/runs.txt`` for
+each of its faults, with stalls for the withdrawn want and the control faults.
 
 Testbench
 ---------
