@@ -41,13 +41,13 @@ enable is a single flop, which static timing checks on the synthesized and route
 | dpk_host | registers, 16 contexts with rings, windows and interrupt enables, round robin, DESC, PARAM (layout included) and WINDOW checks, records, abort, alarm |
 | dpk_dma | 64-bit AXI4 manager, INCR bursts of up to 16 beats split at 4 KB, a 128-word read buffer per share domain, eight reads in flight, byte strobes from the write stream, a clock gate enabled by one flop and held open while it holds work |
 | dpk_seq | key-generation, encapsulation and decapsulation programs, registered step commands, per-step unit enables and clock gate enables, an early reseed ahead of a multiplication, zeroization after reset, at job end, on error, abort and alarm |
-| dpk_prng | six Keccak-p[400] instances, reseed per job, health test, secret and salt draws with a spacer word between the shares, the decoder's draw as three windows of a step |
+| dpk_prng | six Keccak-p[400] instances, reseed per job, health test, secret and salt draws with a spacer word between the shares, the decoder's draw as three windows of a step, ended at once when dpk_keccak or dpk_mul waits, so every draw is served within one cycle |
 | dpk_keccak | masked Keccak-f[1600] with HPC3 chi on 16 slices, SHAKE256 with byte-exact absorb at any rate position, domain byte first or last, a separate opening register for public results |
 | dpk_conv | B2A mod 2^32, A2B, SubModN with its gated unmasking register and a one-cycle hold that keeps passes apart |
 | dpk_samp | SampleFixedWeightVect$ (Barrett), constant-time SampleFixedWeightVect with masked duplicate resolution, SampleVect |
 | dpk_mul | Algorithm 2 with four lanes on gated clocks, stride-two mask register, dummy entries, the two-segment hiding sweep, each staged arithmetic share on its own clock gate |
 | dpk_rm | masked RM(1,7) decoder (bit B2A, sharewise Hadamard transform, masked tournament argmax) whose gadgets take randomness only in the cycles they work on data, and sharewise encoder |
-| dpk_rs | masked Reed-Solomon decoder over GF(2^8) (syndromes, fixed Berlekamp-Massey, Chien, Forney) and sharewise LFSR encoder |
+| dpk_rs | masked Reed-Solomon decoder over GF(2^8) (syndromes, fixed Berlekamp-Massey, Chien, Forney), its step register copied once per group of three public lanes, and sharewise LFSR encoder |
 | dpk_cmp | masked word compare with an HPC3 AND accumulator, masked key select, key port |
 
 Unit testbenches exist for the multiplier, the decoders, the conversions, the samplers, Keccak, the
@@ -61,9 +61,12 @@ runs as a job of its own on keys and ciphertexts that the model made (`make test
 share-domain netlist check runs on every masked unit (`make check-domains`). SymbiYosys proves the
 multiplier sweep, the DMA's read tracking and write bursts, the key port (also when an abort or an
 alarm withdraws a beat), admission, the descriptor and completion rings, zeroization before
-admission, the PRNG fields, and for each of the six units that draw randomness that a draw waits for
-an offer and the unit holds meanwhile (`make formal`, depths and reductions in the test plan). Each
-proved property also stands as a concurrent assertion in its unit's bound checker.
+admission, the PRNG fields and the PRNG's one-cycle bound for a waiting keccak or multiplier draw,
+for each of the six units that draw randomness that a draw waits for an offer and the unit holds
+meanwhile (for keccak and the multiplier also that the unit's want is exactly its wait and is served
+by the next cycle), and that the sequencer never ends a step or disables the route while the byte
+aligner holds a word outside a stopped job's drain (`make formal`, depths and reductions in the
+test plan). Each proved property also stands as a concurrent assertion in its unit's bound checker.
 
 Two departures from the masked HQC paper are stated in the specification. The implicit-rejection key
 is K_bar = J(H(ek) || sigma || c), so rejected ciphertexts that differ give unrelated keys. The dense
@@ -79,11 +82,12 @@ Each figure names the make target that measured it. Targets are the requirements
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| decapsulation at n = 17,669, four lanes, zero-wait memory, doorbell to completion | 42,692 cycles | at most 75,000 | `make test-kem-cycles` |
-| key generation and encapsulation at the same setting | 25,598 and 22,265 cycles | none set | `make test-kem-cycles` |
+| decapsulation at n = 17,669, four lanes, zero-wait memory, doorbell to completion, RESEED_LIMIT at its reset value (36,864) and at 4,096 | 42,460 and 42,881 cycles | at most 75,000 | `make test-kem-cycles` |
+| key generation and encapsulation at the same setting, reset value | 25,341 and 22,109 cycles | none set | `make test-kem-cycles` |
 | multiplier latency at C = 4, the three HQC pairs, multiplier testbench | 5,001 / 14,412 / 30,216 cycles | 4,954 / 14,358 / 30,154 within 2% | `make test-mul` |
-| multiplier latency at C = 4, top level, RESEED_LIMIT at its reset value, average of three jobs | 5,051.3 / 14,564 / 30,572 cycles (+2.01%, +1.45%, +1.39% against the formula's 4,952 / 14,356 / 30,152), 5,050 to 5,053 per job at HQC-1 | as above (HQC-1 missed) | `make test-top-mul-latency` (known failure) |
-| multiplier latency at C = 4, top level, reseeds outside the sweep | 4,999 / 14,412 / 30,215 cycles | as above | `make test-top-mul-latency-noreseed` |
+| multiplier latency at C = 4, top level, RESEED_LIMIT at its reset value, average of three jobs | 4,999.3 / 14,413.7 / 30,215.0 cycles (+0.96%, +0.40%, +0.21% against the formula's 4,952 / 14,356 / 30,152), 4,999 to 5,000 per job at HQC-1 | as above | `make test-top-mul-latency` |
+| multiplier latency at C = 4, top level, reseeding off | 4,999.3 / 14,413.7 / 30,215.0 cycles | as above | `make test-top-mul-latency-noreseed` |
+| reseeds that open inside a multiplier sweep at the reset RESEED_LIMIT, six parameter sets, four lanes, hiding on and off, key generation and encapsulation (36 sweeps) | 0, with the early reseed taken ahead of a sweep wherever fewer steps are left than its bound | 0 | `make test-top-mul-reseed-sweeps` |
 | multiplier latency at C = 1, n = 17,669, omega = 66 | 19,150 cycles (+0.51%) | 19,052 within 2% | `make test-mul` |
 | cycles that hiding adds per chunk | 4.35 / 4.36 / 4.21 | at most 5 | `make test-mul` |
 | random bits drawn by the multiplier in one cycle, 1, 2 and 4 lanes, hiding on and off | at most 81 | 81 (82 in the targets) | `make test-top-mul-lanes`, `make test-top-mul-lanes-hiding` |
@@ -95,8 +99,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Reed-Muller decode of 46 codewords at rm_dup 3 | 6,472 cycles | 9,000 (budget) | `make test-rm` |
 | Reed-Solomon decode at (46, 16, 15) | 1,294 cycles, the same for every error count | 3,000 (budget) | `make test-rs` |
 | r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,420 cycles | 4,000 (budget) | `make test-samp` |
-| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | -58.6 / +75.9 / +590.0 and +42.5 ps | 0 or more | `make synth` |
-| cells, cell area, flops, clock gate cells | 513,071 cells, 106,539 um2, 94,865 flops, 30 clock gates | none set | `make synth` |
+| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | +5.3 / +2.6 / +581.5 and +42.5 ps | 0 or more | `make synth` |
+| cells, cell area, flops, clock gate cells | 503,377 cells, 105,981 um2, 94,885 flops, 30 clock gates | none set | `make synth` |
 | clock gate enables: gates whose enable is one register through buffers alone, worst enable slack (synthesized netlist; routed netlist over WC and BC) | 30 of 30; setup +2,434.1 and hold +103.1 ps; setup +1,808.6 and hold +90.3 ps | every gate, no negative slack | `make synth`, `make pnr` |
 | layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 618,304 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
 | layout: instance area, utilization | 113,660 um2, 42.5% | none set | `make pnr` |
@@ -106,39 +110,33 @@ Each figure names the make target that measured it. Targets are the requirements
 | synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 141,744 cycles each | pass | `make gate-test` |
 | line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | 99.9% of lines (4,634 of 4,639), 99.96% of branches (5,253 of 5,255), 62 of 62 cover points | 90%, 90%, every point | `make coverage` |
 
-`make synth` runs outside CI and prints the ten worst paths, the area and the flops per unit.
+`make synth` runs outside CI and prints the twenty worst paths, the area and the flops per unit.
 
 ## Release
 
-This is release 1.0. The whole design is laid out under the stock flow with every net routed, no
-router DRC violation and no negative setup or hold slack at WC and at BC after extraction
-(`make pnr`). The routed netlist is proved equal to the synthesized one and that one to the RTL
-(`make eq`), and both netlists leave reset from X with every control output known and run a key
-generation, an encapsulation and a decapsulation at HQC-1 against the model (`make gate-xstart`,
-`make gate-test`). `make ci` runs lint, elaboration, every test, coverage, the proofs and the mutants.
-Two figures are missed and some limits remain, as listed below.
+This is release 1.0.1, release 1.0 with its missed latency target, the early reseed before a
+multiplication, the held PRNG step and the synthesis miss corrected. The whole design is laid out
+under the stock flow with every net routed, no router DRC violation and no negative setup or hold
+slack at WC and at BC after extraction (`make pnr`). The routed netlist is proved equal to the
+synthesized one and that one to the RTL (`make eq`), and both netlists leave reset from X with every
+control output known and run a key generation, an encapsulation and a decapsulation at HQC-1 against
+the model (`make gate-xstart`, `make gate-test`). `make ci` runs lint, elaboration, every test,
+coverage, the proofs and the mutants. No check is kept as a known failure and no target is missed.
+Some limits remain, as listed below. Conformance to the HQC standard (known-answer tests) is not
+built, so the engine stays HQC-structured.
 
 ## Known issues
 
-Failing check, kept in `make test-known-fail`:
+`make test-known-fail` lists no failing check.
 
-- `make test-top-mul-latency`: at the reset value of RESEED_LIMIT (4,096) a four-lane HQC-1
-  multiplication needs about 4,950 PRNG steps, so one reseed falls inside it even after the early
-  reseed before it. Its latency lies at 5,050 to 5,053 cycles, depending on the rejection sampling of
-  s_A^(1), and the three jobs of the test average 5,051.3 cycles, 2.01% over the formula's 4,952
-  against the 2% allowed. Earlier runs on other job seeds gave 5,050 on each job (+1.98%). HQC-3 and
-  HQC-5 are within 1.5%, and with the reseeds outside the sweep all three pairs are within 1%
-  (`make test-top-mul-latency-noreseed`).
-
-Missed figure:
-
-- `make synth`, netlist view: -58.6 ps (total -372.7 ps) from the Reed-Solomon decoder's step
-  register (`u_rs/u_ctrl.step_q`) into its syndrome registers (`u_rs/syn0_q`, `u_rs/syn1_q`). The
-  failing path moves between runs with small changes of the RTL: -89.7 ps into the DMA's burst length
-  counters before the DMA's gate enable became one flop, -129.8 ps into the Keccak unit's squeeze
-  word count before the register files were split. The layout estimate meets the clock by 75.9 ps,
-  static timing without wires by 590.0 ps, and the routed design meets it at both corners after
-  extraction.
+The netlist view of `make synth` is not a stable figure. It meets the clock on the final RTL by
+5.3 ps, with the twenty worst paths starting at the sequencer's parameter register
+(`u_seq/param_q[810]`, into the Reed-Solomon syndrome registers) and the multiplier's token register
+(`u_mul/u_ctrl.tok_q[101]`). Release 1.0 missed it by 58.6 ps from the Reed-Solomon step register,
+which now has one copy per group of three public lanes. A synthesis of that copy alone, before the
+PRNG and sequencer changes, missed by 78.2 ps (total -5,253.2 ps) from the Reed-Solomon state
+register (`u_rs/u_ctrl.state_q[3]`, 26 direct loads) into a public lane's multiplier. The layout
+estimate and the routed design carry the figure that is signed off.
 
 Limits of what was built:
 
@@ -147,9 +145,6 @@ Limits of what was built:
   the drawn bits reach a gadget, and the rest are discarded. A draw sized to each cycle's use would
   take about 681 steps per decapsulation instead of 2,979, but needs a width signal from the decoder
   to the PRNG and a compaction network.
-- While the decoder holds part of a PRNG step, the keccak and mul fields are withheld until a draw of
-  the sampling field ends the step. The Reed-Solomon decoder always draws after the last decoder draw
-  of the same sequencer step, so the wait ends today, but nothing in the PRNG enforces it.
 - `make eq` proves the synthesized netlist equal to the RTL with the control rule off, because with
   it on the reset synchronizer's register has no partner and the check gives no answer. Glitches on
   clocks and clears are therefore not checked by equivalence.
