@@ -50,34 +50,135 @@ def unrouted_nets(def_path):
     return declared, missing
 
 
-def corner_slacks(sta_log):
-    """Takes the slack table of each corner and delay; a line inside a table that does not parse fails."""
-    slacks = {}
-    section = None
+NUMBER = r"-?\d+(?:\.\d+)?"
+HEADS = {"corner": ("max", "min"), "skew": ("setup", "hold"), "latency": (None,)}
+
+# the line after which a blank line ends a section
+LAST_LINE = {
+    "corner": re.compile(rf"\S+\s+{NUMBER}"),
+    "skew": re.compile(rf"{NUMBER}\s+(?:setup|hold)\s+skew"),
+    "latency": re.compile(rf"{NUMBER}\s+skew"),
+}
+
+
+def sections(sta_log):
+    """Cuts the headed sections out of the static timing log; lines outside them are not read."""
+    found = {}
+    key = None
     for line in sta_log.splitlines():
         text = line.strip()
-        head = re.fullmatch(r"corner (WC|BC) (max|min)", text)
-        if head:
-            section = head.groups()
-            slacks[section] = []
+        head = re.fullmatch(r"(corner|skew|latency) (WC|BC)(?: (\S+))?", text)
+        if head and head.group(3) in HEADS[head.group(1)]:
+            key = head.groups()
+            if key in found:
+                fail(f"static timing log repeats the section {' '.join(filter(None, key))}")
+            found[key] = []
             continue
-        if section is None:
+        if key is None:
             continue
         if not text:
-            if slacks[section]:
-                section = None
+            if any(LAST_LINE[key[0]].fullmatch(s) for s in found[key]):
+                key = None
             continue
+        found[key].append(text)
+    return found
+
+
+def section(found, key):
+    if key not in found:
+        fail(f"static timing log has no section {' '.join(filter(None, key))}")
+    return found[key]
+
+
+def worst_slack(lines, key):
+    """Takes the worst slack of one slack_only table."""
+    values = []
+    for text in lines:
         if re.fullmatch(r"Group\s+Slack", text) or re.fullmatch(r"-+", text):
             continue
-        row = re.fullmatch(r"(\S+)\s+(-?\d+(?:\.\d+)?)", text)
+        row = re.fullmatch(rf"(\S+)\s+({NUMBER})", text)
         if not row:
-            fail(f"unparsed static timing line in {section}: {text}")
-        slacks[section].append(float(row.group(2)))
+            fail(f"unparsed static timing line in the {key[2]} slack at {key[1]}: {text}")
+        values.append(float(row.group(2)))
+    if not values:
+        fail(f"static timing gave no {key[2]} slack at {key[1]}")
+    return min(values)
+
+
+def clock_skew(lines, key):
+    """Reads one skew report. The terms as printed (source, target, uncertainty, CRPR) add up to the skew."""
+    pins = {}
+    terms = []
+    skew = None
+    for text in lines:
+        if text == "No launch/capture paths found.":
+            fail(f"static timing found no launch and capture pair for the {key[2]} skew at {key[1]}")
+        if re.fullmatch(r"Clock \S+", text) or re.fullmatch(r"-+", text):
+            continue
+        row = re.fullmatch(rf"({NUMBER})\s+(source|target) latency\s+(\S+)\s+[\^v]", text)
+        if row:
+            terms.append(float(row.group(1)))
+            pins[row.group(2)] = row.group(3)
+            continue
+        row = re.fullmatch(rf"({NUMBER})\s+(?:CRPR|clock uncertainty)", text)
+        if row:
+            terms.append(float(row.group(1)))
+            continue
+        row = re.fullmatch(rf"({NUMBER})\s+{key[2]} skew", text)
+        if row and skew is None:
+            skew = float(row.group(1))
+            continue
+        fail(f"unparsed static timing line in the {key[2]} skew at {key[1]}: {text}")
+    if skew is None or set(pins) != {"source", "target"}:
+        fail(f"the {key[2]} skew at {key[1]} lacks its value or a pin")
+    if abs(sum(terms) - skew) > 0.01 * (len(terms) + 1):
+        fail(f"the {key[2]} skew at {key[1]} is {skew:.2f} ps and its terms add up to {sum(terms):.2f} ps")
+    return skew, pins["source"], pins["target"]
+
+
+def clock_latency(lines, key):
+    """Reads the rising edge of a latency report: the earliest and the latest register clock pin."""
+    rows = iter(lines)
+    expected = [r"Clock \S+", r"rise -> rise", r"min\s+max"]
+    for pattern in expected:
+        text = next(rows, "")
+        if not re.fullmatch(pattern, text):
+            fail(f"unparsed static timing line in the latency at {key[1]}: {text or 'end of section'}")
+    figures = []
+    pins = []
+    for pattern in (rf"({NUMBER})\s+({NUMBER})\s+source latency", rf"({NUMBER})\s+network latency\s+(\S+)",
+                    rf"({NUMBER})\s+network latency\s+(\S+)", r"-+", rf"({NUMBER})\s+({NUMBER})\s+latency",
+                    rf"({NUMBER})\s+skew"):
+        text = next(rows, "")
+        row = re.fullmatch(pattern, text)
+        if not row:
+            fail(f"unparsed static timing line in the latency at {key[1]}: {text or 'end of section'}")
+        for value in row.groups():
+            if re.fullmatch(NUMBER, value):
+                figures.append(float(value))
+            else:
+                pins.append(value)
+    extra = next(rows, None)
+    if extra is not None:
+        fail(f"unparsed static timing line in the latency at {key[1]}: {extra}")
+    source_min, source_max, network_min, network_max, low, high, spread = figures
+    if (abs(source_min + network_min - low) > 0.02 or abs(source_max + network_max - high) > 0.02
+            or abs(high - low - spread) > 0.02):
+        fail(f"the latency at {key[1]} does not add up: {low:.2f} to {high:.2f} ps, spread {spread:.2f} ps")
+    return low, high, spread, pins[0], pins[1]
+
+
+def corner_figures(sta_log):
+    """Worst slacks, clock skew and clock latency of each corner; a missing or unparsed section fails."""
+    found = sections(sta_log)
+    slacks, skews, latencies = {}, {}, {}
     for c in CORNERS:
-        for d in ("max", "min"):
-            if not slacks.get((c, d)):
-                fail(f"static timing gave no {d} slack at {c}")
-    return {k: min(v) for k, v in slacks.items()}
+        for d in HEADS["corner"]:
+            slacks[(c, d)] = worst_slack(section(found, ("corner", c, d)), ("corner", c, d))
+        for check in HEADS["skew"]:
+            skews[(c, check)] = clock_skew(section(found, ("skew", c, check)), ("skew", c, check))
+        latencies[c] = clock_latency(section(found, ("latency", c, None)), ("latency", c, None))
+    return slacks, skews, latencies
 
 
 def main():
@@ -99,13 +200,19 @@ def main():
     if not sta_path.is_file():
         fail(f"missing static timing log {sta_path}")
     sta_text = sta_path.read_text()
-    slacks = corner_slacks(sta_text)
+    slacks, skews, latencies = corner_figures(sta_text)
     gates, gate_count, _ = gate_lines(sta_text.splitlines())
     gate_problems = gate_faults(gates, gate_count)
 
     print(f"instance area {area:.1f} um2, die {die:.1f} um2, utilization {100 * util:.1f}%")
     for c in CORNERS:
         print(f"{c}: worst setup slack {slacks[(c, 'max')]:.2f} ps, worst hold slack {slacks[(c, 'min')]:.2f} ps")
+        for check in HEADS["skew"]:
+            skew, source, target = skews[(c, check)]
+            print(f"{c}: {check} clock skew {skew:.2f} ps, from {source} to {target}")
+        low, high, spread, early, late = latencies[c]
+        print(f"{c}: clock latency at register and macro clock pins {low:.2f} to {high:.2f} ps, "
+              f"spread {spread:.2f} ps, earliest {early}, latest {late}")
     if gates:
         gate_setup, gate_hold = worst(gates)
         print(f"clock gates {len(gates)}, worst enable slack over both corners: setup {gate_setup:.2f} ps, "
