@@ -621,6 +621,39 @@ Idle power
        otherwise
      - every gate cell: units, multiplier lanes, staged shares, PRNG draw slots, DMA
 
+Layout
+------
+
+``make pnr`` lays out the synthesized netlist under the stock flow for ASAP7 at 384 MHz (2,604 ps).
+The routed netlist is then timed with its extracted parasitics at the WC and BC corners, with
+propagated clocks, and the report check reads the flow's reports and that timing log. The check
+fails when a report, a section of the log or one of the figures below is missing, or when a line
+inside a section cannot be read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 65 35
+
+   * - Figure
+     - Pass
+   * - Worst setup and worst hold slack, WC and BC
+     - 0 or more
+   * - Clock skew for setup and for hold, WC and BC, with its launching and capturing clock pins
+     - reported
+   * - Earliest and latest clock latency at register and macro clock pins, and their spread, WC
+       and BC
+     - reported
+   * - Nets, unrouted nets, router DRC violations
+     - every net routed, no violation
+
+The clock skew is the largest difference in clock latency between the two clock pins of a timed
+check, and clock gating checks count as well. A gate cell's clock pin is reached ahead of the branch
+it drives, so the largest skew lies between a gate cell and the register that drives its enable. It
+measures the insertion delay of that gate's branch rather than the balance of the tree. The balance
+is given by the latency spread, which runs from the earliest arrival at a register or macro clock
+pin on a min path to the latest on a max path. Neither figure has a limit of its own, because the
+setup, hold and clock gating checks already include it.
+
 Formal proofs
 -------------
 
