@@ -291,7 +291,8 @@ One reviewer read the requirements and the extended plan. The conformance cases 
 the conformance work, which is not built yet, and are not listed here. The two cases below come
 from the first release's own tests and known-issues list. The reviewer worked the plan's fix for
 each through and found it to hold. The clock gate fault in W1 was found later, by the test that
-counts reseeds inside sweeps.
+counts reseeds inside sweeps. W3 to W5 are questions that the first release's known-issues list left
+open about its implementation, answered by the runs named.
 
 .. list-table::
    :header-rows: 1
@@ -325,3 +326,26 @@ counts reseeds inside sweeps.
      - ``make test-prng`` (decoder windows followed by keccak and mul wants), ``make
        formal-prng-progress`` (the bound by k-induction), ``make formal-prng-fields`` (every bit
        used once), the keccak and mul draw proofs in ``make formal``
+   * - W3
+     - The netlist view of synthesis missed the clock by 58.6 ps from the Reed-Solomon decoder's step
+       register, whose decoded forms drove nets of up to 186 loads into the syndrome registers, and
+       the failing path moved between runs with small changes.
+     - low
+     - The step register has one copy per group of three public lanes, each copy driving at most
+       36 loads, and the Reed-Solomon checker asserts that every copy equals the register.
+     - ``make synth`` (the twenty worst paths), ``make test-rs``
+   * - W4
+     - The layout flow reported about 430 ps of clock skew against a balanced tree, unexplained.
+     - low
+     - None needed. The figure is the clock gating check of the route's gate cell, whose clock pin
+       sits ahead of the branch it drives. The latency spread over all register and RAM clock pins is
+       reported beside it.
+     - ``make pnr`` (skew, latency spread and worst hold slack at WC and BC)
+   * - W5
+     - The byte aligner's hold assertion fires if the route is disabled while an aligner word waits
+       for its sink, and it was not known whether the sequencer can do that.
+     - medium
+     - None needed in the RTL. The sequencer never ends a step or disables the route while the
+       aligner holds a word, except in the drain of a stopped job, where the clear discards it. The
+       top-level checker asserts this in every test.
+     - ``make formal-route`` (the step-end rule by induction), ``make test-top-align-stop``
