@@ -40,15 +40,20 @@ all: lint test elab
 JOBS ?= $(shell nproc)
 CI_DONE = @echo "stage $(1): done $$(( $$(date +%s) - $(CI_START) )) s after the start"
 
+# Make starts a target whose prerequisites were still being made only on its next pass over the
+# whole graph, after every other runnable target has started. The Verilator build heads the longest
+# chain (build, Verilator runs, coverage report), so it is made first with every core, and in make
+# ci the mutant rows do not wait for their catching tests, which the test stage runs on the same
+# tree; the long mutant runs then start early instead of forming the tail.
 ci: venv
 	@start=$$(date +%s); status=0; \
+	$(MAKE) -j$(JOBS) vl-build && \
 	$(MAKE) -j$(JOBS) --output-sync=target CI_START=$$start ci-stages || status=1; \
 	echo "ci: $$([ $$status -eq 0 ] && echo PASS || echo FAIL) after $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 .PHONY: ci-stages ci-lint ci-test ci-coverage ci-formal ci-mutants
-# the Verilator build heads the longest chain (build, Verilator runs, coverage report), so it starts first
-ci-stages: vl-build ci-lint ci-test ci-coverage ci-formal ci-mutants
+ci-stages: ci-lint ci-mutants ci-coverage ci-test ci-formal
 ci-lint: lint elab
 	$(call CI_DONE,lint and elab)
 ci-test: vl-build test
@@ -86,13 +91,13 @@ synth:
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
 comma := ,
-# one target per row of the drawn units, each after its catching test has passed on the tree itself;
-# the copy's make shares this make's job slots
+# one target per row of the drawn units, each after its catching test has passed on the tree itself
+# (in make ci, the test stage runs it); the copy's make shares this make's job slots
 MUTANT_ROWS := $(shell awk -F'\t' 'NR > 1 && NF >= 9 {print $$1 "," $$2 "," $$9}' dv/mutants/mutants.tsv)
 MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(if $(filter $(word 2,$(subst $(comma), ,$(r))),$(MUTANT_UNITS)),\
   $(word 1,$(subst $(comma), ,$(r)))))
 define MUTANT_template
-mutant-$(word 1,$(subst $(comma), ,$(1))): $(word 3,$(subst $(comma), ,$(1))) venv
+mutant-$(word 1,$(subst $(comma), ,$(1))): $(if $(CI_START),,$(word 3,$(subst $(comma), ,$(1)))) venv
 	$$(if $$(DRY_RUN),: mutant $(word 1,$(subst $(comma), ,$(1))),+$$(PYTHON) dv/mutants/run.py --one $(word 1,$(subst $(comma), ,$(1))))
 endef
 $(foreach r,$(MUTANT_ROWS),$(eval $(call MUTANT_template,$(r))))
