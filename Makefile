@@ -35,35 +35,35 @@ MUTANT_PHONY = $(addprefix mutant-,$(MUTANT_IDS))
 
 all: lint test elab
 
-# Every stage runs in one make, so proofs, mutants and the coverage runs fill the cores that the
-# tail of another stage leaves idle. Each stage prints when it is done, counted from the start.
+# The stages run side by side, each as a make of its own that takes its jobs from this make's job
+# slots, so the tail of one stage fills the cores that another leaves idle. Coverage and the proofs
+# build in folders of their own, because some unit tests write their generated inputs where the
+# Verilator runs of the same units read them. Each stage prints when it is done, counted from the
+# start, after the Verilator build that coverage needs has been made first with every core.
 JOBS ?= $(shell nproc)
-CI_DONE = @echo "stage $(1): done $$(( $$(date +%s) - $(CI_START) )) s after the start"
+CI_VENV = VENV=$(abspath $(VENV))
+CI_STAGE = @$(MAKE) $(CI_VENV) $(2) || { echo "stage $(1): FAIL after $$(( $$(date +%s) - $(CI_START) )) s"; \
+  exit 1; }; echo "stage $(1): done $$(( $$(date +%s) - $(CI_START) )) s after the start"
 
-# Make starts a target whose prerequisites were still being made only on its next pass over the
-# whole graph, after every other runnable target has started. The Verilator build heads the longest
-# chain (build, Verilator runs, coverage report), so it is made first with every core, and in make
-# ci the mutant rows do not wait for their catching tests, which the test stage runs on the same
-# tree; the long mutant runs then start early instead of forming the tail.
 ci: venv
 	@start=$$(date +%s); status=0; \
-	$(MAKE) -j$(JOBS) vl-build && \
-	$(MAKE) -j$(JOBS) --output-sync=target CI_START=$$start ci-stages || status=1; \
+	$(MAKE) -j$(JOBS) $(CI_VENV) BUILD=$(BUILD)/ci-cov vl-build && \
+	$(MAKE) -j$(JOBS) CI_START=$$start ci-stages || status=1; \
 	echo "ci: $$([ $$status -eq 0 ] && echo PASS || echo FAIL) after $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 .PHONY: ci-stages ci-lint ci-test ci-coverage ci-formal ci-mutants
-ci-stages: ci-lint ci-mutants ci-coverage ci-test ci-formal
-ci-lint: lint elab
-	$(call CI_DONE,lint and elab)
-ci-test: vl-build test
-	$(call CI_DONE,test)
-ci-coverage: coverage
-	$(call CI_DONE,coverage)
-ci-formal: formal
-	$(call CI_DONE,formal)
-ci-mutants: mutants
-	$(call CI_DONE,mutants)
+ci-stages: ci-mutants ci-coverage ci-test ci-formal ci-lint
+ci-lint:
+	$(call CI_STAGE,lint and elab,lint elab)
+ci-test:
+	$(call CI_STAGE,test,test)
+ci-coverage:
+	$(call CI_STAGE,coverage,BUILD=$(BUILD)/ci-cov coverage)
+ci-formal:
+	$(call CI_STAGE,formal,BUILD=$(BUILD)/ci-formal formal)
+ci-mutants:
+	$(call CI_STAGE,mutants,mutants)
 
 formal: formal-mul
 

@@ -197,13 +197,12 @@ The test command, which CI runs on a clean clone through `.ci/run`:
 make ci
 ```
 
-It builds a Python environment for the independent checks (`make venv`), then runs `make lint elab`,
-`make test` together with the Verilator build of the top-level testbench, `make coverage`,
-`make formal` and `make mutants`, each stage timed, with as many simulations, proofs and mutants at
-once as the machine has cores. One `.ci/run` on a clean clone of the final RTL took 36 minutes on
-an 8-core development machine: lint and elab 59 s, test 857 s, coverage 636 s, formal 166 s (34
-proof and cover tasks) and mutants 438 s. The half-hour aim is missed because coverage joined the
-flow, and nothing was moved out of it. The team's tools are named only in `tools/`;
+It builds a Python environment for the independent checks (`make venv`) and the Verilator build of
+the top-level testbench, then runs lint and elaboration, `make test`, `make coverage`, `make formal`
+and `make mutants` in one make with as many jobs as the machine has cores, so that the stages
+overlap and the tail of one fills the cores another leaves idle. Each stage prints when it is done,
+counted from the start. One `.ci/run` on a clean clone of the final RTL took CI_TOTAL on an 8-core
+development machine, with the stages done after CI_STAGES. The team's tools are named only in `tools/`;
 `tools/README.rst` gives their versions and which step each runs.
 
 | target | what it runs |
