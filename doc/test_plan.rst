@@ -579,7 +579,7 @@ Decapsulation
        each job printed, those while the decoder runs apart, and the decapsulated key equal to the
        encapsulated one. Of the steps while the decoder is enabled, floor(d / 3) are ended by its d
        draws and every other one by a cycle in which another unit draws, with no step left over
-       (30,631 steps in the decapsulation, 2,979 while the decoder runs, of them 2,149 ended by its
+       (30,629 steps in the decapsulation, 2,979 while the decoder runs, of them 2,149 ended by its
        6,448 draws)
      - one step for every three Reed-Muller draws
    * - ``kem_cycles`` (``make test-kem-cycles``)
