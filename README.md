@@ -101,10 +101,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,420 cycles | 4,000 (budget) | `make test-samp` |
 | synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | +5.3 / +2.6 / +581.5 and +42.5 ps | 0 or more | `make synth` |
 | cells, cell area, flops, clock gate cells | 503,377 cells, 105,981 um2, 94,885 flops, 30 clock gates | none set | `make synth` |
-| clock gate enables: gates whose enable is one register through buffers alone, worst enable slack (synthesized netlist; routed netlist over WC and BC) | 30 of 30; setup +2,434.1 and hold +103.1 ps; setup +1,808.6 and hold +90.3 ps | every gate, no negative slack | `make synth`, `make pnr` |
-| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 618,304 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
-| layout: instance area, utilization | 113,660 um2, 42.5% | none set | `make pnr` |
-| layout: worst setup and hold slack after extraction, WC and BC | WC +375.2 and +49.3 ps, BC +1,178.7 and +21.4 ps | no negative slack | `make pnr` |
+| clock gate enables: gates whose enable is one register through buffers alone, worst enable slack (synthesized netlist; routed netlist over WC and BC) | 30 of 30; setup +2,442.3 and hold +103.1 ps; setup +1,959.5 and hold +90.9 ps | every gate, no negative slack | `make synth`, `make pnr` |
+| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 616,773 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
+| layout: instance area, utilization | 113,717 um2, 42.7% | none set | `make pnr` |
+| layout: worst setup and hold slack after extraction, WC and BC | WC +264.4 and +62.1 ps, BC +1,123.3 and +15.2 ps | no negative slack | `make pnr` |
+| layout: clock skew (setup) and clock latency spread over register and RAM clock pins, WC and BC | 400.5 and 203.9 ps; 95.1 and 52.6 ps | reported | `make pnr` |
 | equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off) | proved | `make eq` (`eq-synth`, `eq-route`) |
 | synthesized and routed netlists started from X: every control output known in reset and after | pass, pass | pass | `make gate-xstart` |
 | synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 141,744 cycles each | pass | `make gate-test` |
@@ -185,8 +186,21 @@ Weaknesses found by review and by the tests:
 - The jobs of `make test-kem-split` run on keys and ciphertexts that the C model made, so a fault
   shared by the model and the RTL would hide there. The Python recomputation of every dump and the
   full key-generation and KEM runs limit that risk.
-- The flow reports a clock skew of about 430 ps, against 21 ps for the main tree after clock-tree
-  synthesis, probably on the gated branches. Timing is met with it, but it was not looked into.
+- The layout report gives a clock skew of 400.5 ps at WC and 203.9 ps at BC after routing. It is
+  the clock gating check of a unit's gate cell (u_rm_gate on the final layout, u_route_gate on the
+  release's), between the gate cell's clock pin and the sequencer register that drives its enable
+  (u_seq/gate_q). Every gate cell is reached ahead of the branch it drives, and the deepest
+  branches, whose flops and RAMs spread over most of the die, put their gate cell furthest ahead.
+  The tree itself is balanced: the register and RAM clock pins, gated or not, are reached within
+  95.1 ps of each other at WC and 52.6 ps at BC, and the RAM models add no clock insertion delay.
+  Every timing check includes the skew and the gating checks keep +1,959.5 ps of setup slack, so the
+  clock-tree settings were left unchanged.
+- Static timing of the layout reads the SS and FF libraries together, and the FF libraries' XOR2,
+  XNOR2 and HAxp5 cells give 28 warnings of a timing group not found, so part of those cells' BC
+  arcs may not carry the FF figures. This was not looked into.
+- The compare unit checker's `ct_held_a` and `acc_held_a` may give the same false alarm on a stop
+  during a compare that the aligner and the sponge checkers gave before they allowed a word to be
+  withdrawn in a stop's drain. No test stops a job during a compare with those words held.
 - The accumulator read data passes a 16-to-1 select after the 64-word register files.
 
 ## Build and test
