@@ -148,7 +148,8 @@ COV_REPORT = verilator_coverage --write $(COV_OUT)/merged.dat --write-info $(COV
 	  --uncovered $(COV_OUT)/uncovered.txt
 
 # lines, branches and every cover point
-coverage: $$(VL_TOP_TESTS) $$(VL_UNIT_TESTS)
+# the unit runs first, because some are long chains of seeds that would otherwise end last
+coverage: $$(VL_UNIT_TESTS) $$(VL_TOP_TESTS)
 	$(COV_REPORT)
 
 # the same runs and thresholds, with a cover point that has no hit reported but not failed
