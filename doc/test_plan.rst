@@ -1569,8 +1569,8 @@ its reason. ``make coverage-lines`` takes the same runs and thresholds and repor
 without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
 runs, which take the full-width ones, because they take over 40 minutes there.
 
-``make coverage`` runs in ``make ci``. On the final RTL the shipped design reaches 4,634 of its 4,639
-lines (99.9%) and 5,253 of its 5,255 branches, and every unit but the sequencer is at 100% of both.
+``make coverage`` runs in ``make ci``. On the final RTL the shipped design reaches 4,641 of its 4,646
+lines (99.9%) and 5,265 of its 5,267 branches, and every unit but the sequencer is at 100% of both.
 Every uncovered line is in ``dpk_seq``: the arms for an opcode without a program and for a DMA window
 error in the middle of a job, which the admission checks rule out, and two length codes that no step
 of the step ROM uses. They are left in the count rather than excluded, because the lines that hold
