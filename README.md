@@ -215,8 +215,12 @@ It builds a Python environment for the independent checks (`make venv`) and the 
 the top-level testbench, then runs lint and elaboration, `make test`, `make coverage`, `make formal`
 and `make mutants` in one make with as many jobs as the machine has cores, so that the stages
 overlap and the tail of one fills the cores another leaves idle. Each stage prints when it is done,
-counted from the start. One `.ci/run` on a clean clone of the final RTL took CI_TOTAL on an 8-core
-development machine, with the stages done after CI_STAGES. The team's tools are named only in `tools/`;
+counted from the start. One `.ci/run` on a clean clone of the final RTL before the last reordering
+of the coverage runs took 2,413 s on an 8-core development machine (`make ci` 2,385 s), while the
+layout's static timing, an equivalence check and the gate-level runs shared the machine for its
+first 25 minutes. The Verilator build came first, and the stages were done after: lint and elab
+400 s, mutants 1,427 s, formal 1,447 s, test 1,994 s and coverage 2,385 s. The half-hour aim is
+still missed. The team's tools are named only in `tools/`;
 `tools/README.rst` gives their versions and which step each runs.
 
 | target | what it runs |
