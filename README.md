@@ -146,6 +146,9 @@ Limits of what was built:
   the drawn bits reach a gadget, and the rest are discarded. A draw sized to each cycle's use would
   take about 681 steps per decapsulation instead of 2,979, but needs a width signal from the decoder
   to the PRNG and a compaction network.
+- `make ci` takes about 40 minutes against the half-hour aim, with every stage running side by side
+  on the machine's cores (see Build and test). The machine is busy throughout, so only less work
+  would shorten it.
 - `make eq` proves the synthesized netlist equal to the RTL with the control rule off, because with
   it on the reset synchronizer's register has no partner and the check gives no answer. Glitches on
   clocks and clears are therefore not checked by equivalence.
