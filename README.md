@@ -147,8 +147,9 @@ Limits of what was built:
   take about 681 steps per decapsulation instead of 2,979, but needs a width signal from the decoder
   to the PRNG and a compaction network.
 - `make ci` takes about 40 minutes against the half-hour aim, with every stage running side by side
-  on the machine's cores (see Build and test). The machine is busy throughout, so only less work
-  would shorten it.
+  on the machine's cores (see Build and test). The load averages sampled during the runs stayed at
+  or above the core count until the last few minutes, so running the stages side by side saved
+  little, and only less work per run would shorten it further.
 - `make eq` proves the synthesized netlist equal to the RTL with the control rule off, because with
   it on the reset synchronizer's register has no partner and the check gives no answer. Glitches on
   clocks and clears are therefore not checked by equivalence.
