@@ -146,7 +146,7 @@ Limits of what was built:
   the drawn bits reach a gadget, and the rest are discarded. A draw sized to each cycle's use would
   take about 681 steps per decapsulation instead of 2,979, but needs a width signal from the decoder
   to the PRNG and a compaction network.
-- `make ci` takes about 40 minutes against the half-hour aim, with every stage running side by side
+- `make ci` takes about 38 minutes against the half-hour aim, with every stage running side by side
   on the machine's cores (see Build and test). The load averages sampled during the runs stayed at
   or above the core count until the last few minutes, so running the stages side by side saved
   little, and only less work per run would shorten it further.
@@ -219,12 +219,10 @@ It builds a Python environment for the independent checks (`make venv`) and the 
 the top-level testbench, then runs lint and elaboration, `make test`, `make coverage`, `make formal`
 and `make mutants` in one make with as many jobs as the machine has cores, so that the stages
 overlap and the tail of one fills the cores another leaves idle. Each stage prints when it is done,
-counted from the start. One `.ci/run` on a clean clone of the final RTL before the last reordering
-of the coverage runs took 2,413 s on an 8-core development machine (`make ci` 2,385 s), while the
-layout's static timing, an equivalence check and the gate-level runs shared the machine for its
-first 25 minutes. The Verilator build came first, and the stages were done after: lint and elab
-400 s, mutants 1,427 s, formal 1,447 s, test 1,994 s and coverage 2,385 s. The half-hour aim is
-still missed. The team's tools are named only in `tools/`;
+counted from the start. One `.ci/run` on a clean clone of the final tree, alone on an 8-core
+development machine, passed in 2,276 s (`make ci` 2,249 s). The Verilator build came first, and the
+stages were done after: lint and elab 334 s, formal 1,384 s, mutants 1,613 s, test 1,998 s and
+coverage 2,249 s. The half-hour aim is still missed. The team's tools are named only in `tools/`;
 `tools/README.rst` gives their versions and which step each runs.
 
 | target | what it runs |
