@@ -305,7 +305,7 @@ registers start at 0x000. Context c (0 to 15) has a block of registers at 0x100 
    * - Write to an unmapped address
      - SLVERR, ignored
 
-Unmapped addresses are 0x01C to 0x0FF, offsets 0x34 to 0x3F of each context block, and 0x500 to
+Unmapped addresses are 0x020 to 0x0FF, offsets 0x34 to 0x3F of each context block, and 0x500 to
 0xFFF. The write address and write data may arrive in either order or together. Bits that are not
 listed read as zero and ignore writes. A read accepted in the same cycle as a write to the same
 register returns the value before the write.
@@ -330,7 +330,7 @@ Global registers
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010001
      - [31:16] major, [15:0] minor
    * - 0x008
      - STATUS
@@ -360,6 +360,13 @@ Global registers
      - 0x00009000
      - [15:0] PRNG steps between reseeds. 0 means no reseed within a job. The reset value, 36,864,
        is above the largest step bound of a four-lane multiplication (see Entropy port).
+   * - 0x01C
+     - KA_CTRL
+     - RW
+     - 0x00000000
+     - [15:0] ENABLE, bit c admits known-answer descriptors of context c. [31] LOCK. While LOCK is
+       0, a write sets the bytes of ENABLE and LOCK that WSTRB selects. While LOCK is 1, writes are
+       ignored, so the mask is frozen until reset. See Known-answer mode.
 
 .. list-table:: Global STATUS fields
    :header-rows: 1
@@ -588,10 +595,13 @@ A descriptor is 128 bytes, 16 little-endian 64-bit words.
    * - w7
      - [31:0]
      - K share 1 buffer address
-   * - w1 to w7
+   * - w8
+     - [31:0]
+     - Supplied-input buffer address (known-answer mode)
+   * - w1 to w8
      - [63:32]
      - Zero
-   * - w8 to w15
+   * - w9 to w15
      - [63:0]
      - Zero
 
@@ -614,7 +624,10 @@ A descriptor is 128 bytes, 16 little-endian 64-bit words.
    * - 4
      - KEY_PORT
      - Send K as two shares through the key port
-   * - 7:5
+   * - 5
+     - SUPPLIED
+     - Known-answer mode: take the job's random inputs from memory (see Known-answer mode)
+   * - 7:6
      - Zero
      -
 
@@ -623,9 +636,12 @@ The DESC check fails when any of these holds:
 * the opcode is not 1, 2 or 3,
 * LANES is 3,
 * a zero field of w0 to w15 is nonzero,
-* any of the address words w1 to w7 is not 8-byte aligned, whether the opcode uses it or not,
+* any of the address words w1 to w8 is not 8-byte aligned, whether the opcode uses it or not,
 * key generation has KEY_MEM or KEY_PORT set,
-* encapsulation or decapsulation has neither KEY_MEM nor KEY_PORT set.
+* encapsulation or decapsulation has neither KEY_MEM nor KEY_PORT set,
+* decapsulation has SUPPLIED set,
+* SUPPLIED is set and bit c of KA_CTRL.ENABLE is clear, c being the job's context, with the value
+  KA_CTRL holds when the check runs.
 
 The buffers that an opcode uses, and the bytes checked against the window, are given in the next
 table. A buffer is checked as [address, address + 8 * ceil(size / 8)), with the sizes ek_bytes,
@@ -668,6 +684,19 @@ opcode does not use are not checked against the window and are not accessed.
      - dk share 0, dk share 1
      - read
      - 8 * ceil(dk_bytes / 8) each, of which the words holding seed_dk and sigma are read
+   * - Key generation with SUPPLIED
+     - dk share 0, dk share 1
+     - read, then write
+     - 8 * ceil(dk_bytes / 8) each; the words holding seed_KEM (and sigma when ks_std is 0) are
+       read before any output is written
+   * - Encapsulation with SUPPLIED
+     - supplied share 0, supplied share 1 (w3, w4)
+     - read
+     - 8 * ceil(k / 8) each
+   * -
+     - supplied public (w8)
+     - read
+     - 8 * ceil(salt_bytes / 8)
    * -
      - ciphertext
      - read
@@ -734,10 +763,40 @@ The parameter block is 128 bytes, 16 little-endian 64-bit words, at an 8-byte al
      - [39:32]
      - field_poly
      - Low byte of the GF(2^8) field polynomial, x^8 implied
+   * - w2
+     - [45:40]
+     - sigma_bytes
+     - Length of sigma in bytes. 0 gives seed_bytes, the first release's length.
+   * - w2
+     - [48]
+     - ks_std
+     - Key schedule of the standard: seed_PKE and sigma from XOF(seed_KEM), then I(seed_PKE)
+   * - w2
+     - [49]
+     - fw_be
+     - SampleFixedWeightVect$ reads its 24-bit values big-endian
+   * - w2
+     - [50]
+     - fw_chunk
+     - SampleFixedWeightVect$ reads the stream in chunks of 3 * omega bytes, each vector from a new
+       chunk
+   * - w2
+     - [51]
+     - fwr_pad
+     - Each vector of SampleFixedWeightVect takes a whole number of 64-bit stream words
    * - w3
      - [7:0], [15:8], [23:16], [31:24], [39:32]
      - dom_G, dom_H, dom_I, dom_J, dom_XOF
      - Domain bytes of the hash functions
+   * - w3
+     - [44:40]
+     - hash_sha3
+     - Padding suffix per hash, bit 0 G, 1 H, 2 I, 3 J, 4 XOF: 1 gives SHA3's suffix 01, 0 SHAKE's
+       suffix 1111
+   * - w3
+     - [52:48]
+     - hash_rate72
+     - Rate per hash, bits as hash_sha3: 1 gives 72 bytes, 0 gives 136 bytes
    * - w4 to w11
      - byte j of the 64
      - g_j
@@ -829,7 +888,7 @@ of these rules is broken:
 * bit 0 of field_poly is set, and g_0 is nonzero,
 * the reserved bits and bytes are zero,
 * HIDING is not set when m = ceil(n/64) is below 16,
-* 1 <= seed_bytes <= 32 and 1 <= salt_bytes <= 16,
+* 1 <= seed_bytes <= 32, 1 <= salt_bytes <= 16 and sigma_bytes <= 32,
 * every field lies inside its buffer, offset + length <= size, with the field lengths of the Byte
   layouts table,
 * no two fields of one buffer share a byte,
@@ -880,7 +939,10 @@ the status and IRQ.DONE is set. The next admission follows after that.
      - [51:48]
      - Context
    * - w0
-     - [63:52]
+     - [52]
+     - SUPPLIED: the descriptor had SUPPLIED set and passed the DESC check
+   * - w0
+     - [63:53]
      - Zero
    * - w1
      - [31:0]
@@ -1158,7 +1220,14 @@ field, and the block writes the bits at and above n of the last byte as zero. Pr
 GF(2)[X]/(X^n - 1) and sums are XOR.
 
 SHAKE256(X, b) denotes the first b bytes of SHAKE256 over the byte string X. The table writes each
-hash input in its default order with the domain byte last. The parameter block sets the actual order
+hash input in its default order with the domain byte last. Each hash is a Keccak-f[1600] sponge whose
+padding suffix and rate the parameter block sets per hash (hash_sha3, hash_rate72): with both bits 0
+it is SHAKE256 as written; hash_sha3 = 1 pads with SHA3's suffix (the bits 01, byte 0x06 before the
+final bit) in place of SHAKE's 1111 (0x1F); hash_rate72 = 1 absorbs and squeezes 72 bytes per
+permutation in place of 136. With hash_sha3 and hash_rate72 set, G and I are SHA3-512; with hash_sha3
+set, H and J are SHA3-256. The output lengths stay those of the table, and a squeeze longer than the
+rate runs the permutation between blocks as SHAKE does. Sigma is sigma_bytes long (seed_bytes when the
+field is 0) wherever it is read, written, or absorbed into J. The parameter block sets the actual order
 of the input fields of H, G and J and, for every hash, whether the domain byte comes first or last
 (see Byte layouts). A hash absorbs its fields byte-exact and back to back, never a byte between
 two fields of a buffer.
@@ -1171,7 +1240,7 @@ two fields of a buffer.
      - Definition
    * - I
      - (seed_dk, seed_ek) = SHAKE256(seed_KEM || dom_I, 2 * seed_bytes), seed_dk being the first
-       seed_bytes bytes
+       seed_bytes bytes. With ks_std the input is seed_PKE in place of seed_KEM.
    * - H
      - H(ek) = SHAKE256(seed_ek || s || dom_H, 32), over the fields as they were read or written
    * - G
@@ -1189,10 +1258,16 @@ SampleVect(seed_ek) gives h as the first 8m bytes of XOF(seed_ek), taken as m wo
 and above n cleared.
 
 SampleFixedWeightVect$ gives y, and in key generation also x, from XOF(seed_dk). The stream is read 3
-bytes at a time as a 24-bit little-endian value v. When v < threshold, v mod n is an accepted sample,
+bytes at a time as a 24-bit little-endian value v (big-endian, the first byte most significant, when
+fw_be is 1). When v < threshold, v mod n is an accepted sample,
 otherwise v is rejected. y is the set of the first omega distinct accepted samples, a sample equal to
 one already in y being skipped. x is the set of the next omega distinct accepted samples after the one
 that completed y. The samples of x are distinct from each other but may equal samples of y.
+
+With fw_chunk = 1 the stream is cut into chunks of 8 * ceil(3 * omega / 8) bytes. The values are
+read from the first 3 * omega bytes of each chunk in order, and the bytes after them are unused. y
+starts at the first chunk. x starts at the chunk after the one in which y was completed, so the rest
+of that chunk is unused.
 
 SampleFixedWeightVect gives r2, e and r1, in that order, from one continuous stream XOF(theta). Each
 vector has weight omega_r and takes the next omega_r 32-bit little-endian words r_0 to r_(omega_r-1)
@@ -1205,7 +1280,9 @@ values of the bank members handled before it (the members above it in SampleFixe
 including a member just replaced or accepted. The result is that of the sequential rules above.
 
 SampleFixedWeightVect takes ceil(3 * omega_r / 2) 64-bit words of the stream. When 3 * omega_r is
-odd, the upper four bytes of the last word are unused. The three vectors occupy 3 * omega_r
+odd, the upper four bytes of the last word are unused. With fwr_pad = 1 each vector starts at a new
+64-bit word instead: each takes ceil(omega_r / 2) words, and when omega_r is odd the upper four bytes
+of each vector's last word are unused, so the three vectors take 3 * ceil(omega_r / 2) words. The three vectors occupy 3 * omega_r
 consecutive coefficient RAM words from the command's base, r2 first, and support[i] of a vector is
 held at its word i. The sampler opens no comparison result and writes every word back, so its cycle
 count and its RAM address sequence depend only on n, omega_r, the base and the timing of the stream
@@ -1268,9 +1345,20 @@ Truncate(a, l) keeps bits 0 to l - 1 of a.
 Key generation
 ~~~~~~~~~~~~~~
 
-1. seed_KEM and sigma, seed_bytes each, are drawn from entropy as secrets of ceil(seed_bytes/8)
-   words.
+1. seed_KEM (seed_bytes) and sigma (sigma_bytes) are drawn from entropy as secrets of
+   ceil(seed_bytes/8) and ceil(sigma_bytes/8) words.
 2. (seed_dk, seed_ek) = I(seed_KEM).
+
+With ks_std = 1, steps 1 and 2 follow the standard's key schedule instead:
+
+1. seed_KEM (seed_bytes) is drawn from entropy as a secret. Sigma is not drawn.
+2. seed_PKE is the first seed_bytes bytes and sigma the next sigma_bytes bytes of XOF(seed_KEM).
+3. (seed_dk, seed_ek) = I(seed_PKE).
+
+Steps 3 to 6 below are the same in both schedules, and seed_PKE, sigma and the seeds are held in two
+shares in the scratch like every other seed. Decapsulation reads seed_dk and sigma from dk and rebuilds
+no seed, so it is the same under both schedules.
+
 3. y, then x, by SampleFixedWeightVect$ from XOF(seed_dk).
 4. h = SampleVect(seed_ek).
 5. s = x + h * y.
@@ -1290,7 +1378,8 @@ therefore changes nothing. The bits at and above n of the last byte of s enter H
 cleared when s is written into the dense RAMs. A memory word that holds bytes of both fields is
 fetched once for each field.
 
-1. m (k bytes, secret) and the salt (salt_bytes bytes) are drawn from entropy, m first.
+1. m (k bytes, secret) and the salt (salt_bytes bytes) are drawn from entropy, m first. In
+   known-answer mode both are read from memory instead.
 2. ek is read and H(ek) is computed.
 3. (K, theta) = G(H(ek) || m || salt).
 4. (r2, e, r1) = SampleFixedWeightVect(theta).
@@ -1525,6 +1614,178 @@ domain byte last. With seed_bytes 32 and salt_bytes 16 it gives the following va
      - off_seed_dk 0, off_sigma 32, off_seed_kem 64, dk_bytes 96
    * - w15
      - off_u 0, off_v ceil(n/8), off_salt ceil(n/8) + l/8, ct_bytes ceil(n/8) + l/8 + 16
+
+Known-answer mode
+-----------------
+
+A descriptor with the SUPPLIED flag takes from memory every value that the job would otherwise draw
+from the entropy port, for known-answer and certification testing of the deterministic algorithms.
+The PRNG that makes the masks is still reseeded from 24 entropy words at the start of the job and
+whenever RESEED_LIMIT asks, as in any job.
+
+.. list-table:: Supplied inputs
+   :header-rows: 1
+   :widths: 20 24 56
+
+   * - Opcode
+     - Value
+     - Source
+   * - Key generation
+     - seed_KEM
+     - Its field (off_seed_kem, seed_bytes) in dk share buffers 0 and 1 (w3, w4); the value is the
+       XOR of the two shares
+   * -
+     - sigma, when ks_std is 0
+     - Its field (off_sigma, sigma_bytes) in dk share buffers 0 and 1
+   * - Encapsulation
+     - m
+     - Bytes 0 to k - 1 of supplied share buffers 0 and 1, at the addresses in w3 and w4
+   * -
+     - salt
+     - Bytes 0 to salt_bytes - 1 of the supplied public buffer at the address in w8
+
+Secret inputs come as two share buffers and are read through the DMA's split share buffers exactly
+like dk in decapsulation: share 0's fields, then share 1's. They enter the scratch as the two shares
+that were read, and the salt enters share 0. A key generation reads its supplied fields before it
+writes any output, and then writes the dk fields as usual, so the dk share buffers hold shares of the
+same seed_KEM (and sigma) afterwards. An encapsulation reads m share 0, m share 1 and the salt, in that
+order, in place of the two entropy draws, and then goes on as usual. The supplied buffers get the
+window check of the Buffers table. A bus error, ABORT or alarm during their read ends the job as it
+would during the read of dk, and the split share buffers are zero afterwards. The supplied values are
+zeroized with every other secret when the job ends.
+
+KA_CTRL gates the mode. Bit c of KA_CTRL.ENABLE admits context c's SUPPLIED descriptors; it is 0 after
+reset. Setting KA_CTRL.LOCK freezes ENABLE until reset. A descriptor with SUPPLIED set ends with DESC,
+before its parameter block or any buffer is read, when its context's ENABLE bit is clear when the
+check runs, and a decapsulation descriptor with SUPPLIED set ends with DESC whatever KA_CTRL holds.
+Bit 52 of the completion record's w0 is set for every job whose descriptor had SUPPLIED and passed
+the DESC check, whatever its status, so production firmware can tell such a job from any other even
+when the lock was set while it ran.
+
+Conformance with the HQC standard
+---------------------------------
+
+The first-release rules above follow Algorithm 1 of the masked HQC paper with the encodings that it
+leaves open set by the parameter block. The HQC standard (FIPS 207, "HQC: Hamming Quasi-Cyclic
+Key-Encapsulation Mechanism") fixes those encodings and differs in a few rules that the first-release
+fields cannot express; each of those is a field above whose zero value keeps the first release. The
+table gives each rule that the outputs depend on, the standard's form and the engine's setting. The
+standard's rules were read from public descriptions of it (its key generation, encapsulation and
+decapsulation algorithms, its sampling functions and its parameter table) and each was checked byte for
+byte against the outputs of the independent implementation pqcrypto 1.0.0 (see the test plan,
+Conformance); the standard's own text was not read.
+
+.. list-table:: Standard rules
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Rule
+     - FIPS 207
+     - Engine
+   * - Key schedule
+     - seed_KEM of 32 bytes; seed_PKE and sigma are the first 32 and the next 16, 24 or 32 bytes
+       (HQC-1, HQC-3, HQC-5) of XOF(seed_KEM); (seed_dk, seed_ek) = I(seed_PKE)
+     - ks_std = 1, seed_bytes 32, sigma_bytes 16, 24 or 32
+   * - XOF
+     - SHAKE256 over the seed followed by the domain byte 1, one output stream per seed
+     - hash bits 0, dom_XOF = 1, domain byte last
+   * - H
+     - SHA3-256(ek || 1), ek = seed_ek || s
+     - hash_sha3 bit 1, dom_H = 1, default order
+   * - I
+     - SHA3-512(seed_PKE || 2), seed_dk the first 32 bytes and seed_ek the last 32
+     - hash_sha3 and hash_rate72 bit 2, dom_I = 2
+   * - G
+     - SHA3-512(H(ek) || m || salt || 0), K the first 32 bytes and theta the last 32
+     - hash_sha3 and hash_rate72 bit 0, dom_G = 0, default order
+   * - J
+     - SHA3-256(H(ek) || sigma || u || v || salt || 3)
+     - hash_sha3 bit 3, dom_J = 3, default order
+   * - SampleFixedWeightVect$
+     - 24-bit big-endian values, rejected at and above floor(2^24 / n) * n, reduced mod n, a repeat
+       skipped; each vector reads the stream in pieces of 3 * omega bytes, each piece taking a whole
+       number of 8-byte stream words; y first, then x
+     - fw_be = 1, fw_chunk = 1, threshold n_mu * n
+   * - SampleFixedWeightVect
+     - 32-bit little-endian words; r2, e and r1 in that order from XOF(theta), each vector taking
+       4 * omega_r bytes rounded up to whole 8-byte words; the first release's support rule
+     - fwr_pad = 1
+   * - SampleVect
+     - ceil(n/8) bytes of XOF(seed_ek), bits at and above n cleared
+     - as the first release
+   * - Codes
+     - Reed-Solomon over GF(2^8) with x^8 + x^4 + x^3 + x^2 + 1 and the generator with roots
+       alpha^1 to alpha^(2 delta), parity first; RM(1,7) duplicated 3 (HQC-1) or 5 times
+     - field_poly 0x1D, g_j of that product
+   * - Formats
+     - ek = seed_ek || s (2,241, 4,514, 7,237 bytes); dk = ek || seed_dk || sigma || seed_KEM
+       (2,321, 4,602, 7,333 bytes); c = u || v || salt (4,433, 8,978, 14,421 bytes); K 32 bytes;
+       salt 16 bytes; m 16, 24 or 32 bytes
+     - the layouts below
+
+The engine keeps ek in its public buffer and the secret part of dk in the two dk share buffers. A dk
+conforms when ek followed by the XOR of the two dk share buffers equals the standard's dk. A
+decapsulation never reads ek out of the dk buffers.
+
+.. list-table:: Conformant parameter blocks
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Field
+     - HQC-1
+     - HQC-3
+     - HQC-5
+   * - n, omega, omega_r, l
+     - 17669, 66, 75, 17664
+     - 35851, 100, 114, 35840
+     - 57637, 131, 149, 57600
+   * - n_mu, threshold
+     - 949, 16767881
+     - 467, 16742417
+     - 291, 16772367
+   * - n1, k, delta, rm_dup
+     - 46, 16, 15, 3
+     - 56, 24, 16, 5
+     - 90, 32, 29, 5
+   * - field_poly, g
+     - 0x1D, product of (x - alpha^i) for i = 1 to 2 delta
+     - same
+     - same
+   * - dom_G, dom_H, dom_I, dom_J, dom_XOF
+     - 0, 1, 2, 3, 1
+     - same
+     - same
+   * - hash_sha3, hash_rate72
+     - 0x0F, 0x05
+     - same
+     - same
+   * - ks_std, fw_be, fw_chunk, fwr_pad
+     - 1, 1, 1, 1
+     - same
+     - same
+   * - seed_bytes, sigma_bytes, salt_bytes
+     - 32, 16, 16
+     - 32, 24, 16
+     - 32, 32, 16
+   * - w12
+     - 0x0000_4688_0088_0008
+     - same
+     - same
+   * - off_seed_ek, off_s, ek_bytes
+     - 0, 32, 2241
+     - 0, 32, 4514
+     - 0, 32, 7237
+   * - off_seed_dk, off_sigma, off_seed_kem, dk_bytes
+     - 0, 32, 48, 80
+     - 0, 32, 56, 88
+     - 0, 32, 64, 96
+   * - off_u, off_v, off_salt, ct_bytes
+     - 0, 2209, 4417, 4433
+     - 0, 4482, 8962, 8978
+     - 0, 7205, 14405, 14421
+
+The register header gives the three blocks as DPK_PARAM_HQC1_STD, DPK_PARAM_HQC3_STD and
+DPK_PARAM_HQC5_STD, sixteen words each, generator bytes included.
 
 Lanes and hiding
 ----------------

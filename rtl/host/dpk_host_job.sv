@@ -269,7 +269,9 @@ module dpk_host_job
           dk1_addr: desc_addr_q[DescWordDk1-1],
           ct_addr: desc_addr_q[DescWordCt-1],
           key0_addr: desc_addr_q[DescWordKey0-1],
-          key1_addr: desc_addr_q[DescWordKey1-1]
+          key1_addr: desc_addr_q[DescWordKey1-1],
+          supplied: 1'b0,
+          supp_addr: '0
       };
 
   // parameter block words

@@ -58,6 +58,7 @@ module dpk_host_param_check
           off_s: word13[31:16],
           ek_bytes: word13[47:32],
           seed_bytes: word13[53:48],
+          sigma_bytes: (word2[45:40] == '0) ? word13[53:48] : word2[45:40],
           salt_bytes: word13[60:56],
           off_seed_dk: word14[15:0],
           off_sigma: word14[31:16],
@@ -91,6 +92,14 @@ module dpk_host_param_check
           dom_j: word3[31:24],
           dom_xof: word3[39:32],
           layout: layout,
+          conf: '{
+              hash_sha3: word3[44:40],
+              hash_rate72: word3[52:48],
+              ks_std: word2[48],
+              fw_be: word2[49],
+              fw_chunk: word2[50],
+              fwr_pad: word2[51]
+          },
           lanes_log2: job_param_lanes_log2_i,
           hiding: job_param_hiding_i
       };

@@ -101,6 +101,7 @@ package dpk_pkg;
   localparam int unsigned DescWordCt = 5;
   localparam int unsigned DescWordKey0 = 6;
   localparam int unsigned DescWordKey1 = 7;
+  localparam int unsigned DescWordSupp = 8;
 
   // descriptor head word fields
   localparam int unsigned DescOpcodeLsb = 0;
@@ -110,6 +111,7 @@ package dpk_pkg;
   localparam int unsigned FlagHiding = 2;
   localparam int unsigned FlagKeyMem = 3;
   localparam int unsigned FlagKeyPort = 4;
+  localparam int unsigned FlagSupplied = 5;
 
   typedef struct packed {
     dpk_opcode_e         opcode;
@@ -117,6 +119,7 @@ package dpk_pkg;
     logic                hiding;
     logic                key_mem;
     logic                key_port;
+    logic                supplied;
     logic [TagW-1:0]     tag;
     logic [AxiAddrW-1:0] param_addr;
     logic [AxiAddrW-1:0] ek_addr;
@@ -125,6 +128,7 @@ package dpk_pkg;
     logic [AxiAddrW-1:0] ct_addr;
     logic [AxiAddrW-1:0] key0_addr;
     logic [AxiAddrW-1:0] key1_addr;
+    logic [AxiAddrW-1:0] supp_addr;
   } dpk_desc_t;
 
   // parameter block, 16 words
@@ -183,6 +187,7 @@ package dpk_pkg;
     logic [LayoutOffW-1:0] off_s;
     logic [LayoutOffW-1:0] ek_bytes;
     logic [5:0]            seed_bytes;
+    logic [5:0]            sigma_bytes;
     logic [4:0]            salt_bytes;
     logic [LayoutOffW-1:0] off_seed_dk;
     logic [LayoutOffW-1:0] off_sigma;
@@ -193,6 +198,26 @@ package dpk_pkg;
     logic [LayoutOffW-1:0] off_salt;
     logic [LayoutOffW-1:0] ct_bytes;
   } dpk_layout_t;
+
+  // hash instances, one bit per hash indexed by HashSelG to HashSelXof, and the sampler rules that
+  // the first-release fields cannot express. Zero everywhere keeps the first-release behavior.
+  localparam int unsigned HashSels = 5;
+  localparam int unsigned HashSelG = 0;
+  localparam int unsigned HashSelH = 1;
+  localparam int unsigned HashSelI = 2;
+  localparam int unsigned HashSelJ = 3;
+  localparam int unsigned HashSelXof = 4;
+  localparam int unsigned Rate72Bytes = 72;
+  localparam int unsigned Rate72Lanes = 9;
+
+  typedef struct packed {
+    logic [HashSels-1:0] hash_sha3;
+    logic [HashSels-1:0] hash_rate72;
+    logic                ks_std;
+    logic                fw_be;
+    logic                fw_chunk;
+    logic                fwr_pad;
+  } dpk_conf_t;
 
   typedef struct packed {
     logic [NW-1:0]             n;
@@ -216,6 +241,7 @@ package dpk_pkg;
     logic [7:0]                dom_j;
     logic [7:0]                dom_xof;
     dpk_layout_t               layout;
+    dpk_conf_t                 conf;
     logic [LaneW-1:0]          lanes_log2;
     logic                      hiding;
   } dpk_param_t;
@@ -223,6 +249,7 @@ package dpk_pkg;
   // completion record, 2 words
   localparam int unsigned CplWords = 2;
   localparam int unsigned CplBytes = 16;
+  localparam int unsigned CplSuppliedBit = 52;
 
   // fixed sizes of byte strings
   localparam int unsigned SeedBytes = 32;
@@ -252,6 +279,8 @@ package dpk_pkg;
   localparam logic [RegAddrW-1:0] RegIrqStatus = 12'h010;
   localparam logic [RegAddrW-1:0] RegEntropyCutoff = 12'h014;
   localparam logic [RegAddrW-1:0] RegReseedLimit = 12'h018;
+  localparam logic [RegAddrW-1:0] RegKaCtrl = 12'h01C;
+  localparam int unsigned KaLockBit = 31;
   localparam logic [RegAddrW-1:0] RegCtxBase = 12'h100;
   localparam int unsigned CtxStride = 'h40;
 
@@ -270,7 +299,7 @@ package dpk_pkg;
   localparam logic [5:0] CtxIrq = 6'h30;
 
   localparam logic [31:0] BlockId = 32'h44504B4D;
-  localparam logic [31:0] BlockVersion = 32'h0001_0000;
+  localparam logic [31:0] BlockVersion = 32'h0001_0001;
   localparam int unsigned RingIdxW = 16;
 
   // streams, one per share domain, moving in lockstep
@@ -342,6 +371,8 @@ package dpk_pkg;
     logic                dom_first;
     logic [ByteLenW-1:0] squeeze_bytes;
     logic                public_out;
+    logic                sha3;
+    logic                rate72;
   } dpk_keccak_cmd_t;
 
   typedef enum logic [1:0] {
@@ -355,6 +386,9 @@ package dpk_pkg;
     logic [1:0]           vectors;
     logic [7:0]           weight;
     logic [CoefAddrW-1:0] base;
+    logic                 be;
+    logic                 chunk;
+    logic                 pad;
   } dpk_samp_cmd_t;
 
   typedef struct packed {
