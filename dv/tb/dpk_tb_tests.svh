@@ -70,3 +70,5 @@
 `DPK_SIM_TEST("kem_layout", test_kem_layout())
 `DPK_SIM_TEST("kem_reads", test_kem_reads())
 `DPK_SIM_TEST("kem_hiding", test_kem_hiding())
+`include "tests/top_kat_list.svh"
+`include "kem_interop_list.svh"

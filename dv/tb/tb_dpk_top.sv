@@ -144,6 +144,7 @@ module tb_dpk_top;
   `include "tests/top_abort_offsets.svh"
   `include "tests/top_mul_offsets.svh"
   `include "tests/top_align_stop.svh"
+  `include "tests/top_kat.svh"
 `endif
   `include "dpk_tb_monitor.svh"
   `include "dpk_tb_zero.svh"
@@ -151,6 +152,7 @@ module tb_dpk_top;
   `include "kem_tests.svh"
   `include "kem_reject.svh"
   `include "tests/top_kem_split.svh"
+  `include "kem_interop.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
