@@ -65,6 +65,28 @@ def block(n, omega, omega_r, n1, k, delta, rm_dup, domains):
     return words
 
 
+# the standard's blocks: SHA3 for G, H, I and J (rate 72 for G and I), the standard's key schedule
+# and sampler rules, sigma of k bytes and the standard's byte formats
+STD_SETS = {
+    "kg_param_hqc1_std": (17669, 66, 75, 46, 16, 15, 3),
+    "kg_param_hqc3_std": (35851, 100, 114, 56, 24, 16, 5),
+    "kg_param_hqc5_std": (57637, 131, 149, 90, 32, 29, 5),
+}
+STD_DOMAINS = (0, 1, 2, 3, 1)
+STD_SHA3 = 0x0F
+STD_RATE72 = 0x05
+
+
+def std_block(n, omega, omega_r, n1, k, delta, rm_dup):
+    words = block(n, omega, omega_r, n1, k, delta, rm_dup, STD_DOMAINS)
+    words[2] |= k << 40 | 1 << 48 | 1 << 49 | 1 << 50 | 1 << 51
+    words[3] |= STD_SHA3 << 40 | STD_RATE72 << 48
+    s_bytes = (n + 7) // 8
+    words[13] = 0 | 32 << 16 | (32 + s_bytes) << 32 | 32 << 48 | 16 << 56
+    words[14] = 0 | 32 << 16 | (32 + k) << 32 | (64 + k) << 48
+    return words
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("outdir", type=pathlib.Path)
@@ -72,6 +94,9 @@ def main():
     args.outdir.mkdir(parents=True, exist_ok=True)
     for name, fields in SETS.items():
         text = "".join(f"{w:016x}\n" for w in block(*fields))
+        (args.outdir / f"{name}.hex").write_text(text)
+    for name, fields in STD_SETS.items():
+        text = "".join(f"{w:016x}\n" for w in std_block(*fields))
         (args.outdir / f"{name}.hex").write_text(text)
 
 
