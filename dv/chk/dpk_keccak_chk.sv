@@ -19,6 +19,8 @@ module dpk_keccak_chk
     input logic                                 keccak_prng_want_o,
     input dpk_keccak_sponge_e                   sponge_q,
     input logic                                 public_q,
+    input logic                                 sha3_q,
+    input logic                                 rate72_q,
     input logic               [   ByteLenW-1:0] abs_left_q,
     input logic               [KeccakLaneW-1:0] acc0_q,
     input logic               [KeccakLaneW-1:0] acc1_q,
@@ -33,7 +35,7 @@ module dpk_keccak_chk
 );
 
   localparam int unsigned StrmW = $bits(dpk_strm_t);
-  localparam int unsigned ControlW = $bits(dpk_keccak_sponge_e) + LaneIdxW + PhaseW + RoundW;
+  localparam int unsigned ControlW = $bits(dpk_keccak_sponge_e) + LaneIdxW + PhaseW + RoundW + 2;
 
   logic enable, clear, restart, abs_fire, sqz_fire, chi_issue;
   logic rand_stall, abs_waiting, sqz_waiting;
@@ -55,7 +57,19 @@ module dpk_keccak_chk
   assign outputs = {keccak_sqz_strm0_o, keccak_sqz_strm1_o};
   assign frozen = {state0, state1, phase_q, round_q};
   assign everything = {
-    state0, state1, acc0_q, acc1_q, sponge_q, lane_q, phase_q, round_q, sqz0_q, sqz1_q, sqz_open_q
+    state0,
+    state1,
+    acc0_q,
+    acc1_q,
+    sponge_q,
+    lane_q,
+    phase_q,
+    round_q,
+    sha3_q,
+    rate72_q,
+    sqz0_q,
+    sqz1_q,
+    sqz_open_q
   };
 
   assign rand_stall = chi_issue && !prng_keccak_valid_i && !restart;
@@ -117,7 +131,19 @@ module dpk_keccak_chk
   clear_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear |=> reset_seen_q || state0 == '0 && state1 == '0 && acc0_q == '0 && acc1_q == '0
-           && sqz0_q == '0 && sqz1_q == '0 && sqz_open_q == '0 && sponge_q == SpongeIdle);
+           && sqz0_q == '0 && sqz1_q == '0 && sqz_open_q == '0 && sponge_q == SpongeIdle
+           && !sha3_q && !rate72_q);
+
+  // suffix and rate
+  command_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restart |=> reset_seen_q || $stable(
+      {sha3_q, rate72_q}
+  ));
+
+  // lanes 9 to 16 belong to the capacity at the short rate
+  lane_in_rate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_q < (rate72_q ? LaneIdxW'(Rate72Lanes) : LaneIdxW'(RateLanes)));
 
   // held bytes never outlive the absorb
   held_bytes_zero_a :

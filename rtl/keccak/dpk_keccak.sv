@@ -25,6 +25,8 @@ module dpk_keccak
 
   dpk_keccak_sponge_e sponge_q, sponge_d;
   logic public_q, public_d;
+  logic sha3_q, sha3_d;
+  logic rate72_q, rate72_d;
   logic endless_q, endless_d;
   logic padded_q, padded_d;
   logic [7:0] dom_q, dom_d;
@@ -42,6 +44,8 @@ module dpk_keccak
   logic [KeccakLaneW-1:0] sqz_open_q, sqz_open_d;
 
   logic abs_fire, abs_done, block_full;
+  logic [LaneIdxW-1:0] rate_lanes;
+  logic [7:0] suffix;
   logic [StrbW-1:0] abs_strb;
   logic [ByteIdxW:0] abs_count, pad_total;
   logic [ByteIdxW-1:0] abs_fill;
@@ -73,7 +77,8 @@ module dpk_keccak
   assign keccak_abs_ready_o = enable && sponge_q == SpongeAbsorb;
   assign abs_fire = keccak_abs_ready_o && abs_strm0_i.valid;
   assign lane_next = lane_q + LaneIdxW'(1);
-  assign block_full = lane_next == LaneIdxW'(RateLanes);
+  assign rate_lanes = rate72_q ? LaneIdxW'(Rate72Lanes) : LaneIdxW'(RateLanes);
+  assign block_full = lane_next == rate_lanes;
 
   // bytes taken from a beat, never past the command's count
   assign abs_strb = abs_strm0_i.strb & ((abs_left_q < ByteLenW'(StrbW)) ? tail_strb(
@@ -94,6 +99,7 @@ module dpk_keccak
   assign pad_total = {1'b0, fill_q} + (ByteIdxW + 1)'(dom_last_q);
   assign pad_emit = pad_total[ByteIdxW];
   assign pad_lane0 = acc0_q | (dom_last_q ? KeccakLaneW'(dom_q) << {fill_q, 3'b000} : '0);
+  assign suffix = sha3_q ? 8'h06 : 8'h1f;
 
   // permutation schedule
   assign linear_step = phase_q == PhaseLinear && round_q != RoundW'(Rounds);
@@ -130,6 +136,8 @@ module dpk_keccak
   always_comb begin
     sponge_d = sponge_q;
     public_d = public_q;
+    sha3_d = sha3_q;
+    rate72_d = rate72_q;
     endless_d = endless_q;
     padded_d = padded_q;
     dom_d = dom_q;
@@ -148,6 +156,8 @@ module dpk_keccak
     if (clear) begin
       sponge_d = SpongeIdle;
       public_d = 1'b0;
+      sha3_d = 1'b0;
+      rate72_d = 1'b0;
       endless_d = 1'b0;
       padded_d = 1'b0;
       dom_d = '0;
@@ -164,6 +174,8 @@ module dpk_keccak
     end else if (start) begin
       sponge_d = seq_keccak_cmd_i.absorb_bytes == '0 ? SpongePad : SpongeAbsorb;
       public_d = seq_keccak_cmd_i.public_out;
+      sha3_d = seq_keccak_cmd_i.sha3;
+      rate72_d = seq_keccak_cmd_i.rate72;
       endless_d = seq_keccak_cmd_i.squeeze_bytes == '0;
       padded_d = 1'b0;
       dom_d = seq_keccak_cmd_i.dom;
@@ -269,6 +281,8 @@ module dpk_keccak
     if (!rst_ni) begin
       sponge_q <= SpongeIdle;
       public_q <= 1'b0;
+      sha3_q <= 1'b0;
+      rate72_q <= 1'b0;
       endless_q <= 1'b0;
       padded_q <= 1'b0;
       dom_q <= '0;
@@ -286,6 +300,8 @@ module dpk_keccak
     end else if (enable) begin
       sponge_q <= sponge_d;
       public_q <= public_d;
+      sha3_q <= sha3_d;
+      rate72_q <= rate72_d;
       endless_q <= endless_d;
       padded_q <= padded_d;
       dom_q <= dom_d;
@@ -316,14 +332,17 @@ module dpk_keccak
           rate_xor1[lane*KeccakLaneW+:KeccakLaneW] = align1[KeccakLaneW-1:0];
         end else if (sponge_q == SpongePad) begin
           rate_xor0[lane*KeccakLaneW+:KeccakLaneW] = pad_emit ? pad_lane0 :
-              pad_lane0 | (KeccakLaneW'(8'h1f) << {pad_total[ByteIdxW-1:0], 3'b000});
+              pad_lane0 | (KeccakLaneW'(suffix) << {pad_total[ByteIdxW-1:0], 3'b000});
           rate_xor1[lane*KeccakLaneW+:KeccakLaneW] = acc1_q;
         end
       end
     end
 
     // the final pad bit closes the block that takes the suffix
-    if (sponge_q == SpongePad && !pad_emit) rate_xor0[RateW-1-:8] ^= 8'h80;
+    if (sponge_q == SpongePad && !pad_emit) begin
+      if (rate72_q) rate_xor0[8*Rate72Bytes-1-:8] ^= 8'h80;
+      else rate_xor0[RateW-1-:8] ^= 8'h80;
+    end
   end
 
   always_comb begin

@@ -56,6 +56,8 @@ module dpk_keccak_draw_fv
     logic [ByteLenW-1:0]    abs_left;
     logic [SpongeWordW-1:0] sqz_words;
     logic                   padded;
+    logic                   sha3;
+    logic                   rate72;
     dpk_keccak_chi_t        chi0;
     dpk_keccak_chi_t        chi1;
   } frozen_t;
@@ -86,6 +88,8 @@ module dpk_keccak_draw_fv
           abs_left: u_dut.abs_left_q,
           sqz_words: u_dut.sqz_words_q,
           padded: u_dut.padded_q,
+          sha3: u_dut.sha3_q,
+          rate72: u_dut.rate72_q,
           chi0: u_dut.chi0,
           chi1: u_dut.chi1
       };
@@ -110,11 +114,16 @@ module dpk_keccak_draw_fv
   );
 
   // previous cycle
-  logic sqz_fire_q;
+  logic sqz_fire_q, command_q;
+  logic [1:0] mode, mode_q;
   result_t result_q;
+
+  assign mode = {u_dut.sha3_q, u_dut.rate72_q};
 
   always @(posedge clk_i) begin
     sqz_fire_q <= sqz_fire;
+    command_q  <= rst_ni && !restart;
+    mode_q     <= mode;
     result_q   <= result;
   end
 
@@ -129,6 +138,9 @@ module dpk_keccak_draw_fv
         assert (!u_dut.done_q);
         assert (result == result_q || (sqz_fire_q && result == '0));
       end
+
+      // suffix and rate change only with a start or a clear
+      if (command_q) assert (mode == mode_q);
     end
   end
 
@@ -137,6 +149,7 @@ module dpk_keccak_draw_fv
     if (rst_ni) begin
       cover (stall);
       cover (stall_q && need && valid_in);
+      cover (stall && u_dut.rate72_q);
     end
   end
 

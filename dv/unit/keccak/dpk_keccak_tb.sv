@@ -2,7 +2,7 @@ module dpk_keccak_tb;
 
   import dpk_pkg::*;
 
-  localparam int unsigned ImageWords = 1 << 14;
+  localparam int unsigned ImageWords = 1 << 16;
   localparam int unsigned MaxCaseWords = 1 << 12;
   localparam int unsigned FlagPublic = 1;
   localparam int unsigned FlagNoStall = 2;
@@ -11,10 +11,13 @@ module dpk_keccak_tb;
   localparam int unsigned FlagAbort = 16;
   localparam int unsigned FlagReset = 32;
   localparam int unsigned FlagDomFirst = 64;
+  localparam int unsigned FlagSha3 = 128;
+  localparam int unsigned FlagRate72 = 256;
   localparam int unsigned MaxFields = 5;
   localparam int unsigned HeaderWords = 6 + MaxFields;
   localparam int unsigned DrawsPerPermutation = 96;
-  localparam longint unsigned BlockCycleLimit = 170;
+  // 24 rounds of one linear and four chi cycles, and the last linear step
+  localparam longint unsigned PermutationCycles = 121;
   localparam longint unsigned CaseCycleLimit = 100_000;
 
   logic clk;
@@ -254,7 +257,7 @@ module dpk_keccak_tb;
   endtask
 
   task automatic run_case(inout int unsigned pointer, output bit restarted);
-    int unsigned flags, bytes, squeeze, out_words, words, permutations, field_count;
+    int unsigned flags, bytes, squeeze, out_words, words, permutations, field_count, rate_bytes;
     int unsigned fields[MaxFields];
     logic [7:0] dom;
     longint unsigned started;
@@ -286,6 +289,9 @@ module dpk_keccak_tb;
     command.dom_first = (flags & FlagDomFirst) != 0;
     command.squeeze_bytes = ByteLenW'(squeeze);
     command.public_out = case_public;
+    command.sha3 = (flags & FlagSha3) != 0;
+    command.rate72 = (flags & FlagRate72) != 0;
+    rate_bytes = command.rate72 ? Rate72Bytes : ShakeRateBytes;
     started = cycle;
     pulse_start(command);
 
@@ -342,40 +348,47 @@ module dpk_keccak_tb;
     // a case after a reset starts in the first cycle out of reset
     restarted = (flags & FlagReset) != 0;
     // one 800-bit draw per chi cycle, four per round
-    permutations = (bytes + 2 + ShakeRateBytes - 1) / ShakeRateBytes
-        + (squeeze + ShakeRateBytes - 1) / ShakeRateBytes - 1;
+    permutations = (bytes + 2 + rate_bytes - 1) / rate_bytes
+        + (squeeze + rate_bytes - 1) / rate_bytes - 1;
     if ((flags & (FlagAbort | FlagReset | FlagEndless)) == 0 &&
         draw_count != DrawsPerPermutation * permutations) begin
       $error("%0d draws for %0d permutations", draw_count, permutations);
       main_errors++;
     end
     if ((flags & FlagNoStall) != 0) begin
-      report_throughput(words, out_words);
+      report_throughput(words, out_words, rate_bytes / 8, command.rate72);
     end
     pointer = case_expect + out_words;
   endtask
 
-  longint unsigned absorb_period, squeeze_period;
+  // longest block period of each rate, index 1 for 72 bytes
+  longint unsigned absorb_period[2], squeeze_period[2];
 
-  task automatic report_throughput(input int unsigned words, input int unsigned out_words);
-    absorb_period  = 0;
-    squeeze_period = 0;
-    for (int unsigned i = ShakeRateLanes; i < words; i += ShakeRateLanes) begin
-      if (abs_cycle[i] - abs_cycle[i-ShakeRateLanes] > absorb_period) begin
-        absorb_period = abs_cycle[i] - abs_cycle[i-ShakeRateLanes];
+  // without stalls a block takes one cycle per lane and the permutation, at either rate
+  task automatic report_throughput(input int unsigned words, input int unsigned out_words,
+                                   input int unsigned lanes, input bit rate72);
+    longint unsigned absorb_cycles, squeeze_cycles, block_cycles;
+    absorb_cycles = 0;
+    squeeze_cycles = 0;
+    block_cycles = longint'(lanes) + PermutationCycles;
+    for (int unsigned i = lanes; i < words; i += lanes) begin
+      if (abs_cycle[i] - abs_cycle[i-lanes] > absorb_cycles) begin
+        absorb_cycles = abs_cycle[i] - abs_cycle[i-lanes];
       end
     end
-    for (int unsigned i = ShakeRateLanes; i < out_words; i += ShakeRateLanes) begin
-      if (out_cycle[i] - out_cycle[i-ShakeRateLanes] > squeeze_period) begin
-        squeeze_period = out_cycle[i] - out_cycle[i-ShakeRateLanes];
+    for (int unsigned i = lanes; i < out_words; i += lanes) begin
+      if (out_cycle[i] - out_cycle[i-lanes] > squeeze_cycles) begin
+        squeeze_cycles = out_cycle[i] - out_cycle[i-lanes];
       end
     end
-    $display("cycles per block: absorb %0d, squeeze %0d", absorb_period, squeeze_period);
-    if (absorb_period == 0 || squeeze_period == 0 || absorb_period > BlockCycleLimit ||
-        squeeze_period > BlockCycleLimit) begin
-      $error("block period out of range");
+    $display("cycles per %0d-byte block: absorb %0d, squeeze %0d", 8 * lanes, absorb_cycles,
+             squeeze_cycles);
+    if (absorb_cycles != block_cycles || squeeze_cycles != block_cycles) begin
+      $error("block period differs from %0d", block_cycles);
       main_errors++;
     end
+    if (absorb_cycles > absorb_period[rate72]) absorb_period[rate72] = absorb_cycles;
+    if (squeeze_cycles > squeeze_period[rate72]) squeeze_period[rate72] = squeeze_cycles;
   endtask
 
   initial begin
@@ -404,6 +417,8 @@ module dpk_keccak_tb;
     main_errors = 0;
     start_now = 1'b0;
     abs_count = 0;
+    absorb_period = '{default: 0};
+    squeeze_period = '{default: 0};
     for (int i = 0; i < ImageWords; i++) begin
       image[i] = '0;
     end
@@ -426,11 +441,15 @@ module dpk_keccak_tb;
       end
     end
 
+    if (absorb_period[0] == 0 || absorb_period[1] == 0) begin
+      $error("a rate has no throughput case");
+      main_errors++;
+    end
     if (main_errors + monitor_errors != 0) begin
       $fatal(1, "%0d errors", main_errors + monitor_errors);
     end
-    $display("PASS keccak: %0d cases in %0d words, absorb %0d and squeeze %0d cycles per block",
-             cases, pointer, absorb_period, squeeze_period);
+    $display("PASS keccak: %0d cases in %0d words, %0d and %0d cycles per block at rates 136 and 72",
+             cases, pointer, absorb_period[0], absorb_period[1]);
     $finish;
   end
 

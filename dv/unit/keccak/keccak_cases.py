@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
-"""Writes the SHAKE256 cases of the Keccak unit test as one $readmemh file."""
+"""Writes the sponge cases of the Keccak unit test as one $readmemh file."""
 
 import argparse
 import hashlib
 import random
 
 RATE = 136
+RATE72 = 72
+SHAKE_SUFFIX = 0x1F
+SHA3_SUFFIX = 0x06
 MASK64 = (1 << 64) - 1
 
 ROTATIONS = [
@@ -23,6 +26,8 @@ FLAG_SHARE1_ZERO = 8
 FLAG_ABORT = 16
 FLAG_RESET = 32
 FLAG_DOM_FIRST = 64
+FLAG_SHA3 = 128
+FLAG_RATE72 = 256
 MAX_FIELDS = 5
 
 
@@ -64,30 +69,52 @@ def keccak_f(lanes):
     return a
 
 
-def sponge(message, dom, length, dom_first=False):
-    padded = bytearray([dom]) + bytearray(message) if dom_first else bytearray(message) + bytes([dom])
-    padded += bytes([0x1F])
-    padded.extend(bytes(-len(padded) % RATE))
+def sponge(data, length, rate=RATE, suffix=SHAKE_SUFFIX):
+    padded = bytearray(data) + bytes([suffix])
+    padded.extend(bytes(-len(padded) % rate))
     padded[-1] ^= 0x80
     lanes = [0] * 25
-    for start in range(0, len(padded), RATE):
-        block = padded[start:start + RATE]
-        for i in range(RATE // 8):
+    for start in range(0, len(padded), rate):
+        block = padded[start:start + rate]
+        for i in range(rate // 8):
             lanes[i] ^= int.from_bytes(block[8 * i:8 * i + 8], "little")
         lanes = keccak_f(lanes)
     out = bytearray()
     while len(out) < length:
-        out.extend(b"".join(lanes[i].to_bytes(8, "little") for i in range(RATE // 8)))
+        out.extend(b"".join(lanes[i].to_bytes(8, "little") for i in range(rate // 8)))
         lanes = keccak_f(lanes)
     return bytes(out[:length])
 
 
-def expected(message, dom, length, dom_first=False):
-    modelled = sponge(message, dom, length, dom_first)
+# hashlib's output for the standard sponges; SHA3 stops at its digest length
+REFERENCES = {
+    (RATE, SHAKE_SUFFIX): lambda data, length: hashlib.shake_256(data).digest(length),
+    (RATE, SHA3_SUFFIX): lambda data, length: hashlib.sha3_256(data).digest()[:length],
+    (RATE72, SHA3_SUFFIX): lambda data, length: hashlib.sha3_512(data).digest()[:length],
+}
+
+
+def sponge_of(flags):
+    rate = RATE72 if flags & FLAG_RATE72 else RATE
+    return rate, SHA3_SUFFIX if flags & FLAG_SHA3 else SHAKE_SUFFIX
+
+
+def check_model(rng):
+    for (rate, suffix), reference in REFERENCES.items():
+        for length in (0, 1, 70, 71, 72, 73, 134, 135, 136, 137, 143, 144, 272, 409):
+            data = rng.randbytes(length)
+            digest = reference(data, 200)
+            assert sponge(data, 200, rate, suffix)[:len(digest)] == digest, \
+                f"model disagrees with hashlib at rate {rate}, suffix {suffix:#04x}"
+
+
+# hashlib where it reaches, the model past a SHA3 digest and for the 72-byte SHAKE sponge
+def expected(message, dom, length, dom_first=False, rate=RATE, suffix=SHAKE_SUFFIX):
     hashed = bytes([dom]) + message if dom_first else message + bytes([dom])
-    reference = hashlib.shake_256(hashed).digest(length)
-    assert modelled == reference, "model disagrees with shake_256"
-    return reference
+    modelled = sponge(hashed, length, rate, suffix)
+    reference = REFERENCES[rate, suffix](hashed, length) if (rate, suffix) in REFERENCES else b""
+    assert modelled.startswith(reference), "model disagrees with hashlib"
+    return reference + modelled[len(reference):]
 
 
 def words(data):
@@ -101,6 +128,7 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
+    check_model(random.Random(args.seed + 1))
 
     lengths = [0, 1, 7, 8, 9, 135, 136, 137, 272, 300] + [rng.randrange(701) for _ in range(4)]
     squeezes = [1, 32, 64, 136, 137, 300, 600]
@@ -150,14 +178,50 @@ def main():
         cases.append((flags, rng.randbytes(sum(fields)), rng.randrange(256),
                       rng.choice(squeezes), 0, fields))
 
+    # both suffixes at both rates, absorb lengths on the edges of either block
+    modes = (0, FLAG_SHA3, FLAG_RATE72, FLAG_SHA3 | FLAG_RATE72)
+    edges = (0, 1, 70, 71, 72, 73, 134, 135, 136, 137, 143, 144, 216, 409)
+    for mode in modes:
+        for index, length in enumerate(edges):
+            for order in (0, FLAG_DOM_FIRST):
+                flags = mode | order | FLAG_PUBLIC * ((index + bool(order)) % 2)
+                cases.append((flags, rng.randbytes(length), rng.randrange(256),
+                              (32, 64, 200)[index % 3], 0, [length] if length else []))
+        for _ in range(6):
+            fields = [rng.randrange(1, 160) for _ in range(rng.randrange(2, MAX_FIELDS + 1))]
+            flags = mode | rng.choice([0, FLAG_DOM_FIRST]) | rng.choice([0, FLAG_PUBLIC])
+            cases.append((flags, rng.randbytes(sum(fields)), rng.randrange(256),
+                          rng.choice(squeezes), 0, fields))
+
+    # squeeze until clear over four blocks and a bit of each rate, public and secret
+    for mode in modes:
+        rate, _ = sponge_of(mode)
+        for order in (0, FLAG_DOM_FIRST | FLAG_PUBLIC):
+            length = rng.randrange(1, 200)
+            cases.append((mode | order | FLAG_ENDLESS, rng.randbytes(length), rng.randrange(256), 0,
+                          4 * rate // 8 + 3, [length]))
+
+    # a stop in the short rate, and a default case after it
+    for stop in (FLAG_ABORT, FLAG_RESET):
+        cases.append((stop | FLAG_SHA3 | FLAG_RATE72, rng.randbytes(400), 0x00, 64, 0, [400]))
+        cases.append((FLAG_PUBLIC, rng.randbytes(100), 0x01, 32, 0, [100]))
+
+    # throughput of the short rate, no stalls
+    for mode in (FLAG_RATE72 | FLAG_PUBLIC, FLAG_RATE72 | FLAG_SHA3):
+        cases.append((mode | FLAG_NO_STALL, rng.randbytes(3 * RATE72), 0x1F, 3 * RATE72, 0,
+                      [3 * RATE72]))
+
     # every byte offset within a lane is a field start, with the domain byte on either side
     starts = set()
     for flags, _, _, _, _, fields in cases:
+        rate, _ = sponge_of(flags)
         position = 1 if flags & FLAG_DOM_FIRST else 0
         for length in fields:
-            starts.add(position % RATE)
+            starts.add((rate, position % rate))
             position += length
-    assert len({start % 8 for start in starts}) == 8, "a lane offset is never a field start"
+    for rate in (RATE, RATE72):
+        assert len({start % 8 for size, start in starts if size == rate}) == 8, \
+            f"a lane offset is never a field start at rate {rate}"
     assert any(case[0] & FLAG_DOM_FIRST and len(case[5]) > 1 for case in cases)
 
     image = [len(cases)]
@@ -165,7 +229,7 @@ def main():
         assert sum(fields) == len(message) and len(fields) <= MAX_FIELDS
         out_words = endless_words if flags & FLAG_ENDLESS else (squeeze + 7) // 8
         digest = b"" if flags & (FLAG_ABORT | FLAG_RESET) else expected(
-            message, dom, 8 * out_words, bool(flags & FLAG_DOM_FIRST))
+            message, dom, 8 * out_words, bool(flags & FLAG_DOM_FIRST), *sponge_of(flags))
         image += [flags, len(message), dom, squeeze, out_words, len(fields)]
         image += fields + [0] * (MAX_FIELDS - len(fields))
         offset = 0
