@@ -88,6 +88,12 @@ synth:
 	$(call SYNTH_CMD,$(TOP),rtl/dpk_syn.f,syn/dpk_top.sdc,$(BUILD)/syn)
 	STA_TOP=$(TOP) STA_NETLIST=$(BUILD)/syn/$(TOP).v STA_SDC=syn/dpk_top.sdc sta -no_init -no_splash -exit syn/netlist_sta.tcl > $(BUILD)/syn/sta.log && $(call SYNTH_SUMMARY,$(BUILD)/syn)
 
+# the register header's conformant blocks against the PARAM rules, its macros and the test cases
+UNIT_TESTS += test-header
+.PHONY: test-header
+test-header:
+	python3 sw/tools/gen_std_params.py --check
+
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
 comma := ,

@@ -684,10 +684,18 @@ opcode does not use are not checked against the window and are not accessed.
      - dk share 0, dk share 1
      - read
      - 8 * ceil(dk_bytes / 8) each, of which the words holding seed_dk and sigma are read
+   * -
+     - ciphertext
+     - read
+     - 8 * ceil(ct_bytes / 8)
+   * -
+     - K share 0, K share 1
+     - write
+     - 32 each, only with KEY_MEM
    * - Key generation with SUPPLIED
      - dk share 0, dk share 1
      - read, then write
-     - 8 * ceil(dk_bytes / 8) each; the words holding seed_KEM (and sigma when ks_std is 0) are
+     - 8 * ceil(dk_bytes / 8) each. The words holding seed_KEM (and sigma when ks_std is 0) are
        read before any output is written
    * - Encapsulation with SUPPLIED
      - supplied share 0, supplied share 1 (w3, w4)
@@ -697,14 +705,6 @@ opcode does not use are not checked against the window and are not accessed.
      - supplied public (w8)
      - read
      - 8 * ceil(salt_bytes / 8)
-   * -
-     - ciphertext
-     - read
-     - 8 * ceil(ct_bytes / 8)
-   * -
-     - K share 0, K share 1
-     - write
-     - 32 each, only with KEY_MEM
 
 Parameter block
 ~~~~~~~~~~~~~~~
@@ -836,7 +836,7 @@ The parameter block is 128 bytes, 16 little-endian 64-bit words, at an 8-byte al
    * - w13
      - [53:48]
      - seed_bytes
-     - Length of seed_KEM, seed_dk, seed_ek and sigma in bytes
+     - Length of seed_KEM, seed_dk and seed_ek in bytes, and of sigma when sigma_bytes is 0
    * - w13
      - [60:56]
      - salt_bytes
@@ -1536,7 +1536,7 @@ aligned, while a field can start at any byte. Both dk share buffers use the same
    * -
      - sigma
      - off_sigma
-     - seed_bytes
+     - sigma_bytes
    * -
      - seed_KEM
      - off_seed_kem

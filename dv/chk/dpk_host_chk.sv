@@ -50,7 +50,16 @@ module dpk_host_chk
     input logic         [    15:0] desc_slot_i,
     input logic         [    15:0] cpl_slot_i,
     input logic                    irq_i,
-    input logic         [NumCtx:0] irq_status_i
+    input logic         [NumCtx:0] irq_status_i,
+
+    input logic                reg_write_i,
+    input logic [RegAddrW-1:2] reg_waddr_i,
+    input logic [RegDataW-1:0] reg_wdata_i,
+    input logic [         3:0] reg_wstrb_i,
+    input logic [  NumCtx-1:0] ka_enable_i,
+    input logic                ka_lock_i,
+    input logic                desc_check_i,
+    input logic                param_cmd_i
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -331,6 +340,81 @@ module dpk_host_chk
     ));
   end
 
+  // KA_CTRL: the lock holds until reset and freezes the enable, and only a write while unlocked
+  // changes the register, byte by byte
+  logic [NumCtx-1:0] ka_enable_q;
+  logic ka_lock_q, ka_write_q;
+  logic [RegDataW-1:0] ka_wdata_q;
+  logic [3:0] ka_wstrb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ka_enable_q <= '0;
+      ka_lock_q   <= 1'b0;
+      ka_write_q  <= 1'b0;
+      ka_wdata_q  <= '0;
+      ka_wstrb_q  <= '0;
+    end else begin
+      ka_enable_q <= ka_enable_i;
+      ka_lock_q   <= ka_lock_i;
+      ka_write_q  <= reg_write_i && reg_waddr_i == RegKaCtrl[RegAddrW-1:2];
+      ka_wdata_q  <= reg_wdata_i;
+      ka_wstrb_q  <= reg_wstrb_i;
+    end
+  end
+
+  ka_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> ka_enable_i == '0 && !ka_lock_i);
+
+  ka_lock_sticky_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ka_lock_q |-> ka_lock_i);
+
+  ka_frozen_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ka_lock_q |-> ka_enable_i == ka_enable_q);
+
+  ka_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ka_write_q && !ka_lock_q |->
+      ka_enable_i[7:0] == (ka_wstrb_q[0] ? ka_wdata_q[7:0] : ka_enable_q[7:0]) &&
+      ka_enable_i[15:8] == (ka_wstrb_q[1] ? ka_wdata_q[15:8] : ka_enable_q[15:8]) &&
+      ka_lock_i == (ka_wstrb_q[3] ? ka_wdata_q[KaLockBit] : ka_lock_q));
+
+  ka_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ka_write_q |-> ka_enable_i == ka_enable_q && ka_lock_i == ka_lock_q);
+
+  // known-answer descriptors: the enable bit of the job's context as the check saw it gates the
+  // parameter fetch, decapsulation is refused, and the record marks every job that got past the check
+  logic ka_checked_q, supplied_started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ka_checked_q <= 1'b0;
+    else if (admit_i || desc_check_i) ka_checked_q <= !admit_i && ka_enable_i[ctx_i];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) supplied_started_q <= 1'b0;
+    else if (admit_i || host_seq_start_o) supplied_started_q <= !admit_i && desc_i.supplied;
+  end
+
+  supplied_gate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      param_cmd_i && cmd_valid_i && desc_i.supplied |->
+      desc_i.opcode != OpDecaps && ka_checked_q);
+
+  supplied_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_seq_start_o && desc_i.supplied |-> desc_i.opcode != OpDecaps && ka_checked_q);
+
+  supplied_mark_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_i && !cpl_last_i && wr_strm_i.data[CplSuppliedBit] |->
+      desc_i.supplied && desc_i.opcode != OpDecaps && ka_checked_q);
+
+  supplied_mark_started_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_i && !cpl_last_i && supplied_started_q |-> wr_strm_i.data[CplSuppliedBit]);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -381,7 +465,15 @@ bind dpk_host dpk_host_chk u_host_chk (
     .desc_slot_i     (u_job.desc_index_q),
     .cpl_slot_i      (u_job.cpl_index_q),
     .irq_i           (irq_o),
-    .irq_status_i    (u_regs.irq_status)
+    .irq_status_i    (u_regs.irq_status),
+    .reg_write_i     (axil_regs_write),
+    .reg_waddr_i     (axil_regs_waddr),
+    .reg_wdata_i     (axil_regs_wdata),
+    .reg_wstrb_i     (axil_regs_wstrb),
+    .ka_enable_i     (u_regs.ka_enable_q),
+    .ka_lock_i       (u_regs.ka_lock_q),
+    .desc_check_i    (u_job.state_q == dpk_host_pkg::JobDescCheck),
+    .param_cmd_i     (u_job.state_q == dpk_host_pkg::JobParamCmd)
 );
 
 // admission and completion rules of the formal proof, as concurrent properties

@@ -115,31 +115,32 @@ module dpk_host
   dpk_host_event_t job_regs_event;
   logic job_regs_busy, job_regs_run;
   logic [CtxW-1:0] job_regs_ctx;
-  logic [NumCtx-1:0] regs_job_eligible, regs_job_abort;
+  logic [NumCtx-1:0] regs_job_eligible, regs_job_abort, regs_job_ka_enable;
   dpk_host_ctx_t regs_job_view;
   logic regs_job_alarm;
 
   dpk_host_regs u_regs (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_sync_n),
-      .axil_regs_write_i  (axil_regs_write),
-      .axil_regs_waddr_i  (axil_regs_waddr),
-      .axil_regs_wdata_i  (axil_regs_wdata),
-      .axil_regs_wstrb_i  (axil_regs_wstrb),
-      .axil_regs_raddr_i  (axil_regs_raddr),
-      .regs_axil_rdata_o  (regs_axil_rdata),
-      .sync_regs_alarm_i  (alarm_sync),
-      .seq_regs_ready_i   (seq_host_ready_i),
-      .job_regs_event_i   (job_regs_event),
-      .job_regs_busy_i    (job_regs_busy),
-      .job_regs_run_i     (job_regs_run),
-      .job_regs_ctx_i     (job_regs_ctx),
-      .regs_job_eligible_o(regs_job_eligible),
-      .regs_job_abort_o   (regs_job_abort),
-      .regs_job_view_o    (regs_job_view),
-      .regs_job_alarm_o   (regs_job_alarm),
-      .regs_prng_cfg_o    (host_prng_cfg_o),
-      .regs_irq_o         (irq_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_sync_n),
+      .axil_regs_write_i   (axil_regs_write),
+      .axil_regs_waddr_i   (axil_regs_waddr),
+      .axil_regs_wdata_i   (axil_regs_wdata),
+      .axil_regs_wstrb_i   (axil_regs_wstrb),
+      .axil_regs_raddr_i   (axil_regs_raddr),
+      .regs_axil_rdata_o   (regs_axil_rdata),
+      .sync_regs_alarm_i   (alarm_sync),
+      .seq_regs_ready_i    (seq_host_ready_i),
+      .job_regs_event_i    (job_regs_event),
+      .job_regs_busy_i     (job_regs_busy),
+      .job_regs_run_i      (job_regs_run),
+      .job_regs_ctx_i      (job_regs_ctx),
+      .regs_job_eligible_o (regs_job_eligible),
+      .regs_job_abort_o    (regs_job_abort),
+      .regs_job_view_o     (regs_job_view),
+      .regs_job_alarm_o    (regs_job_alarm),
+      .regs_job_ka_enable_o(regs_job_ka_enable),
+      .regs_prng_cfg_o     (host_prng_cfg_o),
+      .regs_irq_o          (irq_o)
   );
 
   // job engine
@@ -150,6 +151,7 @@ module dpk_host
       .regs_job_abort_i    (regs_job_abort),
       .regs_job_view_i     (regs_job_view),
       .regs_job_alarm_i    (regs_job_alarm),
+      .regs_job_ka_enable_i(regs_job_ka_enable),
       .sync_job_alarm_i    (alarm_sync),
       .job_regs_event_o    (job_regs_event),
       .job_regs_busy_o     (job_regs_busy),

@@ -9,6 +9,7 @@ module dpk_host_job
     input logic          [NumCtx-1:0] regs_job_abort_i,
     input dpk_host_ctx_t              regs_job_view_i,
     input logic                       regs_job_alarm_i,
+    input logic          [NumCtx-1:0] regs_job_ka_enable_i,
     input logic                       sync_job_alarm_i,
 
     output dpk_host_event_t            job_regs_event_o,
@@ -38,7 +39,7 @@ module dpk_host_job
     input  logic                   seq_host_ready_i
 );
 
-  localparam int unsigned AddrWords = DescWordKey1;
+  localparam int unsigned AddrWords = DescWordSupp;
   localparam int unsigned DescShift = $clog2(DescBytes);
   localparam int unsigned CplShift = $clog2(CplBytes);
 
@@ -236,11 +237,15 @@ module dpk_host_job
 
   // descriptor checks
   logic [7:0] opcode, flags;
-  logic key_flags, desc_bad, desc_misaligned, param_window_ok;
+  logic key_flags, supplied, supplied_bad, desc_bad, desc_misaligned, param_window_ok;
 
   assign opcode = desc_head_q[DescOpcodeLsb+:8];
   assign flags = desc_head_q[DescFlagsLsb+:8];
   assign key_flags = flags[FlagKeyMem] || flags[FlagKeyPort];
+  assign supplied = flags[FlagSupplied];
+
+  // KA_CTRL is read live in the check state, so a write that lands during the fetch counts
+  assign supplied_bad = supplied && ((opcode == OpDecaps) || !regs_job_ka_enable_i[ctx_q]);
 
   always_comb begin
     desc_misaligned = 1'b0;
@@ -248,9 +253,9 @@ module dpk_host_job
   end
 
   assign desc_bad = (opcode < OpKeygen) || (opcode > OpDecaps) ||
-      (flags[FlagLanesLsb+:LaneW] == 2'd3) || (flags[7:5] != '0) || (desc_head_q[31:16] != '0) ||
+      (flags[FlagLanesLsb+:LaneW] == 2'd3) || (flags[7:6] != '0) || (desc_head_q[31:16] != '0) ||
       desc_upper_q || desc_tail_q || desc_misaligned ||
-      ((opcode == OpKeygen) ? key_flags : !key_flags);
+      ((opcode == OpKeygen) ? key_flags : !key_flags) || supplied_bad;
 
   assign param_window_ok = in_window(
       SlotAddrW'(desc_addr_q[DescWordParam-1]), ByteLenW'(ParamBytes), win_base_q, win_end_q
@@ -270,8 +275,8 @@ module dpk_host_job
           ct_addr: desc_addr_q[DescWordCt-1],
           key0_addr: desc_addr_q[DescWordKey0-1],
           key1_addr: desc_addr_q[DescWordKey1-1],
-          supplied: 1'b0,
-          supp_addr: '0
+          supplied: supplied,
+          supp_addr: desc_addr_q[DescWordSupp-1]
       };
 
   // parameter block words
@@ -303,13 +308,15 @@ module dpk_host_job
 
   // buffer sizes come from the layout. Addresses and window ends are word aligned, so checking the
   // plain size also covers its round-up to whole words.
-  logic [ByteLenW-1:0] ek_bytes, dk_bytes, ct_bytes;
+  logic [ByteLenW-1:0] ek_bytes, dk_bytes, ct_bytes, message_bytes, salt_bytes;
 
   assign ek_bytes = host_seq_param_o.layout.ek_bytes;
   assign dk_bytes = host_seq_param_o.layout.dk_bytes;
   assign ct_bytes = host_seq_param_o.layout.ct_bytes;
+  assign message_bytes = ByteLenW'(host_seq_param_o.k);
+  assign salt_bytes = ByteLenW'(host_seq_param_o.layout.salt_bytes);
 
-  logic ek_ok, dk0_ok, dk1_ok, ct_ok, key0_ok, key1_ok;
+  logic ek_ok, dk0_ok, dk1_ok, ct_ok, key0_ok, key1_ok, supp0_ok, supp1_ok, supp_salt_ok;
 
   assign ek_ok = in_window(SlotAddrW'(host_seq_desc_o.ek_addr), ek_bytes, win_base_q, win_end_q);
   assign dk0_ok = in_window(SlotAddrW'(host_seq_desc_o.dk0_addr), dk_bytes, win_base_q, win_end_q);
@@ -322,30 +329,44 @@ module dpk_host_job
       SlotAddrW'(host_seq_desc_o.key1_addr), ByteLenW'(KeyShareBytes), win_base_q, win_end_q
   );
 
+  // supplied m shares sit in the dk address words of an encapsulation
+  assign supp0_ok = in_window(
+      SlotAddrW'(host_seq_desc_o.dk0_addr), message_bytes, win_base_q, win_end_q
+  );
+  assign supp1_ok = in_window(
+      SlotAddrW'(host_seq_desc_o.dk1_addr), message_bytes, win_base_q, win_end_q
+  );
+  assign supp_salt_ok = in_window(
+      SlotAddrW'(host_seq_desc_o.supp_addr), salt_bytes, win_base_q, win_end_q
+  );
+
   // each window check is registered while the parameter check runs, and the checks are combined
   // per opcode only in the buffer check state, which keeps the adders off the path into the status
-  logic ek_ok_q, dk0_ok_q, dk1_ok_q, ct_ok_q, key_ok_q, buffers_ok;
+  logic ek_ok_q, dk0_ok_q, dk1_ok_q, ct_ok_q, key_ok_q, supp_ok_q, buffers_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ek_ok_q  <= 1'b0;
-      dk0_ok_q <= 1'b0;
-      dk1_ok_q <= 1'b0;
-      ct_ok_q  <= 1'b0;
-      key_ok_q <= 1'b0;
+      ek_ok_q   <= 1'b0;
+      dk0_ok_q  <= 1'b0;
+      dk1_ok_q  <= 1'b0;
+      ct_ok_q   <= 1'b0;
+      key_ok_q  <= 1'b0;
+      supp_ok_q <= 1'b0;
     end else if (state_q == JobParamCheck) begin
-      ek_ok_q  <= ek_ok;
-      dk0_ok_q <= dk0_ok;
-      dk1_ok_q <= dk1_ok;
-      ct_ok_q  <= ct_ok;
-      key_ok_q <= !host_seq_desc_o.key_mem || (key0_ok && key1_ok);
+      ek_ok_q   <= ek_ok;
+      dk0_ok_q  <= dk0_ok;
+      dk1_ok_q  <= dk1_ok;
+      ct_ok_q   <= ct_ok;
+      key_ok_q  <= !host_seq_desc_o.key_mem || (key0_ok && key1_ok);
+      supp_ok_q <= !supplied || (supp0_ok && supp1_ok && supp_salt_ok);
     end
   end
 
+  // a supplied key generation reads its inputs from the dk buffers, which are checked already
   always_comb begin
     unique case (opcode)
       OpKeygen: buffers_ok = ek_ok_q && dk0_ok_q && dk1_ok_q;
-      OpEncaps: buffers_ok = ek_ok_q && ct_ok_q && key_ok_q;
+      OpEncaps: buffers_ok = ek_ok_q && ct_ok_q && key_ok_q && supp_ok_q;
       default:  buffers_ok = ek_ok_q && dk0_ok_q && dk1_ok_q && ct_ok_q && key_ok_q;
     endcase
   end
@@ -550,8 +571,15 @@ module dpk_host_job
   assign cycles_q = {cycles_high_q, cycles_low_q};
 
   // completion record, tag and opcode are zero unless the descriptor's first word arrived intact
-  logic cpl_word_q, desc_valid_q;
+  logic cpl_word_q, desc_valid_q, supplied_q;
   logic [WordW-1:0] record_head, record_tail;
+
+  // the supplied mark stays for the record whatever ends the job after the descriptor check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) supplied_q <= 1'b0;
+    else if (admit || state_q == JobDescCheck)
+      supplied_q <= !admit && supplied && !desc_bad && !alarm_any && !abort_any && (err_q == '0);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) desc_valid_q <= 1'b0;
@@ -560,7 +588,8 @@ module dpk_host_job
   end
 
   assign record_head = {
-    12'b0,
+    11'b0,
+    supplied_q,
     ctx_q,
     desc_valid_q ? opcode : 8'd0,
     status_q,

@@ -69,7 +69,7 @@ module dpk_host_layout_check
   assign length[FieldSeedEk] = EndW'(job_layout_i.seed_bytes);
   assign length[FieldS] = EndW'(vector_bytes);
   assign length[FieldSeedDk] = EndW'(job_layout_i.seed_bytes);
-  assign length[FieldSigma] = EndW'(job_layout_i.seed_bytes);
+  assign length[FieldSigma] = EndW'(job_layout_i.sigma_bytes);
   assign length[FieldSeedKem] = EndW'(job_layout_i.seed_bytes);
   assign length[FieldU] = EndW'(vector_bytes);
   assign length[FieldV] = EndW'(job_layout_l_i >> 3);
@@ -100,7 +100,8 @@ module dpk_host_layout_check
       bad_order_q <= bad_order_h || bad_order_g || bad_order_j;
       bad_length_q <= (job_layout_i.seed_bytes == '0) ||
           (job_layout_i.seed_bytes > 6'(SeedBytesMax)) || (job_layout_i.salt_bytes == '0) ||
-          (job_layout_i.salt_bytes > 5'(SaltBytesMax));
+          (job_layout_i.salt_bytes > 5'(SaltBytesMax)) ||
+          (job_layout_i.sigma_bytes > 6'(SeedBytesMax));
       bad_ct_q <= EndW'(job_layout_i.ct_bytes) > EndW'(CtBytesMax);
     end
   end

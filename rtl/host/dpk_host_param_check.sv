@@ -21,6 +21,7 @@ module dpk_host_param_check
   logic [WordW-1:0] word0, word1, word2, word3, word12, word13, word14, word15;
   logic [NW-1:0] n, l;
   logic [7:0] omega, omega_r, n1, k, delta, rm_dup, field_poly;
+  logic [5:0] seed_bytes, sigma_field;
   logic [23:0] n_mu, threshold;
   logic [GenPolyBytes*8-1:0] gen_poly;
   logic [WordCountW-1:0] m;
@@ -44,6 +45,8 @@ module dpk_host_param_check
   assign delta = word2[23:16];
   assign rm_dup = word2[31:24];
   assign field_poly = word2[39:32];
+  assign sigma_field = word2[45:40];
+  assign seed_bytes = word13[53:48];
   assign gen_poly = job_param_words_i[11:4];
   assign m = words_of_bits(n);
 
@@ -57,8 +60,8 @@ module dpk_host_param_check
           off_seed_ek: word13[15:0],
           off_s: word13[31:16],
           ek_bytes: word13[47:32],
-          seed_bytes: word13[53:48],
-          sigma_bytes: (word2[45:40] == '0) ? word13[53:48] : word2[45:40],
+          seed_bytes: seed_bytes,
+          sigma_bytes: (sigma_field == '0) ? seed_bytes : sigma_field,
           salt_bytes: word13[60:56],
           off_seed_dk: word14[15:0],
           off_sigma: word14[31:16],
@@ -170,8 +173,9 @@ module dpk_host_param_check
       (10'(n1) != rs_length) || (k == '0) || (k > 8'(MessageMaxBytes)) || (rm_dup == '0);
   assign bad_poly = !field_poly[0] || (gen_poly[7:0] == '0) || (gen_spare_nonzero != '0);
   assign bad_reserved = (word0[63:48] != '0) || (word1[31:24] != '0) || (word1[63:56] != '0) ||
-      (word2[63:40] != '0) || (word3[63:40] != '0) || (word12[63:50] != '0) ||
-      (word13[55:54] != '0) || (word13[63:61] != '0);
+      (word2[63:52] != '0) || (word2[47:46] != '0) || (word3[63:53] != '0) ||
+      (word3[47:45] != '0) || (word12[63:50] != '0) || (word13[55:54] != '0) ||
+      (word13[63:61] != '0);
   assign bad_hiding = job_param_hiding_i && (m < WordCountW'(HidingMinWords));
 
   // layout, two register stages that settle long before the products finish

@@ -2,7 +2,7 @@ package dpk_host_pkg;
 
   import dpk_pkg::*;
 
-  localparam int unsigned NumGlobalRegs = 7;
+  localparam int unsigned NumGlobalRegs = 8;
   localparam int unsigned CtxBlockFirst = 32'(RegCtxBase) >> 6;
   localparam int unsigned CtxBlockLast = CtxBlockFirst + NumCtx - 1;
   localparam int unsigned WordCountBits = 5;

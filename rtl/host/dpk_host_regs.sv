@@ -24,6 +24,7 @@ module dpk_host_regs
     output logic          [NumCtx-1:0] regs_job_abort_o,
     output dpk_host_ctx_t              regs_job_view_o,
     output logic                       regs_job_alarm_o,
+    output logic          [NumCtx-1:0] regs_job_ka_enable_o,
     output dpk_prng_cfg_t              regs_prng_cfg_o,
     output logic                       regs_irq_o
 );
@@ -118,6 +119,25 @@ module dpk_host_regs
 
   assign regs_prng_cfg_o = prng_cfg_q;
 
+  // known-answer control, frozen once locked until reset
+  logic [NumCtx-1:0] ka_enable_q;
+  logic ka_lock_q, ka_write;
+
+  assign ka_write = write_global && axil_regs_waddr_i[7:2] == RegKaCtrl[7:2] && !ka_lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ka_enable_q <= '0;
+      ka_lock_q   <= 1'b0;
+    end else if (ka_write) begin
+      if (axil_regs_wstrb_i[0]) ka_enable_q[7:0] <= axil_regs_wdata_i[7:0];
+      if (axil_regs_wstrb_i[1]) ka_enable_q[15:8] <= axil_regs_wdata_i[15:8];
+      if (axil_regs_wstrb_i[3]) ka_lock_q <= axil_regs_wdata_i[KaLockBit];
+    end
+  end
+
+  assign regs_job_ka_enable_o = ka_enable_q;
+
   // interrupt
   logic [NumCtx:0] irq_status;
   logic irq_q;
@@ -156,6 +176,7 @@ module dpk_host_regs
         RegIrqStatus[7:2]: regs_axil_rdata_o = 32'(irq_status);
         RegEntropyCutoff[7:2]: regs_axil_rdata_o = 32'(cutoff_q);
         RegReseedLimit[7:2]: regs_axil_rdata_o = 32'(reseed_limit_q);
+        RegKaCtrl[7:2]: regs_axil_rdata_o = {ka_lock_q, 15'b0, ka_enable_q};
         default: regs_axil_rdata_o = '0;
       endcase
     end

@@ -11,9 +11,10 @@
 #define DPK_REG_IRQ_STATUS     0x010u
 #define DPK_REG_ENTROPY_CUTOFF 0x014u
 #define DPK_REG_RESEED_LIMIT   0x018u
+#define DPK_REG_KA_CTRL        0x01Cu
 
 #define DPK_ID_VALUE      0x44504B4Du
-#define DPK_VERSION_VALUE 0x00010000u
+#define DPK_VERSION_VALUE 0x00010001u
 
 /* global register fields */
 #define DPK_STATUS_ALARM              (1u << 0)
@@ -33,6 +34,10 @@
    parameter sets (35,092 steps, r2 at n = 57,637 with omega_r = 150), so that no reseed falls
    inside such a multiplication at the reset value; firmware that lowers the limit gives that up */
 #define DPK_RESEED_LIMIT_RESET        36864u
+/* a set LOCK ignores every later write to KA_CTRL until reset */
+#define DPK_KA_CTRL_ENABLE(c)         (1u << (c))
+#define DPK_KA_CTRL_ENABLE_MASK       0x0000FFFFu
+#define DPK_KA_CTRL_LOCK              (1u << 31)
 
 /* context register blocks */
 #define DPK_NUM_CTX          16u
@@ -105,6 +110,7 @@
 #define DPK_DESC_W_CT    5u
 #define DPK_DESC_W_KEY0  6u
 #define DPK_DESC_W_KEY1  7u
+#define DPK_DESC_W_SUPP  8u
 
 #define DPK_DESC_OPCODE_SHIFT 0u
 #define DPK_DESC_OPCODE_MASK  UINT64_C(0xFF)
@@ -121,7 +127,8 @@
 #define DPK_FLAG_HIDING      (1u << 2)
 #define DPK_FLAG_KEY_MEM     (1u << 3)
 #define DPK_FLAG_KEY_PORT    (1u << 4)
-#define DPK_FLAG_RESERVED    0xE0u
+#define DPK_FLAG_SUPPLIED    (1u << 5)
+#define DPK_FLAG_RESERVED    0xC0u
 
 #define DPK_DESC_HEAD(op, flags, tag)                                        \
   ((((uint64_t)(op) & DPK_DESC_OPCODE_MASK) << DPK_DESC_OPCODE_SHIFT) |      \
@@ -156,11 +163,29 @@
 #define DPK_PARAM_RM_DUP_SHIFT     24u
 #define DPK_PARAM_FIELD_POLY_SHIFT 32u
 
+#define DPK_PARAM_SIGMA_BYTES_SHIFT 40u
+#define DPK_PARAM_SIGMA_BYTES_MASK  UINT64_C(0x3F)
+#define DPK_PARAM_KS_STD_SHIFT      48u
+#define DPK_PARAM_FW_BE_SHIFT       49u
+#define DPK_PARAM_FW_CHUNK_SHIFT    50u
+#define DPK_PARAM_FWR_PAD_SHIFT     51u
+
 #define DPK_PARAM_DOM_G_SHIFT   0u
 #define DPK_PARAM_DOM_H_SHIFT   8u
 #define DPK_PARAM_DOM_I_SHIFT   16u
 #define DPK_PARAM_DOM_J_SHIFT   24u
 #define DPK_PARAM_DOM_XOF_SHIFT 32u
+
+#define DPK_PARAM_HASH_SHA3_SHIFT   40u
+#define DPK_PARAM_HASH_RATE72_SHIFT 48u
+#define DPK_PARAM_HASH_MASK         UINT64_C(0x1F)
+
+/* one bit per hash in hash_sha3 and hash_rate72 */
+#define DPK_HASH_G   (1u << 0)
+#define DPK_HASH_H   (1u << 1)
+#define DPK_HASH_I   (1u << 2)
+#define DPK_HASH_J   (1u << 3)
+#define DPK_HASH_XOF (1u << 4)
 
 #define DPK_PARAM_BYTE_MASK UINT64_C(0xFF)
 
@@ -181,12 +206,24 @@
    (((uint64_t)(rm_dup) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_RM_DUP_SHIFT) |  \
    (((uint64_t)(field_poly) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_FIELD_POLY_SHIFT))
 
+/* the fields of w2 that the first release left zero; a sigma_bytes of 0 gives seed_bytes */
+#define DPK_PARAM_W2_CONF(sigma_bytes, ks_std, fw_be, fw_chunk, fwr_pad)                    \
+  ((((uint64_t)(sigma_bytes) & DPK_PARAM_SIGMA_BYTES_MASK) << DPK_PARAM_SIGMA_BYTES_SHIFT) |  \
+   (((uint64_t)(ks_std) & 1u) << DPK_PARAM_KS_STD_SHIFT) |                                   \
+   (((uint64_t)(fw_be) & 1u) << DPK_PARAM_FW_BE_SHIFT) |                                     \
+   (((uint64_t)(fw_chunk) & 1u) << DPK_PARAM_FW_CHUNK_SHIFT) |                               \
+   (((uint64_t)(fwr_pad) & 1u) << DPK_PARAM_FWR_PAD_SHIFT))
+
 #define DPK_PARAM_W3(dom_g, dom_h, dom_i, dom_j, dom_xof)                    \
   ((((uint64_t)(dom_g) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_G_SHIFT) |    \
    (((uint64_t)(dom_h) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_H_SHIFT) |    \
    (((uint64_t)(dom_i) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_I_SHIFT) |    \
    (((uint64_t)(dom_j) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_J_SHIFT) |    \
    (((uint64_t)(dom_xof) & DPK_PARAM_BYTE_MASK) << DPK_PARAM_DOM_XOF_SHIFT))
+
+#define DPK_PARAM_W3_HASH(hash_sha3, hash_rate72)                                      \
+  ((((uint64_t)(hash_sha3) & DPK_PARAM_HASH_MASK) << DPK_PARAM_HASH_SHA3_SHIFT) |       \
+   (((uint64_t)(hash_rate72) & DPK_PARAM_HASH_MASK) << DPK_PARAM_HASH_RATE72_SHIFT))
 
 #define DPK_PARAM_W_GEN_POLY   4u
 #define DPK_PARAM_GEN_POLY_BYTES 64u
@@ -311,9 +348,10 @@
                 DPK_DEFAULT_CT_BYTES(n, l))
 
 /* layout limits */
-#define DPK_SEED_BYTES_MAX 32u
-#define DPK_SALT_BYTES_MAX 16u
-#define DPK_CT_BYTES_MAX   16384u
+#define DPK_SEED_BYTES_MAX  32u
+#define DPK_SIGMA_BYTES_MAX 32u
+#define DPK_SALT_BYTES_MAX  16u
+#define DPK_CT_BYTES_MAX    16384u
 
 /* a buffer is checked against the window over its size rounded up to whole words */
 #define DPK_WINDOW_BYTES(size) (8u * (((uint32_t)(size) + 7u) / 8u))
@@ -333,21 +371,59 @@
 #define DPK_CPL_BYTES 16u
 #define DPK_CPL_WORDS 2u
 
-#define DPK_CPL_TAG_SHIFT     0u
-#define DPK_CPL_TAG_MASK      UINT64_C(0xFFFFFFFF)
-#define DPK_CPL_STATUS_SHIFT  32u
-#define DPK_CPL_STATUS_MASK   UINT64_C(0xFF)
-#define DPK_CPL_OPCODE_SHIFT  40u
-#define DPK_CPL_OPCODE_MASK   UINT64_C(0xFF)
-#define DPK_CPL_CTX_SHIFT     48u
-#define DPK_CPL_CTX_MASK      UINT64_C(0xF)
-#define DPK_CPL_CYCLES_SHIFT  0u
-#define DPK_CPL_CYCLES_MASK   UINT64_C(0xFFFFFFFF)
-#define DPK_CPL_INDEX_SHIFT   32u
-#define DPK_CPL_INDEX_MASK    UINT64_C(0xFFFF)
+#define DPK_CPL_TAG_SHIFT      0u
+#define DPK_CPL_TAG_MASK       UINT64_C(0xFFFFFFFF)
+#define DPK_CPL_STATUS_SHIFT   32u
+#define DPK_CPL_STATUS_MASK    UINT64_C(0xFF)
+#define DPK_CPL_OPCODE_SHIFT   40u
+#define DPK_CPL_OPCODE_MASK    UINT64_C(0xFF)
+#define DPK_CPL_CTX_SHIFT      48u
+#define DPK_CPL_CTX_MASK       UINT64_C(0xF)
+/* set for every job whose descriptor had SUPPLIED and passed the DESC check */
+#define DPK_CPL_SUPPLIED_SHIFT 52u
+#define DPK_CPL_SUPPLIED_MASK  UINT64_C(0x1)
+#define DPK_CPL_CYCLES_SHIFT   0u
+#define DPK_CPL_CYCLES_MASK    UINT64_C(0xFFFFFFFF)
+#define DPK_CPL_INDEX_SHIFT    32u
+#define DPK_CPL_INDEX_MASK     UINT64_C(0xFFFF)
 
 #define DPK_CPL_FIELD(word, name) \
   ((uint32_t)(((word) >> DPK_CPL_##name##_SHIFT) & DPK_CPL_##name##_MASK))
+
+/* conformant parameter blocks, sixteen words each for uint64_t[DPK_PARAM_WORDS] */
+/* begin of the section generated by sw/tools/gen_std_params.py */
+
+#define DPK_PARAM_HQC1_STD                                              \
+  { UINT64_C(0x000045004B424505), UINT64_C(0x00FFDB89000003B5),         \
+    UINT64_C(0x000F101D030F102E), UINT64_C(0x00050F0103020100),         \
+    UINT64_C(0x4B6F75B074994559), UINT64_C(0x8B15D241E9F2E949),         \
+    UINT64_C(0x6EAED2697643AD67), UINT64_C(0x0000B5FF52E4454A),         \
+    UINT64_C(0x0000000000000000), UINT64_C(0x0000000000000000),         \
+    UINT64_C(0x0000000000000000), UINT64_C(0x0000000000000000),         \
+    UINT64_C(0x0000468800880008), UINT64_C(0x102008C100200000),         \
+    UINT64_C(0x0050003000200000), UINT64_C(0x1151114108A10000) }
+
+#define DPK_PARAM_HQC3_STD                                              \
+  { UINT64_C(0x00008C0072648C0B), UINT64_C(0x00FF7811000001D3),         \
+    UINT64_C(0x000F181D05101838), UINT64_C(0x00050F0103020100),         \
+    UINT64_C(0x281B68FD18EFD82D), UINT64_C(0x9EE086E3D2A3326B),         \
+    UINT64_C(0x2B52A4EE019E0D77), UINT64_C(0xE81DBD328EF6E80F),         \
+    UINT64_C(0x0000000000000000), UINT64_C(0x0000000000000000),         \
+    UINT64_C(0x0000000000000000), UINT64_C(0x0000000000000000),         \
+    UINT64_C(0x0000468800880008), UINT64_C(0x102011A200200000),         \
+    UINT64_C(0x0058003800200000), UINT64_C(0x2312230211820000) }
+
+#define DPK_PARAM_HQC5_STD                                              \
+  { UINT64_C(0x0000E1009583E125), UINT64_C(0x00FFED0F00000123),         \
+    UINT64_C(0x000F201D051D205A), UINT64_C(0x00050F0103020100),         \
+    UINT64_C(0x5B7C79C82731A731), UINT64_C(0x65577B9647943FF0),         \
+    UINT64_C(0xD26173C9479FD720), UINT64_C(0xF31F0C7BD98DB7BA),         \
+    UINT64_C(0xF6048D63EF98DBB4), UINT64_C(0xB28D1B2FE80890BF),         \
+    UINT64_C(0x30D8BC272F7C4082), UINT64_C(0x000000000000BBC7),         \
+    UINT64_C(0x0000468800880008), UINT64_C(0x10201C4500200000),         \
+    UINT64_C(0x0060004000200000), UINT64_C(0x385538451C250000) }
+
+/* end of the generated section */
 
 #define DPK_WORDS_OF_BITS(bits) (((uint32_t)(bits) + 63u) / 64u)
 #define DPK_HASH_BYTES          32u
@@ -364,7 +440,8 @@ struct dpk_desc {
   uint64_t ct_addr;
   uint64_t key0_addr;
   uint64_t key1_addr;
-  uint64_t reserved[8];
+  uint64_t supp_addr;
+  uint64_t reserved[7];
 };
 
 struct dpk_param {

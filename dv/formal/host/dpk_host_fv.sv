@@ -8,6 +8,7 @@ module dpk_host_fv
     input dpk_host_ctx_t              view_in,
     input logic                       regs_alarm_in,
     input logic                       sync_alarm_in,
+    input logic          [NumCtx-1:0] ka_enable_in,
     input logic                       cmd_ready_in,
     input logic                       dma_done_in,
     input logic          [       1:0] dma_err_in,
@@ -42,6 +43,7 @@ module dpk_host_fv
       .regs_job_abort_i    (abort_in),
       .regs_job_view_i     (view_in),
       .regs_job_alarm_i    (regs_alarm_in),
+      .regs_job_ka_enable_i(ka_enable_in),
       .sync_job_alarm_i    (sync_alarm_in),
       .job_regs_event_o    (event_now),
       .job_regs_busy_o     (busy),
@@ -175,13 +177,74 @@ module dpk_host_fv
     end
   end
 
+  // the engine answers only an accepted command, with data and then one done
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) open_q <= 1'b0;
+    else if ((cmd_valid && cmd_ready_in) || dma_done_in) open_q <= cmd_valid && cmd_ready_in;
+  end
+
+  always @(posedge clk_i) begin
+    if (dma_done_in || dma_strm_in.valid) assume (open_q);
+  end
+
+  // the known-answer enable of the job's context as the descriptor check saw it
+  logic ka_checked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ka_checked_q <= 1'b0;
+    else if (event_now.admit || u_dut.state_q == JobDescCheck)
+      ka_checked_q <= !event_now.admit && ka_enable_in[u_dut.ctx_q];
+  end
+
+  logic supplied_ok, head_word, desc_word_held, checked, past_params;
+
+  assign supplied_ok = desc.supplied && desc.opcode != OpDecaps && ka_checked_q;
+  assign head_word = cpl_strm.valid && !cpl_strm.last;
+  assign desc_word_held = u_dut.word_valid_q && u_dut.word_desc_q;
+  assign checked = u_dut.state_q == JobParamCmd || u_dut.state_q == JobParamRead;
+  assign past_params = u_dut.state_q == JobParamCheck || u_dut.state_q == JobBufCheck
+      || u_dut.state_q == JobStart || u_dut.state_q == JobRun;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // a supplied descriptor gets past the check only under both new rules, and its record is
+      // marked whatever the job's end
+      if (seq_start && desc.supplied) assert (supplied_ok);
+      if (u_dut.state_q == JobParamCmd && cmd_valid && desc.supplied) assert (supplied_ok);
+      if (head_word && cpl_strm.data[CplSuppliedBit]) assert (supplied_ok);
+      if (head_word && started_q) assert (cpl_strm.data[CplSuppliedBit] == desc.supplied);
+    end
+  end
+
+  // step-by-step form: the mark is set by the check alone, and the descriptor stays put after it
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (u_dut.done_q) assert (!open_q);
+      if (u_dut.state_q == JobDescCheck && u_dut.word_valid_q) begin
+        assert (u_dut.alarm_seen_q || u_dut.err_q != '0);
+      end
+      if (u_dut.supplied_q) begin
+        assert (supplied_ok && !desc_word_held);
+        assert (u_dut.state_q != JobSnap && u_dut.state_q != JobSlot && u_dut.state_q != JobRing
+                && u_dut.state_q != JobDescCmd && u_dut.state_q != JobDescRead
+                && u_dut.state_q != JobDescCheck);
+      end
+      if (checked || past_params) assert (u_dut.supplied_q == desc.supplied && !desc_word_held);
+      if (u_dut.state_q == JobParamCmd || past_params) assert (!u_dut.word_valid_q);
+      if (started_q && busy) assert (!u_dut.word_valid_q && u_dut.supplied_q == desc.supplied);
+    end
+  end
+
   // the watched context waits behind others and is still admitted, and fetched jobs are recorded,
-  // one of them aborted while another context waits
+  // one of them aborted while another context waits and one marked as supplied
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover (event_now.admit && u_dut.grant == watch_q && waited_q == WaitW'(2));
       cover (event_now.cpl_written);
       cover (event_now.cpl_written && aborted_q && waited_q != '0);
+      cover (head_word && cpl_strm.data[CplSuppliedBit]);
     end
   end
 

@@ -37,7 +37,7 @@ module dpk_host_ring_fv
   // register file with its contexts, and the job engine
   dpk_host_event_t event_now;
   logic busy, run, cmd_valid, dma_ready, owner, seq_start, seq_abort, regs_alarm, irq;
-  logic [NumCtx-1:0] eligible, abort;
+  logic [NumCtx-1:0] eligible, abort, ka_enable;
   logic [CtxW-1:0] job_ctx, seq_ctx;
   logic [RegDataW-1:0] rdata;
   dpk_host_ctx_t view;
@@ -49,26 +49,27 @@ module dpk_host_ring_fv
   dpk_param_t param;
 
   dpk_host_regs u_regs (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .axil_regs_write_i  (write_in),
-      .axil_regs_waddr_i  (waddr_in),
-      .axil_regs_wdata_i  (wdata_in),
-      .axil_regs_wstrb_i  (wstrb_in),
-      .axil_regs_raddr_i  (raddr_in),
-      .regs_axil_rdata_o  (rdata),
-      .sync_regs_alarm_i  (alarm_in),
-      .seq_regs_ready_i   (seq_ready_in),
-      .job_regs_event_i   (event_now),
-      .job_regs_busy_i    (busy),
-      .job_regs_run_i     (run),
-      .job_regs_ctx_i     (job_ctx),
-      .regs_job_eligible_o(eligible),
-      .regs_job_abort_o   (abort),
-      .regs_job_view_o    (view),
-      .regs_job_alarm_o   (regs_alarm),
-      .regs_prng_cfg_o    (prng_cfg),
-      .regs_irq_o         (irq)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .axil_regs_write_i   (write_in),
+      .axil_regs_waddr_i   (waddr_in),
+      .axil_regs_wdata_i   (wdata_in),
+      .axil_regs_wstrb_i   (wstrb_in),
+      .axil_regs_raddr_i   (raddr_in),
+      .regs_axil_rdata_o   (rdata),
+      .sync_regs_alarm_i   (alarm_in),
+      .seq_regs_ready_i    (seq_ready_in),
+      .job_regs_event_i    (event_now),
+      .job_regs_busy_i     (busy),
+      .job_regs_run_i      (run),
+      .job_regs_ctx_i      (job_ctx),
+      .regs_job_eligible_o (eligible),
+      .regs_job_abort_o    (abort),
+      .regs_job_view_o     (view),
+      .regs_job_alarm_o    (regs_alarm),
+      .regs_job_ka_enable_o(ka_enable),
+      .regs_prng_cfg_o     (prng_cfg),
+      .regs_irq_o          (irq)
   );
 
   dpk_host_job u_dut (
@@ -78,6 +79,7 @@ module dpk_host_ring_fv
       .regs_job_abort_i    (abort),
       .regs_job_view_i     (view),
       .regs_job_alarm_i    (regs_alarm),
+      .regs_job_ka_enable_i(ka_enable),
       .sync_job_alarm_i    (alarm_in),
       .job_regs_event_o    (event_now),
       .job_regs_busy_o     (busy),
@@ -397,6 +399,43 @@ module dpk_host_ring_fv
     end
   end
 
+  // KA_CTRL changes only by a write while unlocked, byte by byte, and the lock holds until reset
+  logic [NumCtx-1:0] ka_enable_q;
+  logic ka_lock_q, ka_write_q;
+  logic [RegDataW-1:0] ka_wdata_q;
+  logic [3:0] ka_wstrb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ka_enable_q <= '0;
+      ka_lock_q   <= 1'b0;
+      ka_write_q  <= 1'b0;
+      ka_wdata_q  <= '0;
+      ka_wstrb_q  <= '0;
+    end else begin
+      ka_enable_q <= ka_enable;
+      ka_lock_q   <= u_regs.ka_lock_q;
+      ka_write_q  <= write_in && waddr_in == RegKaCtrl[RegAddrW-1:2];
+      ka_wdata_q  <= wdata_in;
+      ka_wstrb_q  <= wstrb_in;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (ka_lock_q) assert (u_regs.ka_lock_q && ka_enable == ka_enable_q);
+      if (!ka_write_q) assert (u_regs.ka_lock_q == ka_lock_q && ka_enable == ka_enable_q);
+      if (ka_write_q && !ka_lock_q) begin
+        assert (ka_enable[7:0] == (ka_wstrb_q[0] ? ka_wdata_q[7:0] : ka_enable_q[7:0]));
+        assert (ka_enable[15:8] == (ka_wstrb_q[1] ? ka_wdata_q[15:8] : ka_enable_q[15:8]));
+        assert (u_regs.ka_lock_q == (ka_wstrb_q[3] ? ka_wdata_q[KaLockBit] : ka_lock_q));
+      end
+      if (raddr_in == RegKaCtrl[RegAddrW-1:2]) begin
+        assert (rdata == {u_regs.ka_lock_q, 15'b0, ka_enable});
+      end
+    end
+  end
+
   // a posted descriptor fetched and its record written to the watched slot, which fills the ring.
   // The record consumed, and a job cut by an abort before its fetch.
   always @(posedge clk_i) begin
@@ -409,7 +448,7 @@ module dpk_host_ring_fv
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{rdata, irq, prng_cfg, run, dma_ready, owner, seq_start, seq_abort,
+  assign unused_outputs = ^{irq, prng_cfg, run, dma_ready, owner, seq_start, seq_abort,
                             seq_ctx, job_ctx, window, desc, param};
 
 endmodule

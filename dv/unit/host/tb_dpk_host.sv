@@ -229,6 +229,7 @@ module tb_dpk_host;
   localparam logic [31:0] CtOffset = 32'h5000;
   localparam logic [31:0] Key0Offset = 32'h7000;
   localparam logic [31:0] Key1Offset = 32'h7100;
+  localparam logic [31:0] SuppOffset = 32'h7200;
   localparam logic [31:0] RegionBytes = 32'h0001_0000;
 
   int desc_size_tb[NumCtx];
@@ -273,6 +274,7 @@ module tb_dpk_host;
     logic        dom_first_i;
     logic        dom_first_xof;
     int unsigned seed_bytes;
+    int unsigned sigma_bytes;
     int unsigned salt_bytes;
     int unsigned off_seed_ek;
     int unsigned off_s;
@@ -285,6 +287,12 @@ module tb_dpk_host;
     int unsigned off_v;
     int unsigned off_salt;
     int unsigned ct_bytes;
+    logic [4:0]  hash_sha3;
+    logic [4:0]  hash_rate72;
+    logic        ks_std;
+    logic        fw_be;
+    logic        fw_chunk;
+    logic        fwr_pad;
     logic [63:0] extra[ParamWords];
   } param_t;
 
@@ -298,6 +306,7 @@ module tb_dpk_host;
     p.dom_first_i = 1'b0;
     p.dom_first_xof = 1'b0;
     p.seed_bytes = 32;
+    p.sigma_bytes = 0;
     p.salt_bytes = 16;
     p.off_seed_ek = 0;
     p.off_s = 32;
@@ -328,6 +337,12 @@ module tb_dpk_host;
     p.threshold = p.n_mu * n;
     p.field_poly = 8'h1D;
     for (int j = 0; j < GenPolyBytes; j++) p.gen[j] = (j < 2 * p.delta) ? 8'(j * 7 + 3) : 8'h00;
+    p.hash_sha3 = '0;
+    p.hash_rate72 = '0;
+    p.ks_std = 1'b0;
+    p.fw_be = 1'b0;
+    p.fw_chunk = 1'b0;
+    p.fwr_pad = 1'b0;
     for (int w = 0; w < ParamWords; w++) p.extra[w] = '0;
     default_layout(p);
     return p;
@@ -341,8 +356,21 @@ module tb_dpk_host;
     logic [63:0] words[ParamWords];
     words[0] = {16'b0, 16'(p.l), 8'(p.omega_r), 8'(p.omega), 16'(p.n)};
     words[1] = {8'b0, 24'(p.threshold), 8'b0, 24'(p.n_mu)};
-    words[2] = {24'b0, p.field_poly, 8'(p.dup), 8'(p.delta), 8'(p.k), 8'(p.n1)};
-    words[3] = {24'b0, 8'h05, 8'h04, 8'h03, 8'h02, 8'h01};
+    words[2] = {
+      12'b0,
+      p.fwr_pad,
+      p.fw_chunk,
+      p.fw_be,
+      p.ks_std,
+      2'b0,
+      6'(p.sigma_bytes),
+      p.field_poly,
+      8'(p.dup),
+      8'(p.delta),
+      8'(p.k),
+      8'(p.n1)
+    };
+    words[3] = {11'b0, p.hash_rate72, 3'b0, p.hash_sha3, 8'h05, 8'h04, 8'h03, 8'h02, 8'h01};
     for (int w = 4; w < 12; w++) begin
       words[w] = '0;
       for (int b = 0; b < 8; b++) words[w][8*b+:8] = p.gen[8*(w-4)+b];
@@ -367,7 +395,7 @@ module tb_dpk_host;
     logic [7:0]  opcode;
     logic [7:0]  flags;
     logic [31:0] tag;
-    logic [31:0] addr[1:7];
+    logic [31:0] addr[1:8];
     logic [63:0] extra[DescWords];
   } desc_t;
 
@@ -384,6 +412,7 @@ module tb_dpk_host;
     d.addr[5] = region(c) + CtOffset;
     d.addr[6] = region(c) + Key0Offset;
     d.addr[7] = region(c) + Key1Offset;
+    d.addr[8] = region(c) + SuppOffset;
     for (int w = 0; w < DescWords; w++) d.extra[w] = '0;
     return d;
   endfunction
@@ -395,7 +424,7 @@ module tb_dpk_host;
     slot = region(c) + DescOffset + 32'(DescBytes * tail_tb[c]);
     for (int w = 0; w < DescWords; w++) begin
       if (w == 0) word = {d.tag, 16'b0, d.flags, d.opcode};
-      else if (w < 8) word = {32'b0, d.addr[w]};
+      else if (w <= 8) word = {32'b0, d.addr[w]};
       else word = '0;
       u_dma.write_word(slot + 32'(8 * w), word ^ d.extra[w]);
     end
@@ -424,8 +453,8 @@ module tb_dpk_host;
   endtask
 
   task automatic check_record(input int c, input logic [7:0] status, input logic [31:0] tag,
-                              input logic [7:0] opcode, input int index,
-                              input logic consume = 1'b1);
+                              input logic [7:0] opcode, input int index, input logic consume = 1'b1,
+                              input logic supplied = 1'b0);
     logic [31:0] slot;
     logic [63:0] head, tail;
     longint write_cycle, read_cycle;
@@ -436,7 +465,8 @@ module tb_dpk_host;
     expect_eq($sformatf("ctx %0d record status", c), 64'(head[39:32]), 64'(status));
     expect_eq($sformatf("ctx %0d record opcode", c), 64'(head[47:40]), 64'(opcode));
     expect_eq($sformatf("ctx %0d record context", c), 64'(head[51:48]), 64'(c));
-    expect_eq($sformatf("ctx %0d record zero", c), head & 64'hFFF0_0000_0000_0000, 64'd0);
+    expect_eq($sformatf("ctx %0d record supplied", c), 64'(head[CplSuppliedBit]), 64'(supplied));
+    expect_eq($sformatf("ctx %0d record zero", c), head & 64'hFFE0_0000_0000_0000, 64'd0);
     expect_eq($sformatf("ctx %0d record tail zero", c), tail & 64'hFFFF_0000_0000_0000, 64'd0);
     expect_eq($sformatf("ctx %0d record index", c), 64'(tail[47:32]), 64'(index));
 
@@ -466,9 +496,10 @@ module tb_dpk_host;
     if (consume) write_reg(ctx_reg(c, CtxCplHead), 32'(cpl_read_tb[c]));
   endtask
 
-  task automatic expect_job(input int c, input desc_t d, input logic [7:0] status, input int index);
+  task automatic expect_job(input int c, input desc_t d, input logic [7:0] status, input int index,
+                            input logic supplied = 1'b0);
     wait_record(c);
-    check_record(c, status, d.tag, d.opcode, index);
+    check_record(c, status, d.tag, d.opcode, index, 1'b1, supplied);
   endtask
 
   function automatic int starts();
@@ -530,6 +561,10 @@ module tb_dpk_host;
     test_admission_steps();
     test_withdrawals();
     test_alarm();
+    test_supplied_desc();
+    test_supplied_param();
+    test_supplied_window();
+    test_ka_ctrl();
     test_round_robin();
     test_reset_in_traffic();
     test_random_traffic();

@@ -2,11 +2,12 @@
 task automatic test_reset_values();
   logic [31:0] data;
   logic [ 1:0] resp;
-  logic [11:0] unmapped[7] = '{12'h01C, 12'h0FC, 12'h134, 12'h13C, 12'h4F4, 12'h500, 12'hFFC};
+  logic [11:0] unmapped[7] = '{12'h020, 12'h0FC, 12'h134, 12'h13C, 12'h4F4, 12'h500, 12'hFFC};
 
   check_reg(RegStatus, 32'h0000_0008);
   check_reg(RegId, 32'h4450_4B4D);
-  check_reg(RegVersion, 32'h0001_0000);
+  check_reg(RegVersion, 32'h0001_0001);
+  check_reg(RegKaCtrl, 32'h0);
   check_reg(RegAlarmClear, 32'h0);
   check_reg(RegIrqStatus, 32'h0);
   check_reg(RegEntropyCutoff, 32'd16);
@@ -75,7 +76,7 @@ task automatic test_register_access();
   write_reg(ctx_reg(c, CtxCplTail), 32'h55);
   write_reg(ctx_reg(c, CtxStatus), 32'hFFFF_FFFF);
   check_reg(RegId, 32'h4450_4B4D);
-  check_reg(RegVersion, 32'h0001_0000);
+  check_reg(RegVersion, 32'h0001_0001);
   check_reg(ctx_reg(c, CtxDescHead), 32'h0);
   check_reg(ctx_reg(c, CtxCplTail), 32'h0);
   check_reg(ctx_reg(c, CtxStatus), 32'h0);
@@ -125,13 +126,14 @@ task automatic check_start(input int index, input int c, input desc_t d, input p
   par = u_seq.start_q[index].param;
   expect_eq("start context", 64'(u_seq.start_q[index].ctx), 64'(c));
   expect_eq("start opcode", 64'(got.opcode), 64'(d.opcode));
-  expect_eq("start flags", {59'b0, got.key_port, got.key_mem, got.hiding, got.lanes_log2},
-            64'(flags & 8'h1F));
+  expect_eq("start flags", {
+            58'b0, got.supplied, got.key_port, got.key_mem, got.hiding, got.lanes_log2},
+            64'(flags & 8'h3F));
   expect_eq("start tag", 64'(got.tag), 64'(d.tag));
   expect_eq("start addresses 1", {got.param_addr, got.ek_addr}, {d.addr[1], d.addr[2]});
   expect_eq("start addresses 2", {got.dk0_addr, got.dk1_addr}, {d.addr[3], d.addr[4]});
   expect_eq("start addresses 3", {got.ct_addr, got.key0_addr}, {d.addr[5], d.addr[6]});
-  expect_eq("start addresses 4", 64'(got.key1_addr), 64'(d.addr[7]));
+  expect_eq("start addresses 4", {got.key1_addr, got.supp_addr}, {d.addr[7], d.addr[8]});
   expect_eq("param n", 64'(par.n), 64'(p.n));
   expect_eq("param m", 64'(par.m), 64'(m_want));
   expect_eq("param n_tail", 64'(par.n_tail), 64'(tail_want));
@@ -152,6 +154,13 @@ task automatic check_start(input int index, input int c, input desc_t d, input p
             64'({p.dom_first_i, p.dom_first_xof}));
   expect_eq("layout lengths", 64'({par.layout.seed_bytes, par.layout.salt_bytes}), 64'({
             6'(p.seed_bytes), 5'(p.salt_bytes)}));
+  expect_eq("layout sigma length", 64'(par.layout.sigma_bytes),
+            64'(p.sigma_bytes == 0 ? p.seed_bytes : p.sigma_bytes));
+  expect_eq("param hashes", 64'({par.conf.hash_sha3, par.conf.hash_rate72}), 64'({
+            p.hash_sha3, p.hash_rate72}));
+  expect_eq("param samplers", 64'({
+            par.conf.ks_std, par.conf.fw_be, par.conf.fw_chunk, par.conf.fwr_pad}), 64'({
+            p.ks_std, p.fw_be, p.fw_chunk, p.fwr_pad}));
   expect_eq("layout ek", 64'({par.layout.off_seed_ek, par.layout.off_s, par.layout.ek_bytes}), 64'({
             16'(p.off_seed_ek), 16'(p.off_s), 16'(p.ek_bytes)}));
   expect_eq(
@@ -244,14 +253,14 @@ task automatic test_desc_errors();
   first = starts();
   index = 0;
 
-  for (int kind = 0; kind < 16; kind++) begin
+  for (int kind = 0; kind < 19; kind++) begin
     base = make_desc(c, OpKeygen, 8'h00, 32'hD000_0000 + 32'(kind));
     d = base;
     unique case (kind)
       0:  d.opcode = 8'd0;
       1:  d.opcode = 8'd4;
       2:  d.flags = 8'h03;
-      3:  d.flags = 8'h20;
+      3:  d.flags = 8'h40;
       4:  d.flags = 8'h80;
       5:  d.extra[0] = 64'h0000_0000_0001_0000;
       6:  d.extra[1] = 64'h0000_0001_0000_0000;
@@ -266,6 +275,9 @@ task automatic test_desc_errors();
         d.opcode = OpEncaps;
         d.flags  = 8'h00;
       end
+      15: d.extra[8] = 64'h0000_0001_0000_0000;
+      16: d.addr[8] = d.addr[8] + 4;
+      17: d.extra[9] = 64'h8000_0000_0000_0000;
       default: begin
         d.opcode = OpDecaps;
         d.flags  = 8'h02;
@@ -361,8 +373,8 @@ task automatic test_param_errors();
       22: p.extra[0] = 64'h0001_0000_0000_0000;
       23: p.extra[1] = 64'h0000_0000_0100_0000;
       24: p.extra[1] = 64'h0100_0000_0000_0000;
-      25: p.extra[2] = 64'h0000_0100_0000_0000;
-      26: p.extra[3] = 64'h0000_0100_0000_0000;
+      25: p.extra[2] = 64'h0100_0000_0000_0000;
+      26: p.extra[3] = 64'h0100_0000_0000_0000;
       27: p.extra[12] = 64'h0004_0000_0000_0000;
       28: p.extra[12] = 64'h8000_0000_0000_0000;
       29: begin
@@ -1244,6 +1256,7 @@ typedef struct {
   logic [7:0]  opcode;
   dpk_status_e status;
   int          index;
+  logic        supplied;
 } expect_t;
 
 task automatic drain_records(input int c, inout expect_t pending[$], input bit consume);
@@ -1257,7 +1270,7 @@ task automatic drain_records(input int c, inout expect_t pending[$], input bit c
       return;
     end
     e = pending.pop_front();
-    check_record(c, e.status, e.tag, e.opcode, e.index, consume);
+    check_record(c, e.status, e.tag, e.opcode, e.index, consume, e.supplied);
     if (!consume) return;
   end
 endtask
@@ -1275,6 +1288,7 @@ task automatic test_random_traffic();
 
   reset_dut(3);
   wait_idle();
+  write_reg(RegKaCtrl, 32'h8000_0003);
   bad = small_param();
   bad.omega = 0;
   for (c = 0; c < Contexts; c++) begin
@@ -1288,10 +1302,17 @@ task automatic test_random_traffic();
   for (int step = 0; step < 160; step++) begin
     c = int'($urandom_range(Contexts - 1));
     if (outstanding[c] < desc_size_tb[c] - 1) begin
-      kind = int'($urandom_range(5));
+      kind = int'($urandom_range(6));
       d = make_desc(c, opcodes[kind%3], flags[kind%3], 32'h7A00_0000 + 32'(step));
       e.status = StOk;
-      if (kind == 3) begin
+      e.supplied = 1'b0;
+      if (kind == 6) begin
+        // known-answer mode is enabled for contexts 0 and 1 only
+        d.opcode = OpEncaps;
+        d.flags = 8'h29;
+        e.supplied = c < 2;
+        e.status = (c < 2) ? StOk : StDesc;
+      end else if (kind == 3) begin
         d.opcode = 8'h09;
         e.status = StDesc;
       end else if (kind == 4) begin
@@ -1407,4 +1428,511 @@ task automatic test_withdrawals();
   end
   check_reg(ctx_reg(c, CtxCplTail), 32'(cpl_read_tb[c]));
   check_reg(ctx_reg(c, CtxCtrl), 32'h1);
+endtask
+
+// known-answer descriptors: commands after a check that failed reach the descriptor and record only
+task automatic expect_only_ring_access(input string what, input int c, input int after);
+  logic [31:0] first, stop;
+  first = region(c) + DescOffset;
+  stop  = region(c) + ParamOffset;
+  for (int i = after; i < u_dma.log_q.size(); i++) begin
+    checks++;
+    if (u_dma.log_q[i].addr < first || u_dma.log_q[i].addr >= stop) begin
+      errors++;
+      $error("%s: command at %h", what, u_dma.log_q[i].addr);
+    end
+  end
+endtask
+
+task automatic test_supplied_desc();
+  int c, other, first, fetched, index, slot;
+  desc_t  d;
+  param_t p;
+  c = 15;
+  other = 14;
+  setup_ctx(c, 32, 32);
+  p = small_param();
+  put_param(region(c) + ParamOffset, p);
+  index = 0;
+  write_reg(RegKaCtrl, 32'h0);
+
+  // known-answer mode off
+  first = starts();
+  fetched = commands();
+  d = make_desc(c, OpKeygen, 8'h20, 32'h5A00_0000);
+  submit(c, d);
+  expect_job(c, d, StDesc, index++);
+  expect_only_ring_access("supplied with the mode off", c, fetched);
+  expect_no_start("no start with the mode off", first);
+
+  // enabled for this context
+  write_reg(RegKaCtrl, 32'h0000_8000);
+  d = make_desc(c, OpKeygen, 8'h20, 32'h5A00_0001);
+  submit(c, d);
+  expect_job(c, d, StOk, index++, 1'b1);
+  check_start(first, c, d, p, d.flags);
+  d = make_desc(c, OpEncaps, 8'h29, 32'h5A00_0002);
+  submit(c, d);
+  expect_job(c, d, StOk, index++, 1'b1);
+  check_start(first + 1, c, d, p, d.flags);
+
+  // decapsulation never takes supplied inputs, and other descriptor errors keep the mark clear
+  first = starts();
+  fetched = commands();
+  d = make_desc(c, OpDecaps, 8'h30, 32'h5A00_0003);
+  submit(c, d);
+  expect_job(c, d, StDesc, index++);
+  d = make_desc(c, OpKeygen, 8'h23, 32'h5A00_0004);
+  submit(c, d);
+  expect_job(c, d, StDesc, index++);
+  d = make_desc(c, OpEncaps, 8'h20, 32'h5A00_0005);
+  submit(c, d);
+  expect_job(c, d, StDesc, index++);
+  d = make_desc(c, OpEncaps, 8'h28, 32'h5A00_0006);
+  d.addr[8] = d.addr[8] + 2;
+  submit(c, d);
+  expect_job(c, d, StDesc, index++);
+  expect_only_ring_access("supplied descriptor errors", c, fetched);
+  expect_no_start("no start after supplied descriptor errors", first);
+
+  // plain descriptors do not depend on the mode
+  write_reg(RegKaCtrl, 32'h0);
+  d = make_desc(c, OpEncaps, 8'h08, 32'h5A00_0007);
+  submit(c, d);
+  expect_job(c, d, StOk, index++);
+  check_start(first, c, d, p, d.flags);
+
+  // only the job's own context bit counts
+  setup_ctx(other, 8, 8);
+  put_param(region(other) + ParamOffset, p);
+  write_reg(RegKaCtrl, 32'h0000_4000);
+  first = starts();
+  d = make_desc(c, OpKeygen, 8'h20, 32'h5A00_0008);
+  submit(c, d);
+  expect_job(c, d, StDesc, index++);
+  d = make_desc(other, OpKeygen, 8'h20, 32'h5A00_0009);
+  slot = tail_tb[other];
+  submit(other, d);
+  expect_job(other, d, StOk, slot, 1'b1);
+  check_start(first, other, d, p, d.flags);
+  write_reg(ctx_reg(other, CtxCtrl), 32'h0);
+
+  // the value at the check counts, not the one at the doorbell
+  for (int kind = 0; kind < 2; kind++) begin
+    wait_idle();
+    u_seq.hold = 1'b1;
+    write_reg(RegKaCtrl, kind == 0 ? 32'h0 : 32'h0000_8000);
+    d = make_desc(c, OpKeygen, 8'h20, 32'h5A00_0010 + 32'(kind));
+    submit(c, d);
+    wait_cycles(30);
+    write_reg(RegKaCtrl, kind == 0 ? 32'h0000_8000 : 32'h0);
+    u_seq.hold = 1'b0;
+    expect_job(c, d, kind == 0 ? StOk : StDesc, index++, kind == 0);
+  end
+
+  // a write that lands while the descriptor is fetched
+  u_dma.extra_latency = 40;
+  for (int kind = 0; kind < 2; kind++) begin
+    write_reg(RegKaCtrl, kind == 0 ? 32'h0 : 32'h0000_8000);
+    fetched = commands();
+    d = make_desc(c, OpKeygen, 8'h20, 32'h5A00_0020 + 32'(kind));
+    submit(c, d);
+    wait_command(1'b0, region(c) + DescOffset + 32'(DescBytes * index), fetched);
+    write_reg(RegKaCtrl, kind == 0 ? 32'h0000_8000 : 32'h0);
+    expect_job(c, d, kind == 0 ? StOk : StDesc, index++, kind == 0);
+  end
+  u_dma.extra_latency = 0;
+
+  // the mark stays whatever ends a job that passed the check
+  write_reg(RegKaCtrl, 32'h0000_8000);
+  d = make_desc(c, OpKeygen, 8'h20, 32'h5A00_0030);
+  d.addr[1] = region(c) + RegionBytes - 64;
+  submit(c, d);
+  expect_job(c, d, StWindow, index++, 1'b1);
+  p.omega = 0;
+  put_param(region(c) + ParamOffset + ParamBytes, p);
+  p.omega = 66;
+  d = make_desc(c, OpKeygen, 8'h20, 32'h5A00_0031);
+  d.addr[1] = region(c) + ParamOffset + ParamBytes;
+  submit(c, d);
+  expect_job(c, d, StParam, index++, 1'b1);
+  u_seq.result = StEntropy;
+  d = make_desc(c, OpEncaps, 8'h30, 32'h5A00_0032);
+  submit(c, d);
+  expect_job(c, d, StEntropy, index++, 1'b1);
+  u_seq.result = StOk;
+
+  // clearing the enable during the run changes nothing for the running job
+  u_seq.run_cycles = 400;
+  first = starts();
+  d = make_desc(c, OpKeygen, 8'h20, 32'h5A00_0040);
+  submit(c, d);
+  wait_starts(first + 1);
+  write_reg(RegKaCtrl, 32'h0000_0000, 4'b0011);
+  expect_job(c, d, StOk, index++, 1'b1);
+  write_reg(RegKaCtrl, 32'h0000_8000);
+
+  // aborted in the sequencer
+  first = starts();
+  d = make_desc(c, OpEncaps, 8'h28, 32'h5A00_0050);
+  submit(c, d);
+  wait_starts(first + 1);
+  wait_cycles(20);
+  write_reg(ctx_reg(c, CtxCtrl), 32'h2);
+  expect_job(c, d, StAbort, index++, 1'b1);
+  u_seq.run_cycles = 40;
+  write_reg(ctx_reg(c, CtxCtrl), 32'h1);
+
+  // bus error on the descriptor fetch, nothing of it is trusted
+  u_dma.bus_err_lo = region(c) + DescOffset + 32'(DescBytes * index) + 64;
+  u_dma.bus_err_hi = u_dma.bus_err_lo + 8;
+  d = make_desc(c, OpKeygen, 8'h20, 32'h5A00_0060);
+  submit(c, d);
+  wait_record(c);
+  check_record(c, StBus, 32'h0, 8'h00, index++);
+  u_dma.bus_err_lo = '1;
+  u_dma.bus_err_hi = '1;
+  write_reg(RegKaCtrl, 32'h0);
+endtask
+
+// the conformant parameter blocks, with the generator of the standard's Reed-Solomon code
+function automatic logic [7:0] gf_mul(input logic [7:0] a, input logic [7:0] b);
+  logic [7:0] product, shifted;
+  product = '0;
+  shifted = a;
+  for (int i = 0; i < 8; i++) begin
+    if (b[i]) product ^= shifted;
+    shifted = {shifted[6:0], 1'b0} ^ (shifted[7] ? 8'h1D : 8'h00);
+  end
+  return product;
+endfunction
+
+function automatic param_t std_param(input int level);
+  param_t p;
+  logic [7:0] gen[GenPolyBytes+1];
+  logic [7:0] root;
+  unique case (level)
+    1: p = make_param(17669, 66, 75, 46, 16, 3);
+    3: p = make_param(35851, 100, 114, 56, 24, 5);
+    default: p = make_param(57637, 131, 149, 90, 32, 5);
+  endcase
+  for (int j = 0; j <= GenPolyBytes; j++) gen[j] = (j == 0) ? 8'h01 : 8'h00;
+  root = 8'h01;
+  for (int i = 1; i <= 2 * p.delta; i++) begin
+    root = gf_mul(root, 8'h02);
+    for (int j = i; j >= 1; j--) gen[j] = gen[j-1] ^ gf_mul(gen[j], root);
+    gen[0] = gf_mul(gen[0], root);
+  end
+  for (int j = 0; j < GenPolyBytes; j++) p.gen[j] = (j < 2 * p.delta) ? gen[j] : 8'h00;
+  p.sigma_bytes = (level == 1) ? 16 : (level == 3) ? 24 : 32;
+  p.off_seed_kem = 32 + p.sigma_bytes;
+  p.dk_bytes = 64 + p.sigma_bytes;
+  p.hash_sha3 = 5'h0F;
+  p.hash_rate72 = 5'h05;
+  p.ks_std = 1'b1;
+  p.fw_be = 1'b1;
+  p.fw_chunk = 1'b1;
+  p.fwr_pad = 1'b1;
+  return p;
+endfunction
+
+// the fields of the second release, the sigma length and its place in dk
+task automatic test_supplied_param();
+  int c, first, index;
+  desc_t d;
+  param_t p, good;
+  logic [31:0] addr;
+  logic want_ok;
+  logic [7:0] flags;
+  logic [63:0] low_gen;
+  c = 15;
+  write_reg(RegKaCtrl, 32'h0000_8000);
+  index = tail_tb[c];
+
+  // the generator of HQC-1 as published, low degree first
+  good  = std_param(1);
+  for (int j = 0; j < 8; j++) low_gen[8*(7-j)+:8] = good.gen[j];
+  expect_eq("HQC-1 generator", low_gen, 64'h5945_9974_B075_6F4B);
+
+  for (int kind = 0; kind < 22; kind++) begin
+    good = std_param(1);
+    p = good;
+    want_ok = 1'b0;
+    flags = (kind % 2 == 0) ? 8'h20 : 8'h00;
+    unique case (kind)
+      0:  want_ok = 1'b1;
+      1: begin
+        p = std_param(3);
+        want_ok = 1'b1;
+      end
+      2: begin
+        p = std_param(5);
+        want_ok = 1'b1;
+      end
+      // reserved bits next to the new fields
+      3:  p.extra[2] = 64'h0000_4000_0000_0000;
+      4:  p.extra[2] = 64'h0000_8000_0000_0000;
+      5:  p.extra[2] = 64'h0010_0000_0000_0000;
+      6:  p.extra[2] = 64'h8000_0000_0000_0000;
+      7:  p.extra[3] = 64'h0000_2000_0000_0000;
+      8:  p.extra[3] = 64'h0000_8000_0000_0000;
+      9:  p.extra[3] = 64'h0020_0000_0000_0000;
+      10: p.extra[3] = 64'h8000_0000_0000_0000;
+      // sigma longer than 32 bytes, with room in dk
+      11: begin
+        p.sigma_bytes = 33;
+        p.off_seed_kem = 65;
+        p.dk_bytes = 97;
+      end
+      12: begin
+        p.sigma_bytes = 63;
+        p.off_seed_kem = 95;
+        p.dk_bytes = 127;
+      end
+      13: begin
+        p.sigma_bytes = 32;
+        p.off_seed_kem = 64;
+        p.dk_bytes = 96;
+        want_ok = 1'b1;
+      end
+      // 0 stands for seed_bytes, which no longer fits before seed_KEM
+      14: p.sigma_bytes = 0;
+      15: p.sigma_bytes = 17;
+      // sigma last in dk, at the buffer end and past it
+      16: begin
+        p.off_seed_kem = 32;
+        p.off_sigma = 64;
+        want_ok = 1'b1;
+      end
+      17: begin
+        p.off_seed_kem = 32;
+        p.off_sigma = 65;
+      end
+      // short seeds with sigma at its default and with its own length
+      18: begin
+        p = small_param();
+        p.seed_bytes = 16;
+        p.off_s = 16;
+        p.ek_bytes = p.ek_bytes - 16;
+        p.off_sigma = 16;
+        p.off_seed_kem = 32;
+        p.dk_bytes = 48;
+        want_ok = 1'b1;
+      end
+      19: begin
+        p = small_param();
+        p.seed_bytes = 16;
+        p.sigma_bytes = 32;
+        p.off_sigma = 16;
+        p.off_seed_kem = 48;
+        p.dk_bytes = 64;
+        want_ok = 1'b1;
+      end
+      20: begin
+        p = small_param();
+        p.seed_bytes = 16;
+        p.sigma_bytes = 32;
+        p.off_sigma = 16;
+        p.off_seed_kem = 40;
+        p.dk_bytes = 64;
+      end
+      default: begin
+        p = small_param();
+        p.hash_sha3 = 5'h15;
+        p.hash_rate72 = 5'h0A;
+        p.fw_chunk = 1'b1;
+        want_ok = 1'b1;
+      end
+    endcase
+    addr = region(c) + ParamOffset + 32'(ParamBytes * (kind + 4));
+    put_param(addr, p);
+    d = make_desc(c, OpKeygen, flags, 32'h5B00_0000 + 32'(kind));
+    d.addr[1] = addr;
+    first = starts();
+    submit(c, d);
+    wait_record(c);
+    check_record(c, want_ok ? StOk : StParam, d.tag, d.opcode, index, 1'b1, flags[FlagSupplied]);
+    if (want_ok) check_start(first, c, d, p, flags);
+    else expect_no_start($sformatf("no start after parameter error %0d", kind), first);
+    index = ring_step(index, desc_size_tb[c]);
+  end
+  write_reg(RegKaCtrl, 32'h0);
+endtask
+
+// the supplied buffers of an encapsulation, rounded up to whole words
+task automatic test_supplied_window();
+  int c, first, index;
+  desc_t d;
+  param_t p, odd;
+  logic [31:0] top, addr;
+  dpk_status_e want;
+  logic supplied;
+  c = 15;
+  write_reg(RegKaCtrl, 32'h0000_8000);
+  top = region(c) + RegionBytes;
+  index = tail_tb[c];
+  p = small_param();
+  put_param(region(c) + ParamOffset, p);
+
+  // k of 20 bytes and a salt of 13 take three and two words
+  odd = make_param(17669, 66, 75, 46, 20, 3);
+  odd.salt_bytes = 13;
+  addr = region(c) + ParamOffset + ParamBytes;
+  put_param(addr, odd);
+
+  for (int kind = 0; kind < 20; kind++) begin
+    d = make_desc(c, OpEncaps, 8'h28, 32'h5C00_0000 + 32'(kind));
+    want = StWindow;
+    supplied = 1'b1;
+    if (kind >= 10 && kind < 16) d.addr[1] = addr;
+    unique case (kind)
+      0: begin
+        d.addr[3] = top - 16;
+        d.addr[4] = region(c);
+        want = StOk;
+      end
+      1:  d.addr[3] = top - 8;
+      2:  d.addr[4] = top - 8;
+      3:  d.addr[3] = region(c) - 8;
+      4:  d.addr[4] = 32'h0;
+      5: begin
+        d.addr[8] = top - 16;
+        want = StOk;
+      end
+      6:  d.addr[8] = top - 8;
+      7:  d.addr[8] = region(c) - 16;
+      8: begin
+        d.addr[3] = top - 16;
+        d.addr[4] = top - 16;
+        d.addr[8] = top - 16;
+        want = StOk;
+      end
+      9: begin
+        d.addr[6] = top - 24;
+      end
+      10: begin
+        d.addr[3] = top - 24;
+        d.addr[4] = top - 24;
+        want = StOk;
+      end
+      11: d.addr[3] = top - 16;
+      12: d.addr[4] = top - 16;
+      13: begin
+        d.addr[8] = top - 16;
+        want = StOk;
+      end
+      14: d.addr[8] = top - 8;
+      15: begin
+        d.addr[8] = 32'hFFFF_FFF8;
+      end
+      // plain encapsulations and supplied key generations do not use them
+      16: begin
+        d.flags = 8'h08;
+        d.addr[3] = top;
+        d.addr[4] = 32'h0;
+        d.addr[8] = top;
+        want = StOk;
+        supplied = 1'b0;
+      end
+      17: begin
+        d.opcode = OpKeygen;
+        d.flags = 8'h20;
+        d.addr[8] = 32'h0;
+        want = StOk;
+      end
+      18: begin
+        d.opcode  = OpKeygen;
+        d.flags   = 8'h20;
+        d.addr[3] = top - 88;
+      end
+      default: begin
+        d.opcode = OpKeygen;
+        d.flags = 8'h20;
+        d.addr[4] = top - 96;
+        want = StOk;
+      end
+    endcase
+    first = starts();
+    submit(c, d);
+    wait_record(c);
+    check_record(c, want, d.tag, d.opcode, index, 1'b1, supplied);
+    if (want == StOk) check_start(first, c, d, (kind >= 10 && kind < 16) ? odd : p, d.flags);
+    else expect_no_start($sformatf("no start after supplied window error %0d", kind), first);
+    index = ring_step(index, desc_size_tb[c]);
+  end
+  write_reg(RegKaCtrl, 32'h0);
+endtask
+
+// KA_CTRL fields, byte strobes and the lock, which only a reset opens
+task automatic test_ka_ctrl();
+  int c, other, first, slot;
+  desc_t d;
+  c = 15;
+  other = 14;
+  setup_ctx(other, 8, 8);
+  put_param(region(other) + ParamOffset, small_param());
+
+  write_reg(RegKaCtrl, 32'h0000_FFFF);
+  check_reg(RegKaCtrl, 32'h0000_FFFF);
+  write_reg(RegKaCtrl, 32'h1234_5678, 4'b0001);
+  check_reg(RegKaCtrl, 32'h0000_FF78);
+  write_reg(RegKaCtrl, 32'h1234_5678, 4'b0010);
+  check_reg(RegKaCtrl, 32'h0000_5678);
+  write_reg(RegKaCtrl, 32'hFFFF_0000, 4'b0100);
+  check_reg(RegKaCtrl, 32'h0000_5678);
+  write_reg(RegKaCtrl, 32'h8000_0000, 4'b0111);
+  check_reg(RegKaCtrl, 32'h0000_0000);
+  write_reg(RegKaCtrl, 32'h7FFF_AAAA);
+  check_reg(RegKaCtrl, 32'h0000_AAAA);
+  write_reg(RegKaCtrl, 32'h7FFF_0000, 4'b1000);
+  check_reg(RegKaCtrl, 32'h0000_AAAA);
+
+  // locked while a supplied job runs, the job keeps its mark
+  u_seq.run_cycles = 400;
+  first = starts();
+  d = make_desc(c, OpEncaps, 8'h30, 32'h5D00_0000);
+  slot = tail_tb[c];
+  submit(c, d);
+  wait_starts(first + 1);
+  write_reg(RegKaCtrl, 32'h8000_4000);
+  check_reg(RegKaCtrl, 32'h8000_4000);
+  expect_job(c, d, StOk, slot, 1'b1);
+  u_seq.run_cycles = 40;
+
+  // locked writes are answered and ignored
+  write_reg(RegKaCtrl, 32'h0000_8000);
+  write_reg(RegKaCtrl, 32'h0000_0000, 4'b1000);
+  write_reg(RegKaCtrl, 32'hFFFF_FFFF, 4'b0011);
+  check_reg(RegKaCtrl, 32'h8000_4000);
+
+  // the lock byte alone sets the lock and keeps the enable
+  reset_dut(3);
+  wait_idle();
+  setup_ctx(c, 8, 8);
+  setup_ctx(other, 8, 8);
+  put_param(region(c) + ParamOffset, small_param());
+  put_param(region(other) + ParamOffset, small_param());
+  write_reg(RegKaCtrl, 32'h0000_4000);
+  write_reg(RegKaCtrl, 32'h8000_8000, 4'b1000);
+  check_reg(RegKaCtrl, 32'h8000_4000);
+  write_reg(RegKaCtrl, 32'h0000_8000, 4'b0010);
+  check_reg(RegKaCtrl, 32'h8000_4000);
+
+  // the frozen enable still gates the mode
+  d = make_desc(c, OpEncaps, 8'h30, 32'h5D00_0001);
+  submit(c, d);
+  expect_job(c, d, StDesc, 0);
+  d = make_desc(other, OpEncaps, 8'h30, 32'h5D00_0002);
+  submit(other, d);
+  expect_job(other, d, StOk, 0, 1'b1);
+  check_reg(RegKaCtrl, 32'h8000_4000);
+
+  // reset opens the lock
+  reset_dut(3);
+  wait_idle();
+  check_reg(RegKaCtrl, 32'h0);
+  write_reg(RegKaCtrl, 32'h0000_0101, 4'b0001);
+  check_reg(RegKaCtrl, 32'h0000_0001);
+  write_reg(RegKaCtrl, 32'h0);
+  check_reg(RegKaCtrl, 32'h0);
 endtask
