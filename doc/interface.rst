@@ -1088,19 +1088,20 @@ word, and the transferred words are used in the order received. A job uses the w
    * - Any job that passes admission
      - e0 to e23, the PRNG reseed
    * - Key generation
-     - e24 to e(24 + 2S) for seed_KEM with S = ceil(seed_bytes/8), then the next 2S + 1 words for
-       sigma
+     - e24 to e(24 + 2S) for seed_KEM with S = ceil(seed_bytes/8), then the next 2T + 1 words for
+       sigma with T = ceil(sigma_bytes/8). With ks_std no words for sigma.
    * - Encapsulation
      - e24 to e(24 + 2W) for m with W = ceil(k/8), then the next ceil(salt_bytes/8) words for the
        salt
-   * - Decapsulation
+   * - Decapsulation, and any job with SUPPLIED
      - No draws
 
 A secret of W words takes 2W + 1 consecutive words v_0 to v_(2W). Share 0 word j is v_j and share 1
 word j is v_(W+1+j), and the secret's word j is v_j XOR v_(W+1+j). Word v_W is a spacer that only the
 health test sees. It keeps the two shares of every word at least one entropy word apart, also for a
 one-word secret (k <= 8). The salt takes its words as they come, word 0 first. Message m is the
-first k bytes of its W words, seed_KEM and sigma the first seed_bytes bytes of their S words and the
+first k bytes of its W words, seed_KEM the first seed_bytes bytes of its S words, sigma the first
+sigma_bytes bytes of its T words and the
 salt the first salt_bytes bytes of its words. Any further bytes are discarded.
 Words are numbered from e0, the first word the job receives.
 

@@ -33,6 +33,7 @@ struct dpk_model_write {
   uint32_t partner;
 };
 
+/* ka_enabled is bit ctx of KA_CTRL.ENABLE as the DESC check sees it */
 struct dpk_model_setup {
   uint32_t ctx;
   uint32_t desc_index;
@@ -40,6 +41,7 @@ struct dpk_model_setup {
   uint32_t win_base;
   uint32_t win_end;
   uint32_t entropy_cutoff;
+  uint32_t ka_enabled;
 };
 
 struct dpk_model_input {
@@ -67,8 +69,17 @@ struct dpk_model_output {
 int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *output);
 
 /* admission checks alone, 0 when they pass or the status code */
-uint32_t dpk_model_check_desc(const uint64_t desc[16]);
+uint32_t dpk_model_check_desc(const uint64_t desc[16], uint32_t ka_enabled);
 uint32_t dpk_model_check_param(const uint64_t param[16], const uint64_t desc[16]);
+
+/* sponge of one hash, SHAKE256 with both bits clear */
+#define DPK_HASH_SHA3 1u
+#define DPK_HASH_RATE72 2u
+
+/* sampler options of the parameter block (fw_be, fw_chunk, fwr_pad) */
+#define DPK_SAMPLE_BIG_ENDIAN 1u
+#define DPK_SAMPLE_CHUNKED 2u
+#define DPK_SAMPLE_PADDED 4u
 
 /* XOF(seed), the domain byte before or after the seed */
 struct dpk_xof_seed {
@@ -76,17 +87,18 @@ struct dpk_xof_seed {
   size_t length;
   uint8_t domain;
   int domain_first;
+  unsigned mode;
 };
 
 /* primitives, exported for the self-test */
-void dpk_hash(const uint8_t *data, size_t length, uint8_t domain, int domain_first, uint8_t *out,
-              size_t out_length);
+void dpk_hash(const uint8_t *data, size_t length, uint8_t domain, int domain_first, unsigned mode,
+              uint8_t *out, size_t out_length);
 void dpk_ring_mul_sparse(uint64_t *out, const uint64_t *dense, const uint32_t *support,
                          unsigned weight, unsigned n);
 void dpk_sample_fixed_weight_rej(const struct dpk_xof_seed *seed, unsigned n, uint32_t threshold,
-                                 unsigned omega, uint32_t *y, uint32_t *x);
+                                 unsigned omega, unsigned options, uint32_t *y, uint32_t *x);
 void dpk_sample_fixed_weight(const struct dpk_xof_seed *seed, unsigned n, unsigned omega_r,
-                             uint32_t *r2, uint32_t *e, uint32_t *r1);
+                             unsigned options, uint32_t *r2, uint32_t *e, uint32_t *r1);
 void dpk_sample_vect(const struct dpk_xof_seed *seed, unsigned n, uint64_t *h);
 int dpk_encode(const uint64_t param[16], const uint8_t *message, uint8_t *codeword,
                uint64_t *vector);

@@ -16,7 +16,7 @@ struct word_list {
   size_t capacity;
 };
 
-static struct dpk_model_setup next_setup = {0, 0, 0, 0, 0, DEFAULT_ENTROPY_CUTOFF};
+static struct dpk_model_setup next_setup = {0, 0, 0, 0, 0, DEFAULT_ENTROPY_CUTOFF, 0};
 static struct word_list staged_image_addr;
 static struct word_list staged_image_data;
 static struct word_list staged_entropy;
@@ -61,6 +61,12 @@ void dpk_model_setup(unsigned int desc_index, unsigned int win_base, unsigned in
   next_setup.entropy_cutoff = entropy_cutoff;
 }
 
+/* the job context's KA_CTRL.ENABLE bit for the next job only, nonzero when set */
+void dpk_model_setup_ka(unsigned int enabled)
+{
+  next_setup.ka_enabled = enabled != 0;
+}
+
 /* staged inputs of the next job */
 void dpk_model_clear(void)
 {
@@ -101,7 +107,7 @@ int dpk_model_start(unsigned int ctx, const unsigned long long *desc,
   memset(&output, 0, sizeof(output));
   input.setup = next_setup;
   input.setup.ctx = ctx;
-  next_setup = (struct dpk_model_setup){0, 0, 0, 0, 0, DEFAULT_ENTROPY_CUTOFF};
+  next_setup = (struct dpk_model_setup){0, 0, 0, 0, 0, DEFAULT_ENTROPY_CUTOFF, 0};
   *write_count = 0;
   *key_count = 0;
   memset(cpl, 0, 2 * sizeof(*cpl));

@@ -23,6 +23,8 @@ module dpk_model_dpi_tb;
     int unsigned win_base;
     int unsigned win_end;
     int unsigned cutoff;
+    int unsigned ka;
+    bit ka_given;
     int unsigned expect_count;
     int unsigned expect_keys;
     word_t desc[16];
@@ -67,6 +69,10 @@ module dpk_model_dpi_tb;
       case (tag)
         "ctx": void'($fscanf(fd, "%d %d", ctx, desc_index));
         "window": void'($fscanf(fd, "%h %h %d", win_base, win_end, cutoff));
+        "ka": begin
+          void'($fscanf(fd, "%d", ka));
+          ka_given = 1'b1;
+        end
         "desc": begin
           void'($fscanf(fd, "%d %h", index, d));
           desc[index] = d;
@@ -111,6 +117,7 @@ module dpk_model_dpi_tb;
     write_strb = new[4096];
 
     dpk_model_setup(desc_index, win_base, win_end, cutoff);
+    if (ka_given) dpk_model_setup_ka(ka);
     result = dpk_model_run_job(ctx, desc, param, image_addr_a, image_data_a, entropy_a, write_addr,
                                write_data, write_strb, write_count, cpl, key_words, key_count);
 

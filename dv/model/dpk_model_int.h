@@ -6,7 +6,8 @@
 
 #include "dpk_model.h"
 
-#define DPK_SHAKE_RATE 136u
+#define DPK_RATE_SHAKE 136u
+#define DPK_RATE_72 72u
 #define DPK_MAX_WORDS 1024u
 #define DPK_MAX_SUPPORT 256u
 #define DPK_MAX_N1 128u
@@ -15,10 +16,13 @@
 struct dpk_shake {
   uint64_t state[25];
   unsigned position;
+  unsigned rate;
+  uint8_t suffix;
   int squeezing;
 };
 
 void dpk_keccak_f1600(uint64_t state[25]);
+void dpk_sponge_init(struct dpk_shake *shake, unsigned mode);
 void dpk_shake_init(struct dpk_shake *shake);
 void dpk_shake_absorb(struct dpk_shake *shake, const uint8_t *data, size_t length);
 void dpk_shake_words(struct dpk_shake *shake, const uint64_t *words, size_t count);
@@ -33,6 +37,17 @@ void dpk_ring_from_support(uint64_t *out, const uint32_t *support, unsigned weig
 
 /* samplers */
 void dpk_xof_init(struct dpk_shake *xof, const struct dpk_xof_seed *seed);
+
+/* hashes by their bit in hash_sha3 and hash_rate72 */
+#define DPK_HASH_G 0u
+#define DPK_HASH_H 1u
+#define DPK_HASH_I 2u
+#define DPK_HASH_J 3u
+#define DPK_HASH_XOF 4u
+
+/* decoders the twin shares with the job */
+unsigned dpk_param_hash_mode(const uint64_t param[16], unsigned hash);
+unsigned dpk_param_sample_options(const uint64_t param[16]);
 
 /* codes */
 struct dpk_code {

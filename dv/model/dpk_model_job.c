@@ -17,11 +17,13 @@
 #define FLAG_HIDING 0x04u
 #define FLAG_KEY_MEM 0x08u
 #define FLAG_KEY_PORT 0x10u
+#define FLAG_SUPPLIED 0x20u
 
 #define RESEED_WORDS 24u
 #define HASH_BYTES 32u
 #define SEED_BYTES_MAX 32u
 #define SALT_BYTES_MAX 16u
+#define MESSAGE_BYTES_MAX 32u
 #define CT_BYTES_MAX 16384u
 
 /* field codes of the hash inputs */
@@ -46,6 +48,7 @@ struct layout {
   int first_i;
   int first_xof;
   unsigned seed_bytes;
+  unsigned sigma_bytes;
   unsigned salt_bytes;
   unsigned off_seed_ek;
   unsigned off_s;
@@ -76,6 +79,9 @@ struct params {
   uint8_t dom_i;
   uint8_t dom_j;
   uint8_t dom_xof;
+  unsigned hash_mode[5];
+  unsigned sample_options;
+  int ks_std;
   struct layout layout;
 };
 
@@ -117,6 +123,9 @@ static void decode_layout(const uint64_t param[16], struct layout *layout)
   layout->off_s = (unsigned)field(param[13], 16, 16);
   layout->ek_bytes = (unsigned)field(param[13], 32, 16);
   layout->seed_bytes = (unsigned)field(param[13], 48, 6);
+  layout->sigma_bytes = (unsigned)field(param[2], 40, 6);
+  if (layout->sigma_bytes == 0)
+    layout->sigma_bytes = layout->seed_bytes;
   layout->salt_bytes = (unsigned)field(param[13], 56, 5);
   layout->off_seed_dk = (unsigned)field(param[14], 0, 16);
   layout->off_sigma = (unsigned)field(param[14], 16, 16);
@@ -126,6 +135,19 @@ static void decode_layout(const uint64_t param[16], struct layout *layout)
   layout->off_v = (unsigned)field(param[15], 16, 16);
   layout->off_salt = (unsigned)field(param[15], 32, 16);
   layout->ct_bytes = (unsigned)field(param[15], 48, 16);
+}
+
+unsigned dpk_param_hash_mode(const uint64_t param[16], unsigned hash)
+{
+  return (unsigned)(field(param[3], 40 + hash, 1) * DPK_HASH_SHA3 |
+                    field(param[3], 48 + hash, 1) * DPK_HASH_RATE72);
+}
+
+unsigned dpk_param_sample_options(const uint64_t param[16])
+{
+  return (unsigned)(field(param[2], 49, 1) * DPK_SAMPLE_BIG_ENDIAN |
+                    field(param[2], 50, 1) * DPK_SAMPLE_CHUNKED |
+                    field(param[2], 51, 1) * DPK_SAMPLE_PADDED);
 }
 
 static void decode_params(const uint64_t param[16], struct params *p)
@@ -154,23 +176,28 @@ static void decode_params(const uint64_t param[16], struct params *p)
   p->dom_i = (uint8_t)field(param[3], 16, 8);
   p->dom_j = (uint8_t)field(param[3], 24, 8);
   p->dom_xof = (uint8_t)field(param[3], 32, 8);
+  for (unsigned hash = DPK_HASH_G; hash <= DPK_HASH_XOF; hash++)
+    p->hash_mode[hash] = dpk_param_hash_mode(param, hash);
+  p->sample_options = dpk_param_sample_options(param);
+  p->ks_std = (int)field(param[2], 48, 1);
   decode_layout(param, &p->layout);
 }
 
 static struct dpk_xof_seed xof_seed(const struct params *p, const uint8_t *seed, size_t length)
 {
-  struct dpk_xof_seed xof = {seed, length, p->dom_xof, p->layout.first_xof};
+  struct dpk_xof_seed xof = {seed, length, p->dom_xof, p->layout.first_xof,
+                            p->hash_mode[DPK_HASH_XOF]};
   return xof;
 }
 
 /* the fields in the programmed order, the domain byte first when bit 15 is set */
 static void hash_fields(uint16_t order, const struct span *fields, unsigned count, uint8_t domain,
-                        uint8_t *out, size_t out_length)
+                        unsigned mode, uint8_t *out, size_t out_length)
 {
   struct dpk_shake shake;
   int domain_first = (order >> 15) & 1;
 
-  dpk_shake_init(&shake);
+  dpk_sponge_init(&shake, mode);
   if (domain_first)
     dpk_shake_absorb(&shake, &domain, 1);
   for (unsigned position = 0; position < count; position++) {
@@ -225,7 +252,7 @@ static int layout_valid(const struct params *p, const uint64_t param[16])
   const struct layout *layout = &p->layout;
   struct extent ek[2] = {{layout->off_seed_ek, layout->seed_bytes}, {layout->off_s, p->s_bytes}};
   struct extent dk[3] = {{layout->off_seed_dk, layout->seed_bytes},
-                         {layout->off_sigma, layout->seed_bytes},
+                         {layout->off_sigma, layout->sigma_bytes},
                          {layout->off_seed_kem, layout->seed_bytes}};
   struct extent ct[3] = {{layout->off_u, p->s_bytes},
                          {layout->off_v, p->v_bytes},
@@ -240,6 +267,8 @@ static int layout_valid(const struct params *p, const uint64_t param[16])
     return 0;
   if (layout->salt_bytes < 1 || layout->salt_bytes > SALT_BYTES_MAX)
     return 0;
+  if (field(param[2], 40, 6) > SEED_BYTES_MAX)
+    return 0;
   if (!order_valid(layout->order_h, FIELDS_H) || !order_valid(layout->order_g, FIELDS_G) ||
       !order_valid(layout->order_j, FIELDS_J))
     return 0;
@@ -249,27 +278,32 @@ static int layout_valid(const struct params *p, const uint64_t param[16])
          buffer_valid(ct, 3, layout->ct_bytes);
 }
 
-uint32_t dpk_model_check_desc(const uint64_t desc[16])
+uint32_t dpk_model_check_desc(const uint64_t desc[16], uint32_t ka_enabled)
 {
   unsigned opcode = (unsigned)field(desc[0], 0, 8);
   unsigned flags = (unsigned)field(desc[0], 8, 8);
   int key_out = (flags & (FLAG_KEY_MEM | FLAG_KEY_PORT)) != 0;
+  int supplied = (flags & FLAG_SUPPLIED) != 0;
 
   if (opcode < OP_KEYGEN || opcode > OP_DECAPS)
     return ST_DESC;
   if ((flags & FLAG_LANES) == 3)
     return ST_DESC;
-  if (field(desc[0], 16, 16) != 0 || (flags & 0xE0) != 0)
+  if (field(desc[0], 16, 16) != 0 || (flags & 0xC0) != 0)
     return ST_DESC;
-  for (unsigned w = 1; w < 8; w++)
+  for (unsigned w = 1; w < 9; w++)
     if ((desc[w] >> 32) != 0 || (desc[w] & 7) != 0)
       return ST_DESC;
-  for (unsigned w = 8; w < 16; w++)
+  for (unsigned w = 9; w < 16; w++)
     if (desc[w] != 0)
       return ST_DESC;
   if (opcode == OP_KEYGEN && key_out)
     return ST_DESC;
   if (opcode != OP_KEYGEN && !key_out)
+    return ST_DESC;
+  if (opcode == OP_DECAPS && supplied)
+    return ST_DESC;
+  if (supplied && !ka_enabled)
     return ST_DESC;
   return ST_OK;
 }
@@ -310,7 +344,9 @@ uint32_t dpk_model_check_param(const uint64_t param[16], const uint64_t desc[16]
     return ST_PARAM;
   if (field(param[1], 24, 8) != 0 || (param[1] >> 56) != 0)
     return ST_PARAM;
-  if ((param[2] >> 40) != 0 || (param[3] >> 40) != 0)
+  if (field(param[2], 46, 2) != 0 || (param[2] >> 52) != 0)
+    return ST_PARAM;
+  if (field(param[3], 45, 3) != 0 || (param[3] >> 53) != 0)
     return ST_PARAM;
   for (unsigned j = 2 * p.code.delta; j < 64; j++)
     if (field(param[4 + j / 8], 8 * (j % 8), 8) != 0)
@@ -346,6 +382,12 @@ static uint32_t check_buffers(const struct dpk_model_setup *setup, const uint64_
     ok = ok && in_window(setup, desc[5], ct_bytes);
     if (flags & FLAG_KEY_MEM)
       ok = ok && in_window(setup, desc[6], 32) && in_window(setup, desc[7], 32);
+  }
+  if (opcode == OP_ENCAPS && (flags & FLAG_SUPPLIED)) {
+    uint64_t message_bytes = 8 * (((uint64_t)p->code.k + 7) / 8);
+    uint64_t salt_bytes = 8 * (((uint64_t)p->layout.salt_bytes + 7) / 8);
+    ok = ok && in_window(setup, desc[3], message_bytes) &&
+         in_window(setup, desc[4], message_bytes) && in_window(setup, desc[8], salt_bytes);
   }
   return ok ? ST_OK : ST_WINDOW;
 }
@@ -598,7 +640,8 @@ static void hash_ek(const struct params *p, const uint8_t *seed_ek, const uint8_
 {
   struct span fields[FIELDS_H] = {{seed_ek, p->layout.seed_bytes}, {s, p->s_bytes}};
 
-  hash_fields(p->layout.order_h, fields, FIELDS_H, p->dom_h, hash, HASH_BYTES);
+  hash_fields(p->layout.order_h, fields, FIELDS_H, p->dom_h, p->hash_mode[DPK_HASH_H], hash,
+              HASH_BYTES);
 }
 
 static void hash_g(const struct params *p, const uint8_t hash_ek_bytes[HASH_BYTES],
@@ -609,7 +652,8 @@ static void hash_g(const struct params *p, const uint8_t hash_ek_bytes[HASH_BYTE
       {hash_ek_bytes, HASH_BYTES}, {message, p->code.k}, {salt, p->layout.salt_bytes}};
   uint8_t out[2 * HASH_BYTES];
 
-  hash_fields(p->layout.order_g, fields, FIELDS_G, p->dom_g, out, sizeof(out));
+  hash_fields(p->layout.order_g, fields, FIELDS_G, p->dom_g, p->hash_mode[DPK_HASH_G], out,
+              sizeof(out));
   memcpy(key, out, HASH_BYTES);
   memcpy(theta, out + HASH_BYTES, HASH_BYTES);
 }
@@ -632,7 +676,7 @@ static void encrypt(const struct params *p, const uint8_t *seed_ek, const uint64
   struct dpk_xof_seed theta_seed = xof_seed(p, theta, HASH_BYTES);
   struct dpk_xof_seed ek_seed = xof_seed(p, seed_ek, p->layout.seed_bytes);
 
-  dpk_sample_fixed_weight(&theta_seed, p->n, p->omega_r, r2, e, r1);
+  dpk_sample_fixed_weight(&theta_seed, p->n, p->omega_r, p->sample_options, r2, e, r1);
   dpk_sample_vect(&ek_seed, p->n, h);
 
   dpk_ring_mul_sparse(u, h, r2, p->omega_r, p->n);
@@ -674,14 +718,25 @@ static void deliver_key(struct job *job, const uint8_t share0[HASH_BYTES],
 
 /* operations */
 
+/* the shares of a secret in its two share buffers */
+static void read_shares(struct job *job, unsigned offset, unsigned length, uint8_t *share0,
+                        uint8_t *share1)
+{
+  read_bytes(job, job->desc[3] + offset, share0, length);
+  read_bytes(job, job->desc[4] + offset, share1, length);
+}
+
 static void run_keygen(struct job *job, unsigned *next)
 {
   const struct params *p = &job->params;
   const struct layout *layout = &p->layout;
   unsigned seed_bytes = layout->seed_bytes;
+  unsigned sigma_bytes = layout->sigma_bytes;
+  int supplied = (field(job->desc[0], 8, 8) & FLAG_SUPPLIED) != 0;
   uint8_t seed_kem[2][SEED_BYTES_MAX];
   uint8_t sigma[2][SEED_BYTES_MAX];
   uint8_t seed_kem_value[SEED_BYTES_MAX];
+  uint8_t seed_pke[SEED_BYTES_MAX];
   uint8_t seeds[2 * SEED_BYTES_MAX];
   uint8_t zero[SEED_BYTES_MAX];
   uint8_t s_field[DPK_MAX_WORDS * 8];
@@ -694,14 +749,35 @@ static void run_keygen(struct job *job, unsigned *next)
   struct buffer ek;
   struct buffer dk;
 
-  draw_secret(job, next, seed_bytes, seed_kem[0], seed_kem[1]);
-  draw_secret(job, next, seed_bytes, sigma[0], sigma[1]);
+  memset(zero, 0, sizeof(zero));
+  if (supplied) {
+    read_shares(job, layout->off_seed_kem, seed_bytes, seed_kem[0], seed_kem[1]);
+    if (!p->ks_std)
+      read_shares(job, layout->off_sigma, sigma_bytes, sigma[0], sigma[1]);
+  } else {
+    draw_secret(job, next, seed_bytes, seed_kem[0], seed_kem[1]);
+    if (!p->ks_std)
+      draw_secret(job, next, sigma_bytes, sigma[0], sigma[1]);
+  }
   xor_bytes(seed_kem_value, seed_kem[0], seed_kem[1], seed_bytes);
-  dpk_hash(seed_kem_value, seed_bytes, p->dom_i, layout->first_i, seeds, 2 * seed_bytes);
+
+  /* seed_PKE and sigma from one XOF stream */
+  if (p->ks_std) {
+    struct dpk_xof_seed kem_seed = xof_seed(p, seed_kem_value, seed_bytes);
+    struct dpk_shake xof;
+    dpk_xof_init(&xof, &kem_seed);
+    dpk_shake_squeeze(&xof, seed_pke, seed_bytes);
+    dpk_shake_squeeze(&xof, sigma[0], sigma_bytes);
+    memcpy(sigma[1], zero, sigma_bytes);
+  } else {
+    memcpy(seed_pke, seed_kem_value, seed_bytes);
+  }
+  dpk_hash(seed_pke, seed_bytes, p->dom_i, layout->first_i, p->hash_mode[DPK_HASH_I], seeds,
+           2 * seed_bytes);
 
   dk_seed = xof_seed(p, seeds, seed_bytes);
   ek_seed = xof_seed(p, seeds + seed_bytes, seed_bytes);
-  dpk_sample_fixed_weight_rej(&dk_seed, p->n, p->threshold, p->omega, y, x);
+  dpk_sample_fixed_weight_rej(&dk_seed, p->n, p->threshold, p->omega, p->sample_options, y, x);
   dpk_sample_vect(&ek_seed, p->n, h);
   dpk_ring_mul_sparse(s, h, y, p->omega, p->n);
   toggle_support(s, x, p->omega);
@@ -710,13 +786,12 @@ static void run_keygen(struct job *job, unsigned *next)
   if (buffer_open(&ek, layout->ek_bytes) || buffer_open(&dk, layout->dk_bytes)) {
     job->error = DPK_MODEL_ERR_ARG;
   } else {
-    memset(zero, 0, sizeof(zero));
     buffer_put(&ek, 0, layout->off_seed_ek, seeds + seed_bytes, seed_bytes);
     buffer_put(&ek, 0, layout->off_s, s_field, p->s_bytes);
     buffer_put(&dk, 0, layout->off_seed_dk, seeds, seed_bytes);
     buffer_put(&dk, 1, layout->off_seed_dk, zero, seed_bytes);
     for (unsigned share = 0; share < 2; share++) {
-      buffer_put(&dk, share, layout->off_sigma, sigma[share], seed_bytes);
+      buffer_put(&dk, share, layout->off_sigma, sigma[share], sigma_bytes);
       buffer_put(&dk, share, layout->off_seed_kem, seed_kem[share], seed_bytes);
     }
     emit_public(job, job->desc[2], &ek);
@@ -747,8 +822,8 @@ static void run_encaps(struct job *job, unsigned *next)
 {
   const struct params *p = &job->params;
   const struct layout *layout = &p->layout;
-  uint8_t message[2][32];
-  uint8_t message_value[32];
+  uint8_t message[2][MESSAGE_BYTES_MAX];
+  uint8_t message_value[MESSAGE_BYTES_MAX];
   uint8_t salt[SALT_BYTES_MAX];
   uint8_t salt_words[8 * 2];
   uint8_t hash[HASH_BYTES];
@@ -765,11 +840,16 @@ static void run_encaps(struct job *job, unsigned *next)
     job->error = DPK_MODEL_ERR_ARG;
     return;
   }
-  draw_secret(job, next, p->code.k, message[0], message[1]);
+  if (field(job->desc[0], 8, 8) & FLAG_SUPPLIED) {
+    read_shares(job, 0, p->code.k, message[0], message[1]);
+    read_bytes(job, job->desc[8], salt, layout->salt_bytes);
+  } else {
+    draw_secret(job, next, p->code.k, message[0], message[1]);
+    words_to_bytes(job->input->entropy + *next, salt_word_count, salt_words);
+    memcpy(salt, salt_words, layout->salt_bytes);
+    *next += salt_word_count;
+  }
   xor_bytes(message_value, message[0], message[1], p->code.k);
-  words_to_bytes(job->input->entropy + *next, salt_word_count, salt_words);
-  memcpy(salt, salt_words, layout->salt_bytes);
-  *next += salt_word_count;
 
   read_ek(job, ek);
   if (job->error) {
@@ -800,6 +880,7 @@ static void run_decaps(struct job *job)
   const struct params *p = &job->params;
   const struct layout *layout = &p->layout;
   unsigned seed_bytes = layout->seed_bytes;
+  unsigned sigma_bytes = layout->sigma_bytes;
   uint8_t seed_dk[2][SEED_BYTES_MAX];
   uint8_t sigma[2][SEED_BYTES_MAX];
   uint8_t seed_dk_value[SEED_BYTES_MAX];
@@ -816,7 +897,7 @@ static void run_decaps(struct job *job)
   uint32_t y[DPK_MAX_SUPPORT];
   uint8_t hash[HASH_BYTES];
   uint8_t codeword[DPK_MAX_N1];
-  uint8_t message[32];
+  uint8_t message[MESSAGE_BYTES_MAX];
   uint8_t key[HASH_BYTES];
   uint8_t zero[HASH_BYTES];
   uint8_t theta[HASH_BYTES];
@@ -834,7 +915,7 @@ static void run_decaps(struct job *job)
   for (unsigned share = 0; share < 2; share++) {
     uint64_t base = job->desc[3 + share];
     read_bytes(job, base + layout->off_seed_dk, seed_dk[share], seed_bytes);
-    read_bytes(job, base + layout->off_sigma, sigma[share], seed_bytes);
+    read_bytes(job, base + layout->off_sigma, sigma[share], sigma_bytes);
   }
   read_ek(job, ek);
   if (job->error) {
@@ -842,12 +923,13 @@ static void run_decaps(struct job *job)
     return;
   }
   xor_bytes(seed_dk_value, seed_dk[0], seed_dk[1], seed_bytes);
-  xor_bytes(sigma_value, sigma[0], sigma[1], seed_bytes);
+  xor_bytes(sigma_value, sigma[0], sigma[1], sigma_bytes);
 
   hash_ek(p, ek->seed_ek, ek->s_field, hash);
 
   dk_seed = xof_seed(p, seed_dk_value, seed_bytes);
-  dpk_sample_fixed_weight_rej(&dk_seed, p->n, p->threshold, p->omega, y, NULL);
+  dpk_sample_fixed_weight_rej(&dk_seed, p->n, p->threshold, p->omega, p->sample_options, y,
+                              NULL);
   field_to_vector(u, p->s_bytes, u_vector, p->m);
   dpk_ring_clear_tail(u_vector, p->n);
   field_to_vector(v, p->v_bytes, v_vector, p->lw);
@@ -865,11 +947,12 @@ static void run_decaps(struct job *job)
 
   if (!match) {
     struct span fields[FIELDS_J] = {{hash, HASH_BYTES},
-                                    {sigma_value, seed_bytes},
+                                    {sigma_value, sigma_bytes},
                                     {u, p->s_bytes},
                                     {v, p->v_bytes},
                                     {salt, layout->salt_bytes}};
-    hash_fields(layout->order_j, fields, FIELDS_J, p->dom_j, key, HASH_BYTES);
+    hash_fields(layout->order_j, fields, FIELDS_J, p->dom_j, p->hash_mode[DPK_HASH_J], key,
+                HASH_BYTES);
   }
 
   memset(zero, 0, sizeof(zero));
@@ -878,8 +961,10 @@ static void run_decaps(struct job *job)
 
 static uint64_t record_word0(const uint64_t desc[16], uint32_t ctx, uint32_t status)
 {
+  int supplied = status != ST_DESC && (field(desc[0], 8, 8) & FLAG_SUPPLIED) != 0;
+
   return field(desc[0], 32, 32) | (uint64_t)status << 32 | field(desc[0], 0, 8) << 40 |
-         (uint64_t)(ctx & 0xF) << 48;
+         (uint64_t)(ctx & 0xF) << 48 | (uint64_t)supplied << 52;
 }
 
 int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *output)
@@ -912,7 +997,7 @@ int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *
   /* admission checks in their order */
   opcode = (unsigned)field(job.desc[0], 0, 8);
   decode_params(input->param, &job.params);
-  status = dpk_model_check_desc(job.desc);
+  status = dpk_model_check_desc(job.desc, input->setup.ka_enabled);
   if (status == ST_OK && !in_window(&input->setup, job.desc[1], 128))
     status = ST_WINDOW;
   if (status == ST_OK)
@@ -920,14 +1005,18 @@ int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *
   if (status == ST_OK)
     status = check_buffers(&input->setup, job.desc, &job.params);
 
-  if (status == ST_OK) {
+  /* a known-answer job takes the reseed words alone */
+  if (status == ST_OK && !(field(job.desc[0], 8, 8) & FLAG_SUPPLIED)) {
     if (opcode == OP_KEYGEN) {
-      unsigned words = words_of_bytes(job.params.layout.seed_bytes);
-      needed += 2 * (2 * words + 1);
+      needed += 2 * words_of_bytes(job.params.layout.seed_bytes) + 1;
+      if (!job.params.ks_std)
+        needed += 2 * words_of_bytes(job.params.layout.sigma_bytes) + 1;
     } else if (opcode == OP_ENCAPS) {
       unsigned words = words_of_bytes(job.params.code.k);
       needed += 2 * words + 1 + words_of_bytes(job.params.layout.salt_bytes);
     }
+  }
+  if (status == ST_OK) {
     if (health_fails(input))
       status = ST_ENTROPY;
     else if (input->entropy_count < needed)

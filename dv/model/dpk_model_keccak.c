@@ -62,16 +62,23 @@ static void xor_byte(uint64_t state[25], unsigned position, uint8_t value)
   state[position / 8] ^= (uint64_t)value << (8 * (position % 8));
 }
 
-void dpk_shake_init(struct dpk_shake *shake)
+void dpk_sponge_init(struct dpk_shake *shake, unsigned mode)
 {
   memset(shake, 0, sizeof(*shake));
+  shake->rate = (mode & DPK_HASH_RATE72) ? DPK_RATE_72 : DPK_RATE_SHAKE;
+  shake->suffix = (mode & DPK_HASH_SHA3) ? 0x06 : 0x1F;
+}
+
+void dpk_shake_init(struct dpk_shake *shake)
+{
+  dpk_sponge_init(shake, 0);
 }
 
 void dpk_shake_absorb(struct dpk_shake *shake, const uint8_t *data, size_t length)
 {
   for (size_t i = 0; i < length; i++) {
     xor_byte(shake->state, shake->position, data[i]);
-    if (++shake->position == DPK_SHAKE_RATE) {
+    if (++shake->position == shake->rate) {
       dpk_keccak_f1600(shake->state);
       shake->position = 0;
     }
@@ -80,8 +87,8 @@ void dpk_shake_absorb(struct dpk_shake *shake, const uint8_t *data, size_t lengt
 
 void dpk_shake_finish(struct dpk_shake *shake)
 {
-  xor_byte(shake->state, shake->position, 0x1F);
-  xor_byte(shake->state, DPK_SHAKE_RATE - 1, 0x80);
+  xor_byte(shake->state, shake->position, shake->suffix);
+  xor_byte(shake->state, shake->rate - 1, 0x80);
   dpk_keccak_f1600(shake->state);
   shake->position = 0;
   shake->squeezing = 1;
@@ -90,7 +97,7 @@ void dpk_shake_finish(struct dpk_shake *shake)
 void dpk_shake_squeeze(struct dpk_shake *shake, uint8_t *out, size_t length)
 {
   for (size_t i = 0; i < length; i++) {
-    if (shake->position == DPK_SHAKE_RATE) {
+    if (shake->position == shake->rate) {
       dpk_keccak_f1600(shake->state);
       shake->position = 0;
     }
@@ -108,12 +115,12 @@ void dpk_shake_words(struct dpk_shake *shake, const uint64_t *words, size_t coun
   }
 }
 
-void dpk_hash(const uint8_t *data, size_t length, uint8_t domain, int domain_first, uint8_t *out,
-              size_t out_length)
+void dpk_hash(const uint8_t *data, size_t length, uint8_t domain, int domain_first, unsigned mode,
+              uint8_t *out, size_t out_length)
 {
   struct dpk_shake shake;
 
-  dpk_shake_init(&shake);
+  dpk_sponge_init(&shake, mode);
   if (domain_first)
     dpk_shake_absorb(&shake, &domain, 1);
   dpk_shake_absorb(&shake, data, length);

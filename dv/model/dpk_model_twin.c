@@ -74,7 +74,9 @@ static int decode_message(const uint64_t param[16], uint8_t *message)
   seed.length = seed_bytes;
   seed.domain = (uint8_t)bits(param[3], 32, 8);
   seed.domain_first = (int)bits(param[12], 49, 1);
-  dpk_sample_fixed_weight_rej(&seed, n, threshold, omega, y, NULL);
+  seed.mode = dpk_param_hash_mode(param, DPK_HASH_XOF);
+  dpk_sample_fixed_weight_rej(&seed, n, threshold, omega, dpk_param_sample_options(param), y,
+                              NULL);
 
   memset(u, 0, sizeof(u));
   for (unsigned i = 0; i < (n + 7) / 8; i++)

@@ -6,9 +6,9 @@ MODEL_DPI_C := dv/model/dpk_model_dpi.c $(MODEL_C)
 MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra
 MODEL_SVDPI = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 
-UNIT_TESTS += test-model
+UNIT_TESTS += test-model test-hqc-sizes test-conformance
 
-.PHONY: test-model model-lib model-dpi model-dpi-archive
+.PHONY: test-model test-hqc-sizes test-conformance model-lib model-dpi model-dpi-archive
 
 model-lib: $(MODEL_OUT)/libdpk_model.so
 
@@ -36,6 +36,13 @@ test-model: venv $(MODEL_OUT)/libdpk_model.so $(MODEL_OUT)/dpk_model_dpi.so
 	$(SIM) $(MODEL_OUT)/sim dpk_model_dpi_tb $(SEED) +define+DPK_MODEL +incdir+dv/tb dv/model/dpk_model_dpi_tb.sv \
 		$(MODEL_DPI_C) \
 		+cases=$(MODEL_OUT)/dpi_cases.txt
+
+# the package's sizes alone, so a package that is not the standard's fails under a name of its own
+test-hqc-sizes: venv
+	$(PYTHON) dv/model/test_conformance.py --sizes-only
+
+test-conformance: venv $(MODEL_OUT)/libdpk_model.so
+	$(PYTHON) dv/model/test_conformance.py --lib $(MODEL_OUT)/libdpk_model.so
 
 # the same wrapper as an archive for the Verilator build, which would compile C sources as C++
 MODEL_DPI_A := $(MODEL_OUT)/vl/libdpk_model_dpi.a

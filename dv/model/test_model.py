@@ -17,11 +17,15 @@ U32 = ctypes.c_uint32
 
 ST_OK, ST_DESC, ST_PARAM, ST_WINDOW, ST_ENTROPY = 0, 1, 2, 3, 5
 PUBLIC, SHARE0, SHARE1 = 0, 1, 2
+SUPPLIED = 0x20
+
+# sampler options of the C model
+BIG_ENDIAN, CHUNKED, PADDED = 1, 2, 4
 
 
 class Setup(ctypes.Structure):
     _fields_ = [("ctx", U32), ("desc_index", U32), ("window_valid", U32), ("win_base", U32),
-                ("win_end", U32), ("entropy_cutoff", U32)]
+                ("win_end", U32), ("entropy_cutoff", U32), ("ka_enabled", U32)]
 
 
 class Write(ctypes.Structure):
@@ -30,7 +34,7 @@ class Write(ctypes.Structure):
 
 class Seed(ctypes.Structure):
     _fields_ = [("bytes", ctypes.c_char_p), ("length", ctypes.c_size_t), ("domain", ctypes.c_uint8),
-                ("domain_first", ctypes.c_int)]
+                ("domain_first", ctypes.c_int), ("mode", ctypes.c_uint)]
 
 
 class Input(ctypes.Structure):
@@ -83,18 +87,18 @@ class Model:
         self.lib.dpk_model_job.argtypes = [ctypes.POINTER(Input), ctypes.POINTER(Output)]
         self.lib.dpk_model_job.restype = ctypes.c_int
         self.lib.dpk_hash.argtypes = [ctypes.c_char_p, ctypes.c_size_t, ctypes.c_uint8, ctypes.c_int,
-                                      ctypes.c_void_p, ctypes.c_size_t]
+                                      ctypes.c_uint, ctypes.c_void_p, ctypes.c_size_t]
         self.lib.dpk_model_check_desc.restype = U32
         self.lib.dpk_model_check_param.restype = U32
 
-    def hash(self, data, domain, length, first=False):
+    def hash(self, data, domain, length, first=False, mode=0):
         out = ctypes.create_string_buffer(max(length, 1))
-        self.lib.dpk_hash(bytes(data), len(data), domain, int(first), out, length)
+        self.lib.dpk_hash(bytes(data), len(data), domain, int(first), mode, out, length)
         return out.raw[:length]
 
     @staticmethod
-    def seed(data, domain, first):
-        return ctypes.byref(Seed(bytes(data), len(data), domain, int(first)))
+    def seed(data, domain, first, mode=0):
+        return ctypes.byref(Seed(bytes(data), len(data), domain, int(first), mode))
 
     def mul_sparse(self, dense_words, support, n):
         m = ref.words_of(n)
@@ -103,21 +107,22 @@ class Model:
                                      U32(len(support)), U32(n))
         return list(out)
 
-    def fixed_weight_rejection(self, seed, domain, n, threshold, omega, first=False):
+    def fixed_weight_rejection(self, seed, domain, n, threshold, omega, first=False, options=0,
+                               mode=0):
         y, x = (U32 * omega)(), (U32 * omega)()
-        self.lib.dpk_sample_fixed_weight_rej(self.seed(seed, domain, first), U32(n), U32(threshold),
-                                             U32(omega), y, x)
+        self.lib.dpk_sample_fixed_weight_rej(self.seed(seed, domain, first, mode), U32(n),
+                                             U32(threshold), U32(omega), U32(options), y, x)
         return (list(y), list(x))
 
-    def fixed_weight(self, seed, domain, n, omega_r, first=False):
+    def fixed_weight(self, seed, domain, n, omega_r, first=False, options=0, mode=0):
         vectors = [(U32 * omega_r)() for _ in range(3)]
-        self.lib.dpk_sample_fixed_weight(self.seed(seed, domain, first), U32(n), U32(omega_r),
-                                         *vectors)
+        self.lib.dpk_sample_fixed_weight(self.seed(seed, domain, first, mode), U32(n), U32(omega_r),
+                                         U32(options), *vectors)
         return [list(v) for v in vectors]
 
-    def sample_vect(self, seed, domain, n, first=False):
+    def sample_vect(self, seed, domain, n, first=False, mode=0):
         out = (U64 * ref.words_of(n))()
-        self.lib.dpk_sample_vect(self.seed(seed, domain, first), U32(n), out)
+        self.lib.dpk_sample_vect(self.seed(seed, domain, first, mode), U32(n), out)
         return list(out)
 
     def encode(self, param, message):
@@ -135,10 +140,10 @@ class Model:
         return codeword.raw, message.raw
 
     def job(self, desc, param, entropy, image=None, ctx=0, desc_index=0, window=None, cutoff=16,
-            capacity=8192):
+            capacity=8192, ka=0):
         image = image or {}
         setup = Setup(ctx, desc_index, 1 if window else 0, window[0] if window else 0,
-                      window[1] if window else 0, cutoff)
+                      window[1] if window else 0, cutoff, ka)
         keys = list(image.keys())
         data = [image[a] for a in keys]
         job_input = Input(setup, words(desc), words(param), words(keys or [0]), words(data or [0]),
@@ -168,6 +173,8 @@ def parameter_sets():
         domains = (0xA1, 0xB2, 0xC3, 0xD4, 0xE5) if field_poly != 0x1D else (0x03, 0x04, 0x02, 0x05, 0x01)
         params = ref.Params(n, omega, omega_r, n1, k, delta, rm_dup, field_poly, generator, domains)
         sets[name] = (params, codes)
+    for level in ref.STANDARD_SETS:
+        sets[f"hqc{level}std"] = ref.standard_params(level)
     return sets
 
 
@@ -175,8 +182,9 @@ PRIMITIVE_POLYS = [0x1D, 0x2B, 0x2D, 0x4D, 0x5F, 0x63, 0x65, 0x69, 0x71, 0x87, 0
                    0xE7, 0xF5]
 
 
-def random_sets(count, seed):
-    """Valid parameter blocks of random shape, with odd message lengths and domain bytes."""
+def random_sets(count, seed, new_fields=False):
+    """Valid parameter blocks of random shape, with odd message lengths and domain bytes, and with
+    new_fields random values of the sigma, key schedule, sampler and sponge fields."""
     rng = random.Random(seed)
     sets = {}
     while len(sets) < count:
@@ -195,14 +203,20 @@ def random_sets(count, seed):
         domains = tuple(rng.getrandbits(8) for _ in range(5))
         params = ref.Params(n, rng.randint(1, 224), rng.randint(1, 149), n1, k, delta, rm_dup,
                             field_poly, generator, domains)
-        sets[f"random{len(sets)}"] = (params, codes)
+        if new_fields:
+            params.layout = ref.Layout(n, l, sigma_bytes=rng.choice([0, rng.randint(1, 32)]))
+            params.ks_std, params.fw_be, params.fw_chunk, params.fwr_pad = (
+                bool(rng.getrandbits(1)) for _ in range(4))
+            params.hash_sha3, params.hash_rate72 = rng.getrandbits(5), rng.getrandbits(5)
+        sets[f"{'mixed' if new_fields else 'random'}{len(sets)}"] = (params, codes)
     return sets
 
 
 def descriptor(opcode, flags=0, tag=0x1234_5678, base=0x10000):
+    """Buffers 32 KB apart, w8 only for a known-answer job."""
     desc = [0] * 16
     desc[0] = opcode | flags << 8 | tag << 32
-    for w in range(1, 8):
+    for w in range(1, 9 if flags & SUPPLIED else 8):
         desc[w] = base + 0x8000 * w
     return desc
 
@@ -233,6 +247,34 @@ def check_shake(model, checks):
         expected = hashlib.shake_256(bytes([domain]) + data).digest(64)
         checks.equal("shake", model.hash(data, domain, 64, first=True), expected,
                      f"domain byte first, input {length} bytes")
+
+
+def check_sponge(model, checks):
+    """SHA3's suffix and the 72-byte rate against hashlib, and squeezes past the rate against the
+    reference's own sponge, which is first checked against hashlib."""
+    rng = random.Random(13)
+    for length in [0, 1, 70, 71, 72, 73, 134, 135, 136, 137, 143, 144, 145, 300]:
+        data = rng_bytes(rng, length)
+        checks.equal("sponge", ref.Sponge(data).squeeze(500), hashlib.shake_256(data).digest(500),
+                     f"reference SHAKE256 of {length} bytes")
+        checks.equal("sponge", ref.Sponge(data, ref.SHA3).squeeze(32), hashlib.sha3_256(data).digest(),
+                     f"reference SHA3-256 of {length} bytes")
+        checks.equal("sponge", ref.Sponge(data, ref.SHA3 | ref.RATE72).squeeze(64),
+                     hashlib.sha3_512(data).digest(), f"reference SHA3-512 of {length} bytes")
+
+        domain = rng.getrandbits(8)
+        first = length % 2 == 1
+        message = bytes([domain]) + data if first else data + bytes([domain])
+        what = f"input {length} bytes{' domain first' if first else ''}"
+        checks.equal("sponge", model.hash(data, domain, 32, first, ref.SHA3),
+                     hashlib.sha3_256(message).digest(), f"SHA3-256 {what}")
+        checks.equal("sponge", model.hash(data, domain, 64, first, ref.SHA3 | ref.RATE72),
+                     hashlib.sha3_512(message).digest(), f"SHA3-512 {what}")
+        for mode in range(4):
+            for out_length in [1, 32, 71, 72, 73, 136, 137, 300]:
+                checks.equal("sponge", model.hash(data, domain, out_length, first, mode),
+                             ref.Sponge(message, mode).squeeze(out_length),
+                             f"mode {mode} {what} output {out_length}")
 
 
 def check_ring(model, checks):
@@ -356,6 +398,30 @@ def check_samplers(model, checks):
             checks.equal("samplers", got, ref.bits_to_words(ref.sample_vect(seed, domain, n, first),
                                                             ref.words_of(n)), f"vector {what}")
 
+    # byte order, chunks and padding, each on a stream of every sponge
+    for n, omega, omega_r in cases:
+        threshold = ((1 << 24) // n) * n
+        for options in range(8):
+            seed = rng_bytes(rng, rng.randint(1, 32))
+            domain = rng.getrandbits(8)
+            first = bool(rng.getrandbits(1))
+            mode = options % 4
+            # a low threshold rejects most values, so y and x cross chunk boundaries
+            limit = threshold if options < 4 else threshold // 7
+            what = f"n {n} options {options} sponge {mode}"
+            got = model.fixed_weight_rejection(seed, domain, n, limit, omega, first, options, mode)
+            expected = ref.fixed_weight_rejection(seed, domain, n, limit, omega, first=first,
+                                                  big_endian=bool(options & BIG_ENDIAN),
+                                                  chunked=bool(options & CHUNKED), mode=mode)
+            checks.equal("samplers", got, expected, f"rejection {what}")
+            got = model.fixed_weight(seed, domain, n, omega_r, first, options, mode)
+            expected = ref.fixed_weight(seed, domain, n, omega_r, first, bool(options & PADDED), mode)
+            checks.equal("samplers", got, expected, f"fixed weight {what} omega_r {omega_r}")
+            got = model.sample_vect(seed, domain, n, first, mode)
+            expected = ref.bits_to_words(ref.sample_vect(seed, domain, n, first, mode),
+                                         ref.words_of(n))
+            checks.equal("samplers", got, expected, f"vector {what}")
+
 
 # layouts
 
@@ -371,11 +437,11 @@ def arrange(rng, names, lengths, gaps):
     return offsets, offset
 
 
-def random_layout(rng, n, l, seed_bytes=None, salt_bytes=None):
+def random_layout(rng, n, l, seed_bytes=None, salt_bytes=None, sigma_bytes=0):
     """Fields in random order at odd offsets with gaps, random hash orders and domain positions."""
     seed_bytes = seed_bytes or rng.randint(1, 32)
     salt_bytes = salt_bytes or rng.randint(1, 16)
-    probe = ref.Layout(n, l, seed_bytes, salt_bytes)
+    probe = ref.Layout(n, l, seed_bytes, salt_bytes, sigma_bytes=sigma_bytes)
     lengths = {name: probe.length(name) for name in
                ["seed_ek", "s", "seed_dk", "sigma", "seed_kem", "u", "v", "salt"]}
     gaps = [0, 0, 1, 3, 5, 7, 13]
@@ -389,26 +455,38 @@ def random_layout(rng, n, l, seed_bytes=None, salt_bytes=None):
     for which, names in [("h", ref.H_FIELDS), ("g", ref.G_FIELDS), ("j", ref.J_FIELDS)]:
         orders[which] = tuple(rng.sample(names, len(names)))
     first = {which: bool(rng.getrandbits(1)) for which in ["h", "g", "j", "i", "xof"]}
-    return ref.Layout(n, l, seed_bytes, salt_bytes, offsets, sizes, orders, first)
+    return ref.Layout(n, l, seed_bytes, salt_bytes, offsets, sizes, orders, first, sigma_bytes)
 
 
-def stress_layout(n, l):
+def stress_layout(n, l, sigma_bytes=0):
     """Reordered fields at odd offsets, a field ending inside a word, every domain byte first."""
     s, v = (n + 7) // 8, l // 8
+    sigma = sigma_bytes or 21
     offsets = {"s": 3, "seed_ek": 3 + s + 5, "seed_kem": 1, "sigma": 1 + 21 + 2,
-               "seed_dk": 1 + 21 + 2 + 21 + 7, "salt": 5, "v": 5 + 11 + 3, "u": 5 + 11 + 3 + v + 1}
-    sizes = {"ek": 3 + s + 5 + 21 + 2, "dk": 1 + 21 + 2 + 21 + 7 + 21 + 4,
+               "seed_dk": 1 + 21 + 2 + sigma + 7, "salt": 5, "v": 5 + 11 + 3,
+               "u": 5 + 11 + 3 + v + 1}
+    sizes = {"ek": 3 + s + 5 + 21 + 2, "dk": 1 + 21 + 2 + sigma + 7 + 21 + 4,
              "ct": 5 + 11 + 3 + v + 1 + s + 6}
     orders = {"h": ("s", "seed_ek"), "g": ("salt", "hash_ek", "m"),
               "j": ("v", "salt", "sigma", "hash_ek", "u")}
     first = {"h": True, "g": True, "j": True, "i": True, "xof": True}
-    return ref.Layout(n, l, 21, 11, offsets, sizes, orders, first)
+    return ref.Layout(n, l, 21, 11, offsets, sizes, orders, first, sigma_bytes)
 
 
 def with_layout(params, layout):
     other = copy.copy(params)
     other.layout = layout
     return other
+
+
+def layout_trial(rng, base, trial):
+    """The set at its own layout, at the stress layout and at a random layout."""
+    sigma_bytes = base.layout.sigma_bytes
+    if trial == 0:
+        return base
+    if trial == 1:
+        return with_layout(base, stress_layout(base.n, base.l, sigma_bytes))
+    return with_layout(base, random_layout(rng, base.n, base.l, sigma_bytes=sigma_bytes))
 
 
 def buffer_words(layout, buffer, fields, rng, base):
@@ -448,26 +526,22 @@ def split_writes(writes, checks=None):
     return public, shares
 
 
-def expected_record(desc, status, ctx, index):
-    return [(desc[0] >> 32) | status << 32 | (desc[0] & 0xFF) << 40 | ctx << 48, index << 32]
+def expected_record(desc, status, ctx, index, supplied=False):
+    return [(desc[0] >> 32) | status << 32 | (desc[0] & 0xFF) << 40 | ctx << 48 | int(supplied) << 52,
+            index << 32]
 
 
 def check_keygen(model, checks, sets, layouts_per_set=3):
     rng = random.Random(41)
     for name, (base, _) in sets.items():
         for trial in range(layouts_per_set):
-            if trial == 0:
-                params = base
-            elif trial == 1:
-                params = with_layout(base, stress_layout(base.n, base.l))
-            else:
-                params = with_layout(base, random_layout(rng, base.n, base.l))
+            params = layout_trial(rng, base, trial)
             lay = params.layout
             what = f"{name} layout {trial}"
             ctx = rng.randrange(16)
             index = rng.randrange(1 << 16)
             desc = descriptor(1, flags=trial % 2, tag=rng.getrandbits(32))
-            draw_words = 4 * ((lay.seed_bytes + 7) // 8) + 2
+            draw_words = ref.draws_needed(params, 1) - ref.RESEED_WORDS
             entropy = entropy_words(rng, 24 + draw_words + 24 * (trial % 2))
             result, output, writes = model.job(desc, params.block(), entropy, ctx=ctx, desc_index=index)
             checks.equal("keygen", result, 0, f"{what} model result")
@@ -497,15 +571,10 @@ def check_kem(model, checks, sets, decodable=True):
     rng = random.Random(53)
     for name, (base, codes) in sets.items():
         for trial in range(3):
-            if trial == 0:
-                params = base
-            elif trial == 1:
-                params = with_layout(base, stress_layout(base.n, base.l))
-            else:
-                params = with_layout(base, random_layout(rng, base.n, base.l))
+            params = layout_trial(rng, base, trial)
             lay = params.layout
             what = f"{name} layout {trial}"
-            entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8) + 2)
+            entropy = entropy_words(rng, ref.draws_needed(params, 1))
             ek, dk, _ = ref.keygen(params, entropy)
             flags = [0x08, 0x18, 0x10][(trial + (name == "small")) % 3]
             desc = descriptor(2, flags=flags)
@@ -516,7 +585,7 @@ def check_kem(model, checks, sets, decodable=True):
                 last[-1] |= 0x80
                 ek_read["s"] = bytes(last)
             image = buffer_words(lay, "ek", ek_read, rng, desc[2])
-            draws = entropy_words(rng, 24 + 2 * ((params.k + 7) // 8) + 1 + (lay.salt_bytes + 7) // 8)
+            draws = entropy_words(rng, ref.draws_needed(params, 2))
             result, output, writes = model.job(desc, params.block(), draws, image=image)
             checks.equal("kem", result, 0, f"{what} encaps result")
             ct, key = ref.encaps(params, codes, ek_read, draws)
@@ -582,11 +651,11 @@ def check_twin(model, checks, sets):
     rng = random.Random(61)
     for name, (base, codes) in sets.items():
         for trial in range(2):
-            params = base if trial == 0 else with_layout(base, stress_layout(base.n, base.l))
+            params = layout_trial(rng, base, trial)
             lay = params.layout
-            entropy = entropy_words(rng, 24 + 4 * ((lay.seed_bytes + 7) // 8) + 2)
+            entropy = entropy_words(rng, ref.draws_needed(params, 1))
             ek, dk, _ = ref.keygen(params, entropy)
-            draws = entropy_words(rng, 24 + 2 * ((params.k + 7) // 8) + 1 + (lay.salt_bytes + 7) // 8)
+            draws = entropy_words(rng, ref.draws_needed(params, 2))
             ct, key = ref.encaps(params, codes, ek, draws)
             for tamper in ["none", "salt", "v"]:
                 what = f"{name} layout {trial} {tamper}"
@@ -609,25 +678,139 @@ def check_twin(model, checks, sets):
                 twin_key = ref.words_to_bytes([lib.dpk_model_twin_key(w) for w in range(4)])
                 twin_fields = {field: twin[lay.offsets[field]:lay.offsets[field] + len(value)]
                                for field, value in ct.items()}
-                expected = codes.decode(ref.unpack(bad["v"], params.l) ^ ref.mul_sparse(
-                    ref.unpack(bad["u"], params.n), ref.fixed_weight_rejection(
-                        dk["seed_dk"], params.dom_xof, params.n, params.threshold, params.omega,
-                        with_x=False, first=lay.first["xof"])[0], params.n)[:params.l])
+                expected = ref.decode_message(params, codes, dk["seed_dk"], bad)
                 if tamper != "v":
                     checks.equal("twin", expected is not None, True, f"{what} reference decodes")
                 if expected is None:
                     continue
                 checks.equal("twin", message, expected, f"{what} m'")
-                digest = ref.hash_fields(lay, "g", {"hash_ek": ref.hash_ek(params, ek),
-                                                    "m": expected, "salt": bad["salt"]},
-                                         params.dom_g, 64)
-                u, v = ref.encrypt(params, codes, ek, expected, digest[32:])
+                twin_k, theta = ref.hash_g(params, ref.hash_ek(params, ek), expected, bad["salt"])
+                u, v = ref.encrypt(params, codes, ek, expected, theta)
                 checks.equal("twin", twin_fields, {"u": u, "v": v, "salt": bad["salt"]},
                              f"{what} twin fields")
-                checks.equal("twin", twin_key, digest[:32], f"{what} twin K")
+                checks.equal("twin", twin_key, twin_k, f"{what} twin K")
                 if tamper == "none":
                     checks.equal("twin", (twin_fields, twin_key), (ct, key),
                                  f"{what} twin of a valid ciphertext")
+
+
+def secret_words(share0, share1, spacer):
+    """The entropy words that draw a secret as the two shares given."""
+    count = (len(share0) + 7) // 8
+    return (ref.bytes_to_words(share0.ljust(8 * count, b"\0")) + [spacer]
+            + ref.bytes_to_words(share1.ljust(8 * count, b"\0")))
+
+
+def check_known_answer(model, checks, sets, decodable=True):
+    """Jobs with SUPPLIED against the reference, and against the same job with the same values
+    drawn from entropy."""
+    rng = random.Random(67)
+    for name, (base, codes) in sets.items():
+        for trial in range(3):
+            params = layout_trial(rng, base, trial)
+            lay = params.layout
+            block = params.block()
+            what = f"{name} layout {trial}"
+            ctx = rng.randrange(16)
+            index = rng.randrange(1 << 16)
+            reseeds = entropy_words(rng, 24 + 24 * (trial % 2))
+
+            # key generation, seed_KEM and sigma from the dk share buffers
+            desc = descriptor(1, flags=SUPPLIED | trial % 3, tag=rng.getrandbits(32))
+            kem = (rng_bytes(rng, lay.seed_bytes), rng_bytes(rng, lay.seed_bytes))
+            sigma = (rng_bytes(rng, lay.sigma_length), rng_bytes(rng, lay.sigma_length))
+            supplied = {"seed_kem": kem, "sigma": sigma}
+            image = {}
+            for share in range(2):
+                image.update(buffer_words(lay, "dk", {"seed_kem": kem[share], "sigma": sigma[share]},
+                                          rng, desc[3 + share]))
+            result, output, writes = model.job(desc, block, reseeds, image=image, ctx=ctx,
+                                               desc_index=index, ka=1)
+            checks.equal("known-answer", result, 0, f"{what} keygen result")
+            ek, dk, _ = ref.keygen(params, None, supplied)
+            public, shares = split_writes(writes, checks)
+            checks.equal("known-answer", public, {desc[2] + o: b for o, b in lay.place(ek).items()},
+                         f"{what} keygen ek")
+            checks.equal("known-answer", shares,
+                         {(desc[3] + o, desc[4] + o): b for o, b in lay.place(dk).items()},
+                         f"{what} keygen dk share xor")
+            checks.equal("known-answer", list(output.cpl),
+                         expected_record(desc, ST_OK, ctx, index, supplied=True),
+                         f"{what} keygen record")
+            checks.equal("known-answer", output.entropy_used, 24, f"{what} keygen entropy words")
+            expected_sigma = ref.xor(*sigma) if not params.ks_std else dk["sigma"]
+            checks.equal("known-answer", (dk["seed_kem"], dk["sigma"]),
+                         (ref.xor(*kem), expected_sigma), f"{what} keygen dk holds the inputs")
+
+            drawn = list(reseeds[:24]) + secret_words(*kem, rng.getrandbits(64))
+            if not params.ks_std:
+                drawn += secret_words(*sigma, rng.getrandbits(64))
+            plain = descriptor(1, flags=trial % 3, tag=desc[0] >> 32)
+            _, output, writes = model.job(plain, block, drawn, ctx=ctx, desc_index=index)
+            checks.equal("known-answer", split_writes(writes), (public, shares),
+                         f"{what} keygen equals the job that draws the same shares")
+            checks.equal("known-answer", ref.keygen(params, drawn)[:2], (ek, dk),
+                         f"{what} reference keygen equals the one that draws the same shares")
+
+            missing = dict(image)
+            del missing[(desc[4] + lay.offsets["seed_kem"]) & ~7]
+            result, _, _ = model.job(desc, block, reseeds, image=missing, ka=1)
+            checks.equal("known-answer", result, 2, f"{what} keygen without seed_KEM share 1")
+            result, _, _ = model.job(desc, block, reseeds[:23], image=image, ka=1)
+            checks.equal("known-answer", result, 3, f"{what} keygen with 23 entropy words")
+
+            # encapsulation, m from the supplied share buffers and the salt from w8
+            flags = SUPPLIED | [0x08, 0x18, 0x10][trial]
+            desc = descriptor(2, flags=flags, tag=rng.getrandbits(32))
+            message = (rng_bytes(rng, params.k), rng_bytes(rng, params.k))
+            salt = rng_bytes(rng, lay.salt_bytes)
+            image = buffer_words(lay, "ek", ek, rng, desc[2])
+            for address, data in [(desc[3], message[0]), (desc[4], message[1]), (desc[8], salt)]:
+                padded = data + rng_bytes(rng, -len(data) % 8)
+                image.update({address + i: int.from_bytes(padded[i:i + 8], "little")
+                              for i in range(0, len(padded), 8)})
+            result, output, writes = model.job(desc, block, reseeds, image=image, ctx=ctx,
+                                               desc_index=index, ka=1)
+            checks.equal("known-answer", result, 0, f"{what} encaps result")
+            ct, key = ref.encaps(params, codes, ek, None, {"m": message, "salt": salt})
+            public, memory, port = key_outputs(output, writes, desc, checks)
+            checks.equal("known-answer", public, {desc[5] + o: b for o, b in lay.place(ct).items()},
+                         f"{what} ciphertext")
+            checks.equal("known-answer", (memory, port),
+                         (key if flags & 0x08 else None, key if flags & 0x10 else None),
+                         f"{what} encaps K")
+            checks.equal("known-answer", list(output.cpl),
+                         expected_record(desc, ST_OK, ctx, index, supplied=True),
+                         f"{what} encaps record")
+            checks.equal("known-answer", output.entropy_used, 24, f"{what} encaps entropy words")
+
+            drawn = (list(reseeds[:24]) + secret_words(*message, rng.getrandbits(64))
+                     + ref.bytes_to_words(salt.ljust(-len(salt) % 8 + len(salt), b"\0")))
+            plain = descriptor(2, flags=flags & ~SUPPLIED)
+            _, output, writes = model.job(plain, block, drawn, image=image)
+            checks.equal("known-answer", key_outputs(output, writes, plain, checks),
+                         ({plain[5] + o: b for o, b in lay.place(ct).items()},
+                          key if flags & 0x08 else None, key if flags & 0x10 else None),
+                         f"{what} encaps equals the job that draws the same m and salt")
+            checks.equal("known-answer", ref.encaps(params, codes, ek, drawn), (ct, key),
+                         f"{what} reference encaps equals the one that draws the same m and salt")
+
+            # the key generation's dk opens the ciphertext
+            ddesc = descriptor(3, flags=0x10)
+            mask = {field: rng_bytes(rng, len(value)) for field, value in dk.items()}
+            dimage = buffer_words(lay, "ek", ek, rng, ddesc[2])
+            dimage.update(buffer_words(lay, "ct", ct, rng, ddesc[5]))
+            dimage.update(buffer_words(lay, "dk", mask, rng, ddesc[3]))
+            dimage.update(buffer_words(lay, "dk", {f: ref.xor(mask[f], v) for f, v in dk.items()},
+                                       rng, ddesc[4]))
+            result, output, writes = model.job(ddesc, block, reseeds, image=dimage)
+            checks.equal("known-answer", result, 0, f"{what} decaps result")
+            expected_key, valid = ref.decaps(params, codes, ek, dk, ct)
+            if decodable:
+                checks.equal("known-answer", (valid, expected_key), (True, key),
+                             f"{what} reference decaps returns the encaps key")
+            checks.equal("known-answer", key_outputs(output, writes, ddesc, checks)[2], expected_key,
+                         f"{what} decaps K")
 
 
 def check_admission(model, checks, sets):
@@ -638,24 +821,27 @@ def check_admission(model, checks, sets):
     ek, _, _ = ref.keygen(params, entropy)
     ek_image = buffer_words(params.layout, "ek", ek, rng, 0)
 
-    def run(desc, param, window=None, cutoff=16, stream=entropy):
+    def run(desc, param, window=None, cutoff=16, stream=entropy, ka=0):
         image = {desc[2] + a: w for a, w in ek_image.items()}
         image.update({desc[5] + 8 * i: 0 for i in range(2048)})
         image.update({desc[b] + 8 * i: 0 for b in (3, 4) for i in range(12)})
+        image.update({desc[8] + 8 * i: 0 for i in range(2)})
         result, output, writes = model.job(desc, param, stream, image=image, window=window,
-                                           cutoff=cutoff, ctx=3, desc_index=7)
+                                           cutoff=cutoff, ctx=3, desc_index=7, ka=ka)
         checks.equal("admission", result, 0, "model result")
         return (output.cpl[0] >> 32) & 0xFF, len(writes), output
 
-    def desc_case(change, expected, what, opcode=1, flags=0):
+    def desc_case(change, expected, what, opcode=1, flags=0, ka=0):
         desc = descriptor(opcode, flags)
         change(desc)
-        status, count, output = run(desc, good)
+        status, count, output = run(desc, good, ka=ka)
         checks.equal("admission", status, expected, what)
+        supplied = expected != ST_DESC and bool(flags & SUPPLIED)
+        checks.equal("admission", output.cpl[0] >> 52 & 1, int(supplied), f"{what} record bit 52")
         if expected != ST_OK:
             checks.equal("admission", count, 0, f"{what} writes")
-            checks.equal("admission", list(output.cpl), expected_record(desc, expected, 3, 7),
-                         f"{what} record")
+            checks.equal("admission", list(output.cpl),
+                         expected_record(desc, expected, 3, 7, supplied), f"{what} record")
 
     def set_word(w, value):
         def change(desc):
@@ -682,11 +868,34 @@ def check_admission(model, checks, sets):
         desc_case(keep, ST_DESC, f"flag bit {bit}", flags=1 << bit)
     desc_case(or_word(0, 1 << 16), ST_DESC, "w0 bit 16")
     desc_case(or_word(0, 1 << 31), ST_DESC, "w0 bit 31")
-    for w in range(1, 8):
+    for w in range(1, 9):
         desc_case(or_word(w, 1 << 32), ST_DESC, f"w{w} upper half")
         desc_case(or_word(w, 4), ST_DESC, f"w{w} misaligned")
-    for w in range(8, 16):
+    for w in range(9, 16):
         desc_case(set_word(w, 1 << (w * 3 % 64)), ST_DESC, f"w{w} nonzero")
+
+    # known-answer descriptors, w8 being an address word whether it is used or not
+    desc_case(set_word(8, 0xFFFF_FFF8), ST_OK, "keygen with an unused w8")
+    desc_case(or_word(8, 1), ST_DESC, "w8 misaligned without SUPPLIED", opcode=2, flags=0x08)
+    desc_case(or_word(8, 1 << 63), ST_DESC, "w8 bit 63", opcode=3, flags=0x10)
+    for opcode, key in [(1, 0), (2, 0x08), (2, 0x10)]:
+        desc_case(keep, ST_OK, f"opcode {opcode} with SUPPLIED and KA_CTRL bit set", opcode=opcode,
+                  flags=SUPPLIED | key, ka=1)
+        desc_case(keep, ST_DESC, f"opcode {opcode} with SUPPLIED and KA_CTRL bit clear",
+                  opcode=opcode, flags=SUPPLIED | key)
+        desc_case(or_word(8, 4), ST_DESC, f"opcode {opcode} with SUPPLIED and w8 misaligned",
+                  opcode=opcode, flags=SUPPLIED | key, ka=1)
+    for key in [0x08, 0x10, 0x18]:
+        desc_case(keep, ST_DESC, f"decaps with SUPPLIED, flags {key:#x}", opcode=3,
+                  flags=SUPPLIED | key, ka=1)
+    desc_case(keep, ST_DESC, "decaps with SUPPLIED and KA_CTRL bit clear", opcode=3,
+              flags=SUPPLIED | 0x08)
+    desc_case(keep, ST_DESC, "keygen with SUPPLIED and KEY_MEM", flags=SUPPLIED | 0x08, ka=1)
+    desc_case(keep, ST_DESC, "encaps with SUPPLIED and no key output", opcode=2, flags=SUPPLIED,
+              ka=1)
+    for bit in [6, 7]:
+        desc_case(keep, ST_DESC, f"SUPPLIED with flag bit {bit}", flags=SUPPLIED | 1 << bit, ka=1)
+    desc_case(keep, ST_OK, "KA_CTRL bit set without SUPPLIED", opcode=2, flags=0x08, ka=1)
 
     def param_case(change, expected, what, flags=0):
         param = list(good)
@@ -722,9 +931,12 @@ def check_admission(model, checks, sets):
     param_case(p_or(7, 1 << 48), ST_PARAM, "generator byte 2 delta")
     param_case(p_or(7, 1 << 56), ST_PARAM, "generator byte 63")
     param_case(p_or(7, 1 << 40), ST_OK, "generator byte 2 delta - 1")
-    for word, bit in [(0, 48), (0, 63), (1, 24), (1, 31), (1, 56), (2, 40), (3, 40), (3, 63),
-                      (12, 0), (15, 63)]:
+    for word, bit in [(0, 48), (0, 63), (1, 24), (1, 31), (1, 56), (2, 46), (2, 47), (2, 52),
+                      (2, 63), (3, 45), (3, 47), (3, 53), (3, 63), (12, 0), (15, 63)]:
         param_case(p_or(word, 1 << bit), ST_PARAM, f"reserved bit {bit} of w{word}")
+    for bit in [48, 49, 50, 51]:
+        param_case(p_or(2, 1 << bit), ST_OK, f"w2 bit {bit}")
+    param_case(p_or(3, 0x1F << 40 | 0x1F << 48), ST_OK, "every hash_sha3 and hash_rate72 bit")
     param_case(lambda p: None, ST_OK, "HIDING with m 277", flags=0x04)
 
     # n range and the Barrett pair, with the smallest code (l = 384)
@@ -828,6 +1040,76 @@ def check_admission(model, checks, sets):
     stream[2:4] = [7, 7]
     status, count, _ = run(desc, good, stream=stream, cutoff=0)
     checks.equal("admission", (status, count), (ST_ENTROPY, 0), "cutoff 0 during the reseed")
+
+    # windows of the supplied buffers, 8 * ceil(k / 8) bytes of m shares and whole words of salt
+    small = with_layout(sets["small"][0], stress_layout(960, 384))
+    small_block = small.block()
+    supplied = descriptor(2, SUPPLIED | 0x08)
+    bottom, top = 0x10000 + 0x8000, 0x10000 + 0x8000 * 9
+    for word, size in [(3, 8), (4, 8), (8, 16)]:
+        edge = list(supplied)
+        edge[word] = top - size
+        checks.equal("admission", run(edge, small_block, window=(bottom, top), ka=1)[0], ST_OK,
+                     f"supplied buffer w{word} of {size} bytes ends at the window end")
+        edge[word] = top - size + 8
+        status, _, output = run(edge, small_block, window=(bottom, top), ka=1)
+        checks.equal("admission", (status, output.cpl[0] >> 52 & 1), (ST_WINDOW, 1),
+                     f"supplied buffer w{word} one word past the window end")
+    unused = descriptor(2, 0x08)
+    unused[3], unused[4], unused[8] = top, top + 8, 0xFFFF_FFF8
+    checks.equal("admission", run(unused, small_block, window=(bottom, top))[0], ST_OK,
+                 "encaps without SUPPLIED ignores w3, w4 and w8")
+    unused = descriptor(1, SUPPLIED)
+    unused[5], unused[8] = top, 0xFFFF_FFF8
+    checks.equal("admission", run(unused, small_block, window=(bottom, top), ka=1)[0], ST_OK,
+                 "keygen with SUPPLIED ignores w5 and w8")
+    unused[4] = top - 8 * ((small.layout.sizes["dk"] + 7) // 8) + 8
+    checks.equal("admission", run(unused, small_block, window=(bottom, top), ka=1)[0], ST_WINDOW,
+                 "keygen with SUPPLIED checks dk share 1")
+
+    # record bit 52 whatever the status once DESC has passed
+    for what, desc_flags, param, window, stream, expected in [
+            ("PARAM", SUPPLIED, [good[0] | 1 << 63] + good[1:], None, entropy, ST_PARAM),
+            ("parameter block WINDOW", SUPPLIED, good, (top, top + 0x1000), entropy, ST_WINDOW),
+            ("ENTROPY in the reseed words", SUPPLIED, good, None,
+             entropy[:5] + [entropy[5]] * 16 + entropy[21:], ST_ENTROPY),
+            ("ENTROPY after the reseed words", SUPPLIED, good, None,
+             entropy[:30] + [entropy[30]] * 16, ST_ENTROPY),
+            ("OK without SUPPLIED", 0, good, None, entropy, ST_OK)]:
+        status, count, output = run(descriptor(1, desc_flags), param, window=window, stream=stream,
+                                    ka=1)
+        checks.equal("admission", (status, output.cpl[0] >> 52 & 1),
+                     (expected, int(bool(desc_flags))), f"record bit 52 with {what}")
+        if expected != ST_OK:
+            checks.equal("admission", count, 0, f"record bit 52 with {what} writes")
+
+    # sigma_bytes up to 32, its field as long as the buffer layout places it
+    for sigma_bytes, expected in [(1, ST_OK), (32, ST_OK), (33, ST_PARAM), (63, ST_PARAM)]:
+        # room for 64 bytes of sigma, so that only the length rule can fail
+        layout = ref.Layout(params.n, params.l, offsets={"seed_kem": 100}, sizes={"dk": 132})
+        words = params.block()
+        words[12:16] = layout.words()
+        words[2] = words[2] & ~(0x3F << 40) | sigma_bytes << 40
+        checks.equal("admission", run(descriptor(1), words)[0], expected, f"sigma_bytes {sigma_bytes}")
+    for sigma_bytes, gap, expected in [(16, 0, ST_OK), (17, 0, ST_PARAM), (24, 8, ST_OK),
+                                       (25, 8, ST_PARAM)]:
+        # sigma before seed_KEM at the conformant offsets of HQC-1
+        layout = ref.Layout(params.n, params.l, offsets={"sigma": 32, "seed_kem": 48 + gap},
+                            sizes={"dk": 80 + gap}, sigma_bytes=16)
+        words = params.block()
+        words[12:16] = layout.words()
+        words[2] = words[2] & ~(0x3F << 40) | sigma_bytes << 40
+        checks.equal("admission", run(descriptor(1), words)[0], expected,
+                     f"sigma of {sigma_bytes} bytes with {16 + gap} bytes before seed_KEM")
+    layout = ref.Layout(params.n, params.l, seed_bytes=8, offsets={"seed_kem": 16, "sigma": 24},
+                        sizes={"dk": 40})
+    words = params.block()
+    words[12:16] = layout.words()
+    checks.equal("admission", run(descriptor(1), words)[0], ST_OK,
+                 "sigma_bytes 0 takes seed_bytes")
+    words[2] |= 17 << 40
+    checks.equal("admission", run(descriptor(1), words)[0], ST_PARAM,
+                 "sigma of 17 bytes past the end of dk")
 
     # model errors
     result, _, _ = model.job(keygen, good, entropy[:39])
@@ -956,10 +1238,12 @@ def write_dpi_cases(path, sets):
     lines = []
 
     def case(name, desc, params, entropy, image, writes, record, keys, ctx=0, index=0,
-             window=(0, 0xFFFF_FFF8)):
+             window=(0, 0xFFFF_FFF8), ka=None):
         lines.append(name)
         lines.append(f"ctx {ctx} {index}")
         lines.append(f"window {window[0]:x} {window[1]:x} 16")
+        if ka is not None:
+            lines.append(f"ka {ka}")
         lines.extend([f"desc {i} {w:x}" for i, w in enumerate(desc)])
         lines.extend([f"param {i} {w:x}" for i, w in enumerate(params.block())])
         lines.extend([f"image {a:x} {d:x}" for a, d in image.items()])
@@ -1025,10 +1309,52 @@ def write_dpi_cases(path, sets):
     case("window", desc, params, entropy_words(rng, 28), {}, {},
          expected_record(desc, ST_WINDOW, 1, 2), None, ctx=1, index=2, window=(0x18000, 0x30000))
 
+    # known-answer jobs at the conformant HQC-1 block
+    params, codes = sets["hqc1std"]
+    lay = params.layout
+    desc = descriptor(1, flags=SUPPLIED | 0x01, tag=0xA5A5_0011)
+    kem = (rng_bytes(rng, 32), rng_bytes(rng, 32))
+    image = {}
+    for share in range(2):
+        image.update(buffer_words(lay, "dk", {"seed_kem": kem[share], "sigma": bytes(16)}, rng,
+                                  desc[3 + share]))
+    ek, dk, _ = ref.keygen(params, None, {"seed_kem": kem})
+    writes = word_writes({desc[2] + o: b for o, b in lay.place(ek).items()})
+    writes.update(word_writes({desc[3] + o: b for o, b in lay.place(dk).items()}))
+    case("keygen-ka", desc, params, entropy_words(rng, 48), image, writes,
+         expected_record(desc, ST_OK, 4, 6, supplied=True), None, ctx=4, index=6, ka=1)
+
+    desc = descriptor(2, flags=SUPPLIED | 0x18, tag=0xA5A5_0012)
+    message = (rng_bytes(rng, params.k), rng_bytes(rng, params.k))
+    salt = rng_bytes(rng, 16)
+    image = buffer_words(lay, "ek", ek, rng, desc[2])
+    for address, data in [(desc[3], message[0]), (desc[4], message[1]), (desc[8], salt)]:
+        image.update({address + i: int.from_bytes(data[i:i + 8], "little")
+                      for i in range(0, len(data), 8)})
+    ct, key = ref.encaps(params, codes, ek, None, {"m": message, "salt": salt})
+    writes = word_writes({desc[5] + o: b for o, b in lay.place(ct).items()})
+    writes.update(word_writes({desc[6] + i: b for i, b in enumerate(key)}))
+    case("encaps-ka", desc, params, entropy_words(rng, 24), image, writes,
+         expected_record(desc, ST_OK, 11, 9, supplied=True), key, ctx=11, index=9, ka=1)
+
+    desc = descriptor(1, flags=SUPPLIED, tag=0xA5A5_0013)
+    case("desc-ka", desc, params, entropy_words(rng, 24), {}, {},
+         expected_record(desc, ST_DESC, 6, 0), None, ctx=6)
+
+    desc = descriptor(3, flags=SUPPLIED | 0x10, tag=0xA5A5_0014)
+    case("decaps-ka", desc, params, entropy_words(rng, 24), {}, {},
+         expected_record(desc, ST_DESC, 6, 1), None, ctx=6, index=1, ka=1)
+
+    desc = descriptor(2, flags=SUPPLIED | 0x10, tag=0xA5A5_0015)
+    case("window-ka", desc, params, entropy_words(rng, 24), {}, {},
+         expected_record(desc, ST_WINDOW, 7, 2, supplied=True), None, ctx=7, index=2,
+         window=(0x18000, desc[8]), ka=1)
+
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
 
-SECTIONS = ["shake", "ring", "codes", "samplers", "keygen", "kem", "twin", "admission", "writes"]
+SECTIONS = ["shake", "sponge", "ring", "codes", "samplers", "keygen", "kem", "twin", "known-answer",
+            "admission", "writes"]
 
 
 def main():
@@ -1041,6 +1367,7 @@ def main():
     checks = Checks()
     sets = parameter_sets()
     check_shake(model, checks)
+    check_sponge(model, checks)
     check_ring(model, checks)
     check_codes(model, checks, sets)
     check_samplers(model, checks)
@@ -1049,7 +1376,12 @@ def main():
     extra = random_sets(6, 83)
     check_keygen(model, checks, extra)
     check_kem(model, checks, extra, decodable=False)
+    mixed = random_sets(6, 89, new_fields=True)
+    check_keygen(model, checks, mixed)
+    check_kem(model, checks, mixed, decodable=False)
     check_twin(model, checks, sets)
+    check_known_answer(model, checks, sets)
+    check_known_answer(model, checks, mixed, decodable=False)
     check_admission(model, checks, sets)
     if args.dpi_cases:
         write_dpi_cases(args.dpi_cases, sets)

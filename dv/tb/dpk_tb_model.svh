@@ -46,6 +46,8 @@
     input int unsigned entropy_cutoff
   );
 
+  import "DPI-C" function void dpk_model_setup_ka(input int unsigned enabled);
+
   // one job, at most as many folded writes as write_addr holds on entry
   function automatic int dpk_model_run_job(
     input int unsigned ctx,
