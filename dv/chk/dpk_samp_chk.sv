@@ -4,39 +4,52 @@ module dpk_samp_chk
   import dpk_pkg::*;
   import dpk_samp_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           seq_samp_en_i,
-    input logic                           seq_samp_clear_i,
-    input logic                           seq_samp_start_i,
-    input dpk_samp_cmd_t                  seq_samp_cmd_i,
-    input logic                           samp_seq_done_o,
-    input dpk_strm_t                      keccak_samp_strm0_i,
-    input dpk_strm_t                      keccak_samp_strm1_i,
-    input logic                           samp_keccak_ready_o,
-    input dpk_coef_req_t                  samp_coef0_req_o,
-    input dpk_coef_req_t                  samp_coef1_req_o,
-    input dpk_dense_req_t                 samp_dense_req_o,
-    input logic                           prng_samp_valid_i,
-    input logic                           samp_prng_draw_o,
-    input logic                           samp_conv_adv_o,
-    input dpk_samp_state_e                state_q,
-    input logic                           store,
-    input logic                           accept_at_output,
-    input logic                           write_slot,
-    input logic            [BankSize-1:0] accept_q,
-    input logic            [ CoefAddrW:0] step_q,
-    input logic            [ CoefAddrW:0] wp_q,
-    input logic                           vect_take,
-    input logic                           word_mode_q,
-    input logic                           ctrl_en,
-    input logic                           in_pipe,
-    input logic                           in_match,
-    input logic            [ CoefAddrW:0] rp_q,
-    input logic            [ CoefAddrW:0] sp_q,
-    input logic            [ CoefAddrW:0] left_q,
-    input logic            [         4:0] settle_q,
-    input logic            [InflightW-1:0] inflight_q
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               seq_samp_en_i,
+    input logic                               seq_samp_clear_i,
+    input logic                               seq_samp_start_i,
+    input dpk_samp_cmd_t                      seq_samp_cmd_i,
+    input logic                               samp_seq_done_o,
+    input dpk_strm_t                          keccak_samp_strm0_i,
+    input dpk_strm_t                          keccak_samp_strm1_i,
+    input logic                               samp_keccak_ready_o,
+    input dpk_coef_req_t                      samp_coef0_req_o,
+    input dpk_coef_req_t                      samp_coef1_req_o,
+    input dpk_dense_req_t                     samp_dense_req_o,
+    input logic                               prng_samp_valid_i,
+    input logic                               samp_prng_draw_o,
+    input logic                               samp_conv_adv_o,
+    input dpk_samp_state_e                    state_q,
+    input logic                               store,
+    input logic                               accept_at_output,
+    input logic                               write_slot,
+    input logic            [    BankSize-1:0] accept_q,
+    input logic            [     CoefAddrW:0] step_q,
+    input logic            [     CoefAddrW:0] wp_q,
+    input logic                               vect_take,
+    input logic                               word_mode_q,
+    input logic                               ctrl_en,
+    input logic                               in_pipe,
+    input logic                               in_match,
+    input logic            [     CoefAddrW:0] rp_q,
+    input logic            [     CoefAddrW:0] sp_q,
+    input logic            [     CoefAddrW:0] left_q,
+    input logic            [             4:0] settle_q,
+    input logic            [   InflightW-1:0] inflight_q,
+    input dpk_samp_state_e                    state_d,
+    input logic                               extract,
+    input logic            [             2:0] skip,
+    input logic            [BufferCountW-1:0] byte_count,
+    input logic            [BufferCountW-1:0] sample_bytes,
+    input logic            [             7:0] run_left_q,
+    input logic            [             7:0] weight_q,
+    input logic                               chunk_q,
+    input logic                               pad_q,
+    input logic                               chunk_hold,
+    input logic            [     CoefAddrW:0] avail,
+    input logic            [     CoefAddrW:0] vec_end_q,
+    input logic            [     CoefAddrW:0] final_end
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -57,11 +70,13 @@ module dpk_samp_chk
 
   // randomness handshake
   logic rand_need, rand_stall;
-  logic [$bits(dpk_samp_state_e)+5*(CoefAddrW+1)+5+InflightW+BankSize-1:0] frozen;
+  logic [$bits(dpk_samp_state_e)+5*(CoefAddrW+1)+5+InflightW+BankSize+8-1:0] frozen;
 
   assign rand_need = seq_samp_en_i && !seq_samp_clear_i && (in_pipe || in_match);
   assign rand_stall = rand_need && !prng_samp_valid_i;
-  assign frozen = {state_q, wp_q, rp_q, sp_q, left_q, step_q, settle_q, inflight_q, accept_q};
+  assign frozen = {
+    state_q, wp_q, rp_q, sp_q, left_q, step_q, settle_q, inflight_q, accept_q, run_left_q
+  };
 
   draw_needs_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -169,6 +184,32 @@ module dpk_samp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       samp_coef0_req_o.cs && samp_coef0_req_o.we
           |-> in_fill || (state_q == StWrite) || (word_mode_q && (store || state_q == StChain)));
+
+  // runs of weight values: the bytes skipped after a run are in the buffer, and a run that starts
+  // on a new stream word finds the buffer holding whole words
+  skip_in_buffer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      extract |-> byte_count >= sample_bytes + BufferCountW'(skip));
+
+  run_starts_on_word_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      extract && (chunk_q || pad_q) && (run_left_q == weight_q) |-> byte_count[2:0] == '0);
+
+  // a vector with another after it fills whole chunks from an empty store, inside the vectors,
+  // and the next vector starts on a fresh chunk
+  chunk_fill_from_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_en && !seq_samp_clear_i && (state_q == StPlan) && (state_d == StFill) && chunk_hold
+          |-> (avail == '0) && (byte_count == '0) && (run_left_q == weight_q));
+
+  chunk_fill_inside_vectors_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chunk_hold && store && in_fill |-> sp_q < final_end);
+
+  chunk_vector_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == StPlan) && chunk_q && (wp_q == vec_end_q) && (wp_q != final_end)
+          |-> (byte_count == '0) && (run_left_q == weight_q));
 
   // dense writes only for SampleVect
   dense_only_in_vect_a :

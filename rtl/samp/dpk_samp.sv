@@ -62,6 +62,7 @@ module dpk_samp
   logic [7:0] weight_q;
   logic [CoefAddrW-1:0] base_q;
   logic word_mode_q;
+  logic be_q, chunk_q, pad_q;
   logic start;
 
   assign start = seq_samp_en_i && !seq_samp_clear_i && seq_samp_start_i && (state_q == StIdle);
@@ -72,11 +73,17 @@ module dpk_samp
       weight_q <= '0;
       base_q <= '0;
       word_mode_q <= 1'b0;
+      be_q <= 1'b0;
+      chunk_q <= 1'b0;
+      pad_q <= 1'b0;
     end else if (samp_clear || start) begin
       vectors_q <= samp_clear ? '0 : seq_samp_cmd_i.vectors;
       weight_q <= samp_clear ? '0 : seq_samp_cmd_i.weight;
       base_q <= samp_clear ? '0 : seq_samp_cmd_i.base;
       word_mode_q <= !samp_clear && (seq_samp_cmd_i.mode == SampFixedWeight);
+      be_q <= !samp_clear && seq_samp_cmd_i.be && (seq_samp_cmd_i.mode == SampFixedWeightRej);
+      chunk_q <= !samp_clear && seq_samp_cmd_i.chunk && (seq_samp_cmd_i.mode == SampFixedWeightRej);
+      pad_q <= !samp_clear && seq_samp_cmd_i.pad && (seq_samp_cmd_i.mode == SampFixedWeight);
     end
   end
 
@@ -94,24 +101,43 @@ module dpk_samp
   // word mode sample counts
   localparam int unsigned PtrW = CoefAddrW + 1;
 
-  logic [PtrW-1:0] word_total, word_needed, extract_count_q, word_count_q;
+  logic [PtrW-1:0] word_total, word_slots, word_needed, extract_count_q, word_count_q;
 
+  // with pad an odd vector leaves the upper half of its last stream word unused
   assign word_total  = PtrW'(vectors_q) * PtrW'(weight_q);
-  assign word_needed = (word_total + PtrW'(1)) >> 1;
+  assign word_slots  = PtrW'(vectors_q) * (PtrW'(weight_q) + PtrW'(pad_q && weight_q[0]));
+  assign word_needed = (word_slots + PtrW'(1)) >> 1;
+
+  // runs are the chunks of the key sampler and the vectors of word mode. With chunk or pad set,
+  // every run starts on a new stream word, and the bytes before that word leave with the run's
+  // last value.
+  logic [7:0] run_left_q;
+  logic [2:0] run_low, run_tail, skip;
+  logic run_last;
+  logic [BlockCountW-1:0] chunk_words;
+
+  assign run_low = weight_q[2:0] + {weight_q[1:0], 1'b0};
+  assign run_tail = word_mode_q ? {pad_q && weight_q[0], 2'b00} : chunk_q ? 3'd0 - run_low : 3'd0;
+  assign run_last = (run_left_q == 8'd1);
+  assign chunk_words = BlockCountW'((PtrW'(weight_q) * PtrW'(SampleBytes) + PtrW'(7)) >> 3);
+
+  logic chunk_hold;
 
   // squeeze bytes, one buffer per share
   logic [BufferCountW-1:0] byte_count, sample_bytes;
-  logic [BlockCountW-1:0] block_words_q;
+  logic [BlockCountW-1:0] block_words_q, block_limit;
   logic [B2AW-1:0] head0, head1;
   logic extract, take_word, word_room, block_open, sample_ready;
   logic vect_ready, vect_take;
 
   assign sample_bytes = word_mode_q ? BufferCountW'(WordSampleBytes) : BufferCountW'(SampleBytes);
   assign block_open = word_mode_q ? (word_fill_busy && (word_count_q != word_needed))
-      : ((state_q == StFill) && (block_words_q != BlockCountW'(BlockWords)));
+      : ((state_q == StFill) && (block_words_q != block_limit));
   assign sample_ready = (byte_count >= sample_bytes) &&
       (!word_mode_q || (extract_count_q != word_total));
   assign extract = pipe_en && ((state_q == StFill) || word_mode_q) && sample_ready;
+  assign skip = (extract && run_last) ? run_tail : 3'd0;
+  assign block_limit = chunk_hold ? chunk_words : BlockCountW'(BlockWords);
   assign vect_ready = seq_samp_en_i && !seq_samp_clear_i && (state_q == StVect);
   assign samp_keccak_ready_o = (pipe_en && block_open && word_room) || vect_ready;
   assign take_word = pipe_en && block_open && word_room && keccak_samp_strm0_i.valid;
@@ -123,6 +149,7 @@ module dpk_samp
       .clear_i    (samp_clear || start),
       .word_mode_i(word_mode_q),
       .extract_i  (extract),
+      .skip_i     (skip),
       .take_i     (take_word),
       .data0_i    (keccak_samp_strm0_i.data),
       .data1_i    (keccak_samp_strm1_i.data),
@@ -136,8 +163,12 @@ module dpk_samp
   logic [SampleW-1:0] sample0, sample1;
   logic [B2AW-1:0] word0_in, word1_in;
 
-  assign sample0 = (extract && !word_mode_q) ? head0[SampleW-1:0] : '0;
-  assign sample1 = (extract && !word_mode_q) ? head1[SampleW-1:0] : '0;
+  logic [SampleW-1:0] value0, value1;
+
+  assign value0 = be_q ? {head0[7:0], head0[15:8], head0[23:16]} : head0[SampleW-1:0];
+  assign value1 = be_q ? {head1[7:0], head1[15:8], head1[23:16]} : head1[SampleW-1:0];
+  assign sample0 = (extract && !word_mode_q) ? value0 : '0;
+  assign sample1 = (extract && !word_mode_q) ? value1 : '0;
   assign word0_in = (extract && word_mode_q) ? head0 : B2AW'(sample0);
   assign word1_in = (extract && word_mode_q) ? head1 : B2AW'(sample1);
   assign samp_conv_b2a0_o = '{valid: extract, value: word0_in};
@@ -345,6 +376,10 @@ module dpk_samp
   assign final_end = PtrW'(base_q) + word_total;
   assign needed = final_end - wp_q;
 
+  // a vector with another after it fills whole chunks and only when no sample is stored, so the
+  // next vector starts on a fresh chunk by dropping every stored sample
+  assign chunk_hold = chunk_q && ((3'(vec_idx_q) + 3'd1) < 3'(vectors_q));
+
   // a block is appended only while it stays inside the spare slots after the last vector
   assign fill_limit = final_end + PtrW'(SpareCoefs - BlockSamples);
   assign vec_left = vec_end_q - wp_q;
@@ -426,6 +461,7 @@ module dpk_samp
       end else begin
         if (wp_q == final_end) state_d = StDone;
         else if (wp_q == vec_end_q) state_d = StPlan;
+        else if (chunk_hold) state_d = (avail == '0) ? StFill : StLoad;
         else if ((avail < needed) && (sp_q <= fill_limit)) state_d = StFill;
         else if (avail == '0) state_d = StFill;
         else state_d = StLoad;
@@ -477,6 +513,7 @@ module dpk_samp
       word_count_q <= '0;
       chain_source_q <= '0;
       chain_phase_q <= '0;
+      run_left_q <= '0;
     end else if (ctrl_en) begin
       if (samp_clear) begin
         wp_q <= '0;
@@ -495,6 +532,7 @@ module dpk_samp
         word_count_q <= '0;
         chain_source_q <= '0;
         chain_phase_q <= '0;
+        run_left_q <= '0;
       end else begin
         unique case (state_q)
           StIdle: begin
@@ -509,6 +547,7 @@ module dpk_samp
             vect_count_q <= '0;
             extract_count_q <= '0;
             word_count_q <= '0;
+            run_left_q <= seq_samp_cmd_i.weight;
           end
           StVect:   if (vect_take) vect_count_q <= vect_count_q + WordCountW'(1);
           StFill:   if (take_word) block_words_q <= block_words_q + BlockCountW'(1);
@@ -529,7 +568,12 @@ module dpk_samp
               vec_idx_q   <= vec_idx_q + 2'd1;
               vec_start_q <= wp_q;
               vec_end_q   <= wp_q + PtrW'(weight_q);
-            end else if (!((avail < needed) && (sp_q <= fill_limit)) && (avail == '0)) begin
+              if (chunk_q) begin
+                rp_q <= wp_q;
+                sp_q <= wp_q;
+              end
+            end else if (chunk_hold ? (avail == '0)
+                : !((avail < needed) && (sp_q <= fill_limit)) && (avail == '0)) begin
               // every stored sample is used up, so the next block lands at the first open slot
               rp_q <= wp_q;
               sp_q <= wp_q;
@@ -562,6 +606,7 @@ module dpk_samp
         if ((state_q == StFill || word_mode_q) && store) sp_q <= sp_q + PtrW'(1);
         if (word_mode_q && take_word) word_count_q <= word_count_q + PtrW'(1);
         if (word_mode_q && extract) extract_count_q <= extract_count_q + PtrW'(1);
+        if (extract) run_left_q <= run_last ? weight_q : run_left_q - 8'd1;
       end
     end
   end

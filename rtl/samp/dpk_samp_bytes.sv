@@ -8,6 +8,7 @@ module dpk_samp_bytes
     input  logic                    clear_i,
     input  logic                    word_mode_i,
     input  logic                    extract_i,
+    input  logic [             2:0] skip_i,
     input  logic                    take_i,
     input  logic [       WordW-1:0] data0_i,
     input  logic [       WordW-1:0] data1_i,
@@ -18,10 +19,12 @@ module dpk_samp_bytes
 );
 
   logic [8*BufferBytes-1:0] bytes0_q, bytes1_q, bytes0_d, bytes1_d;
-  logic [BufferCountW-1:0] count_q, count_d, count_mid, sample_bytes;
+  logic [BufferCountW-1:0] count_q, count_d, count_mid, sample_bytes, pop_bytes;
 
+  // skipped bytes leave together with the sample in front of them
   assign sample_bytes = word_mode_i ? BufferCountW'(WordSampleBytes) : BufferCountW'(SampleBytes);
-  assign count_mid = extract_i ? count_q - sample_bytes : count_q;
+  assign pop_bytes = sample_bytes + BufferCountW'(skip_i);
+  assign count_mid = extract_i ? count_q - pop_bytes : count_q;
 
   // shift out, then append
   always_comb begin
@@ -33,6 +36,10 @@ module dpk_samp_bytes
     end else if (extract_i) begin
       bytes0_d = bytes0_q >> (8 * SampleBytes);
       bytes1_d = bytes1_q >> (8 * SampleBytes);
+    end
+    if (extract_i) begin
+      bytes0_d = bytes0_d >> (8 * skip_i);
+      bytes1_d = bytes1_d >> (8 * skip_i);
     end
     count_d = count_mid;
     if (take_i) begin

@@ -9,7 +9,7 @@ package dpk_samp_pkg;
   localparam int unsigned BlockWords = ShakeRateLanes;
   localparam int unsigned BufferBytes = 16;
   localparam int unsigned BufferCountW = 5;
-  localparam int unsigned BlockCountW = 5;
+  localparam int unsigned BlockCountW = 7;
 
   // duplicate check
   localparam int unsigned BankSize = 8;

@@ -88,6 +88,7 @@ module dpk_samp_draw_fv
     logic [WordCountW-1:0]          vect_count;
     logic [PtrW-1:0]                extract_count;
     logic [PtrW-1:0]                word_count;
+    logic [7:0]                     run_left;
     logic [BankIdxW-1:0]            chain_source;
     logic [1:0]                     chain_phase;
     logic [InflightW-1:0]           inflight;
@@ -149,6 +150,7 @@ module dpk_samp_draw_fv
         vect_count: u_dut.vect_count_q,
         extract_count: u_dut.extract_count_q,
         word_count: u_dut.word_count_q,
+        run_left: u_dut.run_left_q,
         chain_source: u_dut.chain_source_q,
         chain_phase: u_dut.chain_phase_q,
         inflight: u_dut.inflight_q,

@@ -134,6 +134,7 @@ module tb_samp;
   int unsigned region_lo, region_hi;
   int refills, compactions;
   int port_holds;
+  int chunk_fills, chunk_drops, key_skips, word_skips;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,6 +146,10 @@ module tb_samp;
       refills <= 0;
       compactions <= 0;
       port_holds <= 0;
+      chunk_fills <= 0;
+      chunk_drops <= 0;
+      key_skips <= 0;
+      word_skips <= 0;
       en_drop <= 1'b0;
       en_low <= 0;
       block_taken <= 0;
@@ -180,6 +185,16 @@ module tb_samp;
       if (dut.ctrl_en && dut.state_q == dpk_samp_pkg::StPlan && dut.state_d == dpk_samp_pkg::StFill
           && dut.avail == '0 && dut.sp_q > dut.fill_limit)
         compactions <= compactions + 1;
+      // whole chunks filled for a vector with another after it, stored samples dropped when the
+      // next vector starts, and bytes skipped at the end of a chunk or a padded vector
+      if (dut.ctrl_en && dut.state_q == dpk_samp_pkg::StPlan && dut.state_d == dpk_samp_pkg::StFill
+          && dut.chunk_hold)
+        chunk_fills <= chunk_fills + 1;
+      if (dut.ctrl_en && dut.state_q == dpk_samp_pkg::StPlan && dut.chunk_q
+          && dut.wp_q == dut.vec_end_q && dut.wp_q != dut.final_end && dut.avail != '0)
+        chunk_drops <= chunk_drops + 1;
+      if (dut.skip != '0 && !dut.word_mode_q) key_skips <= key_skips + 1;
+      if (dut.skip != '0 && dut.word_mode_q) word_skips <= word_skips + 1;
       if (stream_restart) stream_ptr <= 0;
       else if (strm0.valid && strm_ready) stream_ptr <= stream_ptr + 1;
       // paced like the keccak unit: 17 words, then a permutation of 121 cycles
@@ -212,6 +227,7 @@ module tb_samp;
   // one case from the model's files
   int errors;
   int key_cases, word_runs;
+  int chunk_cases, be_cases, pad_odd_cases;
   int word_cycles[string];
   longint unsigned word_trace[string];
   int timing_pairs;
@@ -225,6 +241,7 @@ module tb_samp;
     logic [5:0] n_tail;
     logic [7:0] weight;
     logic [CoefAddrW-1:0] base;
+    logic be, chunk, pad;
     int count;
     logic [WordW-1:0] expect_mem[$];
     logic [WordW-1:0] expect_words[2048];
@@ -234,7 +251,7 @@ module tb_samp;
     if (fd == 0) $fatal(1, "FAIL samp: no case file in %s", dir);
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d",
         mode,
         n,
         n_mu,
@@ -244,10 +261,13 @@ module tb_samp;
         vectors,
         weight,
         base,
-        count
+        count,
+        be,
+        chunk,
+        pad
     );
     $fclose(fd);
-    if (code != 10) $fatal(1, "FAIL samp: bad case file in %s", dir);
+    if (code != 13) $fatal(1, "FAIL samp: bad case file in %s", dir);
     $readmemh({dir, "/stream.hex"}, stream_mem);
     $readmemh({dir, "/expect.hex"}, expect_words);
     for (int j = 0; j < StreamWords; j++) mask_mem[j] = {$urandom(), $urandom()};
@@ -270,12 +290,23 @@ module tb_samp;
     param.omega_r = weight;
     if (mode == 2'd0) key_cases++;
     if (mode == 2'd1) word_runs++;
+    if (chunk) chunk_cases++;
+    if (be) be_cases++;
+    if (pad && weight[0]) pad_odd_cases++;
     @(negedge clk);
     stream_restart = 1'b1;
     @(negedge clk);
     stream_restart = 1'b0;
     stream_on = 1'b1;
-    cmd = '{mode: dpk_samp_mode_e'(mode), vectors: vectors, weight: weight, base: base};
+    cmd = '{
+        mode: dpk_samp_mode_e'(mode),
+        vectors: vectors,
+        weight: weight,
+        base: base,
+        be: be,
+        chunk: chunk,
+        pad: pad
+    };
     start = 1'b1;
     @(negedge clk);
     start  = 1'b0;
@@ -327,7 +358,8 @@ module tb_samp;
     // without stalls a word mode command takes a cycle count set by its parameters alone
     if (mode == 2'd1 && no_gaps) begin
       string key;
-      key = $sformatf("n %0d, omega_r %0d, vectors %0d, base %0d", n, weight, vectors, base);
+      key = $sformatf("n %0d, omega_r %0d, vectors %0d, base %0d, pad %0d", n, weight, vectors,
+                      base, pad);
       if (word_cycles.exists(key) && word_cycles[key] != cycles) begin
         errors++;
         $error("%s: %0d cycles, an earlier case with %s took %0d", dir, cycles, key,
@@ -374,6 +406,9 @@ module tb_samp;
     no_gaps = $test$plusargs("no_gaps") || keccak_pace;
     key_cases = 0;
     word_runs = 0;
+    chunk_cases = 0;
+    be_cases = 0;
+    pad_odd_cases = 0;
     timing_pairs = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -401,6 +436,19 @@ module tb_samp;
     if (word_runs != 0 && port_holds == 0)
       $fatal(1, "FAIL samp: no word mode store met the check at the ram port");
     $display("word mode stores that held the check %0d", port_holds);
+    if (chunk_cases != 0 && (chunk_fills == 0 || chunk_drops == 0 || key_skips == 0))
+      $fatal(
+          1,
+          "FAIL samp: chunk fills %0d, drops %0d, skips %0d, all must occur",
+          chunk_fills,
+          chunk_drops,
+          key_skips
+      );
+    if (pad_odd_cases != 0 && word_skips == 0)
+      $fatal(1, "FAIL samp: no padded vector skipped the upper half of its last word");
+    $display(
+        "chunk fills %0d, samples dropped at a vector start %0d, skips %0d and %0d, be cases %0d",
+        chunk_fills, chunk_drops, key_skips, word_skips, be_cases);
     if (en_gap && en_low == 0) $fatal(1, "FAIL samp: the unit enable never dropped");
     if (errors != 0) $fatal(1, "FAIL samp: %0d mismatches", errors);
     $display("PASS samp: %0d cases", cases);
