@@ -10,8 +10,10 @@ interrupt. Secrets enter and leave as two Boolean shares in separate buffers. A 
 leave through the key port to a neighbouring cipher, still in two shares.
 
 Masking follows "Sparse Secrets, Dense Problems: Efficiently Masking HQC in Hardware" (the masked
-HQC paper below). The hash domain bytes and the code sizes are set per job, and conformance to the
-published HQC known-answer tests is not claimed. This document gives everything that can be seen at
+HQC paper below). The hash instances, domain bytes, code sizes and byte layouts are set per job. With
+the conformant parameter blocks the outputs are those of the HQC standard (FIPS 207), checked by
+interoperation with an independent implementation. Published known-answer files were not used. This
+document gives everything that can be seen at
 the ports, in the registers and in memory, so that a reference model and a testbench can be written
 from it alone.
 
@@ -1474,15 +1476,15 @@ only once its value has been read for the last time. Public values sit in share 
      - seed_ek
      - theta', then K_bar
    * - 16 to 19
-     - unused
+     - seed_PKE with ks_std, otherwise unused
      - m
      - m'
    * - 20 to 21
-     - unused
+     - sigma with ks_std, from byte 128 + seed_bytes, otherwise unused
      - salt
      - unused
    * - 22 to 25
-     - unused
+     - sigma with ks_std (continued), otherwise unused
      - H(ek)
      - H(ek)
    * - 26 to 29

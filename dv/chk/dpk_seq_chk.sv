@@ -17,7 +17,9 @@ module dpk_seq_chk
     input dpk_desc_t                    desc_q,
     input dpk_param_t                   param_q,
     input dpk_seq_pkg::dpk_step_t       step,
-    input dpk_cmp_cmd_t                 seq_cmp_cmd_o
+    input dpk_cmp_cmd_t                 seq_cmp_cmd_o,
+    input dpk_keccak_cmd_t              seq_keccak_cmd_o,
+    input dpk_samp_cmd_t                seq_samp_cmd_o
 );
 
   // clear and sweep states of the sequencer
@@ -81,6 +83,10 @@ module dpk_seq_chk
     return 8 * ((longint'(bytes) + 7) / 8);
   endfunction
 
+  // an encapsulation reads its supplied m from the buffers at w3 and w4
+  logic encaps;
+  assign encaps = desc_q.opcode == OpEncaps;
+
   logic [AxiAddrW-1:0] buffer_base;
   longint unsigned buffer_bytes;
   always_comb begin
@@ -91,11 +97,15 @@ module dpk_seq_chk
       end
       dpk_seq_pkg::BufDk0: begin
         buffer_base  = desc_q.dk0_addr;
-        buffer_bytes = extent(param_q.layout.dk_bytes);
+        buffer_bytes = encaps ? extent(param_q.k) : extent(param_q.layout.dk_bytes);
       end
       dpk_seq_pkg::BufDk1: begin
         buffer_base  = desc_q.dk1_addr;
-        buffer_bytes = extent(param_q.layout.dk_bytes);
+        buffer_bytes = encaps ? extent(param_q.k) : extent(param_q.layout.dk_bytes);
+      end
+      dpk_seq_pkg::BufSupp: begin
+        buffer_base  = desc_q.supp_addr;
+        buffer_bytes = extent(param_q.layout.salt_bytes);
       end
       dpk_seq_pkg::BufCt: begin
         buffer_base  = desc_q.ct_addr;
@@ -122,12 +132,35 @@ module dpk_seq_chk
         (longint'(seq_dma_cmd_o.addr) - longint'(buffer_base) + longint'(seq_dma_cmd_o.bytes)
          <= buffer_bytes));
 
-  // memory traffic of each operation: encapsulation reads only ek and writes the ciphertext and
-  // K, decapsulation writes only K and reads the ciphertext as one whole-buffer command
+  // memory commands seen so far in the job
+  logic admit, wrote_q, read_ek_q, read_share1_q;
+  assign admit = host_seq_start_i && seq_host_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrote_q <= 1'b0;
+      read_ek_q <= 1'b0;
+      read_share1_q <= 1'b0;
+    end else if (admit) begin
+      wrote_q <= 1'b0;
+      read_ek_q <= 1'b0;
+      read_share1_q <= 1'b0;
+    end else if (seq_dma_cmd_valid_o) begin
+      if (seq_dma_cmd_o.write) wrote_q <= 1'b1;
+      else if (step.dma_buf == dpk_seq_pkg::BufEk) read_ek_q <= 1'b1;
+      else if (step.dma_buf == dpk_seq_pkg::BufDk1) read_share1_q <= 1'b1;
+    end
+  end
+
+  // memory traffic of each operation. Encapsulation reads ek, and the supplied inputs of a
+  // known-answer job before it, and writes the ciphertext and K. Decapsulation writes only K and
+  // reads the ciphertext as one whole-buffer command.
   a_encaps_reads_ek :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_dma_cmd_valid_o && (desc_q.opcode == OpEncaps) && !seq_dma_cmd_o.write
-        |-> step.dma_buf == dpk_seq_pkg::BufEk);
+    seq_dma_cmd_valid_o && encaps && !seq_dma_cmd_o.write
+        |-> (step.dma_buf == dpk_seq_pkg::BufEk) || (desc_q.supplied && !read_ek_q
+            && (step.dma_buf inside {dpk_seq_pkg::BufDk0, dpk_seq_pkg::BufDk1,
+                                     dpk_seq_pkg::BufSupp})));
   a_encaps_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_dma_cmd_valid_o && (desc_q.opcode == OpEncaps) && seq_dma_cmd_o.write
@@ -143,6 +176,65 @@ module dpk_seq_chk
             && (longint'(seq_dma_cmd_o.bytes) == extent(
       param_q.layout.ct_bytes
   )));
+
+  // a key generation reads only in a known-answer job, its dk fields before any output
+  a_keygen_reads_supplied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o && (desc_q.opcode == OpKeygen) && !seq_dma_cmd_o.write
+        |-> desc_q.supplied && !wrote_q
+            && (step.dma_buf inside {dpk_seq_pkg::BufDk0, dpk_seq_pkg::BufDk1}));
+
+  // secret share buffers are read share 0 first, each into its own domain, and the public
+  // supplied buffer into share 0
+  a_share_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o && !seq_dma_cmd_o.write && (step.dma_buf == dpk_seq_pkg::BufDk0)
+        |-> !read_share1_q);
+  a_share_domain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o && !seq_dma_cmd_o.write
+        && (step.dma_buf inside {dpk_seq_pkg::BufDk0, dpk_seq_pkg::BufDk1, dpk_seq_pkg::BufSupp})
+        |-> seq_dma_cmd_o.share == (step.dma_buf == dpk_seq_pkg::BufDk1));
+
+  // every issued step is one that the job runs
+  function automatic logic runs(input dpk_seq_pkg::dpk_job_cond_e cond);
+    unique case (cond)
+      dpk_seq_pkg::CondDrawn: return !desc_q.supplied;
+      dpk_seq_pkg::CondDrawnSigma: return !desc_q.supplied && !param_q.conf.ks_std;
+      dpk_seq_pkg::CondSupplied: return desc_q.supplied;
+      dpk_seq_pkg::CondSuppliedSigma: return desc_q.supplied && !param_q.conf.ks_std;
+      dpk_seq_pkg::CondKsStd: return param_q.conf.ks_std;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  a_step_runs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == 4'd3) |-> runs(
+      step.job_cond
+  ));
+
+  // no entropy draw in a known-answer job, and only seed_KEM under the standard's key schedule
+  a_supplied_no_draw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_start_o[UnitPrng] |-> !desc_q.supplied);
+  a_std_draws_seed_kem :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_start_o[UnitPrng] && (desc_q.opcode == OpKeygen) && param_q.conf.ks_std
+        |-> step.scratch_wr_base == SlotSeedKem);
+
+  // every keccak command takes the padding and rate of its step's hash, and every sampler command
+  // the job's sampling rules
+  a_keccak_hash_bits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_start_o[UnitKeccak]
+        |-> (seq_keccak_cmd_o.sha3 == param_q.conf.hash_sha3[step.keccak_dom])
+            && (seq_keccak_cmd_o.rate72 == param_q.conf.hash_rate72[step.keccak_dom]));
+  a_samp_rules :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_start_o[UnitSamp]
+        |-> (seq_samp_cmd_o.be == param_q.conf.fw_be)
+            && (seq_samp_cmd_o.chunk == param_q.conf.fw_chunk)
+            && (seq_samp_cmd_o.pad == param_q.conf.fwr_pad));
 
   // key shares go out only when the descriptor asks for them
   a_key_mem_asked :

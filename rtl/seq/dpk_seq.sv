@@ -105,16 +105,20 @@ module dpk_seq
 
   dpk_step_t step_rom, step_d, step_next_q, step_q;
   logic step_valid;
-  logic [PcW-1:0] rom_pc;
+  logic [PcW-1:0] rom_pc, rom_pc_run;
 
-  // the rom is read a cycle ahead, at the program counter of the coming step
+  // the rom is read a cycle ahead, at the program counter of the coming step, and moves it on past
+  // the steps that the job does not run
   assign rom_pc = (state_q == StNext) ? pc_q + 1'b1 : pc_q;
 
   dpk_seq_rom u_rom (
-      .opcode_i(desc_q.opcode),
-      .pc_i    (rom_pc),
-      .valid_o (step_valid),
-      .step_o  (step_rom)
+      .opcode_i  (desc_q.opcode),
+      .supplied_i(desc_q.supplied),
+      .ks_std_i  (param_q.conf.ks_std),
+      .pc_i      (rom_pc),
+      .valid_o   (step_valid),
+      .pc_o      (rom_pc_run),
+      .step_o    (step_rom)
   );
 
   // field of a hash input step, from the programmed order
@@ -403,9 +407,9 @@ module dpk_seq
     if (job_load) begin
       pc_en = 1'b1;
       pc_d  = '0;
-    end else if (state_q == StNext) begin
+    end else if (rom_load) begin
       pc_en = 1'b1;
-      pc_d  = pc_q + 1'b1;
+      pc_d  = rom_pc_run;
     end
   end
 
@@ -461,6 +465,7 @@ module dpk_seq
       BufCt:   dma_base = desc_q.ct_addr;
       BufKey0: dma_base = desc_q.key0_addr;
       BufKey1: dma_base = desc_q.key1_addr;
+      BufSupp: dma_base = desc_q.supp_addr;
       default: dma_base = '0;
     endcase
   end
@@ -475,11 +480,14 @@ module dpk_seq
   function automatic logic [ByteLenW-1:0] len_bytes(
       input dpk_len_e len, input logic [WordCountW-1:0] m, input logic [WordCountW-1:0] l_words,
       input logic [7:0] k);
-    logic [ByteLenW-1:0] seed, salt, bytes;
+    logic [ByteLenW-1:0] seed, sigma, salt, bytes;
     seed = ByteLenW'(param_q.layout.seed_bytes);
+    sigma = ByteLenW'(param_q.layout.sigma_bytes);
     salt = ByteLenW'(param_q.layout.salt_bytes);
     unique case (len)
       LenSeed: bytes = seed;
+      LenSigma: bytes = sigma;
+      LenSeedSigma: bytes = seed + sigma;
       LenSeed2: bytes = ByteLenW'({param_q.layout.seed_bytes, 1'b0});
       LenDense: bytes = ByteLenW'({m, 3'b000});
       LenEk: bytes = ByteLenW'(param_q.layout.ek_bytes);
@@ -490,7 +498,7 @@ module dpk_seq
       LenHash2: bytes = ByteLenW'(2 * HashBytes);
       LenInH: bytes = seed + n_bytes;
       LenInG: bytes = ByteLenW'(HashBytes) + ByteLenW'(k) + salt;
-      LenInJ: bytes = ByteLenW'(HashBytes) + seed + n_bytes + l_bytes + salt;
+      LenInJ: bytes = ByteLenW'(HashBytes) + sigma + n_bytes + l_bytes + salt;
       default: bytes = '0;
     endcase
     return bytes;
@@ -504,17 +512,21 @@ module dpk_seq
   endfunction
 
   // field of the step, where it sits inside the block and in its memory buffer. seed_ek follows
-  // seed_dk in the output of I, so it starts seed_bytes into the seed_dk slot.
+  // seed_dk in the output of I, so it starts seed_bytes into the seed_dk slot, and under the
+  // standard's key schedule sigma follows seed_PKE in the same way. A supplied salt sits at byte 0
+  // of its buffer.
   localparam logic [7:0] ByteSeedKem = {SlotSeedKem, 3'b000};
   localparam logic [7:0] ByteSigma = {SlotSigma, 3'b000};
   localparam logic [7:0] ByteSeedDk = {SlotSeedDk, 3'b000};
+  localparam logic [7:0] ByteSeedPke = {SlotKeygenSeedPke, 3'b000};
 
   logic [7:0] field_src_byte;
   logic [ByteLenW-1:0] field_bytes, field_offset;
   logic field_in_scratch;
 
-  logic encaps;
+  logic encaps, keygen_std;
   assign encaps = desc_q.opcode == OpEncaps;
+  assign keygen_std = (desc_q.opcode == OpKeygen) && param_q.conf.ks_std;
 
   always_comb begin
     field_src_byte = '0;
@@ -527,13 +539,15 @@ module dpk_seq
         field_offset   = param_q.layout.off_seed_kem;
       end
       FieldSigma: begin
-        field_src_byte = ByteSigma;
+        field_src_byte = keygen_std ? ByteSeedPke + 8'(param_q.layout.seed_bytes) : ByteSigma;
+        field_bytes    = ByteLenW'(param_q.layout.sigma_bytes);
         field_offset   = param_q.layout.off_sigma;
       end
       FieldSeedDk: begin
         field_src_byte = ByteSeedDk;
         field_offset   = param_q.layout.off_seed_dk;
       end
+      FieldSeedPke: field_src_byte = ByteSeedPke;
       FieldSeedEk: begin
         field_src_byte = (desc_q.opcode == OpKeygen) ? ByteSeedDk + 8'(param_q.layout.seed_bytes)
                                                      : {seed_ek_slot, 3'b000};
@@ -557,7 +571,7 @@ module dpk_seq
       FieldSalt: begin
         field_src_byte = {SlotSalt, 3'b000};
         field_bytes = ByteLenW'(param_q.layout.salt_bytes);
-        field_offset = param_q.layout.off_salt;
+        field_offset = (step_next_q.dma_buf == BufSupp) ? '0 : param_q.layout.off_salt;
         field_in_scratch = encaps;
       end
       FieldHashEk: begin
@@ -757,27 +771,38 @@ module dpk_seq
 
   logic [7:0] dom;
   logic dom_first;
+  logic sha3, rate72;
   always_comb begin
     unique case (step_next_q.keccak_dom)
       DomG: begin
         dom = param_q.dom_g;
         dom_first = param_q.layout.hash_g.dom_first;
+        sha3 = param_q.conf.hash_sha3[HashSelG];
+        rate72 = param_q.conf.hash_rate72[HashSelG];
       end
       DomH: begin
         dom = param_q.dom_h;
         dom_first = param_q.layout.hash_h.dom_first;
+        sha3 = param_q.conf.hash_sha3[HashSelH];
+        rate72 = param_q.conf.hash_rate72[HashSelH];
       end
       DomI: begin
         dom = param_q.dom_i;
         dom_first = param_q.layout.dom_first_i;
+        sha3 = param_q.conf.hash_sha3[HashSelI];
+        rate72 = param_q.conf.hash_rate72[HashSelI];
       end
       DomJ: begin
         dom = param_q.dom_j;
         dom_first = param_q.layout.hash_j.dom_first;
+        sha3 = param_q.conf.hash_sha3[HashSelJ];
+        rate72 = param_q.conf.hash_rate72[HashSelJ];
       end
       default: begin
         dom = param_q.dom_xof;
         dom_first = param_q.layout.dom_first_xof;
+        sha3 = param_q.conf.hash_sha3[HashSelXof];
+        rate72 = param_q.conf.hash_rate72[HashSelXof];
       end
     endcase
   end
@@ -790,11 +815,16 @@ module dpk_seq
     keccak_cmd_d.squeeze_bytes =
         len_bytes(step_next_q.keccak_squeeze_len, param_q.m, param_q.l_words, param_q.k);
     keccak_cmd_d.public_out = step_next_q.keccak_public;
+    keccak_cmd_d.sha3 = sha3;
+    keccak_cmd_d.rate72 = rate72;
 
     samp_cmd_d.mode = step_next_q.samp_mode;
     samp_cmd_d.vectors = step_next_q.samp_vectors;
     samp_cmd_d.weight = step_next_q.samp_weight_r ? param_q.omega_r : param_q.omega;
     samp_cmd_d.base = coef_base(step_next_q.samp_base, param_q.omega, param_q.omega_r);
+    samp_cmd_d.be = param_q.conf.fw_be;
+    samp_cmd_d.chunk = param_q.conf.fw_chunk;
+    samp_cmd_d.pad = param_q.conf.fwr_pad;
 
     mul_cmd_d.sparse1_base = coef_base(step_next_q.mul_sparse1, param_q.omega, param_q.omega_r);
     mul_cmd_d.sparse2_base = coef_base(step_next_q.mul_sparse2, param_q.omega, param_q.omega_r);
@@ -944,6 +974,7 @@ module dpk_seq
     step_q.dma_share,
     step_q.dma_buf,
     step_q.key_cond,
+    step_q.job_cond,
     step_q.field,
     step_q.field_by_order,
     step_q.field_position,

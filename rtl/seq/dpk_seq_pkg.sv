@@ -17,6 +17,12 @@ package dpk_seq_pkg;
   localparam logic [ScratchAddrW-1:0] SlotDecapsKeyG = 5'd8;
   localparam logic [ScratchAddrW-1:0] SlotDecapsTheta = 5'd12;
   localparam logic [ScratchAddrW-1:0] SlotDecapsKeyBar = 5'd12;
+  // the standard's key schedule squeezes seed_PKE and then sigma into words that key generation
+  // leaves unused
+  localparam logic [ScratchAddrW-1:0] SlotKeygenSeedPke = 5'd16;
+
+  // longest run of steps that a job passes over
+  localparam int unsigned MaxSkip = 5;
 
   // stream sources named by a step
   typedef enum logic [3:0] {
@@ -41,19 +47,21 @@ package dpk_seq_pkg;
 
   // byte lengths taken from the job
   typedef enum logic [3:0] {
-    LenNone  = 4'd0,
-    LenSeed  = 4'd1,
-    LenSeed2 = 4'd2,
-    LenDense = 4'd3,
-    LenEk    = 4'd4,
-    LenTrunc = 4'd5,
-    LenSalt  = 4'd6,
-    LenMsg   = 4'd7,
-    LenHash  = 4'd8,
-    LenHash2 = 4'd9,
-    LenInH   = 4'd10,
-    LenInG   = 4'd11,
-    LenInJ   = 4'd12
+    LenNone      = 4'd0,
+    LenSeed      = 4'd1,
+    LenSeed2     = 4'd2,
+    LenDense     = 4'd3,
+    LenEk        = 4'd4,
+    LenTrunc     = 4'd5,
+    LenSalt      = 4'd6,
+    LenMsg       = 4'd7,
+    LenHash      = 4'd8,
+    LenHash2     = 4'd9,
+    LenInH       = 4'd10,
+    LenInG       = 4'd11,
+    LenInJ       = 4'd12,
+    LenSigma     = 4'd13,
+    LenSeedSigma = 4'd14
   } dpk_len_e;
 
   typedef enum logic [2:0] {
@@ -70,7 +78,8 @@ package dpk_seq_pkg;
     BufDk1  = 3'd2,
     BufCt   = 3'd3,
     BufKey0 = 3'd4,
-    BufKey1 = 3'd5
+    BufKey1 = 3'd5,
+    BufSupp = 3'd6
   } dpk_buf_e;
 
   // fields moved through the byte aligner, each with its scratch or accumulator position, its
@@ -90,7 +99,8 @@ package dpk_seq_pkg;
     FieldTheta   = 4'd11,
     FieldKey     = 4'd12,
     FieldKeyPair = 4'd13,
-    FieldCt      = 4'd14
+    FieldCt      = 4'd14,
+    FieldSeedPke = 4'd15
   } dpk_field_e;
 
   // a step runs for every job, or only when the descriptor asks for that key delivery
@@ -99,6 +109,17 @@ package dpk_seq_pkg;
     KeyToMem  = 2'd1,
     KeyToPort = 2'd2
   } dpk_key_cond_e;
+
+  // a step that only some jobs run, by where the job's random inputs come from and by its key
+  // schedule. Unlike a skipped key delivery, a step whose condition fails takes no cycle.
+  typedef enum logic [2:0] {
+    CondAlways        = 3'd0,
+    CondDrawn         = 3'd1,
+    CondDrawnSigma    = 3'd2,
+    CondSupplied      = 3'd3,
+    CondSuppliedSigma = 3'd4,
+    CondKsStd         = 3'd5
+  } dpk_job_cond_e;
 
   // coefficient ram region bases
   typedef enum logic [1:0] {
@@ -141,6 +162,7 @@ package dpk_seq_pkg;
     logic                    dma_share;
     dpk_buf_e                dma_buf;
     dpk_key_cond_e           key_cond;
+    dpk_job_cond_e           job_cond;
     // routes
     dpk_field_e              field;
     logic                    field_by_order;

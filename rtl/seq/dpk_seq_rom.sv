@@ -3,8 +3,11 @@ module dpk_seq_rom
   import dpk_seq_pkg::*;
 (
     input  dpk_opcode_e           opcode_i,
+    input  logic                  supplied_i,
+    input  logic                  ks_std_i,
     input  logic        [PcW-1:0] pc_i,
     output logic                  valid_o,
+    output logic        [PcW-1:0] pc_o,
     output dpk_step_t             step_o
 );
 
@@ -29,6 +32,13 @@ module dpk_seq_rom
     step.acc_rd_pass = PassBoth;
     step.cmp_mode = CmpInit;
     return step;
+  endfunction
+
+  function automatic dpk_step_t step_when(input dpk_step_t step, input dpk_job_cond_e cond);
+    dpk_step_t when;
+    when = step;
+    when.job_cond = cond;
+    return when;
   endfunction
 
   // entropy into the scratch
@@ -247,16 +257,37 @@ module dpk_seq_rom
     return step;
   endfunction
 
-  function automatic dpk_step_t keygen_step(input logic [PcW-1:0] pc);
+  function automatic dpk_step_t keygen_step(input logic [PcW-1:0] pc, input logic ks_std);
     dpk_step_t step;
     step = step_idle();
     unique case (pc)
-      // seed_KEM and sigma
-      6'd0: step = step_draw(SlotSeedKem, LenSeed, 1'b1);
-      6'd1: step = step_draw(SlotSigma, LenSeed, 1'b1);
+      // seed_KEM and sigma, drawn
+      6'd0: step = step_when(step_draw(SlotSeedKem, LenSeed, 1'b1), CondDrawn);
+      6'd1: step = step_when(step_draw(SlotSigma, LenSigma, 1'b1), CondDrawnSigma);
 
-      // seed_dk and seed_ek from seed_KEM
-      6'd2: begin
+      // or read from their dk fields, share 0 then share 1
+      6'd2: step = step_when(step_read_dk(1'b0, FieldSeedKem, SlotSeedKem), CondSupplied);
+      6'd3: step = step_when(step_read_dk(1'b0, FieldSigma, SlotSigma), CondSuppliedSigma);
+      6'd4: step = step_when(step_read_dk(1'b1, FieldSeedKem, SlotSeedKem), CondSupplied);
+      6'd5: step = step_when(step_read_dk(1'b1, FieldSigma, SlotSigma), CondSuppliedSigma);
+
+      // seed_PKE and sigma from XOF(seed_KEM)
+      6'd6: begin
+        step.en = EnPrng | EnKeccak | EnRoute;
+        step.start = EnKeccak | EnRoute;
+        step.wait_done = EnKeccak | EnRoute;
+        step.keccak_absorb_len = LenSeed;
+        step.keccak_dom = DomXof;
+        step.keccak_squeeze_len = LenSeedSigma;
+        step.job_cond = CondKsStd;
+        step.absorb_src = SrcScratch;
+        step.field = FieldSeedKem;
+        step.scratch_src = SrcKeccak;
+        step.scratch_wr_base = SlotKeygenSeedPke;
+      end
+
+      // seed_dk and seed_ek from seed_KEM, or from seed_PKE
+      6'd7: begin
         step.en = EnPrng | EnKeccak | EnRoute;
         step.start = EnKeccak | EnRoute;
         step.wait_done = EnKeccak | EnRoute;
@@ -264,13 +295,13 @@ module dpk_seq_rom
         step.keccak_dom = DomI;
         step.keccak_squeeze_len = LenSeed2;
         step.absorb_src = SrcScratch;
-        step.field = FieldSeedKem;
+        step.field = ks_std ? FieldSeedPke : FieldSeedKem;
         step.scratch_src = SrcKeccak;
         step.scratch_wr_base = SlotSeedDk;
       end
 
       // y then x from the seed_dk stream
-      6'd3: begin
+      6'd8: begin
         step.en = EnPrng | EnKeccak | EnConv | EnSamp | EnRoute;
         step.start = EnKeccak | EnSamp | EnRoute;
         step.wait_done = EnSamp;
@@ -285,10 +316,10 @@ module dpk_seq_rom
       end
 
       // h from seed_ek into the dense rams
-      6'd4: step = step_sample_h();
+      6'd9: step = step_sample_h();
 
       // s = x + h*y
-      6'd5: begin
+      6'd10: begin
         step.en = EnPrng | EnConv | EnMul | EnRoute;
         step.start = EnMul;
         step.wait_done = EnMul;
@@ -298,8 +329,8 @@ module dpk_seq_rom
       end
 
       // ek fields
-      6'd6: step = step_write_scratch(BufEk, FieldSeedEk, PassRecomb);
-      6'd7: begin
+      6'd11: step = step_write_scratch(BufEk, FieldSeedEk, PassRecomb);
+      6'd12: begin
         step.en = EnDma | EnRoute;
         step.start = EnDma | EnRoute;
         step.wait_done = EnDma | EnRoute;
@@ -311,12 +342,12 @@ module dpk_seq_rom
       end
 
       // dk share fields
-      6'd8: step = step_write_scratch(BufDk0, FieldSeedDk, PassShare0);
-      6'd9: step = step_write_scratch(BufDk0, FieldSigma, PassShare0);
-      6'd10: step = step_write_scratch(BufDk0, FieldSeedKem, PassShare0);
-      6'd11: step = step_write_scratch(BufDk1, FieldSeedDk, PassShare1);
-      6'd12: step = step_write_scratch(BufDk1, FieldSigma, PassShare1);
-      6'd13: begin
+      6'd13: step = step_write_scratch(BufDk0, FieldSeedDk, PassShare0);
+      6'd14: step = step_write_scratch(BufDk0, FieldSigma, PassShare0);
+      6'd15: step = step_write_scratch(BufDk0, FieldSeedKem, PassShare0);
+      6'd16: step = step_write_scratch(BufDk1, FieldSeedDk, PassShare1);
+      6'd17: step = step_write_scratch(BufDk1, FieldSigma, PassShare1);
+      6'd18: begin
         step = step_write_scratch(BufDk1, FieldSeedKem, PassShare1);
         step.last = 1'b1;
       end
@@ -329,39 +360,47 @@ module dpk_seq_rom
     dpk_step_t step;
     step = step_idle();
     unique case (pc)
-      // m and the salt
-      6'd0: step = step_draw(SlotMsg, LenMsg, 1'b1);
-      6'd1: step = step_draw(SlotSalt, LenSalt, 1'b0);
+      // m and the salt, drawn
+      6'd0: step = step_when(step_draw(SlotMsg, LenMsg, 1'b1), CondDrawn);
+      6'd1: step = step_when(step_draw(SlotSalt, LenSalt, 1'b0), CondDrawn);
+
+      // or m read from its two share buffers and the salt from the public one
+      6'd2: step = step_when(step_read_dk(1'b0, FieldMsg, SlotMsg), CondSupplied);
+      6'd3: step = step_when(step_read_dk(1'b1, FieldMsg, SlotMsg), CondSupplied);
+      6'd4: begin
+        step = step_when(step_read_dk(1'b0, FieldSalt, SlotSalt), CondSupplied);
+        step.dma_buf = BufSupp;
+      end
 
       // ek once, into H(ek), the dense rams and the scratch
-      6'd2: step = step_read_ek(3'd0);
-      6'd3: step = step_read_ek(3'd1);
-      6'd4: step = step_squeeze(SlotHashEk);
+      6'd5: step = step_read_ek(3'd0);
+      6'd6: step = step_read_ek(3'd1);
+      6'd7: step = step_squeeze(SlotHashEk);
 
       // K and theta
-      6'd5: step = step_absorb(DomG, 3'd0);
-      6'd6: step = step_absorb(DomG, 3'd1);
-      6'd7: step = step_absorb(DomG, 3'd2);
-      6'd8: step = step_squeeze(SlotEncapsKey);
+      6'd8: step = step_absorb(DomG, 3'd0);
+      6'd9: step = step_absorb(DomG, 3'd1);
+      6'd10: step = step_absorb(DomG, 3'd2);
+      6'd11: step = step_squeeze(SlotEncapsKey);
 
       // r2, e and r1 from the theta stream
-      6'd9: step = step_sample_r();
+      6'd12: step = step_sample_r();
 
       // v = Encode(m) + s*r2 + e, written before the accumulator takes u
-      6'd10: step = step_product_r(CoefOmegaR);
-      6'd11: step = step_encode();
-      6'd12: step = step_write_acc(FieldV);
+      6'd13: step = step_product_r(CoefOmegaR);
+      6'd14: step = step_encode();
+      6'd15: step = step_write_acc(FieldV);
 
       // u = r1 + h*r2
-      6'd13: step = step_sample_h();
-      6'd14: step = step_product_r(CoefOmegaR2);
-      6'd15: step = step_write_acc(FieldU);
-      6'd16: step = step_write_scratch(BufCt, FieldSalt, PassRecomb);
+      6'd16: step = step_sample_h();
+      6'd17: step = step_product_r(CoefOmegaR2);
+      6'd18: step = step_write_acc(FieldU);
+      6'd19: step = step_write_scratch(BufCt, FieldSalt, PassRecomb);
 
       // K shares
-      6'd17:   step = step_deliver(2'd0);
-      6'd18:   step = step_deliver(2'd1);
-      6'd19:   step = step_deliver(2'd2);
+      6'd20:   step = step_deliver(2'd0);
+      6'd21:   step = step_deliver(2'd1);
+      6'd22:   step = step_deliver(2'd2);
       default: step = step_idle();
     endcase
     return step;
@@ -475,25 +514,50 @@ module dpk_seq_rom
     return step;
   endfunction
 
-  // programs
-  always_comb begin
-    valid_o = 1'b0;
-    step_o  = step_idle();
-    unique case (opcode_i)
-      OpKeygen: begin
-        valid_o = 1'b1;
-        step_o  = keygen_step(pc_i);
-      end
-      OpEncaps: begin
-        valid_o = 1'b1;
-        step_o  = encaps_step(pc_i);
-      end
-      OpDecaps: begin
-        valid_o = 1'b1;
-        step_o  = decaps_step(pc_i);
-      end
-      default: ;
+  function automatic dpk_step_t program_step(input dpk_opcode_e opcode, input logic [PcW-1:0] pc,
+                                             input logic ks_std);
+    dpk_step_t step;
+    unique case (opcode)
+      OpKeygen: step = keygen_step(pc, ks_std);
+      OpEncaps: step = encaps_step(pc);
+      OpDecaps: step = decaps_step(pc);
+      default:  step = step_idle();
     endcase
+    return step;
+  endfunction
+
+  function automatic logic runs(input dpk_job_cond_e cond, input logic supplied,
+                                input logic ks_std);
+    logic taken;
+    unique case (cond)
+      CondDrawn: taken = !supplied;
+      CondDrawnSigma: taken = !supplied && !ks_std;
+      CondSupplied: taken = supplied;
+      CondSuppliedSigma: taken = supplied && !ks_std;
+      CondKsStd: taken = ks_std;
+      default: taken = 1'b1;
+    endcase
+    return taken;
+  endfunction
+
+  // the first step at or after pc_i that the job runs; the programs keep every run of passed
+  // steps within MaxSkip
+  always_comb begin
+    logic found;
+    logic [PcW-1:0] candidate;
+    found = 1'b0;
+    pc_o  = pc_i;
+    for (int unsigned skip = 0; skip <= MaxSkip; skip++) begin
+      candidate = pc_i + PcW'(skip);
+      if (!found && runs(program_step(opcode_i, candidate, ks_std_i).job_cond, supplied_i,
+                         ks_std_i)) begin
+        found = 1'b1;
+        pc_o  = candidate;
+      end
+    end
   end
+
+  assign valid_o = (opcode_i == OpKeygen) || (opcode_i == OpEncaps) || (opcode_i == OpDecaps);
+  assign step_o  = program_step(opcode_i, pc_o, ks_std_i);
 
 endmodule
