@@ -7,3 +7,4 @@ dv/cov/dpk_cov_submodn.sv
 dv/cov/dpk_cov_dma.sv
 dv/cov/dpk_cov_cmp.sv
 dv/cov/dpk_cov_kem.sv
+dv/cov/dpk_cov_kat.sv

@@ -18,6 +18,14 @@ package dpk_tb_pkg;
   // RESEED_LIMIT after reset
   localparam logic [31:0] ResetReseedLimit = 32'd36864;
 
+  // known-answer mode and VERSION of this release
+  localparam logic [31:0] ReleaseVersion = 32'h0001_0001;
+  localparam logic [11:0] KaCtrlAddr = 12'h01C;
+  localparam int unsigned KaCtrlLockBit = 31;
+  localparam logic [31:0] KaCtrlMask = 32'h8000_FFFF;
+  localparam int unsigned DescSuppliedBit = 5;
+  localparam int unsigned RecordSuppliedBit = 52;
+
   function automatic int unsigned words_of(input int unsigned bits);
     return (bits + 63) / 64;
   endfunction
@@ -56,6 +64,14 @@ package dpk_tb_pkg;
     byte unsigned dom_xof;
     logic [GenPolyBytes*8-1:0] gen_poly;
     logic [3:0][63:0] layout;
+    // conformance fields, all zero in a first-release block
+    int unsigned sigma_bytes;
+    bit ks_std;
+    bit fw_be;
+    bit fw_chunk;
+    bit fwr_pad;
+    bit [4:0] hash_sha3;
+    bit [4:0] hash_rate72;
   } dpk_tb_param_t;
 
   // words w12 to w15 of the default layout
@@ -89,11 +105,15 @@ package dpk_tb_pkg;
     w[2][23:16] = 8'(p.delta);
     w[2][31:24] = 8'(p.rm_dup);
     w[2][39:32] = 8'(p.field_poly);
+    w[2][45:40] = 6'(p.sigma_bytes);
+    w[2][51:48] = {p.fwr_pad, p.fw_chunk, p.fw_be, p.ks_std};
     w[3][7:0] = p.dom_g;
     w[3][15:8] = p.dom_h;
     w[3][23:16] = p.dom_i;
     w[3][31:24] = p.dom_j;
     w[3][39:32] = p.dom_xof;
+    w[3][44:40] = p.hash_sha3;
+    w[3][52:48] = p.hash_rate72;
     for (int i = 0; i < 8; i++) w[4+i] = p.gen_poly[64*i+:64];
     for (int i = 0; i < 4; i++) w[12+i] = p.layout[i];
     return w;
@@ -106,12 +126,23 @@ package dpk_tb_pkg;
     p.threshold = p.n_mu * p.n;
   endfunction
 
-  // descriptor
+  // length of sigma in a parameter block, seed_bytes where sigma_bytes is zero
+  function automatic int unsigned sigma_length(input dpk_tb_block_t b);
+    return b[2][45:40] != 0 ? int'(b[2][45:40]) : int'(b[13][53:48]);
+  endfunction
+
+  // 8-byte words that hold the bytes [offset, offset + bytes)
+  function automatic int unsigned words_holding(input int unsigned offset,
+                                                input int unsigned bytes);
+    return bytes == 0 ? 0 : (offset + bytes - 1) / 8 - offset / 8 + 1;
+  endfunction
+
+  // descriptor, addr[i] being word w(i+1)
   typedef struct {
     int unsigned opcode;
     int unsigned flags;
     int unsigned tag;
-    longint unsigned addr[7];
+    longint unsigned addr[8];
   } dpk_tb_desc_t;
 
   function automatic dpk_tb_block_t desc_block(input dpk_tb_desc_t d);
@@ -121,14 +152,15 @@ package dpk_tb_pkg;
     w[0][7:0] = 8'(d.opcode);
     w[0][15:8] = 8'(d.flags);
     w[0][63:32] = d.tag;
-    for (int i = 0; i < 7; i++) w[1+i] = d.addr[i];
+    for (int i = 0; i < 8; i++) w[1+i] = d.addr[i];
     return w;
   endfunction
 
   function automatic int unsigned desc_flags(input int unsigned lanes_log2, input bit hiding,
-                                             input bit key_mem, input bit key_port);
+                                             input bit key_mem, input bit key_port,
+                                             input bit supplied = 1'b0);
     return lanes_log2 | (int'(hiding) << FlagHiding) | (int'(key_mem) << FlagKeyMem)
-        | (int'(key_port) << FlagKeyPort);
+        | (int'(key_port) << FlagKeyPort) | (int'(supplied) << DescSuppliedBit);
   endfunction
 
   // completion record
@@ -137,6 +169,7 @@ package dpk_tb_pkg;
     int unsigned status;
     int unsigned opcode;
     int unsigned ctx;
+    bit supplied;
     int unsigned cycles;
     int unsigned desc_index;
     logic [63:0] w0;
@@ -150,6 +183,7 @@ package dpk_tb_pkg;
     c.status = w0[39:32];
     c.opcode = w0[47:40];
     c.ctx = w0[51:48];
+    c.supplied = w0[RecordSuppliedBit];
     c.cycles = w1[31:0];
     c.desc_index = w1[47:32];
     c.w0 = w0;

@@ -18,6 +18,9 @@
     int unsigned status;
     dpk_tb_block_t desc;
     dpk_tb_block_t param;
+    // record bit 52, and the context's KA_CTRL.ENABLE bit as the DESC check sees it
+    bit supplied;
+    bit ka_enable;
     bit use_model;
     // set by the old entry points, whose callers checked and counted the record themselves
     bit record_checked;
@@ -79,6 +82,8 @@
     job.status = status;
     job.desc = '0;
     job.param = '0;
+    job.supplied = 1'b0;
+    job.ka_enable = ka_enabled(ctx);
     job.use_model = 1'b0;
     job.record_checked = 1'b0;
     job.win_base = region(ctx);
@@ -107,6 +112,7 @@
     job = sb_record_job(ctx, desc[0][63:32], status, desc[0][7:0], desc_index, what);
     job.desc = desc;
     job.param = param;
+    job.supplied = desc[0][8+DescSuppliedBit] && status != StDesc;
     job.use_model = 1'b1;
     return job;
   endfunction
@@ -146,7 +152,10 @@
     if (cpl.desc_index != job.desc_index)
       fail($sformatf("%s: descriptor index %0d, expected %0d", job.what, cpl.desc_index,
                      job.desc_index));
-    if (cpl.w0[63:52] != '0 || cpl.w1[63:48] != '0)
+    if (cpl.supplied != job.supplied)
+      fail($sformatf("%s: record bit 52 is %0d, expected %0d", job.what, cpl.supplied,
+                     job.supplied));
+    if (cpl.w0[63:53] != '0 || cpl.w1[63:48] != '0)
       fail($sformatf("%s: reserved completion bits set (0x%016h 0x%016h)", job.what, cpl.w0,
                      cpl.w1));
     if (cpl.cycles == 0 || cpl.cycles > cycle_budget)
@@ -178,9 +187,75 @@
   // a record of a job that the test does not run in the model, often one that stops early
   task automatic expect_cpl(input dpk_tb_cpl_t cpl, input int unsigned ctx, input int unsigned tag,
                             input int unsigned status, input int unsigned opcode,
-                            input int unsigned desc_index, input string what);
-    sb_record(sb_record_job(ctx, tag, status, opcode, desc_index, what), cpl);
+                            input int unsigned desc_index, input string what,
+                            input bit supplied = 1'b0);
+    sb_job_t job;
+    job = sb_record_job(ctx, tag, status, opcode, desc_index, what);
+    job.supplied = supplied;
+    sb_record(job, cpl);
   endtask
+
+  // byte of a field recombined from two share buffers, in memory or in the job's image
+  function automatic logic [7:0] sb_share_byte(input sb_job_t job, input bit image,
+                                               input longint unsigned addr0,
+                                               input longint unsigned addr1);
+    logic [63:0] word0;
+    logic [63:0] word1;
+    if (!image) return u_mem.store.read8(addr0) ^ u_mem.store.read8(addr1);
+    word0 = sb_image_word(job, addr0 & ~64'h7);
+    word1 = sb_image_word(job, addr1 & ~64'h7);
+    return word0[8*(addr0%8)+:8] ^ word1[8*(addr1%8)+:8];
+  endfunction
+
+  // seed_KEM and sigma of a key generation against the values it took
+  function automatic void sb_seed_sources(input sb_job_t job, input longint unsigned dk0,
+                                          input longint unsigned dk1);
+    int unsigned seed_bytes;
+    int unsigned sigma_bytes;
+    int unsigned seed_words;
+    int unsigned sigma_words;
+    int unsigned needed;
+    bit ks_std;
+    seed_bytes = job.param[13][53:48];
+    sigma_bytes = sigma_length(job.param);
+    seed_words = (seed_bytes + 7) / 8;
+    sigma_words = (sigma_bytes + 7) / 8;
+    ks_std = job.param[2][48];
+    needed = PrngSeedWords + 2 * seed_words + 1 + (ks_std ? 0 : 2 * sigma_words + 1);
+    if (!job.supplied && job.entropy.size() < needed) begin
+      fail($sformatf("%s: %0d entropy words, the draws need %0d", job.what, job.entropy.size(),
+                     needed));
+      return;
+    end
+    for (int unsigned j = 0; j < seed_bytes; j++) begin
+      logic [63:0] drawn;
+      logic [7:0] source;
+      longint unsigned at;
+      at = job.param[14][47:32] + j;
+      drawn = job.supplied ? '0
+          : job.entropy[PrngSeedWords+j/8] ^ job.entropy[PrngSeedWords+1+seed_words+j/8];
+      source = job.supplied ? sb_share_byte(job, 1'b1, job.desc[3] + at, job.desc[4] + at)
+                            : drawn[8*(j%8)+:8];
+      if (sb_share_byte(job, 1'b0, dk0 + at, dk1 + at) !== source)
+        fail($sformatf("%s: seed_KEM byte %0d does not recombine to the %s", job.what, j,
+                       job.supplied ? "supplied shares" : "entropy draw"));
+    end
+    if (ks_std) return;
+    for (int unsigned j = 0; j < sigma_bytes; j++) begin
+      logic [63:0] drawn;
+      logic [7:0] source;
+      longint unsigned at;
+      int unsigned first;
+      at = job.param[14][31:16] + j;
+      first = PrngSeedWords + 2 * seed_words + 1;
+      drawn = job.supplied ? '0 : job.entropy[first+j/8] ^ job.entropy[first+1+sigma_words+j/8];
+      source = job.supplied ? sb_share_byte(job, 1'b1, job.desc[3] + at, job.desc[4] + at)
+                            : drawn[8*(j%8)+:8];
+      if (sb_share_byte(job, 1'b0, dk0 + at, dk1 + at) !== source)
+        fail($sformatf("%s: sigma byte %0d does not recombine to the %s", job.what, j,
+                       job.supplied ? "supplied shares" : "entropy draw"));
+    end
+  endfunction
 
 `ifdef DPK_MODEL
   // the model's writes, record and key beats against what the block did
@@ -266,6 +341,7 @@
     write_data = new[SbWriteCapacity];
     write_strb = new[SbWriteCapacity];
     dpk_model_setup(job.desc_index, 32'(job.win_base), 32'(job.win_end), job.entropy_cutoff);
+    dpk_model_setup_ka(32'(job.ka_enable));
     result = dpk_model_run_job(job.ctx, desc_words, param_words, image_addr, image_data, entropy,
                                write_addr, write_data, write_strb, write_count, cpl_words,
                                key_words, key_count);
@@ -315,7 +391,7 @@
       fail($sformatf("%s: model wrote %0d bytes outside the job's buffers", job.what, outside));
     if (job.opcode == OpKeygen
         && (written[SbEk] != job.param[13][53:48] + (job.param[0][15:0] + 7) / 8
-            || written[SbDk] != 3 * job.param[13][53:48]))
+            || written[SbDk] != 2 * job.param[13][53:48] + sigma_length(job.param)))
       fail($sformatf("%s: model gave %0d ek and %0d dk bytes for the fields", job.what,
                      written[SbEk], written[SbDk]));
 
@@ -380,36 +456,23 @@
       end
     end
 
-    // seed_KEM and sigma recombine to the entropy draws after the reseed
-    if (job.opcode == OpKeygen) begin
-      int unsigned seed_bytes;
-      int unsigned draw_words;
-      seed_bytes = job.param[13][53:48];
-      draw_words = (seed_bytes + 7) / 8;
-      if (job.entropy.size() >= 24 + 4 * draw_words + 2) begin
-        for (int unsigned j = 0; j < seed_bytes; j++) begin
-          logic [63:0] kem_word;
-          logic [63:0] sigma_word;
-          longint unsigned kem_at;
-          longint unsigned sigma_at;
-          kem_word = job.entropy[24+j/8] ^ job.entropy[25+draw_words+j/8];
-          sigma_word = job.entropy[25+2*draw_words+j/8] ^ job.entropy[26+3*draw_words+j/8];
-          kem_at = job.param[14][47:32] + j;
-          sigma_at = job.param[14][31:16] + j;
-          if ((u_mem.store.read8(base0[SbDk] + kem_at) ^ u_mem.store.read8(base1[SbDk] + kem_at))
-              != kem_word[8*(j%8)+:8])
-            fail($sformatf("%s: seed_KEM byte %0d does not recombine to the entropy draw",
-                           job.what, j));
-          if ((u_mem.store.read8(base0[SbDk] + sigma_at)
-               ^ u_mem.store.read8(base1[SbDk] + sigma_at)) != sigma_word[8*(j%8)+:8])
-            fail($sformatf("%s: sigma byte %0d does not recombine to the entropy draw", job.what,
-                           j));
-        end
-      end else begin
-        fail($sformatf("%s: %0d entropy words, the draws need %0d", job.what, job.entropy.size(),
-                       24 + 4 * draw_words + 2));
+    // seed_KEM, and sigma where it is not derived, recombine to their source: the supplied
+    // shares in known-answer mode, the entropy draws after the reseed otherwise
+    if (job.opcode == OpKeygen) sb_seed_sources(job, base0[SbDk], base1[SbDk]);
+
+    // a supplied job draws nothing, its entropy words are reseeds alone
+    if (job.supplied && job.entropy.size() % PrngSeedWords != 0)
+      fail($sformatf("%s: %0d entropy words in a supplied job, not whole reseeds", job.what,
+                     job.entropy.size()));
+
+    // the supplied salt is the ciphertext's
+    if (job.supplied && job.opcode == OpEncaps)
+      for (int unsigned j = 0; j < job.param[13][60:56]; j++) begin
+        logic [63:0] word;
+        word = sb_image_word(job, job.desc[8] + 8 * (j / 8));
+        if (u_mem.store.read8(base0[SbCt] + job.param[15][47:32] + j) !== word[8*(j%8)+:8])
+          fail($sformatf("%s: salt byte %0d is not the supplied byte", job.what, j));
       end
-    end
 
     // K from memory
     memory_key = '0;

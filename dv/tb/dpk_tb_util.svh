@@ -55,12 +55,24 @@
     $finish;
   endtask
 
-  // register access
+  // firmware view of KA_CTRL, which only a reset unlocks
+  logic [31:0] fw_ka_ctrl = '0;
+
+  always @(negedge rst_n) fw_ka_ctrl = '0;
+
+  function automatic bit ka_enabled(input int unsigned ctx);
+    return fw_ka_ctrl[ctx];
+  endfunction
+
+  // register access, KA_CTRL writes also kept in the firmware view
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF);
     logic [31:0] unused;
     logic [1:0] resp;
     u_axil.access(1'b1, addr, data, strb, 1'b0, 1'b1, 1'b0, '0, "", unused, resp);
+    if (addr[11:2] == KaCtrlAddr[11:2] && !fw_ka_ctrl[KaCtrlLockBit])
+      for (int b = 0; b < 4; b++)
+        if (strb[b]) fw_ka_ctrl[8*b+:8] = data[8*b+:8] & KaCtrlMask[8*b+:8];
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
@@ -244,6 +256,10 @@
     p.dom_i = words[3][23:16];
     p.dom_j = words[3][31:24];
     p.dom_xof = words[3][39:32];
+    p.sigma_bytes = words[2][45:40];
+    {p.fwr_pad, p.fw_chunk, p.fw_be, p.ks_std} = words[2][51:48];
+    p.hash_sha3 = words[3][44:40];
+    p.hash_rate72 = words[3][52:48];
     for (int i = 0; i < 8; i++) p.gen_poly[64*i+:64] = words[4+i];
     for (int i = 0; i < 4; i++) p.layout[i] = words[12+i];
     if (param_block(p) != block) fail({"parameter block encoding disagrees with ", file});
@@ -276,6 +292,7 @@
     d.addr[4] = (opcode == OpKeygen) ? 0 : base + OffCt;
     d.addr[5] = (opcode == OpKeygen) ? 0 : base + OffKey0;
     d.addr[6] = (opcode == OpKeygen) ? 0 : base + OffKey1;
+    d.addr[7] = 0;
     return d;
   endfunction
 

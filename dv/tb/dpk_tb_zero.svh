@@ -141,9 +141,10 @@
   endfunction
 
   // zero check at each record's write response, found by counting ID 0 bursts because the
-  // responses of one ID return in order
+  // responses of one ID return in order; the DMA's split share read buffers are counted there too
   longint unsigned kg_zero_bursts[$];
   bit kg_zero_checked[longint unsigned];
+  int unsigned kg_read_buffer_words[longint unsigned];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,6 +156,7 @@
         if (kg_is_cpl_slot(addr)) begin
           kg_expect_zero($sformatf("record at 0x%08h written in cycle %0d", addr, cycle));
           kg_zero_checked[addr] = 1'b1;
+          kg_read_buffer_words[addr] = dut.u_dma.u_dma_chk.zero_left;
         end
       end
       if (m_axi_awvalid && m_axi_awready && m_axi_awid == 0)
@@ -166,6 +168,19 @@
     if (!kg_zero_checked.exists(addr))
       fail($sformatf("RAMs not checked at the write of the record at 0x%08h", addr));
     kg_zero_checked.delete(addr);
+  endfunction
+
+  // the read buffers held nothing once the record at addr was written, the count dropped unread
+  // where check is clear
+  function automatic void kg_expect_read_buffers_zero(input longint unsigned addr,
+                                                      input string what, input bit check = 1'b1);
+    if (check && !kg_read_buffer_words.exists(addr))
+      fail($sformatf("%s: read buffers not looked at when the record at 0x%08h was written", what,
+                     addr));
+    else if (check && kg_read_buffer_words[addr] != 0)
+      fail($sformatf("%s: %0d words of the DMA's read buffers not zero at the record", what,
+                     kg_read_buffer_words[addr]));
+    kg_read_buffer_words.delete(addr);
   endfunction
 
   // secret words counted through the sweep, to show that the zero check can fail
@@ -232,6 +247,11 @@
   endfunction
 
   function automatic void kg_expect_zero_checked(input longint unsigned addr);
+  endfunction
+
+  function automatic void kg_expect_read_buffers_zero(input longint unsigned addr,
+                                                      input string what, input bit check = 1'b1);
+    if (check) fail($sformatf("%s: the read buffers are not visible in a netlist", what));
   endfunction
 
   function automatic void kg_expect_secret_in_sweep(input kg_record_t rec, input string what);

@@ -57,9 +57,15 @@ TOP_TESTS += test-top-mul-abort-offsets
 # aborts and alarms of encapsulations while the byte aligner holds a word the sponge has not taken
 TOP_TESTS += test-top-align-stop
 
+# known-answer mode: supplied inputs beside ordinary jobs, the lock, the admission checks, and
+# aborts and alarms in the supplied reads
+TOP_TESTS_KAT := test-top-kat-mix test-top-kat-lock test-top-kat-desc test-top-kat-abort \
+  test-top-kat-alarm
+TOP_TESTS += $(TOP_TESTS_KAT)
+
 TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
   test-top-reset-ports test-top-secret-word test-top-abort-offsets test-top-mul-abort-offsets \
-  test-top-align-stop
+  test-top-align-stop $(TOP_TESTS_KAT)
 TOP_TESTS_POWER := test-top-power test-top-power-steps
 TOP_TESTS_SEEDED := test-top-ctx-abort-seed8
 

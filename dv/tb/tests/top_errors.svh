@@ -38,7 +38,7 @@
     desc_case_t cases[$];
     logic [7:0] bad_opcodes[3] = '{8'd0, 8'd4, 8'hFF};
     int unsigned head_bits[3] = '{16, 23, 31};
-    int unsigned reserved_words[3] = '{8, 11, 15};
+    int unsigned reserved_words[3] = '{9, 11, 15};
     dpk_tb_desc_t base;
     dpk_tb_block_t block;
     int unsigned ctx;
@@ -64,11 +64,15 @@
       b = block;
       b[0][9:8] = 2'd3;
       cases.push_back('{"lanes 3", b});
-      for (int bit_index = 5; bit_index < 8; bit_index++) begin
+      for (int bit_index = 6; bit_index < 8; bit_index++) begin
         b = block;
         b[0][8+bit_index] = 1'b1;
         cases.push_back('{$sformatf("flag bit %0d", bit_index), b});
       end
+      // KA_CTRL is clear after reset, so SUPPLIED is refused on every context
+      b = block;
+      b[0][8+DescSuppliedBit] = 1'b1;
+      cases.push_back('{"keygen with SUPPLIED, KA_CTRL clear", b});
       foreach (head_bits[i]) begin
         b = block;
         b[0][head_bits[i]] = 1'b1;
@@ -83,7 +87,7 @@
     end
 
     // addresses, used by the opcode or not
-    for (int word = 1; word <= 7; word++) begin
+    for (int word = 1; word <= 8; word++) begin
       dpk_tb_block_t b;
       b = block;
       b[word] = b[word] + 4;
@@ -126,6 +130,12 @@
       b[0][8+FlagKeyPort] = 1'b1;
       b[0][9:8] = 2'd3;
       cases.push_back('{$sformatf("opcode %0d lanes 3 with key port", opcode), b});
+      b = desc_block(d);
+      b[0][8+DescSuppliedBit] = 1'b1;
+      cases.push_back('{$sformatf("opcode %0d with SUPPLIED, KA_CTRL clear", opcode), b});
+      b = desc_block(d);
+      b[8] = b[7] + 2;
+      cases.push_back('{$sformatf("opcode %0d w8 misaligned", opcode), b});
     end
 
     foreach (cases[i]) begin
@@ -145,8 +155,8 @@
   task automatic test_param_err();
     param_case_t cases[$];
     param_case_t c;
-    int unsigned reserved_word[9] = '{0, 1, 1, 2, 3, 12, 12, 13, 13};
-    int unsigned reserved_bit[9] = '{48, 24, 56, 40, 63, 50, 63, 54, 61};
+    int unsigned reserved_word[12] = '{0, 1, 1, 2, 2, 2, 3, 3, 12, 12, 13, 13};
+    int unsigned reserved_bit[12] = '{48, 24, 56, 47, 52, 63, 45, 63, 50, 63, 54, 61};
     int unsigned ctx;
     ctx = 2;
     load_cases();
@@ -282,6 +292,14 @@
     end
     c.word = 0;
     c.xor_bits = '0;
+
+    // sigma longer than 32 bytes, with room for it in dk
+    c.p = param_hqc1;
+    c.p.sigma_bytes = 33;
+    c.p.layout[2] = {16'(2 * DefaultSeedBytes + 33), 16'(DefaultSeedBytes + 33),
+                     16'(DefaultSeedBytes), 16'd0};
+    c.name = "sigma_bytes 33";
+    cases.push_back(c);
 
     // hiding with m below 16
     c.p = param_small;

@@ -1,0 +1,5 @@
+`DPK_TEST("top_kat_mix", test_kat_mix())
+`DPK_TEST("top_kat_lock", test_kat_lock())
+`DPK_TEST("top_kat_desc", test_kat_desc())
+`DPK_TEST("top_kat_abort", test_kat_abort())
+`DPK_TEST("top_kat_alarm", test_kat_alarm())
