@@ -287,9 +287,9 @@ Review of the conformance plan
 
 After the first release the plan was extended for conformance to the HQC standard, a known-answer
 mode, the reset value of the reseed limit and a PRNG step held part-used by the Reed-Muller decoder.
-One reviewer read the requirements and the extended plan. The conformance cases (V1 to V4) belong to
-the conformance work, which is not built yet, and are not listed here. The two cases below come
-from the first release's own tests and known-issues list. The reviewer worked the plan's fix for
+One reviewer read the requirements and the extended plan. V1 to V4 are the cases found in the
+conformance plan, and they were fixed as the conformance work was built. W1 and W2 come from the
+first release's own tests and known-issues list. The reviewer worked the plan's fix for
 each through and found it to hold. The clock gate fault in W1 was found later, by the test that
 counts reseeds inside sweeps. W3 to W5 are questions that the first release's known-issues list left
 open about its implementation, answered by the runs named.
@@ -303,6 +303,51 @@ open about its implementation, answered by the runs named.
      - Severity
      - Fix
      - Covered by
+   * - V1
+     - A known-answer key generation with a supplied seed_KEM gives another ek and dk than the
+       standard at every level. The first release draws sigma and applies I once, where the standard
+       derives sigma and seed_PKE from seed_KEM first, and G and J as SHAKE256 give other K and theta
+       than the standard's SHA3 instances. No parameter value can fix either.
+     - high
+     - The standard's key schedule is a microcode variant of key generation (ks_std), and dpk_keccak
+       takes a padding suffix and a rate per hash from the parameter block (hash_sha3,
+       hash_rate72). The sampler rules that the fields could not express (fw_be, fw_chunk, fwr_pad)
+       and the length of sigma (sigma_bytes) are fields too. Each is zero in the first-release
+       blocks, which keep their outputs and cycles.
+     - ``make test-hqc-interop`` (the three levels in both directions, tampered ciphertexts, and
+       known-answer key generations equal to the package's key pairs byte for byte),
+       ``make test-conformance`` (the C model and the Python reference against the package), every
+       first-release test in ``make test``
+   * - V2
+     - The standard's dk contains ek. Reading ek out of the masked dk share buffers would need both
+       share streams at once, and a separate ek copy fed by the test would leave the dk input
+       untested.
+     - high
+     - ek stays in its public buffer and is read once. A dk conforms when ek followed by the XOR of
+       the dk share buffers equals the standard's dk, and a decapsulation never reads ek from them.
+     - ``make test-hqc-interop`` and ``make test-conformance``, which split each of the package's
+       dk that way and check its ek part against the package's ek
+   * - V3
+     - The HQC implementations behind the other bindings found follow an older revision (64-byte
+       shared secret, no H(ek), I or J), and one needs a library download at import time. Tuning
+       parameter blocks until such a check passes would conform the engine to the wrong revision.
+     - high
+     - The checks import pqcrypto 1.0.0, pinned in the project's environment, whose HQC has the
+       standard's sizes. Its Python binding has no seeded entry points, so byte-for-byte
+       comparisons from the same seeds are made against the C model, and the package's key pairs
+       are rebuilt from the seed_KEM that its dk carries.
+     - ``make test-hqc-sizes`` (the package's sizes at each level)
+   * - V4
+     - Firmware enables the known-answer mode, a context admits a key generation with supplied
+       seeds, and firmware then sets the lock and hands over. The job completes with a key from the
+       supplied seed, and nothing tells production firmware so. A global enable also admits other
+       contexts' supplied-seed jobs, and a decapsulation with the flag passes admission.
+     - medium
+     - KA_CTRL holds a 16-bit per-context enable mask and a lock that is sticky until reset. The
+       completion record carries a supplied-inputs bit. The flag on a decapsulation, or with the
+       context's bit clear, ends with DESC before any buffer is read.
+     - ``make test-top-kat-lock``, ``make test-top-kat-desc``, ``make test-top-kat-mix``,
+       ``make test-host``
    * - W1
      - At the reset RESEED_LIMIT of 4,096 a four-lane HQC-1 multiplication needs about 4,950 PRNG
        steps, so a reseed falls inside it and the multiplier misses its latency target (+2.01%).

@@ -368,7 +368,7 @@ Global registers
      - 0x00000000
      - [15:0] ENABLE, bit c admits known-answer descriptors of context c. [31] LOCK. While LOCK is
        0, a write sets the bytes of ENABLE and LOCK that WSTRB selects. While LOCK is 1, writes are
-       ignored, so the mask is frozen until reset. See Known-answer mode.
+       ignored with an OKAY response, so the mask is frozen until reset. See Known-answer mode.
 
 .. list-table:: Global STATUS fields
    :header-rows: 1

@@ -105,20 +105,42 @@ module dpk_seq
 
   dpk_step_t step_rom, step_d, step_next_q, step_q;
   logic step_valid;
-  logic [PcW-1:0] rom_pc, rom_pc_run;
+  logic [PcW-1:0] rom_pc, scan_pc, run_pc_q, first_pc;
 
-  // the rom is read a cycle ahead, at the program counter of the coming step, and moves it on past
-  // the steps that the job does not run
-  assign rom_pc = (state_q == StNext) ? pc_q + 1'b1 : pc_q;
+  // The program counter only ever holds a step that the job runs. The scan past the steps that it
+  // does not run is registered, because through the rom's read it missed the clock. It has settled
+  // by StNext, which comes at least three cycles after any load.
+  assign rom_pc = (state_q == StNext) ? run_pc_q : pc_q;
 
   dpk_seq_rom u_rom (
       .opcode_i  (desc_q.opcode),
       .supplied_i(desc_q.supplied),
       .ks_std_i  (param_q.conf.ks_std),
       .pc_i      (rom_pc),
+      .scan_i    (pc_q + 1'b1),
       .valid_o   (step_valid),
-      .pc_o      (rom_pc_run),
+      .scan_o    (scan_pc),
       .step_o    (step_rom)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) run_pc_q <= '0;
+    else run_pc_q <= scan_pc;
+  end
+
+  // first step of the job, from the descriptor and block as they are taken
+  logic first_valid;
+  dpk_step_t first_step;
+
+  dpk_seq_rom u_first (
+      .opcode_i  (dpk_opcode_e'(host_seq_desc_i.opcode)),
+      .supplied_i(host_seq_desc_i.supplied),
+      .ks_std_i  (host_seq_param_i.conf.ks_std),
+      .pc_i      ('0),
+      .scan_i    ('0),
+      .valid_o   (first_valid),
+      .scan_o    (first_pc),
+      .step_o    (first_step)
   );
 
   // field of a hash input step, from the programmed order
@@ -406,10 +428,10 @@ module dpk_seq
     pc_d  = pc_q;
     if (job_load) begin
       pc_en = 1'b1;
-      pc_d  = '0;
+      pc_d  = first_pc;
     end else if (rom_load) begin
       pc_en = 1'b1;
-      pc_d  = rom_pc_run;
+      pc_d  = rom_pc;
     end
   end
 
@@ -949,6 +971,10 @@ module dpk_seq
 
   // the dma registers its enable together with its own hold term
   assign seq_dma_gate_next_o = gate_d[UnitDma];
+
+  // only the scan of the first instance is used
+  logic unused_first;
+  assign unused_first = ^{first_valid, first_step};
 
   // the commands carry the rest of the step
   logic unused_step;

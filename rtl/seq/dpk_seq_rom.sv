@@ -6,8 +6,9 @@ module dpk_seq_rom
     input  logic                  supplied_i,
     input  logic                  ks_std_i,
     input  logic        [PcW-1:0] pc_i,
+    input  logic        [PcW-1:0] scan_i,
     output logic                  valid_o,
-    output logic        [PcW-1:0] pc_o,
+    output logic        [PcW-1:0] scan_o,
     output dpk_step_t             step_o
 );
 
@@ -540,24 +541,24 @@ module dpk_seq_rom
     return taken;
   endfunction
 
-  // the first step at or after pc_i that the job runs; the programs keep every run of passed
+  // the first step at or after scan_i that the job runs; the programs keep every run of passed
   // steps within MaxSkip
   always_comb begin
     logic found;
     logic [PcW-1:0] candidate;
-    found = 1'b0;
-    pc_o  = pc_i;
+    found  = 1'b0;
+    scan_o = scan_i;
     for (int unsigned skip = 0; skip <= MaxSkip; skip++) begin
-      candidate = pc_i + PcW'(skip);
+      candidate = scan_i + PcW'(skip);
       if (!found && runs(program_step(opcode_i, candidate, ks_std_i).job_cond, supplied_i,
                          ks_std_i)) begin
-        found = 1'b1;
-        pc_o  = candidate;
+        found  = 1'b1;
+        scan_o = candidate;
       end
     end
   end
 
   assign valid_o = (opcode_i == OpKeygen) || (opcode_i == OpEncaps) || (opcode_i == OpDecaps);
-  assign step_o  = program_step(opcode_i, pc_o, ks_std_i);
+  assign step_o  = program_step(opcode_i, pc_i, ks_std_i);
 
 endmodule
