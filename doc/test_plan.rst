@@ -285,9 +285,13 @@ Keccak
      - Checks
      - Cover points
    * - ``unit_keccak_shake``
-     - SHAKE256 of both shares against ``hashlib.shake_256`` for absorb lengths 0 to 600 bytes,
-       domain bytes, squeeze lengths including "until clear", and recombined public output
-     - absorb lengths 135, 136 and 137, squeeze over several blocks, public and secret output
+     - SHAKE256, SHA3-256 and SHA3-512 of both shares against ``hashlib``, and the sponge with
+       SHAKE's suffix at the 72-byte rate against the testbench's own sponge, which is itself
+       checked against ``hashlib`` for the three standard instances first. Absorb lengths 0 to 600
+       bytes, domain bytes first and last, squeeze lengths including "until clear", recombined
+       public output, and 138 cycles per block at the 136-byte rate and 130 at the 72-byte rate
+     - each suffix and rate, absorb lengths 71 to 73 and 135 to 137, squeeze over several blocks
+       at each rate, public and secret output, an abort in a 72-byte command
    * - ``unit_keccak_stall``
      - Random valid and ready on absorb and squeeze and randomness valid dropping. The output is
        unchanged and the state is held while stalled.
@@ -370,6 +374,14 @@ Samplers
    * - ``unit_samp_rate``
      - The duplicate checks compare a bank of four candidates per RAM read (R6)
      - full bank, partial last bank
+   * - ``unit_samp_std``
+     - The standard's sampler rules against the model, which is first checked on SHAKE256 streams
+       against a second implementation of the rules: big-endian values (fw_be), chunks of
+       3 * omega bytes with x from a fresh chunk (fw_chunk), word-aligned vectors of
+       SampleFixedWeightVect (fwr_pad), each alone and together, at the HQC weights and at small
+       ones. With every bit clear each old case gives the same cycle count as before.
+     - each bit alone and together, y ending at and inside a chunk, a rejection or repeat at a
+       chunk edge, a vector over three chunks, fwr_pad with odd and even omega_r
 
 Multiplier
 ----------
@@ -629,6 +641,76 @@ Decapsulation
        enable's fall and the clear that follows it, and the share domains of the elaborated netlist.
        The enable pauses in every command but key out, which the sequencer never pauses
      - mismatch in one bit, a padding bit, the first, the last and several words
+
+Conformance and known-answer mode
+---------------------------------
+
+The independent implementation is the Python package pqcrypto 1.0.0, pinned in
+``dv/requirements.txt``. Its Python binding has no seeded entry points, so it cannot be given the
+engine's seeds. Its dk ends with seed_KEM, from which a key generation in known-answer mode must
+rebuild the package's whole key pair, and its ciphertexts and keys are checked through the engine's
+decapsulation and the package's. Encapsulations from supplied m and salt are compared byte for byte
+against the C model only. Published known-answer files are not fetched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``hqc_sizes`` (``make test-hqc-sizes``)
+     - The package's ek, dk, ciphertext and shared-secret sizes at HQC-1, HQC-3 and HQC-5 equal
+       2,241, 2,321, 4,433 and 32, 4,514, 4,602, 8,978 and 32, and 7,237, 7,333, 14,421 and 32 (V3)
+     - each level
+   * - ``conformance`` (``make test-conformance``)
+     - The C model and the Python reference with the conformant blocks against the package at each
+       level: known-answer key generations from the package's seed_KEM give its ek and dk byte for
+       byte, its ciphertexts decapsulate to its K, tampered ones to its own decapsulation result,
+       and it decapsulates the model's ciphertexts to the model's K (V1, V2)
+     - each level, each tampered class
+   * - ``header`` (``make test-header``)
+     - The register header's conformant blocks pass the PARAM rules, are current with their
+       generator, build the same words through the header's field macros, and equal the test
+       cases ``kg_param_hqc1_std`` to ``kg_param_hqc5_std``
+     - each level
+   * - ``hqc_interop`` (``make test-hqc-interop``, outside CI; ``make test-hqc-interop-quick`` in
+       ``make test``)
+     - Through the real ports with the conformant blocks at each level: the engine's key pairs with
+       the package's encapsulation and decapsulation by both, the package's key pairs with the
+       engine's encapsulation and the package's decapsulation, and the package's ciphertexts, valid
+       and in each tampered class, through the engine's decapsulation. Known-answer key generations
+       from the package's seed_KEM equal the package's ek and dk, and a known-answer encapsulation
+       equals the model's and decapsulates in the package. At HQC-1 also 1, 2 and 4 lanes with
+       hiding on and off. The scoreboard runs every job in the model as well (V1, V2)
+     - each level, each direction, each tampered class, each lane count with and without hiding
+   * - ``kem_cycles`` and ``kem_reject`` with the conformant blocks
+     - A decapsulation at HQC-1 with the conformant block stays within 75,000 cycles, and the
+       address-rule comparisons of the valid and tampered runs hold with the conformant blocks
+     - conformant HQC-1 decapsulation, each tampered class
+   * - ``top_kat_mix``
+     - Known-answer key generations under both key schedules and a known-answer encapsulation in one
+       context beside ordinary jobs in others, against the model. The same supplied job twice on
+       different entropy gives the same ek, XOR of the dk shares, ciphertext and K, takes only whole
+       24-word reseeds, and sets record bit 52
+     - supplied key generation under each schedule, supplied encapsulation, record bit set, each
+       conformance field set in an admitted job
+   * - ``top_kat_lock``
+     - LOCK set while a supplied job runs: the record has bit 52 set, KA_CTRL reads back frozen
+       after a write that would clear ENABLE, and a later supplied descriptor of a context whose bit
+       is clear ends with DESC (V4)
+     - lock set during a supplied job
+   * - ``top_kat_desc``
+     - SUPPLIED with the context's bit clear and SUPPLIED on a decapsulation with every bit set end
+       with DESC, with no read of the parameter block or of any buffer and record bit 52 clear. w8
+       misaligned or with upper bits set gives DESC, and a supplied buffer outside the window gives
+       WINDOW (V4)
+     - DESC for a clear bit, DESC for a decapsulation
+   * - ``top_kat_abort``, ``top_kat_alarm``
+     - ABORT and the alarm at several offsets into the supplied-input reads of key generation and
+       encapsulation: the status is that of a stop during a dk read, the DMA's split share read
+       buffers and the scratch are zero afterwards, and record bit 52 is set
+     - abort in a supplied read, alarm in a supplied read
 
 Idle power
 ----------
