@@ -136,16 +136,6 @@ vl-test-unit-route:
 	for seed in $(ROUTE_SEEDS); do $(call COV_RUN,route,tb_dpk_route,$$seed,) || exit 1; done
 	$(call COV_MERGE,route)
 
-# known-answer runs in Verilator, for the cover points of the mode. vl.mk starts its list afresh
-# after top.mk is read, so the runs are added here.
-VL_KAT := kat-mix kat-abort kat-alarm kat-lock kat-desc
-VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_KAT))
-
-.PHONY: $(addprefix vl-test-top-,$(VL_KAT))
-
-$(addprefix vl-test-top-,$(VL_KAT)): vl-test-top-%: $(VL_BIN)
-	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*)
-
 # every unit and top-level run merged; the top-level list is read after all includes
 COV_DATA = $(patsubst vl-test-%,$(COV_OUT)/%.dat,$(VL_UNIT_TESTS) $(VL_TOP_TESTS))
 

@@ -64,10 +64,12 @@ VL_PORTS := reset-ports
 VL_CHECKED := abort-offsets entropy
 # some 340 jobs, as long as the longest KEM run
 VL_CHECKED_LONG := mul-abort-offsets
+# known-answer jobs against the model over DPI
+VL_KAT := kat-mix kat-abort kat-alarm kat-lock kat-desc
 
 # longest first, so that under make -j the last to finish is a short one
 VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_CHECKED_LONG) $(VL_KEM) $(VL_KEM_REJECT) $(VL_KEM_OP) \
-  $(VL_KG) $(VL_JOBS_TOP) $(VL_CHECKED) $(VL_MUL) $(VL_KEM_PLAIN) $(VL_PORTS) $(VL_SHELL))
+  $(VL_KG) $(VL_JOBS_TOP) $(VL_KAT) $(VL_CHECKED) $(VL_MUL) $(VL_KEM_PLAIN) $(VL_PORTS) $(VL_SHELL))
 
 .PHONY: vl-test $(VL_TOP_TESTS)
 
@@ -78,7 +80,7 @@ VL_RUN = dv/tb/vl_run.sh $(VL_BIN) $(VL_OUT)/$(1) $(SEED) $(VL_COV)/top-$(1).dat
 $(addprefix vl-test-top-,$(VL_SHELL)): vl-test-top-%: $(VL_BIN)
 	$(call VL_RUN,$*,0) +test=top_$(subst -,_,$*)
 
-$(addprefix vl-test-top-,$(VL_CHECKED) $(VL_CHECKED_LONG)): vl-test-top-%: $(VL_BIN)
+$(addprefix vl-test-top-,$(VL_CHECKED) $(VL_CHECKED_LONG) $(VL_KAT)): vl-test-top-%: $(VL_BIN)
 	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*)
 
 $(addprefix vl-test-top-,$(VL_JOBS_TOP)): vl-test-top-%: $(VL_BIN) venv

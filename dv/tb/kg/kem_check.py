@@ -8,6 +8,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import hqc_ref  # noqa: E402
+from interop_cases import Block  # noqa: E402
 
 CODES = {"h": hqc_ref.H_FIELDS, "g": hqc_ref.G_FIELDS, "j": hqc_ref.J_FIELDS}
 
@@ -25,30 +26,15 @@ def order(word, names):
 
 def params(block):
     """Parameter set and layout of a parameter block, with codes built by reedsolo."""
-    w0, w1, w2, w3 = block[:4]
-    n, omega, omega_r, l = field(w0, 0, 16), field(w0, 16, 8), field(w0, 24, 8), field(w0, 32, 16)
-    n1, k, delta, rm_dup, poly = (field(w2, 8 * i, 8) for i in range(5))
-    domains = tuple(field(w3, 8 * i, 8) for i in range(5))
-    generator = b"".join(w.to_bytes(8, "little") for w in block[4:12])[:2 * delta]
-    w12, w13, w14, w15 = block[12:16]
-    orders, first = {}, {}
     for name, lsb in (("h", 0), ("g", 16), ("j", 32)):
-        orders[name], first[name] = order(field(w12, lsb, 16), CODES[name])
-    first["i"], first["xof"] = bool(field(w12, 48, 1)), bool(field(w12, 49, 1))
-    offsets = {"seed_ek": field(w13, 0, 16), "s": field(w13, 16, 16),
-               "seed_dk": field(w14, 0, 16), "sigma": field(w14, 16, 16),
-               "seed_kem": field(w14, 32, 16), "u": field(w15, 0, 16), "v": field(w15, 16, 16),
-               "salt": field(w15, 32, 16)}
-    sizes = {"ek": field(w13, 32, 16), "dk": field(w14, 48, 16), "ct": field(w15, 48, 16)}
-    layout = hqc_ref.Layout(n, l, field(w13, 48, 6), field(w13, 56, 5), offsets, sizes, orders,
-                            first)
-    codes, reference = hqc_ref.reedsolo_codes(n1, k, delta, rm_dup, poly)
-    if list(generator) != reference[:2 * delta]:
+        order(field(block[12], lsb, 16), CODES[name])
+    p = hqc_ref.params_from_block(block)
+    codes, reference = hqc_ref.reedsolo_codes(p.n1, p.k, p.delta, p.rm_dup, p.field_poly)
+    if list(p.generator[:2 * p.delta]) != reference[:2 * p.delta]:
         raise ValueError("generator polynomial differs from the reedsolo code")
-    p = hqc_ref.Params(n, omega, omega_r, n1, k, delta, rm_dup, poly, generator, domains, layout)
     if p.block() != block:
         raise ValueError("parameter block does not encode back to itself")
-    if field(w1, 0, 24) != p.n_mu or field(w1, 32, 24) != p.threshold:
+    if field(block[1], 0, 24) != p.n_mu or field(block[1], 32, 24) != p.threshold:
         raise ValueError("Barrett constant or threshold")
     return p, codes
 
@@ -82,10 +68,15 @@ def read(path):
 
 
 def received_message(p, codes, dk, ct):
-    y, _ = hqc_ref.fixed_weight_rejection(dk["seed_dk"], p.dom_xof, p.n, p.threshold, p.omega,
-                                          with_x=False, first=p.layout.first["xof"])
-    u = hqc_ref.unpack(ct["u"], p.n)
-    return codes.decode(hqc_ref.unpack(ct["v"], p.l) ^ hqc_ref.mul_sparse(u, y, p.n)[:p.l])
+    return hqc_ref.decode_message(p, codes, dk["seed_dk"], ct)
+
+
+def package_errors(block, ek, dk, ct, key):
+    """pqcrypto's decapsulation of the ciphertext under ek and the recombined dk."""
+    recovered = block.package.decaps(block.full_dk(ek, dk), bytes(ct[:block.sizes["ct"]]))
+    if recovered != key:
+        return [f"the package decapsulates {recovered.hex()}"]
+    return []
 
 
 def twin_errors(p, codes, dk, twin, tampered):
@@ -114,10 +105,14 @@ def main():
     encapsulated = {}
     rejection_keys = {}
     tampered = None
+    # key pairs by set and context, for the package's decapsulation at the standard's blocks
+    key_pairs = {}
     for job in jobs:
         errors = []
         p, codes = params(job["param"])
         lay = p.layout
+        chain = (job["set"], job["name"].split()[-2])
+        standard = Block(job["param"], job["set"]) if job["set"].endswith("_std") else None
         if job["kind"] == "keygen":
             ek, dk, _ = hqc_ref.keygen(p, job["entropy"])
             ek_bytes = to_bytes(job["ek"])
@@ -126,6 +121,7 @@ def main():
                        if ek_bytes[lay.offsets[name]:lay.offsets[name] + len(value)] != value]
             errors += [f"dk {name} differs" for name, value in dk.items()
                        if dk_bytes[lay.offsets[name]:lay.offsets[name] + len(value)] != value]
+            key_pairs[chain] = (ek_bytes, dk_bytes)
             if errors:
                 failed += 1
                 print(f"job {job['name']}: {'; '.join(errors)}")
@@ -134,7 +130,13 @@ def main():
         ct_bytes = to_bytes(job["ct"])
         ct = fields(lay, ct_bytes, ("u", "v", "salt"))
         key = to_bytes(job["key"])
-        chain = (job["set"], job["name"].split()[-2])
+        if standard and job["kind"] == "decaps":
+            errors += package_errors(standard, to_bytes(job["ek"]), to_bytes(job["dk"]), ct_bytes,
+                                     key)
+        elif standard and chain not in key_pairs:
+            errors.append("no key generation before it for the package's decapsulation")
+        elif standard:
+            errors += package_errors(standard, *key_pairs[chain], ct_bytes, key)
         if job["kind"] == "encaps":
             expected, k = hqc_ref.encaps(p, codes, ek, job["entropy"])
             errors += [f"{name} differs" for name in ("u", "v", "salt") if ct[name] != expected[name]]
@@ -165,12 +167,7 @@ def main():
                     errors.append("a tampered ciphertext returned K")
                 if job["label"] == "tamper_v_beyond_radius":
                     # the decoder must really fail on this one
-                    y, _ = hqc_ref.fixed_weight_rejection(
-                        dk["seed_dk"], p.dom_xof, p.n, p.threshold, p.omega, with_x=False,
-                        first=lay.first["xof"])
-                    u = hqc_ref.unpack(ct["u"], p.n)
-                    received = hqc_ref.unpack(ct["v"], p.l) ^ hqc_ref.mul_sparse(u, y, p.n)[:p.l]
-                    if codes.decode(received) == message:
+                    if received_message(p, codes, dk, ct) == message:
                         errors.append("the error pattern is inside the decoding radius")
                 if not valid:
                     diff = np.unpackbits(np.frombuffer(bytes(a ^ b for a, b in zip(

@@ -277,6 +277,7 @@
     logic [7:0] valid_message[32];
     int unsigned ctx;
     kg_load_all();
+    kg_load_std();
     ctx = 10;
     cycle_budget = 100000 + KgJobBudget + (1 + KemRejectRuns) * (KemJobBudget + 100000);
     kg_jobs_expected = 2 + KemRejectRuns;

@@ -539,8 +539,8 @@
                      decaps.entropy_words, reseed_limit));
 
     kem_expect_same_key("valid ciphertext", encaps, decaps);
-    $display("decapsulation at n = 17669, four lanes, zero wait, RESEED_LIMIT %0d: %0d cycles from the doorbell to the record's write response, %0d entropy words, limit %0d",
-             reseed_limit == 0 ? ResetReseedLimit : reseed_limit, decaps.cycles,
+    $display("%s decapsulation at n = %0d, four lanes, zero wait, RESEED_LIMIT %0d: %0d cycles from the doorbell to the record's write response, %0d entropy words, limit %0d",
+             keys.set, keys.n, reseed_limit == 0 ? ResetReseedLimit : reseed_limit, decaps.cycles,
              decaps.entropy_words, KemDecapsLimit);
     if (decaps.cycles > KemDecapsLimit)
       fail($sformatf("decapsulation took %0d cycles from the doorbell, the target is %0d",
@@ -553,8 +553,9 @@
     kem_result_t encaps;
     int unsigned ctx;
     kg_load_all();
-    cycle_budget = 100000 + KgJobBudget + 3 * (KemJobBudget + 100000);
-    kg_jobs_expected = 4;
+    kg_load_std();
+    cycle_budget = 100000 + 2 * KgJobBudget + 5 * (KemJobBudget + 100000);
+    kg_jobs_expected = 7;
     u_mem.cfg.zero_wait();
     u_key.cfg.ready_pct = 100;
     ctx = 10;
@@ -564,6 +565,11 @@
     kem_run(keys, OpEncaps, 2, 1'b1, 1'b1, "valid", job, encaps);
     kem_cycles_decaps(ctx, keys, encaps, 0);
     kem_cycles_decaps(ctx, keys, encaps, KemCyclesShortLimit);
+
+    // the standard's block at HQC-1, under the same limit
+    kem_keygen(ctx, "kg_param_hqc1_std", keys);
+    kem_run(keys, OpEncaps, 2, 1'b1, 1'b1, "valid", job, encaps);
+    kem_cycles_decaps(ctx, keys, encaps, 0);
     kg_expect_idle(500, "after the last job");
   endtask
 

@@ -41,6 +41,7 @@ kg-cases: venv
 # encapsulation and decapsulation through the real ports, against the model over DPI and, from
 # the dump, against the Python recomputation
 KEM_CHECKED := basic basic-hqc5 basic-hqc5w reject reject-hqc5 once layout reads hiding
+KEM_CHECKED += reject-std reject-hqc5-std
 KEM_PLAIN := cycles
 KEM_JOBS_basic := 12
 KEM_JOBS_basic-hqc5 := 3
@@ -51,6 +52,8 @@ KEM_JOBS_once := 6
 KEM_JOBS_layout := 12
 KEM_JOBS_reads := 3
 KEM_JOBS_hiding := 18
+KEM_JOBS_reject-std := 15
+KEM_JOBS_reject-hqc5-std := 15
 
 KEM_PASSING := basic basic-hqc5 basic-hqc5w reject reject-hqc5 once layout cycles reads hiding
 
@@ -116,3 +119,59 @@ $(addprefix test-kem-reject-class-,$(KEM_REJECT_CLASSES)): test-kem-reject-class
 	  +test=kem_reject_one +class=$* +dump=$(KG_BUILD)/kem-reject-class-$*/jobs.dump
 	$(PYTHON) dv/tb/kg/kem_check.py --jobs $(KEM_REJECT_JOBS_$*) \
 	  $(KG_BUILD)/kem-reject-class-$*/jobs.dump
+
+# the address rules of the rejection runs at the standard's blocks, run with the runs above
+test-kem-reject: test-kem-reject-std
+test-kem-reject-hqc5: test-kem-reject-hqc5-std
+
+# Interoperation with pqcrypto at the standard's blocks. The first run takes the package's key
+# pairs and ciphertexts and makes key pairs of the engine, the package then encapsulates to those,
+# and the second run decapsulates. Every case file is made afresh in the build folder, because the
+# package draws its keys from the system's random source.
+INTEROP_BUILD := $(KG_BUILD)/interop
+INTEROP_LEVELS := hqc1 hqc3 hqc5
+INTEROP_CLASSES := valid tamper_u tamper_v tamper_salt tamper_u_padding
+INTEROP_PAIRS_hqc1 := 6
+INTEROP_PAIRS_hqc3 := 3
+INTEROP_PAIRS_hqc5 := 3
+# lanes and hiding cycle through six modes at HQC-1, four lanes without hiding elsewhere
+INTEROP_MODES_hqc1 := 6
+INTEROP_MODES_hqc3 := 1
+INTEROP_MODES_hqc5 := 1
+
+# run name, parameter set, key pairs of each side, modes, ciphertext classes
+define INTEROP_FLOW
+	rm -rf $(INTEROP_BUILD)/$(1)
+	$(PYTHON) dv/tb/kg/interop_cases.py package dv/tests/cases/$(2).hex --pairs $(3) \
+	  --engine-pairs $(3) --modes $(4) --classes $(5) --seed $(KG_SEED) \
+	  --out $(INTEROP_BUILD)/$(1)/package.txt
+	status=0; \
+	$(SIM) $(INTEROP_BUILD)/$(1)/first tb_dpk_top $(KG_SEED) $(KG_SOURCES) +test=kem_interop \
+	  +interop_cases=$(INTEROP_BUILD)/$(1)/package.txt \
+	  +interop_dump=$(INTEROP_BUILD)/$(1)/first.dump || status=1; \
+	$(PYTHON) dv/tb/kg/interop_check.py $(INTEROP_BUILD)/$(1)/first.dump \
+	  --cases $(INTEROP_BUILD)/$(1)/package.txt --block dv/tests/cases/$(2).hex || status=1; \
+	if $(PYTHON) dv/tb/kg/interop_cases.py engine $(INTEROP_BUILD)/$(1)/first.dump \
+	    dv/tests/cases/$(2).hex --modes $(4) --out $(INTEROP_BUILD)/$(1)/engine.txt; then \
+	  $(SIM) $(INTEROP_BUILD)/$(1)/back tb_dpk_top $(KG_SEED) $(KG_SOURCES) \
+	    +test=kem_interop_back +interop_cases=$(INTEROP_BUILD)/$(1)/engine.txt \
+	    +interop_dump=$(INTEROP_BUILD)/$(1)/back.dump || status=1; \
+	  $(PYTHON) dv/tb/kg/interop_check.py $(INTEROP_BUILD)/$(1)/back.dump \
+	    --cases $(INTEROP_BUILD)/$(1)/engine.txt --block dv/tests/cases/$(2).hex || status=1; \
+	else status=1; fi; \
+	exit $$status
+endef
+
+TOP_TESTS += test-hqc-interop-quick
+
+.PHONY: test-hqc-interop test-hqc-interop-quick $(addprefix test-hqc-interop-,$(INTEROP_LEVELS))
+
+test-hqc-interop: $(addprefix test-hqc-interop-,$(INTEROP_LEVELS))
+
+$(addprefix test-hqc-interop-,$(INTEROP_LEVELS)): test-hqc-interop-%: venv
+	$(call INTEROP_FLOW,$*,kg_param_$*_std,$(INTEROP_PAIRS_$*),$(INTEROP_MODES_$*),$(INTEROP_CLASSES))
+
+# one key pair each way, the valid ciphertext and the one with a bit set at or above n in u,
+# and one known-answer key generation and encapsulation
+test-hqc-interop-quick: venv
+	$(call INTEROP_FLOW,quick,kg_param_hqc1_std,1,1,valid tamper_u_padding)

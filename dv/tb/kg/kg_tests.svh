@@ -66,6 +66,49 @@
     kg_load("kg_param_hqc5w", 57637, 132, 150, 90, 32, 29, 5);
   endtask
 
+  // a conformant block against the standard's values; its generator must be that of the
+  // first-release block of the same level, which kg_load_all has loaded
+  task automatic kg_load_std_set(input string set, input int unsigned n, input int unsigned omega,
+                                 input int unsigned omega_r, input int unsigned n1,
+                                 input int unsigned k, input int unsigned delta,
+                                 input int unsigned rm_dup, input int unsigned ek_len,
+                                 input int unsigned dk_len, input int unsigned ct_len,
+                                 input string same_code);
+    dpk_tb_param_t p;
+    dpk_tb_block_t block;
+    logic [3:0][63:0] layout;
+    int unsigned s_bytes;
+    int unsigned v_bytes;
+    load_param({set, ".hex"}, p, block);
+    s_bytes = (n + 7) / 8;
+    v_bytes = n1 * 16 * rm_dup;
+    layout[0] = 64'h0000_4688_0088_0008;
+    layout[1] = {3'd0, 5'd16, 2'd0, 6'd32, 16'(ek_len), 16'd32, 16'd0};
+    layout[2] = {16'(dk_len), 16'(32 + k), 16'd32, 16'd0};
+    layout[3] = {16'(ct_len), 16'(s_bytes + v_bytes), 16'(s_bytes), 16'd0};
+    if (p.n != n || p.omega != omega || p.omega_r != omega_r || p.n1 != n1 || p.k != k
+        || p.delta != delta || p.rm_dup != rm_dup || p.l != n1 * 128 * rm_dup
+        || p.n_mu != (1 << 24) / n || p.threshold != p.n_mu * n || p.field_poly != 'h1D
+        || p.dom_g != 0 || p.dom_h != 1 || p.dom_i != 2 || p.dom_j != 3 || p.dom_xof != 1
+        || p.hash_sha3 != 5'h0F || p.hash_rate72 != 5'h05 || p.sigma_bytes != k
+        || !p.ks_std || !p.fw_be || !p.fw_chunk || !p.fwr_pad
+        || ek_len != 32 + s_bytes || dk_len != 64 + k || ct_len != s_bytes + v_bytes + 16
+        || p.layout != layout || !kg_param.exists(same_code)
+        || p.gen_poly != kg_param[same_code].gen_poly)
+      fail({set, ".hex does not hold the standard's parameter block"});
+    kg_param[set] = p;
+    kg_param_block[set] = block;
+  endtask
+
+  task automatic kg_load_std();
+    kg_load_std_set("kg_param_hqc1_std", 17669, 66, 75, 46, 16, 15, 3, 2241, 80, 4433,
+                    "kg_param_hqc1");
+    kg_load_std_set("kg_param_hqc3_std", 35851, 100, 114, 56, 24, 16, 5, 4514, 88, 8978,
+                    "kg_param_hqc3");
+    kg_load_std_set("kg_param_hqc5_std", 57637, 131, 149, 90, 32, 29, 5, 7237, 96, 14421,
+                    "kg_param_hqc5");
+  endtask
+
   task automatic kg_open(input int unsigned ctx, input int unsigned size = 8);
     ctx_open(ctx, size, size);
     kg_write_ranges.push_back('{fw_cpl_base[ctx], fw_cpl_base[ctx] + 16 * size, 0});
