@@ -2,11 +2,16 @@
 import argparse
 import importlib
 import importlib.metadata
+import pathlib
 import random
 import sys
 
 import hqc_ref as ref
 import test_model as tm
+
+# the register header's generator, the product of (x - alpha^i) over its roots
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "sw/tools"))
+from gen_std_params import generator  # noqa: E402
 
 PACKAGE = "pqcrypto"
 PACKAGE_VERSION = "1.0.0"
@@ -67,33 +72,6 @@ def check_sizes(checks, package):
                 print(f"FAIL sizes: {PACKAGE}.kem.{name}.{attribute} is {got}, HQC-{level} of the "
                       f"standard has {expected}, so the package is not the implementation that "
                       f"the conformance checks compare with")
-
-
-# GF(2^8) with x^8 + x^4 + x^3 + x^2 + 1
-
-def gf_mul(a, b):
-    product = 0
-    while b:
-        if b & 1:
-            product ^= a
-        b >>= 1
-        a <<= 1
-        if a & 0x100:
-            a ^= 0x11D
-    return product
-
-
-def generator(delta):
-    """Coefficients of the product of (x - alpha^i) for i = 1 to 2 delta, lowest power first."""
-    poly = [1]
-    root = 1
-    for _ in range(2 * delta):
-        root = gf_mul(root, 2)
-        shifted = [0] + poly
-        for j, coefficient in enumerate(poly):
-            shifted[j] ^= gf_mul(coefficient, root)
-        poly = shifted
-    return poly
 
 
 def field(word, lsb, width):
