@@ -6,8 +6,9 @@ NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
 GATE_LINE = re.compile(rf"gate (\S+) starts (\S*) cells (\S*) setup ({NUMBER}) hold ({NUMBER})")
 COUNT_LINE = re.compile(r"gates ([0-9]+)")
 
-# a register, the gate cell itself, and buffers or inverters between them (HB: hold buffers)
-PATH_CELLS = ("DFF", "ICG", "INV", "BUF", "HB")
+# a register, the gate cell itself, and buffers or inverters between them (HB: hold buffers,
+# CKINV: the clock inverters that the layout's resizer may put after a QN register)
+PATH_CELLS = ("DFF", "ICG", "INV", "BUF", "HB", "CKINV")
 
 
 def gate_lines(lines):
