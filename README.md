@@ -192,9 +192,9 @@ Limits of what was built:
   the drawn bits reach a gadget, and the rest are discarded. A draw sized to each cycle's use would
   take about 681 steps per decapsulation instead of 2,979, but needs a width signal from the decoder
   to the PRNG and a compaction network.
-- `make ci` took 1,875 s in the last run, against the half-hour aim of 1,800 s, with every stage
-  running side by side on the machine's cores and other jobs beside it (see Build and test). Only
-  less work per run would shorten it further.
+- `make ci` took 2,077 s in the last run, against the half-hour aim of 1,800 s, with every stage
+  running side by side on the machine's cores (see Build and test). Only less work per run would
+  shorten it further.
 - `make eq` proves the synthesized netlist equal to the RTL with the control rule off, because with
   it on the reset synchronizer's register has no partner and the check gives no answer. Glitches on
   clocks and clears are therefore not checked by equivalence.
@@ -272,11 +272,11 @@ It builds a Python environment for the independent checks (`make venv`) and the 
 the top-level testbench, then runs lint and elaboration, `make test`, `make coverage`, `make formal`
 and `make mutants` in one make with as many jobs as the machine has cores, so that the stages
 overlap and the tail of one fills the cores another leaves idle. Each stage prints when it is done,
-counted from the start. One `.ci/run` on a clean clone of this release's RTL and tests, on an 8-core
-development machine with netlist simulations, an equivalence check and the interoperation test
-running beside it, passed in 1,888 s (`make ci` 1,875 s). The Verilator build came first, and the
-stages were done after: lint and elab 480 s, formal 1,145 s, mutants 1,411 s, test 1,727 s and
-coverage 1,875 s. The half-hour aim is missed by 75 s. The team's tools are named only in `tools/`;
+counted from the start. One `.ci/run` on a clean clone of the final tree, alone on an 8-core
+development machine, passed in 2,094 s (`make ci` 2,077 s). The Verilator build came first, and the
+stages were done after: lint and elab 452 s, formal 1,282 s, mutants 1,511 s, test 1,924 s and
+coverage 2,077 s. An earlier run on the same RTL and tests, with other jobs beside it, passed in
+1,888 s. The half-hour aim is missed. The team's tools are named only in `tools/`;
 `tools/README.rst` gives their versions and which step each runs.
 
 | target | what it runs |
