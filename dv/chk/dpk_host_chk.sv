@@ -481,16 +481,22 @@ module dpk_host_job_chk
   import dpk_pkg::*;
   import dpk_host_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic            [NumCtx-1:0] regs_job_eligible_i,
-    input logic            [NumCtx-1:0] regs_job_abort_i,
-    input dpk_host_event_t              job_regs_event_o,
-    input logic                         job_regs_busy_o,
-    input logic            [  CtxW-1:0] job_regs_ctx_o,
-    input logic                         host_seq_start_o,
-    input logic                         host_seq_abort_o,
-    input logic            [  CtxW-1:0] grant
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic            [  NumCtx-1:0] regs_job_eligible_i,
+    input logic            [  NumCtx-1:0] regs_job_abort_i,
+    input dpk_host_event_t                job_regs_event_o,
+    input logic                           job_regs_busy_o,
+    input logic            [    CtxW-1:0] job_regs_ctx_o,
+    input logic                           host_seq_start_o,
+    input logic                           host_seq_abort_o,
+    input logic            [    CtxW-1:0] grant,
+    input dpk_host_job_e                  state_i,
+    input dpk_desc_t                      desc_i,
+    input dpk_param_t                     param_i,
+    input logic            [AxiAddrW-1:0] win_base_i,
+    input logic            [AxiAddrW-1:0] win_end_i,
+    input logic            [         5:0] window_ok_i
 );
 
   localparam int unsigned WaitW = CtxW + 1;
@@ -574,6 +580,32 @@ module dpk_host_job_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_seq_start_o |-> !started_q && fetched_q);
 
+  // window results of the buffer check, against one compare over the whole address
+  function automatic logic fits(input logic [AxiAddrW-1:0] addr, input logic [ByteLenW-1:0] bytes);
+    return in_window(SlotAddrW'(addr), bytes, win_base_i, win_end_i);
+  endfunction
+
+  logic key0_fits, key1_fits, supp0_fits, supp1_fits, salt_fits;
+  logic [5:0] window_expected;
+
+  assign key0_fits = fits(desc_i.key0_addr, ByteLenW'(KeyShareBytes));
+  assign key1_fits = fits(desc_i.key1_addr, ByteLenW'(KeyShareBytes));
+  assign supp0_fits = fits(desc_i.dk0_addr, ByteLenW'(param_i.k));
+  assign supp1_fits = fits(desc_i.dk1_addr, ByteLenW'(param_i.k));
+  assign salt_fits = fits(desc_i.supp_addr, ByteLenW'(param_i.layout.salt_bytes));
+  assign window_expected = {
+    fits(desc_i.ek_addr, param_i.layout.ek_bytes),
+    fits(desc_i.dk0_addr, param_i.layout.dk_bytes),
+    fits(desc_i.dk1_addr, param_i.layout.dk_bytes),
+    fits(desc_i.ct_addr, param_i.layout.ct_bytes),
+    !desc_i.key_mem || (key0_fits && key1_fits),
+    !desc_i.supplied || (supp0_fits && supp1_fits && salt_fits)
+  };
+
+  window_checks_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_i == JobBufCheck |-> window_ok_i == window_expected);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -588,5 +620,11 @@ bind dpk_host_job dpk_host_job_chk u_host_job_chk (
     .job_regs_ctx_o     (job_regs_ctx_o),
     .host_seq_start_o   (host_seq_start_o),
     .host_seq_abort_o   (host_seq_abort_o),
-    .grant              (grant)
+    .grant              (grant),
+    .state_i            (state_q),
+    .desc_i             (host_seq_desc_o),
+    .param_i            (host_seq_param_o),
+    .win_base_i         (win_base_q),
+    .win_end_i          (win_end_q),
+    .window_ok_i        ({ek_ok_q, dk0_ok_q, dk1_ok_q, ct_ok_q, key_ok_q, supp_ok_q})
 );

@@ -316,32 +316,102 @@ module dpk_host_job
   assign message_bytes = ByteLenW'(host_seq_param_o.k);
   assign salt_bytes = ByteLenW'(host_seq_param_o.layout.salt_bytes);
 
+  // Each buffer's room below the window end is registered while the parameter block is read, so
+  // the check in the parameter check state is a 16-bit compare. The room is formed over two cycles,
+  // the low half of the address first, because synthesis builds these subtracters as ripple chains
+  // and one over a full address took the whole clock period. Room past the largest length
+  // saturates, and reach is clear for an address below the window or past its end.
+  localparam int unsigned LowAddrW = AxiAddrW / 2;
+  localparam int unsigned HighAddrW = AxiAddrW - LowAddrW;
+
+  typedef enum int unsigned {
+    BufEk   = 0,
+    BufDk0  = 1,
+    BufDk1  = 2,
+    BufCt   = 3,
+    BufKey0 = 4,
+    BufKey1 = 5,
+    BufSupp = 6
+  } dpk_buf_e;
+  localparam int unsigned NumBufs = 7;
+
+  logic [NumBufs-1:0][AxiAddrW-1:0] buf_addr;
+  logic [NumBufs-1:0][LowAddrW:0] room_low_q;
+  logic [NumBufs-1:0] base_low_ok_q;
+  logic [NumBufs-1:0][ByteLenW-1:0] buf_room_q;
+  logic [NumBufs-1:0] buf_reach_q;
+  logic room_en;
+
+  assign buf_addr[BufEk] = host_seq_desc_o.ek_addr;
+  assign buf_addr[BufDk0] = host_seq_desc_o.dk0_addr;
+  assign buf_addr[BufDk1] = host_seq_desc_o.dk1_addr;
+  assign buf_addr[BufCt] = host_seq_desc_o.ct_addr;
+  assign buf_addr[BufKey0] = host_seq_desc_o.key0_addr;
+  assign buf_addr[BufKey1] = host_seq_desc_o.key1_addr;
+  assign buf_addr[BufSupp] = host_seq_desc_o.supp_addr;
+
+  assign room_en = (state_q == JobParamRead) || (state_q == JobParamCheck);
+
+  for (genvar b = 0; b < NumBufs; b++) begin : gen_room
+    logic [LowAddrW-1:0] addr_low, end_low, base_low;
+    logic [HighAddrW-1:0] addr_high, end_high, base_high;
+    logic [HighAddrW:0] room_high;
+    logic [AxiAddrW-1:0] room;
+    logic base_ok;
+
+    assign {addr_high, addr_low} = buf_addr[b];
+    assign {end_high, end_low}   = win_end_q;
+    assign {base_high, base_low} = win_base_q;
+
+    // low half and its borrow
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        room_low_q[b]    <= '0;
+        base_low_ok_q[b] <= 1'b0;
+      end else if (room_en) begin
+        room_low_q[b]    <= {1'b0, end_low} - {1'b0, addr_low};
+        base_low_ok_q[b] <= addr_low >= base_low;
+      end
+    end
+
+    // high half
+    assign room_high = {1'b0, end_high} - {1'b0, addr_high} -
+        (HighAddrW + 1)'(room_low_q[b][LowAddrW]);
+    assign room = {room_high[HighAddrW-1:0], room_low_q[b][LowAddrW-1:0]};
+    assign base_ok = (addr_high > base_high) || ((addr_high == base_high) && base_low_ok_q[b]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        buf_room_q[b]  <= '0;
+        buf_reach_q[b] <= 1'b0;
+      end else if (room_en) begin
+        buf_room_q[b]  <= (room[AxiAddrW-1:ByteLenW] != '0) ? '1 : room[ByteLenW-1:0];
+        buf_reach_q[b] <= !room_high[HighAddrW] && base_ok;
+      end
+    end
+  end
+
+  function automatic logic fits(input logic reach, input logic [ByteLenW-1:0] room,
+                                input logic [ByteLenW-1:0] bytes);
+    return reach && (bytes <= room);
+  endfunction
+
   logic ek_ok, dk0_ok, dk1_ok, ct_ok, key0_ok, key1_ok, supp0_ok, supp1_ok, supp_salt_ok;
 
-  assign ek_ok = in_window(SlotAddrW'(host_seq_desc_o.ek_addr), ek_bytes, win_base_q, win_end_q);
-  assign dk0_ok = in_window(SlotAddrW'(host_seq_desc_o.dk0_addr), dk_bytes, win_base_q, win_end_q);
-  assign dk1_ok = in_window(SlotAddrW'(host_seq_desc_o.dk1_addr), dk_bytes, win_base_q, win_end_q);
-  assign ct_ok = in_window(SlotAddrW'(host_seq_desc_o.ct_addr), ct_bytes, win_base_q, win_end_q);
-  assign key0_ok = in_window(
-      SlotAddrW'(host_seq_desc_o.key0_addr), ByteLenW'(KeyShareBytes), win_base_q, win_end_q
-  );
-  assign key1_ok = in_window(
-      SlotAddrW'(host_seq_desc_o.key1_addr), ByteLenW'(KeyShareBytes), win_base_q, win_end_q
-  );
+  assign ek_ok = fits(buf_reach_q[BufEk], buf_room_q[BufEk], ek_bytes);
+  assign dk0_ok = fits(buf_reach_q[BufDk0], buf_room_q[BufDk0], dk_bytes);
+  assign dk1_ok = fits(buf_reach_q[BufDk1], buf_room_q[BufDk1], dk_bytes);
+  assign ct_ok = fits(buf_reach_q[BufCt], buf_room_q[BufCt], ct_bytes);
+  assign key0_ok = fits(buf_reach_q[BufKey0], buf_room_q[BufKey0], ByteLenW'(KeyShareBytes));
+  assign key1_ok = fits(buf_reach_q[BufKey1], buf_room_q[BufKey1], ByteLenW'(KeyShareBytes));
 
   // supplied m shares sit in the dk address words of an encapsulation
-  assign supp0_ok = in_window(
-      SlotAddrW'(host_seq_desc_o.dk0_addr), message_bytes, win_base_q, win_end_q
-  );
-  assign supp1_ok = in_window(
-      SlotAddrW'(host_seq_desc_o.dk1_addr), message_bytes, win_base_q, win_end_q
-  );
-  assign supp_salt_ok = in_window(
-      SlotAddrW'(host_seq_desc_o.supp_addr), salt_bytes, win_base_q, win_end_q
-  );
+  assign supp0_ok = fits(buf_reach_q[BufDk0], buf_room_q[BufDk0], message_bytes);
+  assign supp1_ok = fits(buf_reach_q[BufDk1], buf_room_q[BufDk1], message_bytes);
+  assign supp_salt_ok = fits(buf_reach_q[BufSupp], buf_room_q[BufSupp], salt_bytes);
 
   // each window check is registered while the parameter check runs, and the checks are combined
-  // per opcode only in the buffer check state, which keeps the adders off the path into the status
+  // per opcode only in the buffer check state, which keeps them off the path into the status
   logic ek_ok_q, dk0_ok_q, dk1_ok_q, ct_ok_q, key_ok_q, supp_ok_q, buffers_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
