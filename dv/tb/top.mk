@@ -130,10 +130,10 @@ TOP_TESTS_KNOWN_FAIL += $(MUL_TOP_TESTS_KNOWN_FAIL)
 
 .PHONY: $(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL)
 
-$(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL): test-top-mul-%:
+$(MUL_TOP_TESTS) $(MUL_TOP_TESTS_KNOWN_FAIL): test-top-mul-%: venv
 	rm -f $(TB_OUT)/mul-$*/jobs.dump
 	status=0; \
 	$(SIM) $(TB_OUT)/mul-$* tb_dpk_top $(SEED) $(TB_SOURCES) \
 	  +test=top_mul_$(subst -,_,$*) +dump=$(TB_OUT)/mul-$*/jobs.dump || status=1; \
-	python3 dv/tb/kg/kg_check.py $(TB_OUT)/mul-$*/jobs.dump || status=1; \
+	$(PYTHON) dv/tb/kg/kg_check.py $(TB_OUT)/mul-$*/jobs.dump || status=1; \
 	exit $$status

@@ -88,15 +88,15 @@ $(addprefix vl-test-top-,$(VL_JOBS_TOP)): vl-test-top-%: $(VL_BIN) venv
 	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*) +dump=$(VL_OUT)/$*/jobs.dump
 	if [ "$*" = keygen ]; then $(PYTHON) dv/tb/check_keygen.py $(VL_OUT)/$*/jobs.dump; fi
 
-$(addprefix vl-test-top-,$(VL_MUL)): vl-test-top-%: $(VL_BIN)
+$(addprefix vl-test-top-,$(VL_MUL)): vl-test-top-%: $(VL_BIN) venv
 	rm -f $(VL_OUT)/$*/jobs.dump
 	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*) +dump=$(VL_OUT)/$*/jobs.dump
-	python3 dv/tb/kg/kg_check.py $(VL_OUT)/$*/jobs.dump
+	$(PYTHON) dv/tb/kg/kg_check.py $(VL_OUT)/$*/jobs.dump
 
-$(addprefix vl-test-top-,$(VL_KG)): vl-test-top-%: $(VL_BIN)
+$(addprefix vl-test-top-,$(VL_KG)): vl-test-top-%: $(VL_BIN) venv
 	rm -f $(VL_OUT)/$*/jobs.dump
 	$(call VL_RUN,$*,1) +test=$(subst -,_,$*) +dump=$(VL_OUT)/$*/jobs.dump
-	if [ -f $(VL_OUT)/$*/jobs.dump ]; then python3 dv/tb/kg/kg_check.py $(VL_OUT)/$*/jobs.dump; fi
+	if [ -f $(VL_OUT)/$*/jobs.dump ]; then $(PYTHON) dv/tb/kg/kg_check.py $(VL_OUT)/$*/jobs.dump; fi
 
 $(addprefix vl-test-top-,$(VL_KEM_PLAIN)): vl-test-top-%: $(VL_BIN)
 	$(call VL_RUN,$*,1) +test=$(subst -,_,$*)

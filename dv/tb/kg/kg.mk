@@ -1,7 +1,7 @@
 KG_BUILD := $(BUILD)/kg
 KG_SEED := 1
 KG_SOURCES := $(TB_SOURCES)
-KG_CHECKED := basic basic-hqc5 basic-hqc5w layout
+KG_CHECKED := basic basic-hqc5 basic-hqc5w layout std
 KG_PLAIN := back-to-back backpressure reseed bus-err bus-drain abort alarm reset masks
 KG_PASSING := $(KG_CHECKED) $(KG_PLAIN)
 
@@ -26,13 +26,21 @@ $(addprefix test-kg-,$(KG_PLAIN)): test-kg-%:
 	  $(SIM) $(KG_BUILD)/$* tb_dpk_top $$seed $(KG_SOURCES) +test=kg_$(subst -,_,$*) || exit 1; \
 	done
 
-# these jobs are also recomputed outside the simulator with hashlib
-$(addprefix test-kg-,$(KG_CHECKED) $(KG_FAILING)): test-kg-%:
+# The key generations of the cycle test include one with the standard's HQC-1 block, so its dump
+# gives the recomputation a conformant block. Its KEM jobs are left to the KEM tests, and it runs
+# on the second seed to differ from test-kem-cycles.
+KG_TEST_std := kem_cycles
+KG_SEED_std := 2
+KG_CONFORMANT_std := 1
+
+# these jobs are also recomputed outside the simulator by the Python reference
+$(addprefix test-kg-,$(KG_CHECKED) $(KG_FAILING)): test-kg-%: venv
 	rm -f $(KG_BUILD)/$*/jobs.dump
 	status=0; \
-	$(SIM) $(KG_BUILD)/$* tb_dpk_top $(KG_SEED) $(KG_SOURCES) +test=kg_$(subst -,_,$*) \
-	  +dump=$(KG_BUILD)/$*/jobs.dump || status=1; \
-	python3 dv/tb/kg/kg_check.py $(KG_BUILD)/$*/jobs.dump || status=1; \
+	$(SIM) $(KG_BUILD)/$* tb_dpk_top $(or $(KG_SEED_$*),$(KG_SEED)) $(KG_SOURCES) \
+	  +test=$(or $(KG_TEST_$*),kg_$(subst -,_,$*)) +dump=$(KG_BUILD)/$*/jobs.dump || status=1; \
+	$(PYTHON) dv/tb/kg/kg_check.py --conformant $(or $(KG_CONFORMANT_$*),0) \
+	  $(KG_BUILD)/$*/jobs.dump || status=1; \
 	exit $$status
 
 kg-cases: venv

@@ -1,128 +1,99 @@
 #!/usr/bin/env python3
 
 import argparse
-import hashlib
+import pathlib
 import sys
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+import hqc_ref  # noqa: E402
 
-def shake(data, domain, first, length):
-    data = bytes([domain]) + data if first else data + bytes([domain])
-    return hashlib.shake_256(data).digest(length)
-
-
-def to_bytes(words):
-    return b"".join(w.to_bytes(8, "little") for w in words)
+KEM_JOBS = ("encaps", "decaps")
+FIELDS = ("param", "entropy", "ek", "dk")
 
 
-def field(word, lsb, width):
-    return (word >> lsb) & ((1 << width) - 1)
+def read(path):
+    """Key generation jobs of a dump, dk as its two shares recombined. The encapsulations and
+    decapsulations of a KEM test's dump are skipped, because kem_check.py recomputes them."""
+    jobs = []
+    skipping = False
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            words = line.split()
+            if words and words[0] == "job":
+                skipping = len(words) > 1 and words[1] in KEM_JOBS
+                if not skipping:
+                    jobs.append(dict({name: [] for name in FIELDS}, name=" ".join(words[1:])))
+            elif skipping or not words:
+                continue
+            elif not jobs or words[0] not in FIELDS or len(words) != 2 + (words[0] == "dk"):
+                raise ValueError(f"{path} line {number}: unexpected '{line.strip()}'")
+            else:
+                values = [int(word, 16) for word in words[1:]]
+                jobs[-1][words[0]].append(values[0] ^ values[-1] if len(values) == 2 else values[0])
+    return jobs
 
 
-class Layout:
-    """Byte layout of parameter-block words w12 to w15."""
-
-    def __init__(self, param, n):
-        w12, w13, w14, w15 = param[12:16]
-        self.first_i = bool(field(w12, 48, 1))
-        self.first_xof = bool(field(w12, 49, 1))
-        self.seed_bytes = field(w13, 48, 6)
-        self.salt_bytes = field(w13, 56, 5)
-        self.ek_bytes = field(w13, 32, 16)
-        self.dk_bytes = field(w14, 48, 16)
-        self.offsets = {"seed_ek": field(w13, 0, 16), "s": field(w13, 16, 16),
-                        "seed_dk": field(w14, 0, 16), "sigma": field(w14, 16, 16),
-                        "seed_kem": field(w14, 32, 16)}
-        self.s_bytes = (n + 7) // 8
+def block_params(block):
+    """Params of a dumped block. A block that does not encode back to itself holds a field that
+    the reference does not read, so it is refused rather than recomputed without that field."""
+    if len(block) != 16:
+        raise ValueError(f"{len(block)} parameter words")
+    p = hqc_ref.params_from_block(block)
+    if p.block() != block:
+        raise ValueError("parameter block does not encode back to itself")
+    return p
 
 
-def draw(entropy, first, length):
-    """Share 0 xor share 1 of a secret of length bytes, and the words it took."""
-    count = (length + 7) // 8
-    share0 = to_bytes(entropy[first:first + count])
-    share1 = to_bytes(entropy[first + count + 1:first + 2 * count + 1])
-    return bytes(a ^ b for a, b in zip(share0, share1))[:length], 2 * count + 1
+def conformant(p):
+    return bool(p.ks_std or p.fw_be or p.fw_chunk or p.fwr_pad or p.hash_sha3 or p.hash_rate72
+                or p.layout.sigma_bytes)
 
 
-def fixed_weight_rej(stream, n, threshold, omega):
-    y, x = [], []
-    for pos in range(0, len(stream) - 2, 3):
-        v = int.from_bytes(stream[pos:pos + 3], "little")
-        if v >= threshold:
-            continue
-        target = y if len(y) < omega else x
-        if v % n not in target:
-            target.append(v % n)
-        if len(x) == omega:
-            return y, x
-    raise ValueError("XOF stream too short")
+def buffer_errors(layout, buffer, words, fields):
+    """The fields of one buffer that differ from the bytes at their offsets."""
+    data = hqc_ref.words_to_bytes(words)
+    if len(data) < layout.sizes[buffer]:
+        return [f"{buffer} buffer short in the dump"]
+    return [f"{name} differs" for name, value in fields.items()
+            if data[layout.offsets[name]:layout.offsets[name] + len(value)] != value]
 
 
-def keygen(param, entropy):
-    """ek fields and dk fields (shares recombined) of a key generation."""
-    n = param[0] & 0xFFFF
-    omega = (param[0] >> 16) & 0xFF
-    threshold = (param[1] >> 32) & 0xFFFFFF
-    dom_i = (param[3] >> 16) & 0xFF
-    dom_xof = (param[3] >> 32) & 0xFF
-    m = (n + 63) // 64
-    lay = Layout(param, n)
-
-    seed_kem, used = draw(entropy, 24, lay.seed_bytes)
-    sigma, _ = draw(entropy, 24 + used, lay.seed_bytes)
-    seeds = shake(seed_kem, dom_i, lay.first_i, 2 * lay.seed_bytes)
-    seed_dk, seed_ek = seeds[:lay.seed_bytes], seeds[lay.seed_bytes:]
-
-    # take the stream long enough for any rejection run of these sizes
-    stream = shake(seed_dk, dom_xof, lay.first_xof, 64 * omega)
-    y, x = fixed_weight_rej(stream, n, threshold, omega)
-    mask = (1 << n) - 1
-    h = int.from_bytes(shake(seed_ek, dom_xof, lay.first_xof, 8 * m), "little") & mask
-    s = 0
-    for shift in y:
-        s ^= ((h << shift) | (h >> (n - shift))) & mask
-    for bit in x:
-        s ^= 1 << bit
-    ek = {"seed_ek": seed_ek, "s": s.to_bytes(lay.s_bytes, "little")}
-    dk = {"seed_dk": seed_dk, "sigma": sigma, "seed_kem": seed_kem}
-    return lay, ek, dk
-
-
-def compare(lay, buffer, fields):
-    """Names of the fields that differ from the buffer bytes at their offsets."""
-    return [name for name, value in fields.items()
-            if buffer[lay.offsets[name]:lay.offsets[name] + len(value)] != value]
+def job_errors(job):
+    p = block_params(job["param"])
+    if len(job["entropy"]) < hqc_ref.draws_needed(p, 1):
+        return p, ["entropy short in the dump"]
+    ek, dk, _ = hqc_ref.keygen(p, job["entropy"])
+    return p, (buffer_errors(p.layout, "ek", job["ek"], ek)
+               + buffer_errors(p.layout, "dk", job["dk"], dk))
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("dump")
+    parser.add_argument("--conformant", type=int, default=0,
+                        help="jobs on conformant blocks that the dump must hold")
     args = parser.parse_args()
 
-    jobs = []
-    with open(args.dump) as f:
-        for line in f:
-            fields = line.split()
-            if fields[0] == "job":
-                jobs.append({"name": " ".join(fields[1:]), "param": [], "entropy": [], "ek": [],
-                             "dk": []})
-            elif fields[0] == "dk":
-                jobs[-1]["dk"].append(int(fields[1], 16) ^ int(fields[2], 16))
-            else:
-                jobs[-1][fields[0]].append(int(fields[1], 16))
-
+    try:
+        jobs = read(args.dump)
+    except (OSError, ValueError) as error:
+        print(f"FAIL {error}")
+        return 1
     failed = 0
+    conformant_jobs = 0
     for job in jobs:
-        lay, ek, dk = keygen(job["param"], job["entropy"])
-        errors = []
-        if len(job["ek"]) * 8 < lay.ek_bytes or len(job["dk"]) * 8 < lay.dk_bytes:
-            errors.append("buffers short in the dump")
-        else:
-            errors += compare(lay, to_bytes(job["ek"]), ek)
-            errors += compare(lay, to_bytes(job["dk"]), dk)
+        try:
+            p, errors = job_errors(job)
+            conformant_jobs += conformant(p)
+        except (ValueError, IndexError) as error:
+            errors = [str(error)]
         if errors:
             failed += 1
-            print(f"job {job['name']}: {', '.join(errors)} differ")
-    print(f"{len(jobs) - failed} passed, {failed} failed")
+            print(f"job {job['name']}: {', '.join(errors)}")
+    print(f"{len(jobs) - failed} passed, {failed} failed, {conformant_jobs} on conformant blocks")
+    if conformant_jobs < args.conformant:
+        print(f"FAIL {args.conformant} jobs on conformant blocks expected")
+        return 1
     return 1 if failed or not jobs else 0
 
 
