@@ -139,15 +139,28 @@ package dpk_pkg;
   localparam int unsigned N1Max = 128;
   localparam int unsigned SpareCoefs = 64;
 
-  // compare, key select and key port
-  typedef enum logic [1:0] {
-    CmpInit   = 2'd0,
-    CmpWords  = 2'd1,
-    CmpSelect = 2'd2,
-    CmpKeyOut = 2'd3
+  // compare passes, key registers, infective select and key delivery
+  typedef enum logic [2:0] {
+    CmpInit     = 3'd0,
+    CmpWords    = 3'd1,
+    CmpKeyBar   = 3'd2,
+    CmpKeyPrime = 3'd3,
+    CmpSelect   = 3'd4,
+    CmpKeyWrite = 3'd5,
+    CmpKeyOut   = 3'd6,
+    CmpKeyLoad  = 3'd7
   } dpk_cmp_mode_e;
 
-  typedef struct packed {dpk_cmp_mode_e mode;} dpk_cmp_cmd_t;
+  typedef enum logic {
+    CmpPassA = 1'b0,
+    CmpPassB = 1'b1
+  } dpk_cmp_pass_e;
+
+  typedef struct packed {
+    dpk_cmp_mode_e mode;
+    dpk_cmp_pass_e pass;
+    logic          share;
+  } dpk_cmp_cmd_t;
 
   // byte layouts, parameter block words w12 to w15
   localparam int unsigned LayoutOffW = 16;
