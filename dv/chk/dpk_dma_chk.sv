@@ -60,7 +60,13 @@ module dpk_dma_chk
     input logic [WordW-1:0] rd_mem0[RdBufDepth],
     input logic [WordW-1:0] rd_mem1[RdBufDepth],
     input logic [WordW+$bits(dpk_dma_frame_t)-1:0] rd_out0[RdOutDepth],
-    input logic [WordW+$bits(dpk_dma_frame_t)-1:0] rd_out1[RdOutDepth]
+    input logic [WordW+$bits(dpk_dma_frame_t)-1:0] rd_out1[RdOutDepth],
+
+    // write buffer storage and the write data registers
+    input logic [WordW+StrbW-1:0] wr_mem0[WrBufDepth],
+    input logic [WordW+StrbW-1:0] wr_mem1[WrBufDepth],
+    input logic [      WordW-1:0] w_data0_q,
+    input logic [      WordW-1:0] w_data1_q
 );
 
   logic [767:0] state;
@@ -191,10 +197,12 @@ module dpk_dma_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
-  // every word the read buffers held is zero when a drain ends, after a job and after an alarm
+  // every word the read and write buffers held is zero when a drain ends, after a job, after the
+  // clear that follows a decapsulation's key writes and after an alarm
   int unsigned zero_checks;
   int unsigned zero_failures;
   int unsigned zero_left;
+  int unsigned wr_zero_left;
 
   always_comb begin
     zero_left = 0;
@@ -205,14 +213,20 @@ module dpk_dma_chk
       if ((rd_out0[i] !== '0) || (rd_out1[i] !== '0)) zero_left++;
     end
     if ((cap_word0 !== '0) || (cap_word1 !== '0)) zero_left++;
+    wr_zero_left = 0;
+    for (int unsigned i = 0; i < WrBufDepth; i++) begin
+      if ((wr_mem0[i] !== '0) || (wr_mem1[i] !== '0)) wr_zero_left++;
+    end
+    if ((w_data0_q !== '0) || (w_data1_q !== '0)) wr_zero_left++;
   end
 
   always @(posedge clk_i) begin
     if (rst_ni && drain_q && seq_dma_en_i && gate_open && idle) begin
       zero_checks <= zero_checks + 1;
-      if (zero_left != 0) begin
+      if (zero_left != 0 || wr_zero_left != 0) begin
         zero_failures <= zero_failures + 1;
-        $error("dma: %0d read buffer words not zero at the end of a drain", zero_left);
+        $error("dma: %0d read buffer words and %0d write buffer words not zero at the end of a drain",
+               zero_left, wr_zero_left);
       end
     end
   end
@@ -222,7 +236,8 @@ module dpk_dma_chk
 
   final begin
     if (zero_checks != 0)
-      $display("dma: read buffers zero at %0d drain ends, %0d failed", zero_checks, zero_failures);
+      $display("dma: read and write buffers zero at %0d drain ends, %0d failed", zero_checks,
+               zero_failures);
   end
 
   // read streams, released while a drain empties the buffers or the unit is disabled
@@ -306,7 +321,11 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .rd_mem1        ({u_rd.g_capture[1].u_buf.u_data.g_banked.g_bank[0].u_macro.mem,
                       u_rd.g_capture[1].u_buf.u_data.g_banked.g_bank[1].u_macro.mem}),
     .rd_out0        (u_rd.g_capture[0].u_buf.u_out.slot_q),
-    .rd_out1        (u_rd.g_capture[1].u_buf.u_out.slot_q)
+    .rd_out1        (u_rd.g_capture[1].u_buf.u_out.slot_q),
+    .wr_mem0        (u_wr.g_buffer[0].u_buf.slot_q),
+    .wr_mem1        (u_wr.g_buffer[1].u_buf.slot_q),
+    .w_data0_q      (u_wr.w_data_q[0]),
+    .w_data1_q      (u_wr.w_data_q[1])
 );
 
 // burst tracking of the formal proof over every burst in flight

@@ -107,6 +107,8 @@ module dpk_power_chk
   function automatic void build_table(input int unsigned opcode, input int unsigned lanes);
     table_q.delete();
     add_step("reseed", '{UnitPrng}, '{NoRam}, lanes);
+    // dpk_cmp is cleared as every job starts
+    add_step("clear", '{UnitPrng, UnitCmp}, '{NoRam}, lanes);
     if (opcode == OpKeygen) begin
       add_step("draw seed_KEM and sigma", '{UnitPrng, UnitRoute}, '{RamScratch}, lanes);
       add_step("I(seed_KEM)", '{UnitPrng, UnitKeccak, UnitRoute}, '{RamScratch}, lanes);
@@ -146,7 +148,24 @@ module dpk_power_chk
         add_step("decode", '{UnitPrng, UnitRm, UnitRs, UnitRoute}, '{RamAcc, RamScratch}, lanes);
         add_step("compare", '{UnitPrng, UnitCmp, UnitRoute}, '{RamAcc, RamCt}, lanes);
         add_step("J", '{UnitPrng, UnitKeccak, UnitRoute}, '{RamScratch, RamCt}, lanes);
-        add_step("select K", '{UnitPrng, UnitCmp, UnitRoute}, '{RamScratch}, lanes);
+        add_step("squeeze of K_bar or K' and theta'", '{UnitPrng, UnitKeccak, UnitCmp, UnitRoute},
+                 '{RamScratch}, lanes);
+        add_step("select K", '{UnitPrng, UnitCmp, UnitRoute}, '{NoRam}, lanes);
+        add_step("clear",
+                 '{
+                     UnitDma,
+                     UnitPrng,
+                     UnitKeccak,
+                     UnitConv,
+                     UnitSamp,
+                     UnitMul,
+                     UnitRm,
+                     UnitRs,
+                     UnitRoute
+                 },
+                 '{RamCoef, RamAcc, RamScratch, RamDense0, RamCt}, MaxLanes);
+        add_step("write K, clear dpk_cmp, the write buffers and the aligner",
+                 '{UnitDma, UnitCmp, UnitRoute}, '{NoRam}, lanes);
         add_step("clear",
                  '{
                      UnitDma,
@@ -184,6 +203,12 @@ module dpk_power_chk
 
     // the last write responses of the job may return during the sweep
     add_step("zeroize", '{UnitDma, UnitRoute}, '{RamCoef, RamAcc, RamScratch}, lanes);
+
+    // a decapsulation sweeps every ram before its key leaves
+    if (opcode == OpDecaps) begin
+      add_step("zeroize before the key", '{UnitDma, UnitRoute},
+               '{RamCoef, RamAcc, RamScratch, RamDense0, RamCt}, MaxLanes);
+    end
   endfunction
 
   function automatic string units_name(input dpk_unit_vec_t unit_list);
@@ -331,10 +356,12 @@ module dpk_power_chk
       string ram_names;
       unit_names = units_name(units_prev_q);
       ram_names  = rams_name(rams_seen_q);
+      // the last permutation of a hash whose squeeze goes into dpk_cmp falls in that squeeze
       if (check_steps && job_q && units_prev_q[UnitPrng] && draws_seen_q == '0 && !entropy_seen_q
           && !prng_idle_allowed(
               units_prev_q
-          ))
+          ) && !(units_prev_q[UnitKeccak]
+                 && (seq_all_unit_en == (units_prev_q | (dpk_unit_vec_t'(1) << UnitCmp)))))
         fail($sformatf(
              "opcode %0d: prng enabled with %s for %0d cycles without a draw",
              host_seq_desc.opcode,

@@ -1,5 +1,6 @@
 module dpk_route_chk
   import dpk_pkg::*;
+  import dpk_seq_pkg::*;
 (
     input logic            clk_i,
     input logic            rst_ni,
@@ -27,7 +28,22 @@ module dpk_route_chk
     input logic            cmp_ct_ready_i,
     input dpk_ct_req_t     ct_req_o,
     input dpk_acc_wr_req_t acc1_wr_o,
-    input logic            seq_route_zero_i
+    input logic            seq_route_zero_i,
+
+    // streams into and out of the compare unit
+    input dpk_route_cfg_t                    seq_route_cfg_i,
+    input dpk_src_e                          align_src,
+    input dpk_strm_t                         align_in_strm0,
+    input dpk_strm_t                         align_in_strm1,
+    input dpk_strm_t                         keccak_sqz_strm0_i,
+    input logic                              sqz_ready_o,
+    input dpk_strm_t                         keccak_cmp_strm0_o,
+    input dpk_strm_t                         keccak_cmp_strm1_o,
+    input logic                              cmp_keccak_ready_i,
+    input dpk_strm_t                         keccak_samp_strm0_o,
+    input logic                              wr_cmp_ready_o,
+    input dpk_strm_t                         scratch_cmp_strm0_o,
+    input logic           [CmpKeyCountW-1:0] sqz_cmp_count_q
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -87,6 +103,40 @@ module dpk_route_chk
   write_one_domain_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) to_write |->
       (write_share1 ? route_dma_wr_strm0_o == '0 : route_dma_wr_strm1_o == '0));
+
+  // a squeeze word goes to the compare unit only on its route, at most four per step, and then to
+  // no other sink
+  logic sqz_cmp_take;
+  assign sqz_cmp_take = keccak_cmp_strm0_o.valid && cmp_keccak_ready_i;
+
+  keccak_cmp_routed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_route_cfg_i.keccak_to_cmp |->
+      keccak_cmp_strm0_o == '0 && keccak_cmp_strm1_o == '0);
+
+  keccak_cmp_words_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sqz_cmp_count_q <= CmpKeyCountW'(CmpKeyWords));
+
+  keccak_cmp_one_sink_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keccak_cmp_strm0_o.valid |->
+      !scratch_wr_valid && !keccak_samp_strm0_o.valid);
+
+  keccak_cmp_handshake_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keccak_cmp_strm0_o.valid |->
+      (sqz_cmp_take == (keccak_sqz_strm0_i.valid && sqz_ready_o)));
+
+  // the key share from the compare unit enters the aligner in its own domain only
+  cmp_write_one_domain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) align_src == SrcCmp |->
+      (seq_route_cfg_i.dma_share ? align_in_strm0.data == '0 : align_in_strm1 == '0));
+
+  cmp_write_routed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_cmp_ready_o |-> align_src == SrcCmp);
+
+  // the scratch feeds the compare unit only for the key load of encapsulation
+  scratch_cmp_routed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_route_cfg_i.scratch_to_cmp |->
+      !scratch_cmp_strm0_o.valid);
 
   /* verilator lint_on SYNCASYNCNET */
 

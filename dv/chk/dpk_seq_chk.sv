@@ -1,30 +1,36 @@
 module dpk_seq_chk
   import dpk_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input dpk_unit_vec_t                seq_all_en_o,
-    input dpk_unit_vec_t                seq_all_start_o,
-    input dpk_unit_vec_t                seq_all_clear_o,
-    input dpk_unit_vec_t                seq_all_gate_o,
-    input logic                         seq_host_done_o,
-    input logic                         seq_host_ready_o,
-    input logic                         host_seq_start_i,
-    input logic                   [3:0] state_q,
-    input logic                         sweep_all_q,
-    input logic                         seq_dma_cmd_valid_o,
-    input dpk_dma_cmd_t                 seq_dma_cmd_o,
-    input dpk_desc_t                    desc_q,
-    input dpk_param_t                   param_q,
-    input dpk_seq_pkg::dpk_step_t       step,
-    input dpk_cmp_cmd_t                 seq_cmp_cmd_o,
-    input dpk_keccak_cmd_t              seq_keccak_cmd_o,
-    input dpk_samp_cmd_t                seq_samp_cmd_o
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input dpk_unit_vec_t                              seq_all_en_o,
+    input dpk_unit_vec_t                              seq_all_start_o,
+    input dpk_unit_vec_t                              seq_all_clear_o,
+    input dpk_unit_vec_t                              seq_all_gate_o,
+    input logic                                       seq_host_done_o,
+    input logic                                       seq_host_ready_o,
+    input logic                                       host_seq_start_i,
+    input logic                        [         4:0] state_q,
+    input logic                                       sweep_all_q,
+    input logic                                       seq_dma_cmd_valid_o,
+    input dpk_dma_cmd_t                               seq_dma_cmd_o,
+    input dpk_desc_t                                  desc_q,
+    input dpk_param_t                                 param_q,
+    input dpk_seq_pkg::dpk_step_t                     step,
+    input dpk_cmp_cmd_t                               seq_cmp_cmd_o,
+    input dpk_keccak_cmd_t                            seq_keccak_cmd_o,
+    input dpk_samp_cmd_t                              seq_samp_cmd_o,
+    input dpk_seq_pkg::dpk_route_cfg_t                seq_route_cfg_o,
+    input logic                        [MaxLanes-1:0] seq_mul_lane_gate_o,
+    input logic                                       zeroed_q,
+    input logic                                       stop_q,
+    input logic                                       job_q
 );
 
-  // clear and sweep states of the sequencer
+  // clear and sweep states of the sequencer, the unit clear of the in-program zeroization included
   logic zeroizing;
-  assign zeroizing = (state_q == 4'd7) || (state_q == 4'd8) || (state_q == 4'd11);
+  assign zeroizing = (state_q == 5'd7) || (state_q == 5'd8) || (state_q == 5'd11)
+      || (state_q == 5'd16);
 
   // one consumer of the sampling field at a time. The Reed-Muller and Reed-Solomon units run
   // together as one decoder or encoder, and the clear states only clear.
@@ -44,8 +50,9 @@ module dpk_seq_chk
       !(seq_all_en_o[UnitRm] && (seq_all_en_o[UnitKeccak] || seq_all_en_o[UnitMul])));
 
   // an early reseed is taken only ahead of a multiplication, with the PRNG alone enabled
-  a_early_before_mul: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == 4'd13) |-> step.en[UnitMul] && (seq_all_en_o == (dpk_unit_vec_t'(1) << UnitPrng)));
+  a_early_before_mul :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == 5'd13) |-> step.en[UnitMul] && (seq_all_en_o == (dpk_unit_vec_t'(1) << UnitPrng)));
   // every enabled unit has its clock; the dma's gate adds its own hold term outside this unit
   a_gate_covers_en :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -177,6 +184,13 @@ module dpk_seq_chk
       param_q.layout.ct_bytes
   )));
 
+  // A decapsulation writes the key only once every ram and the scratch have been zeroized, and
+  // takes it from dpk_cmp.
+  a_decaps_writes_zeroed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_dma_cmd_valid_o && (desc_q.opcode == OpDecaps) && seq_dma_cmd_o.write
+        |-> zeroed_q && (seq_route_cfg_o.dma_wr_src == dpk_seq_pkg::SrcCmp));
+
   // a key generation reads only in a known-answer job, its dk fields before any output
   a_keygen_reads_supplied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -209,7 +223,7 @@ module dpk_seq_chk
   endfunction
 
   a_step_runs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == 4'd3) |-> runs(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == 5'd3) |-> runs(
       step.job_cond
   ));
 
@@ -243,14 +257,94 @@ module dpk_seq_chk
         |-> desc_q.key_mem);
   a_key_port_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_all_start_o[UnitCmp] && (seq_cmp_cmd_o.mode == CmpKeyOut) |-> desc_q.key_port);
+    seq_all_start_o[UnitCmp] && (seq_cmp_cmd_o.mode inside {CmpKeyOut, CmpKeyLoad})
+        |-> desc_q.key_port);
+
+  // the key port is driven only from the key-port step, and the key leaves dpk_cmp only in the
+  // delivery steps, in decapsulation only after the in-program zeroization
+  logic decaps, cmp_start;
+  assign decaps = desc_q.opcode == OpDecaps;
+  assign cmp_start = seq_all_start_o[UnitCmp] && seq_all_en_o[UnitCmp];
+
+  a_key_port_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmp_start && (seq_cmp_cmd_o.mode inside {CmpKeyOut, CmpKeyLoad})
+        |-> step.key_cond == dpk_seq_pkg::KeyToPort);
+  a_key_out_zeroed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmp_start && (seq_cmp_cmd_o.mode == CmpKeyOut) |-> decaps && zeroed_q && step.after_zero);
+  a_key_load_encaps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmp_start && (seq_cmp_cmd_o.mode == CmpKeyLoad) |-> encaps);
+  a_key_write_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmp_start && (seq_cmp_cmd_o.mode == CmpKeyWrite)
+        |-> decaps && zeroed_q && desc_q.key_mem && (step.key_cond == dpk_seq_pkg::KeyToMem)
+            && step.start[UnitDma] && (seq_route_cfg_o.dma_wr_src == dpk_seq_pkg::SrcCmp)
+            && (seq_cmp_cmd_o.share == seq_route_cfg_o.dma_share)
+            && (step.dma_buf == (seq_cmp_cmd_o.share ? dpk_seq_pkg::BufKey1
+                                                     : dpk_seq_pkg::BufKey0)));
+
+  // the keys of a decapsulation come from the squeeze, never from the scratch
+  a_decaps_no_scratch_to_cmp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_q && decaps |-> !seq_route_cfg_o.scratch_to_cmp);
+  a_keccak_to_cmp_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_route_cfg_o.keccak_to_cmp |-> seq_cmp_cmd_o.mode inside {CmpKeyBar, CmpKeyPrime});
+  a_scratch_to_cmp_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_route_cfg_o.scratch_to_cmp |-> seq_cmp_cmd_o.mode == CmpKeyLoad);
+  a_cmp_to_write_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_route_cfg_o.dma_wr_src == dpk_seq_pkg::SrcCmp |-> seq_cmp_cmd_o.mode == CmpKeyWrite);
+  a_key_loads_decaps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmp_start && (seq_cmp_cmd_o.mode inside {CmpKeyBar, CmpKeyPrime, CmpSelect, CmpKeyWrite})
+        |-> decaps);
+
+  // dpk_cmp is cleared in the first cycle of every job, and after its last command of the job
+  a_cmp_clear_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admit |=> seq_all_en_o[UnitCmp] && seq_all_clear_o[UnitCmp] && (state_q == 5'd10));
+
+  logic cmp_used_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cmp_used_q <= 1'b0;
+    else if (seq_all_en_o[UnitCmp] && seq_all_clear_o[UnitCmp]) cmp_used_q <= 1'b0;
+    else if (cmp_start) cmp_used_q <= 1'b1;
+  end
+
+  a_cmp_cleared_at_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_host_done_o |-> !cmp_used_q);
+  a_decaps_program_clears_cmp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decaps && (state_q == 5'd5) && step.last && !stop_q |-> !cmp_used_q);
+
+  // the in-program zeroization opens every gate and lane, and the sweep at the job end is left out
+  // only after it has completed in a job that did not stop
+  a_zero_gates_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == 5'd14) || (state_q == 5'd15) || (state_q == 5'd16)
+        |-> (&seq_all_gate_o) && (&seq_mul_lane_gate_o));
+  a_zeroed_decaps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) zeroed_q |-> decaps);
+  logic end_sweep_due_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) end_sweep_due_q <= 1'b1;
+    else end_sweep_due_q <= !zeroed_q || stop_q || sweep_all_q;
+  end
+
+  a_sweep_left_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == 5'd7) ##1 (state_q == 5'd11) |-> !end_sweep_due_q);
 
 endmodule
 
 bind dpk_seq dpk_seq_chk u_dpk_seq_chk (
     .*,
-    .state_q(4'(state_q)),
-    .step(step_q)
+    .state_q(5'(state_q)),
+    .step   (step_q)
 );
 
 // zeroization before admission, the rule of the formal proof as concurrent properties

@@ -48,7 +48,9 @@ module dpk_top_key_chk
     input logic         cmp_clear,
     input logic         cmp_start,
     input dpk_cmp_cmd_t cmp_cmd,
-    input logic         cmp_done
+    input logic         cmp_done,
+    input logic         key_valid,
+    input logic         key_step
 );
 
   logic key_open_q, stopped_q;
@@ -61,7 +63,7 @@ module dpk_top_key_chk
       key_open_q <= 1'b0;
       stopped_q  <= 1'b0;
     end else if (cmp_en && cmp_start) begin
-      key_open_q <= (cmp_cmd.mode == CmpKeyOut);
+      key_open_q <= (cmp_cmd.mode == CmpKeyOut) || (cmp_cmd.mode == CmpKeyLoad);
     end else begin
       if (cmp_done) key_open_q <= 1'b0;
       if (key_open_q && !cmp_en) stopped_q <= 1'b1;
@@ -72,6 +74,10 @@ module dpk_top_key_chk
 
   key_reenable_clears_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) stopped_q && cmp_en |-> cmp_clear);
+
+  // the key port is driven only while the sequencer runs its key-port step
+  key_port_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) key_valid |-> cmp_en && key_step);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -84,7 +90,9 @@ bind dpk_top dpk_top_key_chk u_top_key_chk (
     .cmp_clear(seq_all_clear[dpk_pkg::UnitCmp]),
     .cmp_start(seq_all_start[dpk_pkg::UnitCmp]),
     .cmp_cmd  (seq_cmp_cmd),
-    .cmp_done (all_seq_done[dpk_pkg::UnitCmp])
+    .cmp_done (all_seq_done[dpk_pkg::UnitCmp]),
+    .key_valid(key_valid_o),
+    .key_step (u_seq.step_q.key_cond == dpk_seq_pkg::KeyToPort)
 );
 
 // The byte aligner's transfer ends within its step. While it is busy or holds a word, the route

@@ -60,7 +60,7 @@ module dpk_seq
     output logic           [CtAddrW-1:0] seq_route_zero_addr_o
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StReset,
     StIdle,
     StReseed,
@@ -74,7 +74,10 @@ module dpk_seq
     StSeed,
     StFlush,
     StLoad,
-    StEarly
+    StEarly,
+    StZero,
+    StZeroFlush,
+    StZeroClear
   } dpk_seq_state_e;
 
   localparam dpk_unit_vec_t BuiltUnits = (dpk_unit_vec_t'(1) << UnitDma)
@@ -83,7 +86,7 @@ module dpk_seq
       | (dpk_unit_vec_t'(1) << UnitMul) | (dpk_unit_vec_t'(1) << UnitRm)
       | (dpk_unit_vec_t'(1) << UnitRs) | (dpk_unit_vec_t'(1) << UnitCmp)
       | (dpk_unit_vec_t'(1) << UnitRoute);
-  // the compare unit holds its masked result from the first compare to the key select
+  // the compare unit holds its keys and pass results from the job start to its final clear
   localparam dpk_unit_vec_t KeepUnits = (dpk_unit_vec_t'(1) << UnitDma)
       | (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitCmp)
       | (dpk_unit_vec_t'(1) << UnitRoute);
@@ -102,6 +105,7 @@ module dpk_seq
   logic dma_busy_q;
   logic alarm_seen_q;
   logic job_q;
+  logic zeroed_q;
 
   dpk_step_t step_rom, step_d, step_next_q, step_q;
   logic step_valid;
@@ -197,10 +201,12 @@ module dpk_seq
   assign seed_ek_slot = (desc_q.opcode == OpEncaps) ? SlotSeedEk : SlotDecapsSeedEk;
 
   // the step as run: the field taken from the order, the sinks of an ek field, and a key delivery
-  // that the descriptor did not ask for reduced to an empty step
+  // that the descriptor did not ask for, or that would come before the zeroization, reduced to an
+  // empty step
   logic step_skip;
   assign step_skip = ((step_rom.key_cond == KeyToMem) && !desc_q.key_mem)
-      || ((step_rom.key_cond == KeyToPort) && !desc_q.key_port);
+      || ((step_rom.key_cond == KeyToPort) && !desc_q.key_port)
+      || (step_rom.after_zero && !zeroed_q);
 
   // u, v and the salt of decapsulation come from the ciphertext ram
   dpk_field_e step_field;
@@ -226,6 +232,8 @@ module dpk_seq
       step_d.en = '0;
       step_d.start = '0;
       step_d.wait_done = '0;
+      step_d.clear = '0;
+      step_d.zeroize = 1'b0;
     end
   end
 
@@ -267,7 +275,8 @@ module dpk_seq
 
   logic in_step;
   assign in_step = (state_q == StIssue) || (state_q == StWait) || (state_q == StReseed)
-      || (state_q == StNext) || (state_q == StSeed) || (state_q == StLoad) || (state_q == StEarly);
+      || (state_q == StNext) || (state_q == StSeed) || (state_q == StLoad) || (state_q == StEarly)
+      || (state_q == StZeroClear) || (state_q == StZero) || (state_q == StZeroFlush);
 
   logic stop_now;
   assign stop_now = in_step && (stop_alarm || stop_abort || stop_entropy || stop_dma);
@@ -300,21 +309,38 @@ module dpk_seq
   assign sweep_end = sweep_all_q ? (sweep_q == (CtAddrW + 1)'(ResetWords - 1))
                                  : (sweep_q == (CtAddrW + 1)'(ZeroWords - 1));
 
+  // The sweep at the job end is left out only after an in-program zeroization of a job that did
+  // not stop. Every ram has stayed zero since, because the steps after it only deliver and clear.
+  logic sweep_spared;
+  assign sweep_spared = zeroed_q && !stop_q && !sweep_all_q && !(alarm_i && !alarm_seen_q);
+
   // next state
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      StReset:  state_d = StClear;
+      StReset: state_d = StClear;
       StIdle: begin
         if (alarm_i && !alarm_seen_q) state_d = StClear;
         else if (host_seq_start_i) state_d = StSeed;
       end
-      StSeed:   state_d = stop_now ? StDrain : StReseed;
+      StSeed: state_d = stop_now ? StDrain : StReseed;
       StReseed: begin
         if (stop_now) state_d = StDrain;
         else if (prng_seq_ready_i) state_d = step_valid_q ? StIssue : StDrain;
       end
-      StIssue:  state_d = stop_now ? StDrain : StWait;
+      StIssue: begin
+        if (stop_now) state_d = StDrain;
+        else state_d = step_q.zeroize ? StZeroClear : StWait;
+      end
+      StZeroClear: begin
+        if (stop_now) state_d = StDrain;
+        else if (clear_count_q == 3'(ClearCycles - 1)) state_d = StZero;
+      end
+      StZero: begin
+        if (stop_now) state_d = StDrain;
+        else if (sweep_end) state_d = StZeroFlush;
+      end
+      StZeroFlush: state_d = stop_now ? StDrain : StWait;
       StWait: begin
         if (stop_now) state_d = StDrain;
         else if (all_done && !dma_busy_q) state_d = StNext;
@@ -327,13 +353,15 @@ module dpk_seq
         if (stop_now) state_d = StDrain;
         else state_d = early ? StEarly : StIssue;
       end
-      StEarly:  state_d = stop_now ? StDrain : StReseed;
-      StDrain:  state_d = StClear;
-      StClear:  if (clear_count_q == 3'(ClearCycles - 1)) state_d = StSweep;
-      StSweep:  if (sweep_end) state_d = StFlush;
-      StFlush:  state_d = job_q ? StReport : StIdle;
+      StEarly: state_d = stop_now ? StDrain : StReseed;
+      StDrain: state_d = StClear;
+      StClear: begin
+        if (clear_count_q == 3'(ClearCycles - 1)) state_d = sweep_spared ? StFlush : StSweep;
+      end
+      StSweep: if (sweep_end) state_d = StFlush;
+      StFlush: state_d = job_q ? StReport : StIdle;
       StReport: state_d = StIdle;
-      default:  state_d = StReset;
+      default: state_d = StReset;
     endcase
   end
 
@@ -372,6 +400,15 @@ module dpk_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) job_q <= 1'b0;
     else if (job_en) job_q <= job_d;
+  end
+
+  // in-program zeroization of the job completed
+  logic zeroed_en;
+  assign zeroed_en = job_load || (state_q == StZeroFlush);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) zeroed_q <= 1'b0;
+    else if (zeroed_en) zeroed_q <= !job_load;
   end
 
   // status of the running job
@@ -503,9 +540,9 @@ module dpk_seq
       input dpk_len_e len, input logic [WordCountW-1:0] m, input logic [WordCountW-1:0] l_words,
       input logic [7:0] k);
     logic [ByteLenW-1:0] seed, sigma, salt, bytes;
-    seed = ByteLenW'(param_q.layout.seed_bytes);
+    seed  = ByteLenW'(param_q.layout.seed_bytes);
     sigma = ByteLenW'(param_q.layout.sigma_bytes);
-    salt = ByteLenW'(param_q.layout.salt_bytes);
+    salt  = ByteLenW'(param_q.layout.salt_bytes);
     unique case (len)
       LenSeed: bytes = seed;
       LenSigma: bytes = sigma;
@@ -608,13 +645,11 @@ module dpk_seq
         field_src_byte = encaps ? {SlotEncapsTheta, 3'b000} : {SlotDecapsTheta, 3'b000};
         field_bytes = ByteLenW'(HashBytes);
       end
+      // decapsulation takes K from dpk_cmp
       FieldKey: begin
-        field_src_byte = encaps ? {SlotEncapsKey, 3'b000} : {SlotKey, 3'b000};
+        field_src_byte = {SlotEncapsKey, 3'b000};
         field_bytes = ByteLenW'(HashBytes);
-      end
-      FieldKeyPair: begin
-        field_src_byte = {SlotDecapsKeyG, 3'b000};
-        field_bytes = ByteLenW'(2 * HashBytes);
+        field_in_scratch = encaps;
       end
       FieldCt: begin
         field_bytes = param_q.layout.ct_bytes;
@@ -645,8 +680,7 @@ module dpk_seq
   assign scratch_source = (step_next_q.absorb_src == SrcScratch)
       || (step_next_q.dma_wr_src == SrcScratch)
       || (step_next_q.en[UnitRs] && (step_next_q.rs_mode == RsEncode))
-      || (step_next_q.en[UnitCmp]
-          && ((step_next_q.cmp_mode == CmpSelect) || (step_next_q.cmp_mode == CmpKeyOut)));
+      || (step_next_q.en[UnitCmp] && (step_next_q.cmp_mode == CmpKeyLoad));
   assign scratch_span = 7'(field_src_byte[2:0]) + 7'(field_bytes) + 7'(StrbW - 1);
   assign field_scratch_words = (field_in_scratch && scratch_source) ? 4'(scratch_span >> 3) : '0;
 
@@ -702,28 +736,31 @@ module dpk_seq
   end
 
   // clear and sweep counters
-  logic clear_en;
-  assign clear_en = (state_q == StClear) || (clear_count_q != '0);
+  logic clearing, clear_en;
+  assign clearing = (state_q == StClear) || (state_q == StZeroClear);
+  assign clear_en = clearing || (clear_count_q != '0);
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) clear_count_q <= '0;
-    else if (clear_en) clear_count_q <= (state_q == StClear) ? clear_count_q + 1'b1 : '0;
+    else if (clear_en) clear_count_q <= clearing ? clear_count_q + 1'b1 : '0;
   end
 
-  logic sweep_en;
-  assign sweep_en = (state_q == StSweep) || (sweep_q != '0);
+  logic sweeping, sweep_en;
+  assign sweeping = (state_q == StSweep) || (state_q == StZero);
+  assign sweep_en = sweeping || (sweep_q != '0);
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) sweep_q <= '0;
-    else if (sweep_en) sweep_q <= ((state_q == StSweep) && !sweep_end) ? sweep_q + 1'b1 : '0;
+    else if (sweep_en) sweep_q <= (sweeping && !sweep_end) ? sweep_q + 1'b1 : '0;
   end
 
   logic sweep_all_en, sweep_all_d;
   always_comb begin
     sweep_all_en = 1'b0;
     sweep_all_d  = sweep_all_q;
-    if ((state_q == StReset) || (alarm_i && !alarm_seen_q && (state_q != StSweep))) begin
+    if ((state_q == StReset) || (alarm_i && !alarm_seen_q && (state_q != StSweep))
+        || ((state_q == StIssue) && step_q.zeroize)) begin
       sweep_all_en = 1'b1;
       sweep_all_d  = 1'b1;
-    end else if (state_q == StFlush) begin
+    end else if ((state_q == StFlush) || (state_q == StZeroFlush)) begin
       sweep_all_en = 1'b1;
       sweep_all_d  = 1'b0;
     end
@@ -748,12 +785,27 @@ module dpk_seq
     seq_all_start_o = '0;
     seq_all_clear_o = '0;
     unique case (state_q)
-      StSeed, StReseed, StEarly: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
+      // dpk_cmp is cleared as each job starts, outside the program, so that its key registers are
+      // zero whatever steps the job runs
+      StSeed: begin
+        seq_all_en_o = (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitCmp);
+        seq_all_clear_o = dpk_unit_vec_t'(1) << UnitCmp;
+      end
+      StReseed, StEarly: seq_all_en_o = dpk_unit_vec_t'(1) << UnitPrng;
+      // the zeroization holds its clear for the clear cycles that follow the issue
       StIssue: begin
         seq_all_en_o = step_q.en;
         seq_all_start_o = step_q.start & ~(dpk_unit_vec_t'(1) << UnitDma);
+        if (!step_q.zeroize) begin
+          seq_all_en_o = step_q.en | step_q.clear;
+          seq_all_clear_o = step_q.clear;
+        end
       end
-      StWait, StLoad: seq_all_en_o = step_q.en;
+      StZeroClear: begin
+        seq_all_en_o = step_q.en | step_q.clear;
+        seq_all_clear_o = step_q.clear;
+      end
+      StWait, StLoad, StZero, StZeroFlush: seq_all_en_o = step_q.en;
       StNext: begin
         seq_all_en_o = step_q.en;
         seq_all_clear_o = step_q.en & ~KeepUnits;
@@ -855,6 +907,8 @@ module dpk_seq
     rm_cmd_d.mode = step_next_q.rm_mode;
     rs_cmd_d.mode = step_next_q.rs_mode;
     cmp_cmd_d.mode = step_next_q.cmp_mode;
+    cmp_cmd_d.pass = step_next_q.cmp_pass;
+    cmp_cmd_d.share = step_next_q.dma_share;
 
     draw_cmd_d.words = 3'(words_of_span(3'd0, len_bytes(step_next_q.draw_len, param_q.m,
                                                         param_q.l_words, param_q.k)));
@@ -882,12 +936,13 @@ module dpk_seq
     route_cfg_d.acc_xor = step_next_q.acc_xor;
     route_cfg_d.acc_to_cmp = step_next_q.en[UnitCmp] && (step_next_q.cmp_mode == CmpWords);
     route_cfg_d.ct_to_cmp = step_next_q.en[UnitCmp] && (step_next_q.cmp_mode == CmpWords);
-    route_cfg_d.scratch_to_cmp = step_next_q.en[UnitCmp]
-        && ((step_next_q.cmp_mode == CmpSelect) || (step_next_q.cmp_mode == CmpKeyOut));
+    route_cfg_d.keccak_to_cmp = step_next_q.en[UnitCmp]
+        && ((step_next_q.cmp_mode == CmpKeyBar) || (step_next_q.cmp_mode == CmpKeyPrime));
+    route_cfg_d.scratch_to_cmp = step_next_q.en[UnitCmp] && (step_next_q.cmp_mode == CmpKeyLoad);
     route_cfg_d.ct_rd_base = CtAddrW'(field_offset >> 3);
     route_cfg_d.ct_rd_words = field_ct_words;
     route_cfg_d.dense_tail = param_q.n_tail;
-    route_cfg_d.dma_rd_share = step_next_q.dma_share;
+    route_cfg_d.dma_share = step_next_q.dma_share;
     route_cfg_d.coef_to_mul = step_next_q.en[UnitMul];
     route_cfg_d.acc_to_mul = step_next_q.en[UnitMul];
     route_cfg_d.dense_to_mul = step_next_q.en[UnitMul];
@@ -938,17 +993,24 @@ module dpk_seq
   // every gate and every lane.
   dpk_unit_vec_t gate_d, gate_q, step_en_next;
   logic [MaxLanes-1:0] lane_gate_d, lane_gate_q;
-  logic gate_all;
+  logic gate_all, step_zero_next, in_step_next;
 
   assign step_en_next = step_load ? step_next_q.en : step_q.en;
+  assign step_zero_next = step_load ? step_next_q.zeroize : step_q.zeroize;
+  assign in_step_next = (state_d == StIssue) || (state_d == StWait) || (state_d == StLoad)
+      || (state_d == StNext) || (state_d == StZeroClear) || (state_d == StZero)
+      || (state_d == StZeroFlush);
   assign gate_all = (state_d == StDrain) || (state_d == StClear) || (state_d == StSweep)
-      || (state_d == StFlush);
+      || (state_d == StFlush) || (in_step_next && step_zero_next);
 
   always_comb begin
     gate_d = '0;
     unique case (state_d)
-      StSeed, StReseed, StEarly: gate_d = dpk_unit_vec_t'(1) << UnitPrng;
-      StIssue, StWait, StLoad, StNext: gate_d = step_en_next;
+      StSeed: gate_d = (dpk_unit_vec_t'(1) << UnitPrng) | (dpk_unit_vec_t'(1) << UnitCmp);
+      StReseed, StEarly: gate_d = dpk_unit_vec_t'(1) << UnitPrng;
+      StIssue, StWait, StLoad, StNext, StZeroClear, StZero, StZeroFlush: begin
+        gate_d = step_zero_next ? BuiltUnits : step_en_next;
+      end
       StDrain, StClear, StSweep, StFlush: gate_d = BuiltUnits;
       default: ;
     endcase
@@ -987,6 +1049,7 @@ module dpk_seq
     step_q.rm_mode,
     step_q.rs_mode,
     step_q.cmp_mode,
+    step_q.cmp_pass,
     step_q.samp_vectors,
     step_q.samp_weight_r,
     step_q.samp_base,
@@ -1001,6 +1064,7 @@ module dpk_seq
     step_q.dma_buf,
     step_q.key_cond,
     step_q.job_cond,
+    step_q.after_zero,
     step_q.field,
     step_q.field_by_order,
     step_q.field_position,
@@ -1045,8 +1109,8 @@ module dpk_seq
   end
   assign seq_route_cfg_o = cmd_q.route;
 
-  assign seq_route_zero_o = (state_q == StSweep);
-  assign seq_route_flush_o = (state_q == StFlush);
+  assign seq_route_zero_o = sweeping;
+  assign seq_route_flush_o = (state_q == StFlush) || (state_q == StZeroFlush);
   assign seq_route_zero_all_o = sweep_all_q;
   assign seq_route_zero_addr_o = sweep_q[CtAddrW-1:0];
 

@@ -9,20 +9,22 @@ package dpk_seq_pkg;
 
   // scratch slots that differ between the operations. Encapsulation puts the 64 bytes of G at the
   // seed_KEM and sigma slots, which it never uses. Decapsulation keeps sigma for J, so seed_ek moves
-  // to the seed_KEM slot and G lands on seed_dk and the slot after it, which are dead once y is
-  // sampled; K_bar then takes the place of theta'.
+  // to the seed_KEM slot. Its keys go from the squeeze into dpk_cmp, and only theta' of G lands in
+  // the scratch, on the words that encapsulation gives seed_ek.
   localparam logic [ScratchAddrW-1:0] SlotEncapsKey = 5'd0;
   localparam logic [ScratchAddrW-1:0] SlotEncapsTheta = 5'd4;
   localparam logic [ScratchAddrW-1:0] SlotDecapsSeedEk = 5'd0;
-  localparam logic [ScratchAddrW-1:0] SlotDecapsKeyG = 5'd8;
   localparam logic [ScratchAddrW-1:0] SlotDecapsTheta = 5'd12;
-  localparam logic [ScratchAddrW-1:0] SlotDecapsKeyBar = 5'd12;
   // the standard's key schedule squeezes seed_PKE and then sigma into words that key generation
   // leaves unused
   localparam logic [ScratchAddrW-1:0] SlotKeygenSeedPke = 5'd16;
 
   // longest run of steps that a job passes over
   localparam int unsigned MaxSkip = 5;
+
+  // squeeze words that a key register of dpk_cmp takes
+  localparam int unsigned CmpKeyWords = KeyW / WordW;
+  localparam int unsigned CmpKeyCountW = $clog2(CmpKeyWords + 1);
 
   // stream sources named by a step
   typedef enum logic [3:0] {
@@ -98,7 +100,6 @@ package dpk_seq_pkg;
     FieldMsg     = 4'd10,
     FieldTheta   = 4'd11,
     FieldKey     = 4'd12,
-    FieldKeyPair = 4'd13,
     FieldCt      = 4'd14,
     FieldSeedPke = 4'd15
   } dpk_field_e;
@@ -133,6 +134,8 @@ package dpk_seq_pkg;
     dpk_unit_vec_t           en;
     dpk_unit_vec_t           start;
     dpk_unit_vec_t           wait_done;
+    dpk_unit_vec_t           clear;
+    logic                    zeroize;
     logic                    last;
     // keccak
     dpk_len_e                keccak_absorb_len;
@@ -146,6 +149,7 @@ package dpk_seq_pkg;
     dpk_rm_mode_e            rm_mode;
     dpk_rs_mode_e            rs_mode;
     dpk_cmp_mode_e           cmp_mode;
+    dpk_cmp_pass_e           cmp_pass;
     logic [1:0]              samp_vectors;
     logic                    samp_weight_r;
     dpk_coef_base_e          samp_base;
@@ -163,6 +167,7 @@ package dpk_seq_pkg;
     dpk_buf_e                dma_buf;
     dpk_key_cond_e           key_cond;
     dpk_job_cond_e           job_cond;
+    logic                    after_zero;
     // routes
     dpk_field_e              field;
     logic                    field_by_order;
@@ -192,11 +197,12 @@ package dpk_seq_pkg;
     logic                    acc_xor;
     logic                    acc_to_cmp;
     logic                    ct_to_cmp;
+    logic                    keccak_to_cmp;
     logic                    scratch_to_cmp;
     logic [CtAddrW-1:0]      ct_rd_base;
     logic [CtAddrW:0]        ct_rd_words;
     logic [5:0]              dense_tail;
-    logic                    dma_rd_share;
+    logic                    dma_share;
     logic                    coef_to_mul;
     logic                    acc_to_mul;
     logic                    dense_to_mul;

@@ -32,6 +32,7 @@ module dpk_seq_rom
     step.scratch_rd_pass = PassBoth;
     step.acc_rd_pass = PassBoth;
     step.cmp_mode = CmpInit;
+    step.cmp_pass = CmpPassA;
     return step;
   endfunction
 
@@ -189,24 +190,45 @@ module dpk_seq_rom
     return step;
   endfunction
 
-  // a compare unit command; the key select and the key port take their words from the scratch
-  function automatic dpk_step_t step_cmp(input dpk_cmp_mode_e mode, input dpk_field_e field);
+  // a compare unit command that moves no stream
+  function automatic dpk_step_t step_cmp(input dpk_cmp_mode_e mode, input dpk_cmp_pass_e pass);
     dpk_step_t step;
     step = step_idle();
-    step.en = (mode == CmpKeyOut) ? (EnCmp | EnRoute) : (EnPrng | EnCmp | EnRoute);
-    step.start = (field == FieldNone) ? EnCmp : (EnCmp | EnRoute);
-    step.wait_done = step.start;
+    step.en = EnPrng | EnCmp | EnRoute;
+    step.start = EnCmp;
+    step.wait_done = EnCmp;
     step.cmp_mode = mode;
+    step.cmp_pass = pass;
+    return step;
+  endfunction
+
+  // one pass over v or u, the received words against the accumulator
+  function automatic dpk_step_t step_compare(input dpk_field_e field, input dpk_cmp_pass_e pass);
+    dpk_step_t step;
+    step = step_cmp(CmpWords, pass);
+    step.start = EnCmp | EnRoute;
+    step.wait_done = EnCmp | EnRoute;
     step.field = field;
-    if (mode == CmpSelect) begin
-      step.scratch_src = SrcCmp;
-      step.scratch_wr_base = SlotKey;
+    return step;
+  endfunction
+
+  // squeeze into a key register of dpk_cmp, the rest of G's squeeze (theta') into the scratch
+  function automatic dpk_step_t step_squeeze_key(input dpk_cmp_mode_e mode);
+    dpk_step_t step;
+    step = step_squeeze(SlotDecapsTheta);
+    step.en = step.en | EnCmp;
+    step.start = step.start | EnCmp;
+    step.wait_done = step.wait_done | EnCmp;
+    step.cmp_mode = mode;
+    if (mode == CmpKeyBar) begin
+      step.scratch_src = SrcNone;
+      step.scratch_wr_base = '0;
     end
     return step;
   endfunction
 
   // K to its two share buffers, then to the key port, each skipped when the descriptor does not
-  // ask for it; the last ends the program
+  // ask for it; the last ends the program. Encapsulation takes K from the scratch.
   function automatic dpk_step_t step_deliver(input logic [1:0] index);
     dpk_step_t step;
     unique case (index)
@@ -219,11 +241,64 @@ module dpk_seq_rom
         step.key_cond = KeyToMem;
       end
       default: begin
-        step = step_cmp(CmpKeyOut, FieldKey);
+        step = step_idle();
+        step.en = EnCmp | EnRoute;
+        step.start = EnCmp | EnRoute;
+        step.wait_done = EnCmp | EnRoute;
+        step.cmp_mode = CmpKeyLoad;
+        step.field = FieldKey;
         step.key_cond = KeyToPort;
         step.last = 1'b1;
       end
     endcase
+    return step;
+  endfunction
+
+  // Decapsulation delivers K from dpk_cmp's output register, and only once every ram and the
+  // scratch have been zeroized.
+  function automatic dpk_step_t step_deliver_selected(input logic [1:0] index);
+    dpk_step_t step;
+    step = step_idle();
+    step.after_zero = 1'b1;
+    if (index == 2'd2) begin
+      step.en = EnCmp | EnRoute;
+      step.start = EnCmp;
+      step.wait_done = EnCmp;
+      step.cmp_mode = CmpKeyOut;
+      step.key_cond = KeyToPort;
+    end else begin
+      step.en = EnCmp | EnDma | EnRoute;
+      step.start = EnCmp | EnDma | EnRoute;
+      step.wait_done = EnCmp | EnDma | EnRoute;
+      step.cmp_mode = CmpKeyWrite;
+      step.dma_write = 1'b1;
+      step.dma_share = index[0];
+      step.dma_buf = index[0] ? BufKey1 : BufKey0;
+      step.field = FieldKey;
+      step.dma_wr_src = SrcCmp;
+      step.key_cond = KeyToMem;
+    end
+    return step;
+  endfunction
+
+  // zeroization of every ram and the scratch, the clear and sweep of the job end with dpk_cmp left
+  // out, because it holds the key
+  function automatic dpk_step_t step_zeroize();
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnDma | EnRoute;
+    step.clear = EnDma | EnPrng | EnKeccak | EnConv | EnSamp | EnMul | EnRm | EnRs | EnRoute;
+    step.zeroize = 1'b1;
+    return step;
+  endfunction
+
+  // clear of the key's last holders, which ends the program
+  function automatic dpk_step_t step_clear_key();
+    dpk_step_t step;
+    step = step_idle();
+    step.en = EnCmp | EnDma | EnRoute;
+    step.clear = EnCmp | EnDma | EnRoute;
+    step.last = 1'b1;
     return step;
   endfunction
 
@@ -343,11 +418,11 @@ module dpk_seq_rom
       end
 
       // dk share fields
-      6'd13: step = step_write_scratch(BufDk0, FieldSeedDk, PassShare0);
-      6'd14: step = step_write_scratch(BufDk0, FieldSigma, PassShare0);
-      6'd15: step = step_write_scratch(BufDk0, FieldSeedKem, PassShare0);
-      6'd16: step = step_write_scratch(BufDk1, FieldSeedDk, PassShare1);
-      6'd17: step = step_write_scratch(BufDk1, FieldSigma, PassShare1);
+      6'd13:   step = step_write_scratch(BufDk0, FieldSeedDk, PassShare0);
+      6'd14:   step = step_write_scratch(BufDk0, FieldSigma, PassShare0);
+      6'd15:   step = step_write_scratch(BufDk0, FieldSeedKem, PassShare0);
+      6'd16:   step = step_write_scratch(BufDk1, FieldSeedDk, PassShare1);
+      6'd17:   step = step_write_scratch(BufDk1, FieldSigma, PassShare1);
       6'd18: begin
         step = step_write_scratch(BufDk1, FieldSeedKem, PassShare1);
         step.last = 1'b1;
@@ -379,8 +454,8 @@ module dpk_seq_rom
       6'd7: step = step_squeeze(SlotHashEk);
 
       // K and theta
-      6'd8: step = step_absorb(DomG, 3'd0);
-      6'd9: step = step_absorb(DomG, 3'd1);
+      6'd8:  step = step_absorb(DomG, 3'd0);
+      6'd9:  step = step_absorb(DomG, 3'd1);
       6'd10: step = step_absorb(DomG, 3'd2);
       6'd11: step = step_squeeze(SlotEncapsKey);
 
@@ -479,37 +554,42 @@ module dpk_seq_rom
       6'd11: step = step_read_ek(3'd1);
       6'd12: step = step_squeeze(SlotHashEk);
 
-      // K' and theta'
-      6'd13: step = step_absorb(DomG, 3'd0);
-      6'd14: step = step_absorb(DomG, 3'd1);
-      6'd15: step = step_absorb(DomG, 3'd2);
-      6'd16: step = step_squeeze(SlotDecapsKeyG);
-      6'd17: step = step_sample_r();
+      // K_bar = J(H(ek) || sigma || u || v || salt) into dpk_cmp
+      6'd13: step = step_absorb(DomJ, 3'd0);
+      6'd14: step = step_absorb(DomJ, 3'd1);
+      6'd15: step = step_absorb(DomJ, 3'd2);
+      6'd16: step = step_absorb(DomJ, 3'd3);
+      6'd17: step = step_absorb(DomJ, 3'd4);
+      6'd18: step = step_squeeze_key(CmpKeyBar);
 
-      // v' compared with v, then the accumulator is free for u'
-      6'd18: step = step_product_r(CoefOmegaR);
-      6'd19: step = step_encode();
-      6'd20: step = step_cmp(CmpInit, FieldNone);
-      6'd21: step = step_cmp(CmpWords, FieldV);
+      // K' into dpk_cmp and theta' into the scratch
+      6'd19: step = step_absorb(DomG, 3'd0);
+      6'd20: step = step_absorb(DomG, 3'd1);
+      6'd21: step = step_absorb(DomG, 3'd2);
+      6'd22: step = step_squeeze_key(CmpKeyPrime);
+      6'd23: step = step_sample_r();
 
-      // u' compared with u
-      6'd22: step = step_sample_h();
-      6'd23: step = step_product_r(CoefOmegaR2);
-      6'd24: step = step_cmp(CmpWords, FieldU);
+      // v' compared with v by both passes, then the accumulator is free for u'
+      6'd24: step = step_product_r(CoefOmegaR);
+      6'd25: step = step_encode();
+      6'd26: step = step_cmp(CmpInit, CmpPassA);
+      6'd27: step = step_cmp(CmpInit, CmpPassB);
+      6'd28: step = step_compare(FieldV, CmpPassA);
+      6'd29: step = step_compare(FieldV, CmpPassB);
 
-      // K_bar = J(H(ek) || sigma || u || v || salt)
-      6'd25: step = step_absorb(DomJ, 3'd0);
-      6'd26: step = step_absorb(DomJ, 3'd1);
-      6'd27: step = step_absorb(DomJ, 3'd2);
-      6'd28: step = step_absorb(DomJ, 3'd3);
-      6'd29: step = step_absorb(DomJ, 3'd4);
-      6'd30: step = step_squeeze(SlotDecapsKeyBar);
+      // u' compared with u by both passes
+      6'd30: step = step_sample_h();
+      6'd31: step = step_product_r(CoefOmegaR2);
+      6'd32: step = step_compare(FieldU, CmpPassA);
+      6'd33: step = step_compare(FieldU, CmpPassB);
 
-      // K, then its shares
-      6'd31:   step = step_cmp(CmpSelect, FieldKeyPair);
-      6'd32:   step = step_deliver(2'd0);
-      6'd33:   step = step_deliver(2'd1);
-      6'd34:   step = step_deliver(2'd2);
+      // K selected, every ram and the scratch zeroized, then K delivered and its holders cleared
+      6'd34:   step = step_cmp(CmpSelect, CmpPassA);
+      6'd35:   step = step_zeroize();
+      6'd36:   step = step_deliver_selected(2'd0);
+      6'd37:   step = step_deliver_selected(2'd1);
+      6'd38:   step = step_deliver_selected(2'd2);
+      6'd39:   step = step_clear_key();
       default: step = step_idle();
     endcase
     return step;
@@ -550,8 +630,9 @@ module dpk_seq_rom
     scan_o = scan_i;
     for (int unsigned skip = 0; skip <= MaxSkip; skip++) begin
       candidate = scan_i + PcW'(skip);
-      if (!found && runs(program_step(opcode_i, candidate, ks_std_i).job_cond, supplied_i,
-                         ks_std_i)) begin
+      if (!found && runs(
+              program_step(opcode_i, candidate, ks_std_i).job_cond, supplied_i, ks_std_i
+          )) begin
         found  = 1'b1;
         scan_o = candidate;
       end

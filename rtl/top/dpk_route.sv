@@ -93,12 +93,15 @@ module dpk_route
     input  logic      cmp_acc_ready_i,
     output dpk_strm_t ct_cmp_strm_o,
     input  logic      cmp_ct_ready_i,
+    output dpk_strm_t keccak_cmp_strm0_o,
+    output dpk_strm_t keccak_cmp_strm1_o,
+    input  logic      cmp_keccak_ready_i,
+    input  dpk_strm_t cmp_wr_strm0_i,
+    input  dpk_strm_t cmp_wr_strm1_i,
+    output logic      wr_cmp_ready_o,
     output dpk_strm_t scratch_cmp_strm0_o,
     output dpk_strm_t scratch_cmp_strm1_o,
     input  logic      cmp_scratch_ready_i,
-    input  dpk_strm_t cmp_scratch_strm0_i,
-    input  dpk_strm_t cmp_scratch_strm1_i,
-    output logic      scratch_cmp_ready_o,
 
     // rams
     output dpk_coef_req_t                coef0_req_o,
@@ -261,9 +264,10 @@ module dpk_route
   end
 
   assign align_used = (align_src == SrcScratch) || (align_src == SrcAcc) || (align_src == SrcDma)
-      || (align_src == SrcCt);
+      || (align_src == SrcCt) || (align_src == SrcCmp);
 
-  // a share-1 read drives the aligner's control from its own valid, with no data on share 0
+  // a share-1 read or key write drives the aligner's control from its own valid, with no data on
+  // share 0
   always_comb begin
     align_in_strm0 = '0;
     align_in_strm1 = '0;
@@ -272,6 +276,7 @@ module dpk_route
     route_dma_rd_ready0_o = 1'b0;
     route_dma_rd_ready1_o = 1'b0;
     ct_rd_ready = 1'b0;
+    wr_cmp_ready_o = 1'b0;
     unique case (align_src)
       SrcScratch: begin
         align_in_strm0   = scratch_rd_strm0;
@@ -287,8 +292,17 @@ module dpk_route
         align_in_strm0 = ct_rd_strm0;
         ct_rd_ready = align_in_ready;
       end
+      SrcCmp: begin
+        if (seq_route_cfg_i.dma_share) begin
+          align_in_strm0.valid = cmp_wr_strm1_i.valid;
+          align_in_strm1 = cmp_wr_strm1_i;
+        end else begin
+          align_in_strm0 = cmp_wr_strm0_i;
+        end
+        wr_cmp_ready_o = align_in_ready;
+      end
       SrcDma: begin
-        if (seq_owns_dma && seq_route_cfg_i.dma_rd_share) begin
+        if (seq_owns_dma && seq_route_cfg_i.dma_share) begin
           align_in_strm0.valid = dma_rd_strm1_i.valid;
           align_in_strm1 = dma_rd_strm1_i;
           route_dma_rd_ready1_o = align_in_ready;
@@ -310,7 +324,8 @@ module dpk_route
   assign scratch_rs_strm0_o = rs_from_scratch ? scratch_rd_strm0 : '0;
   assign scratch_rs_strm1_o = rs_from_scratch ? scratch_rd_strm1 : '0;
 
-  // key words into the compare unit, and the computed words of a compare
+  // K words of encapsulation into the compare unit's output register, and the computed words of a
+  // compare
   assign cmp_from_scratch = seq_route_cfg_i.scratch_to_cmp && (align_src != SrcScratch);
   assign scratch_cmp_strm0_o = cmp_from_scratch ? scratch_rd_strm0 : '0;
   assign scratch_cmp_strm1_o = cmp_from_scratch ? scratch_rd_strm1 : '0;
@@ -357,9 +372,13 @@ module dpk_route
   logic cmp_others;
   logic xor_phase_q;
 
-  assign write_share1 = (seq_route_cfg_i.dma_wr_src == SrcScratch)
-                      ? (seq_route_cfg_i.scratch_rd_pass == PassShare1)
-                      : (seq_route_cfg_i.acc_rd_pass == PassShare1);
+  always_comb begin
+    unique case (seq_route_cfg_i.dma_wr_src)
+      SrcScratch: write_share1 = seq_route_cfg_i.scratch_rd_pass == PassShare1;
+      SrcCmp: write_share1 = seq_route_cfg_i.dma_share;
+      default: write_share1 = seq_route_cfg_i.acc_rd_pass == PassShare1;
+    endcase
+  end
   assign absorb_ready = !to_absorb || keccak_abs_ready_i;
   assign write_ready = !to_write || (write_share1 ? dma_wr_ready1_i : dma_wr_ready0_i);
   assign scratch_ready = !to_scratch || (scratch_wr_busy_q && !seq_route_zero_i);
@@ -473,21 +492,49 @@ module dpk_route
     end
   end
 
+  // The first four words of a key squeeze go to the compare unit and the rest to the scratch, split
+  // by a word count that rests at four outside a key squeeze. No word goes to the compare unit in
+  // the start cycle, which resets the count, just as the scratch writer takes none before it is
+  // armed.
+  logic [CmpKeyCountW-1:0] sqz_cmp_count_q;
+  logic sqz_to_cmp, sqz_cmp_open, sqz_cmp_take, sqz_cmp_en;
+
+  assign sqz_to_cmp = seq_route_cfg_i.keccak_to_cmp
+      && (sqz_cmp_count_q != CmpKeyCountW'(CmpKeyWords));
+  assign sqz_cmp_open = en && !seq_route_start_i;
+  assign sqz_cmp_take = sqz_cmp_open && sqz_to_cmp && keccak_sqz_strm0_i.valid
+      && cmp_keccak_ready_i;
+  assign sqz_cmp_en = en && (seq_route_start_i || seq_route_clear_i || sqz_cmp_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sqz_cmp_count_q <= CmpKeyCountW'(CmpKeyWords);
+    else if (sqz_cmp_en) begin
+      if (seq_route_start_i && !seq_route_clear_i && seq_route_cfg_i.keccak_to_cmp)
+        sqz_cmp_count_q <= '0;
+      else if (seq_route_start_i || seq_route_clear_i)
+        sqz_cmp_count_q <= CmpKeyCountW'(CmpKeyWords);
+      else sqz_cmp_count_q <= sqz_cmp_count_q + 1'b1;
+    end
+  end
+
   // squeeze and draw sinks
   always_comb begin
     scratch_wr_strm0 = '0;
     scratch_wr_strm1 = '0;
     keccak_samp_strm0_o = '0;
     keccak_samp_strm1_o = '0;
+    keccak_cmp_strm0_o = '0;
+    keccak_cmp_strm1_o = '0;
     sqz_ready_o = 1'b0;
     draw_prng_ready_o = 1'b0;
     scratch_rs_ready_o = 1'b0;
-    scratch_cmp_ready_o = 1'b0;
     unique case (seq_route_cfg_i.scratch_src)
       SrcKeccak: begin
-        scratch_wr_strm0 = keccak_sqz_strm0_i;
-        scratch_wr_strm1 = keccak_sqz_strm1_i;
-        sqz_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
+        if (!sqz_to_cmp) begin
+          scratch_wr_strm0 = keccak_sqz_strm0_i;
+          scratch_wr_strm1 = keccak_sqz_strm1_i;
+          sqz_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
+        end
       end
       SrcDraw: begin
         scratch_wr_strm0  = prng_draw_strm0_i;
@@ -499,11 +546,6 @@ module dpk_route
         scratch_wr_strm1   = rs_scratch_strm1_i;
         scratch_rs_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
       end
-      SrcCmp: begin
-        scratch_wr_strm0 = cmp_scratch_strm0_i;
-        scratch_wr_strm1 = cmp_scratch_strm1_i;
-        scratch_cmp_ready_o = en && scratch_wr_busy_q && !seq_route_zero_i;
-      end
       SrcDma: begin
         scratch_wr_strm0 = align_out_strm0;
         scratch_wr_strm1 = align_out_strm1;
@@ -511,11 +553,18 @@ module dpk_route
         scratch_wr_strm1.valid = align_out_strm1.valid && scratch_others;
       end
       default: begin
-        keccak_samp_strm0_o = keccak_sqz_strm0_i;
-        keccak_samp_strm1_o = keccak_sqz_strm1_i;
-        sqz_ready_o = samp_keccak_ready_i;
+        if (!sqz_to_cmp) begin
+          keccak_samp_strm0_o = keccak_sqz_strm0_i;
+          keccak_samp_strm1_o = keccak_sqz_strm1_i;
+          sqz_ready_o = samp_keccak_ready_i;
+        end
       end
     endcase
+    if (sqz_to_cmp && sqz_cmp_open) begin
+      keccak_cmp_strm0_o = keccak_sqz_strm0_i;
+      keccak_cmp_strm1_o = keccak_sqz_strm1_i;
+      sqz_ready_o = cmp_keccak_ready_i;
+    end
   end
 
   // scratch writer
@@ -606,7 +655,7 @@ module dpk_route
       scratch1_req_o = scratch0_req_o;
     end else if (scratch_wr_valid) begin
       // a share-1 read leaves the share-0 scratch alone
-      if (!(to_scratch && seq_route_cfg_i.dma_rd_share)) begin
+      if (!(to_scratch && seq_route_cfg_i.dma_share)) begin
         scratch0_req_o = '{
             cs: 1'b1,
             we: 1'b1,
@@ -710,7 +759,7 @@ module dpk_route
     end
   end
 
-  // ciphertext ram, public, zeroized after reset and alarm only
+  // ciphertext ram, public, zeroized after reset, after an alarm and before a decapsulation key leaves
   always_comb begin
     ct_req_o = '0;
     if (seq_route_flush_i && seq_route_zero_all_i)

@@ -117,8 +117,9 @@ module dpk_top
 
   // compare unit
   dpk_strm_t acc_cmp_strm0, acc_cmp_strm1, ct_cmp_strm;
-  dpk_strm_t scratch_cmp_strm0, scratch_cmp_strm1, cmp_scratch_strm0, cmp_scratch_strm1;
-  logic cmp_acc_ready, cmp_ct_ready, cmp_scratch_ready, scratch_cmp_ready;
+  dpk_strm_t keccak_cmp_strm0, keccak_cmp_strm1, cmp_wr_strm0, cmp_wr_strm1;
+  dpk_strm_t scratch_cmp_strm0, scratch_cmp_strm1;
+  logic cmp_acc_ready, cmp_ct_ready, cmp_keccak_ready, wr_cmp_ready, cmp_scratch_ready;
   logic cmp_prng_draw;
   dpk_draw_cmd_t seq_prng_draw_cmd;
   dpk_route_cfg_t seq_route_cfg;
@@ -424,12 +425,15 @@ module dpk_top
       .cmp_acc_ready_i         (cmp_acc_ready),
       .ct_cmp_strm_o           (ct_cmp_strm),
       .cmp_ct_ready_i          (cmp_ct_ready),
+      .keccak_cmp_strm0_o      (keccak_cmp_strm0),
+      .keccak_cmp_strm1_o      (keccak_cmp_strm1),
+      .cmp_keccak_ready_i      (cmp_keccak_ready),
+      .cmp_wr_strm0_i          (cmp_wr_strm0),
+      .cmp_wr_strm1_i          (cmp_wr_strm1),
+      .wr_cmp_ready_o          (wr_cmp_ready),
       .scratch_cmp_strm0_o     (scratch_cmp_strm0),
       .scratch_cmp_strm1_o     (scratch_cmp_strm1),
       .cmp_scratch_ready_i     (cmp_scratch_ready),
-      .cmp_scratch_strm0_i     (cmp_scratch_strm0),
-      .cmp_scratch_strm1_i     (cmp_scratch_strm1),
-      .scratch_cmp_ready_o     (scratch_cmp_ready),
       .coef0_req_o             (coef0_req),
       .coef1_req_o             (coef1_req),
       .dense_req_o             (dense_req),
@@ -759,12 +763,15 @@ module dpk_top
       .cmp_acc_ready_o    (cmp_acc_ready),
       .ct_cmp_strm_i      (ct_cmp_strm),
       .cmp_ct_ready_o     (cmp_ct_ready),
+      .keccak_cmp_strm0_i (keccak_cmp_strm0),
+      .keccak_cmp_strm1_i (keccak_cmp_strm1),
+      .cmp_keccak_ready_o (cmp_keccak_ready),
+      .cmp_wr_strm0_o     (cmp_wr_strm0),
+      .cmp_wr_strm1_o     (cmp_wr_strm1),
+      .wr_cmp_ready_i     (wr_cmp_ready),
       .scratch_cmp_strm0_i(scratch_cmp_strm0),
       .scratch_cmp_strm1_i(scratch_cmp_strm1),
       .cmp_scratch_ready_o(cmp_scratch_ready),
-      .cmp_scratch_strm0_o(cmp_scratch_strm0),
-      .cmp_scratch_strm1_o(cmp_scratch_strm1),
-      .scratch_cmp_ready_i(scratch_cmp_ready),
       .host_cmp_ctx_i     (host_seq_ctx),
       .key_valid_o        (key_valid_o),
       .key_ready_i        (key_ready_i),

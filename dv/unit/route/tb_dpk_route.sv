@@ -53,15 +53,14 @@ module tb_dpk_route;
   dpk_dma_cmd_t host_cmd, dma_cmd;
   dpk_strm_t host_strm, host_rd_strm;
 
-  // squeeze, draw, reed-solomon and compare words into the scratch, one source at a time
+  // squeeze, draw and reed-solomon words into the scratch, one source at a time
   typedef enum int unsigned {
     SinkKeccak,
     SinkDraw,
-    SinkRs,
-    SinkCmp
+    SinkRs
   } sink_e;
   dpk_strm_t src_strm[2];
-  logic [3:0] sink_ready;
+  logic [2:0] sink_ready;
   logic [WordW-1:0] src_words[2][$];
   sink_e src_sink;
   logic src_gap;
@@ -80,10 +79,18 @@ module tb_dpk_route;
   dpk_strm_t unused_strm1, unused_strm2;
 
   // streams into the compare unit and the reed-solomon encoder
-  dpk_strm_t rs_strm[2], acc_cmp_strm[2], scratch_cmp_strm[2], ct_cmp_strm;
-  logic rs_ready, cmp_acc_ready, cmp_scratch_ready, cmp_ct_ready;
+  dpk_strm_t rs_strm[2], acc_cmp_strm[2], scratch_cmp_strm[2], ct_cmp_strm, keccak_cmp_strm[2];
+  logic rs_ready, cmp_acc_ready, cmp_scratch_ready, cmp_ct_ready, cmp_keccak_ready;
   logic [WordW-1:0] rs_got[2][$], acc_cmp_got[2][$], scratch_cmp_got[2][$], ct_cmp_got[$];
+  logic [WordW-1:0] keccak_cmp_got[2][$];
   logic [StrbW-1:0] acc_cmp_last_strb;
+
+  // key words out of the compare unit, one share per step
+  dpk_strm_t cmp_wr_strm[2];
+  logic wr_cmp_ready;
+  logic [WordW-1:0] cmp_wr_words[$];
+  int unsigned cmp_wr_share;
+  logic cmp_wr_gap;
 
   dpk_route u_route (
       .clk_i                   (clk_i),
@@ -161,12 +168,15 @@ module tb_dpk_route;
       .cmp_acc_ready_i         (cmp_acc_ready),
       .ct_cmp_strm_o           (ct_cmp_strm),
       .cmp_ct_ready_i          (cmp_ct_ready),
+      .keccak_cmp_strm0_o      (keccak_cmp_strm[0]),
+      .keccak_cmp_strm1_o      (keccak_cmp_strm[1]),
+      .cmp_keccak_ready_i      (cmp_keccak_ready),
+      .cmp_wr_strm0_i          (cmp_wr_strm[0]),
+      .cmp_wr_strm1_i          (cmp_wr_strm[1]),
+      .wr_cmp_ready_o          (wr_cmp_ready),
       .scratch_cmp_strm0_o     (scratch_cmp_strm[0]),
       .scratch_cmp_strm1_o     (scratch_cmp_strm[1]),
       .cmp_scratch_ready_i     (cmp_scratch_ready),
-      .cmp_scratch_strm0_i     (src_strm[0]),
-      .cmp_scratch_strm1_i     (src_strm[1]),
-      .scratch_cmp_ready_o     (sink_ready[SinkCmp]),
       .coef0_req_o             (coef_req[0]),
       .coef1_req_o             (coef_req[1]),
       .dense_req_o             (dense_req),
@@ -205,6 +215,22 @@ module tb_dpk_route;
     src_gap <= ($urandom_range(99) < stall_percent);
   end
 
+  always_comb begin
+    cmp_wr_strm[0] = '0;
+    cmp_wr_strm[1] = '0;
+    if (cmp_wr_words.size() != 0 && !cmp_wr_gap) begin
+      cmp_wr_strm[cmp_wr_share].valid = 1'b1;
+      cmp_wr_strm[cmp_wr_share].last  = cmp_wr_words.size() == 1;
+      cmp_wr_strm[cmp_wr_share].strb  = '1;
+      cmp_wr_strm[cmp_wr_share].data  = cmp_wr_words[0];
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && cmp_wr_strm[cmp_wr_share].valid && wr_cmp_ready) void'(cmp_wr_words.pop_front());
+    cmp_wr_gap <= ($urandom_range(99) < stall_percent);
+  end
+
   // accumulator and ciphertext rams, one read cycle
   logic [WordW-1:0] acc_ram[2][AccDepth];
   logic [WordW-1:0] ct_ram[CtDepth];
@@ -226,6 +252,12 @@ module tb_dpk_route;
         if (scratch_cmp_strm[0].valid && cmp_scratch_ready)
           scratch_cmp_got[s].push_back(scratch_cmp_strm[s].data);
         if (acc_cmp_strm[0].valid && cmp_acc_ready) acc_cmp_got[s].push_back(acc_cmp_strm[s].data);
+        if (keccak_cmp_strm[0].valid && cmp_keccak_ready)
+          keccak_cmp_got[s].push_back(keccak_cmp_strm[s].data);
+      end
+      if (keccak_cmp_strm[0].valid && !cfg.keccak_to_cmp) begin
+        errors++;
+        $error("squeeze word offered to the compare unit without its route");
       end
       if (acc_cmp_strm[0].valid && cmp_acc_ready && acc_cmp_strm[0].last)
         acc_cmp_last_strb <= acc_cmp_strm[0].strb;
@@ -235,6 +267,7 @@ module tb_dpk_route;
     cmp_acc_ready <= ($urandom_range(99) >= stall_percent);
     cmp_scratch_ready <= ($urandom_range(99) >= stall_percent);
     cmp_ct_ready <= ($urandom_range(99) >= stall_percent);
+    cmp_keccak_ready <= ($urandom_range(99) >= stall_percent);
   end
 
   // scratch rams, one read cycle
@@ -331,6 +364,7 @@ module tb_dpk_route;
       rs_got[s].delete();
       acc_cmp_got[s].delete();
       scratch_cmp_got[s].delete();
+      keccak_cmp_got[s].delete();
     end
     ct_cmp_got.delete();
   endtask
@@ -433,8 +467,7 @@ module tb_dpk_route;
     unique case (sink)
       SinkKeccak: cfg.scratch_src = SrcKeccak;
       SinkDraw: cfg.scratch_src = SrcDraw;
-      SinkRs: cfg.scratch_src = SrcRs;
-      default: cfg.scratch_src = SrcCmp;
+      default: cfg.scratch_src = SrcRs;
     endcase
     cfg.scratch_wr_base = ScratchAddrW'(base);
 
@@ -567,10 +600,10 @@ module tb_dpk_route;
     cfg = '0;
   endtask
 
-  // a compare step: received words from the ciphertext ram, computed words from the accumulators
-  // and key words from the scratch, each taken by the compare unit at its own pace
+  // a compare step: received words from the ciphertext ram and computed words from the
+  // accumulators, each taken by the compare unit at its own pace
   task automatic run_compare(input string name, input int unsigned words, input int unsigned bytes,
-                             input int unsigned key_words, input int unsigned stall);
+                             input int unsigned stall);
     logic [StrbW-1:0] want_strb;
     logic [WordW-1:0] want;
     clear_records();
@@ -586,9 +619,6 @@ module tb_dpk_route;
     cfg.acc_to_cmp = 1'b1;
     cfg.acc_rd_words = WordCountW'(words);
     cfg.acc_rd_pass = PassBoth;
-    cfg.scratch_to_cmp = 1'b1;
-    cfg.scratch_rd_base = 5'd2;
-    cfg.scratch_rd_words = 4'(key_words);
     cfg.scratch_rd_pass = PassBoth;
     cfg.align_bytes = ByteLenW'(bytes);
 
@@ -608,12 +638,113 @@ module tb_dpk_route;
       expect_eq({name, ": computed words"}, acc_cmp_got[s].size(), words);
       for (int w = 0; w < words && w < acc_cmp_got[s].size(); w++)
       expect_eq({name, ": computed word"}, acc_cmp_got[s][w], acc_ram[s][w]);
-      expect_eq({name, ": key words"}, scratch_cmp_got[s].size(), key_words);
-      for (int w = 0; w < key_words && w < scratch_cmp_got[s].size(); w++)
-      expect_eq({name, ": key word"}, scratch_cmp_got[s][w], scratch_ram[s][2+w]);
+      expect_eq({name, ": key words from the scratch"}, scratch_cmp_got[s].size(), 0);
     end
     want_strb = (bytes % 8 == 0) ? '1 : ~({StrbW{1'b1}} << (bytes % 8));
     expect_eq({name, ": last computed strobes"}, acc_cmp_last_strb, want_strb);
+    cfg = '0;
+  endtask
+
+  // K of encapsulation from the scratch into the compare unit's output register
+  task automatic run_key_load(input string name, input int unsigned base, input int unsigned stall);
+    clear_records();
+    stall_percent = stall;
+    for (int s = 0; s < 2; s++)
+      for (int a = 0; a < ScratchDepth; a++) scratch_ram[s][a] = {$urandom, $urandom};
+    cfg = '0;
+    cfg.scratch_to_cmp = 1'b1;
+    cfg.scratch_rd_base = ScratchAddrW'(base);
+    cfg.scratch_rd_words = 4'(CmpKeyWords);
+    cfg.scratch_rd_pass = PassBoth;
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    for (int s = 0; s < 2; s++) begin
+      expect_eq({name, ": key words"}, scratch_cmp_got[s].size(), CmpKeyWords);
+      for (int w = 0; w < CmpKeyWords && w < scratch_cmp_got[s].size(); w++)
+      expect_eq({name, ": key word"}, scratch_cmp_got[s][w], scratch_ram[s][base+w]);
+    end
+    cfg = '0;
+  endtask
+
+  // A key squeeze: its first four words to the compare unit, and with a scratch sink the rest into
+  // the scratch from a base. Without a scratch sink the squeeze has the four words only.
+  task automatic run_key_squeeze(input string name, input int unsigned words, input logic scratch,
+                                 input int unsigned base, input int unsigned stall);
+    logic [WordW-1:0] sent[2][$];
+    clear_records();
+    stall_percent = stall;
+    src_sink = SinkKeccak;
+    for (int w = 0; w < words; w++) begin
+      for (int s = 0; s < 2; s++) begin
+        sent[s].push_back({$urandom, $urandom});
+        src_words[s].push_back(sent[s][w]);
+      end
+    end
+    cfg = '0;
+    cfg.keccak_to_cmp = 1'b1;
+    cfg.scratch_src = scratch ? SrcKeccak : SrcNone;
+    cfg.scratch_wr_base = ScratchAddrW'(base);
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    // without a scratch sink the route is done at once, and the compare unit takes the words
+    for (int i = 0; i < Timeout && src_words[0].size() != 0; i++) @(negedge clk_i);
+    @(negedge clk_i);
+
+    expect_eq({name, ": words left"}, src_words[0].size(), 0);
+    for (int s = 0; s < 2; s++) begin
+      expect_eq({name, ": words to the compare unit"}, keccak_cmp_got[s].size(), CmpKeyWords);
+      for (int w = 0; w < CmpKeyWords && w < keccak_cmp_got[s].size(); w++)
+      expect_eq({name, ": key word"}, keccak_cmp_got[s][w], sent[s][w]);
+      expect_eq({name, ": scratch writes"}, scratch_writes[s], words - CmpKeyWords);
+      for (int w = CmpKeyWords; w < words; w++) begin
+        expect_eq({name, ": scratch word"}, scratch_mem[s].exists(base + w - CmpKeyWords
+                  ) ? scratch_mem[s][base+w-CmpKeyWords] : 'x, sent[s][w]);
+      end
+    end
+    cfg = '0;
+    src_words[0].delete();
+    src_words[1].delete();
+  endtask
+
+  // one share of the selected key from the compare unit to its buffer through the aligner
+  task automatic run_key_write(input string name, input int unsigned share,
+                               input int unsigned stall);
+    logic [WordW-1:0] sent[$];
+    clear_records();
+    stall_percent = stall;
+    cmp_wr_share  = share;
+    for (int w = 0; w < CmpKeyWords; w++) begin
+      sent.push_back({$urandom, $urandom});
+      cmp_wr_words.push_back(sent[w]);
+    end
+    cfg = '0;
+    cfg.dma_wr_src = SrcCmp;
+    cfg.dma_share = 1'(share);
+    cfg.scratch_rd_pass = PassBoth;
+    cfg.acc_rd_pass = PassBoth;
+    cfg.align_bytes = ByteLenW'(8 * CmpKeyWords);
+
+    @(negedge clk_i);
+    start = 1'b1;
+    @(negedge clk_i);
+    start = 1'b0;
+    wait_done(name);
+
+    expect_eq({name, ": key words left"}, cmp_wr_words.size(), 0);
+    expect_eq({name, ": written bytes"}, written[share].size(), 8 * CmpKeyWords);
+    expect_eq({name, ": bytes on the other share"}, written[1-share].size(), 0);
+    for (int i = 0; i < 8 * CmpKeyWords && i < written[share].size(); i++)
+      expect_eq({name, ": written byte"}, written[share][i], sent[i/8][8*(i%8)+:8]);
     cfg = '0;
   endtask
 
@@ -849,7 +980,7 @@ module tb_dpk_route;
     cfg.scratch_wr_base = SlotSeedEk;
     cfg.dense_from_dma = dense;
     cfg.dense_tail = 6'(n_tail);
-    cfg.dma_rd_share = 1'(share);
+    cfg.dma_share = 1'(share);
     cfg.lanes = lanes;
     cfg.align_in_offset = 3'(offset % 8);
     cfg.align_out_offset = '0;
@@ -941,6 +1072,7 @@ module tb_dpk_route;
     rm_acc_rd = '{default: '0};
     rm_acc_wr = '{default: '0};
     src_sink = SinkKeccak;
+    cmp_wr_share = 0;
     wr_ready0 = 1'b1;
     wr_ready1 = 1'b1;
     rd_share = 0;
@@ -975,7 +1107,18 @@ module tb_dpk_route;
     run_sink("squeeze into the scratch", SinkKeccak, 4, 5, 0);
     run_sink("draw into the scratch, stalls", SinkDraw, 0, 8, 40);
     run_sink("reed-solomon into the scratch", SinkRs, 17, 3, 20);
-    run_sink("compare into the scratch", SinkCmp, 9, 1, 0);
+
+    // key squeezes into the compare unit, alone and split with the scratch
+    run_key_squeeze("K_bar squeeze into the compare unit", CmpKeyWords, 1'b0, 0, 0);
+    run_key_squeeze("K_bar squeeze, stalls", CmpKeyWords, 1'b0, 0, 40);
+    run_key_squeeze("G squeeze split", 2 * CmpKeyWords, 1'b1, 12, 0);
+    run_key_squeeze("G squeeze split, stalls", 2 * CmpKeyWords, 1'b1, 12, 50);
+    run_sink("squeeze into the scratch after a split", SinkKeccak, 4, 5, 20);
+
+    // key shares from the compare unit to the dma
+    run_key_write("key share 0 write", 0, 0);
+    run_key_write("key share 1 write, stalls", 1, 40);
+    run_key_write("key share 0 write, stalls", 0, 60);
 
     // accumulator words out to the dma
     run_acc_out("acc share 0 out", PassShare0, 64, 0);
@@ -987,9 +1130,11 @@ module tb_dpk_route;
     run_ct_out("ciphertext into the dense rams", 4, 9, 1'b0, 20);
     run_ct_out("ciphertext added into the accumulator", 0, 6, 1'b1, 30);
 
-    // the compare unit's three streams, and the encoder's message
-    run_compare("compare feeds", 7, 53, 4, 30);
-    run_compare("compare feeds, whole last word", 3, 24, 2, 0);
+    // the compare unit's streams, the key of encapsulation, and the encoder's message
+    run_compare("compare feeds", 7, 53, 30);
+    run_compare("compare feeds, whole last word", 3, 24, 0);
+    run_key_load("key load from the scratch", 2, 0);
+    run_key_load("key load from the scratch, stalls", 26, 40);
     run_rs_feed("encoder message", 5, 30);
 
     check_host_side();
