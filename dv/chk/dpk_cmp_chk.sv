@@ -385,6 +385,27 @@ module dpk_cmp_chk
     if ((pass_a_eq != pass_b_eq) || !loads_ok) sel_expect ^= r_words_q;
   end
 
+  late_draw_in_select_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      late_en |-> state_q == StSelect && phase_q != '0);
+
+  select_draw_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StSelect |-> sel_draws == int'(phase_q) && phase_q < PhaseW'(SelDraws)
+      && late_draws == ((phase_q == '0) ? 0 : int'(phase_q) - 1));
+
+  rand_stall_counts_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run && !seq_cmp_start_i && !prng_cmp_valid_i && masked |=> reset_seen_q || $stable(
+      {bar_loads_q, prime_loads_q, pass_q, share_q, base0_q, base1_q}
+  ));
+
+  base_needs_draw_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !cmp_prng_draw_o && !clear |=> reset_seen_q || $stable(
+      {base0_q, base1_q}
+  ));
+
   select_draws_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StSelEnd |-> sel_draws == SelDraws && late_draws == KeyWords);
@@ -460,6 +481,25 @@ module dpk_cmp_chk
       .take_i (wr_cmp_ready_i),
       .word_i ({cmp_wr_strm0_o, cmp_wr_strm1_o})
   );
+
+  int unsigned wr_words;
+  logic wr_cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_words <= 0;
+      wr_cmd_q <= 1'b0;
+    end else if (clear || launch) begin
+      wr_words <= 0;
+      wr_cmd_q <= !clear && seq_cmp_cmd_i.mode == CmpKeyWrite;
+    end else if (wr_take) begin
+      wr_words <= wr_words + 1;
+    end
+  end
+
+  wr_done_after_four_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_seq_done_o && wr_cmd_q |-> wr_words == KeyWords);
 
   // the output register changes only in the select, a key load and a key write
   out_changes_a :
@@ -760,7 +800,8 @@ module dpk_cmp_key_chk
     input logic           [KeyWords-1:0][WordW-1:0] out1_q,
     input logic           [    CtxW-1:0]            key_ctx_q,
     input logic                                     show0_q,
-    input logic                                     show1_q
+    input logic                                     show1_q,
+    input logic           [  PhaseW-1:0]            phase_q
 );
 
   logic clear, give, stop, key_mode_q, load_mode_q, owed1_q, gave0_q, gave1_q, withdrawn_q;
@@ -806,6 +847,8 @@ module dpk_cmp_key_chk
       gave1_q <= 1'b0;
       withdrawn_q <= 1'b0;
       key_open_q <= key_cmd;
+      share0_q <= out0_q;
+      share1_q <= out1_q;
     end else begin
       if (cmp_seq_done_o) key_open_q <= 1'b0;
       if (stop) begin
@@ -837,6 +880,61 @@ module dpk_cmp_key_chk
   key_quiet_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !key_valid_o |-> key_data_o == '0 && key_ctx_o == '0 && !key_share_o);
+
+  // share 0 of the previous cycle was taken
+  logic gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) gap_q <= 1'b0;
+    else gap_q <= give && !key_share_o;
+  end
+
+  key_offer_between_words_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o |-> taken_q == '0 && !launch);
+
+  key_ctx_fixed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state_q inside {StIdle, StDone}) |-> host_cmp_ctx_i == ctx_q);
+
+  key_beats_as_started_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o |-> key_data_o == (key_share_o ? share1_q : share0_q));
+
+  key_state_in_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StKeyIn |-> key_mode_q && load_mode_q && phase_q == PhaseW'(taken_q)
+      && !gave0_q && !gave1_q && !owed1_q);
+
+  key_state_out0_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StKeyOut0 |-> show0_q && !show1_q && key_ctx_q == ctx_q && !gave0_q && !gave1_q
+      && !owed1_q && key_mode_q && taken_q == '0 && out0_q == share0_q && out1_q == share1_q);
+
+  key_state_gap_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StKeyGap |-> !show0_q && !show1_q && key_ctx_q == '0 && owed1_q && gave0_q
+      && !gave1_q && (gap_q || stopped_q) && key_mode_q && taken_q == '0 && out0_q == share0_q
+      && out1_q == share1_q);
+
+  key_state_out1_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StKeyOut1 |-> show1_q && !show0_q && key_ctx_q == ctx_q && owed1_q && gave0_q
+      && !gave1_q && key_mode_q && taken_q == '0 && out0_q == share0_q && out1_q == share1_q);
+
+  key_state_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StDone && key_mode_q |-> gave0_q && gave1_q);
+
+  key_mode_states_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (key_mode_q ? (state_q inside {StKeyIn, StKeyOut0, StKeyGap, StKeyOut1, StDone})
+       : (!(state_q inside {StKeyIn, StKeyOut0, StKeyGap, StKeyOut1}) && !owed1_q))
+      && (!load_mode_q || key_mode_q)
+      && (!withdrawn_q || stopped_q || state_q == StIdle && !key_mode_q)
+      && (!stopped_q || key_open_q && withdrawn_q)
+      && (!key_open_q || (key_mode_q && !withdrawn_q || stopped_q) && state_q != StIdle)
+      && (!key_mode_q || state_q == StDone || key_open_q)
+      && (state_q == StKeyGap || state_q == StIdle || !gap_q));
 
   key_in_port_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -967,3 +1065,188 @@ module dpk_cmp_hold_chk #(
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
+// the select's result from what the passes and the key loads took at the ports
+/* verilator lint_off UNUSEDSIGNAL */
+module dpk_cmp_result_chk
+  import dpk_pkg::*;
+  import dpk_cmp_pkg::*;
+(
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    seq_cmp_en_i,
+    input logic                                    seq_cmp_clear_i,
+    input logic                                    seq_cmp_start_i,
+    input dpk_cmp_cmd_t                            seq_cmp_cmd_i,
+    input dpk_param_t                              seq_all_param_i,
+    input logic                                    cmp_seq_done_o,
+    input dpk_strm_t                               acc_cmp_strm0_i,
+    input dpk_strm_t                               acc_cmp_strm1_i,
+    input logic                                    cmp_acc_ready_o,
+    input dpk_strm_t                               ct_cmp_strm_i,
+    input dpk_strm_t                               keccak_cmp_strm0_i,
+    input dpk_strm_t                               keccak_cmp_strm1_i,
+    input logic                                    cmp_keccak_ready_o,
+    input logic         [RandSampW-1:0]            prng_cmp_rand_i,
+    input logic                                    cmp_prng_draw_o,
+    input logic         [ KeyWords-1:0][WordW-1:0] out0_q,
+    input logic         [ KeyWords-1:0][WordW-1:0] out1_q
+);
+
+  // the command from its start to its first done
+  logic clear, start, finish, busy_q;
+  dpk_cmp_mode_e mode_q;
+  dpk_cmp_pass_e pass_q;
+
+  assign clear  = seq_cmp_en_i && seq_cmp_clear_i;
+  assign start  = seq_cmp_en_i && !seq_cmp_clear_i && seq_cmp_start_i;
+  assign finish = busy_q && cmp_seq_done_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      mode_q <= CmpInit;
+      pass_q <= CmpPassA;
+    end else if (clear) begin
+      busy_q <= 1'b0;
+    end else if (start) begin
+      busy_q <= 1'b1;
+      mode_q <= seq_cmp_cmd_i.mode;
+      pass_q <= seq_cmp_cmd_i.pass;
+    end else if (finish) begin
+      busy_q <= 1'b0;
+    end
+  end
+
+  // each pass: strobed bytes equal so far, words and strobed bytes taken, and the counts of the
+  // parameters at the init's draw, which saturate as the unit's do
+  logic [1:0] equal_q;
+  logic [1:0][PassWordsW-1:0] words_q, words_exp_q;
+  logic [1:0][PassBytesW-1:0] bytes_q, bytes_exp_q;
+  logic word_equal, init;
+  int unsigned strobed, bytes_sum;
+
+  assign init = busy_q && mode_q == CmpInit && cmp_prng_draw_o;
+
+  always_comb begin
+    word_equal = 1'b1;
+    strobed = 0;
+    for (int b = 0; b < int'(StrbW); b++) begin
+      if (ct_cmp_strm_i.strb[b]) begin
+        strobed++;
+        if ((acc_cmp_strm0_i.data[8*b+:8] ^ acc_cmp_strm1_i.data[8*b+:8])
+            != ct_cmp_strm_i.data[8*b+:8]) begin
+          word_equal = 1'b0;
+        end
+      end
+    end
+    bytes_sum = int'(bytes_q[pass_q]) + strobed;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni || clear) begin
+      equal_q     <= '0;
+      words_q     <= '0;
+      bytes_q     <= '0;
+      words_exp_q <= '0;
+      bytes_exp_q <= '0;
+    end else if (init) begin
+      equal_q[pass_q] <= 1'b1;
+      words_q[pass_q] <= '0;
+      bytes_q[pass_q] <= '0;
+      words_exp_q[pass_q] <= PassWordsW'(int'(seq_all_param_i.l_words) + int'(seq_all_param_i.m));
+      bytes_exp_q[pass_q] <= PassBytesW'((int'(seq_all_param_i.l) + 7) / 8
+                                         + (int'(seq_all_param_i.n) + 7) / 8);
+    end else if (cmp_acc_ready_o) begin
+      equal_q[pass_q] <= equal_q[pass_q] && word_equal;
+      if (words_q[pass_q] != '1) words_q[pass_q] <= words_q[pass_q] + 1'b1;
+      bytes_q[pass_q] <= (bytes_sum > 2 ** PassBytesW - 1) ? '1 : PassBytesW'(bytes_sum);
+    end
+  end
+
+  // K_bar and K' of the first load after a clear, the loads, and R from the select's draws
+  logic [KeyW-1:0] bar_q, prime_q, r_q, expect_key;
+  logic [1:0] bar_loads_q, prime_loads_q;
+  int unsigned taken_q, draws_q;
+  logic bar_step, prime_step, equal_a, equal_b, loads_once;
+
+  assign bar_step   = busy_q && mode_q == CmpKeyBar;
+  assign prime_step = busy_q && mode_q == CmpKeyPrime;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni || clear) begin
+      bar_q         <= '0;
+      prime_q       <= '0;
+      bar_loads_q   <= '0;
+      prime_loads_q <= '0;
+      taken_q       <= 0;
+      r_q           <= '0;
+      draws_q       <= 0;
+    end else if (start) begin
+      taken_q <= 0;
+      draws_q <= 0;
+      r_q     <= '0;
+    end else begin
+      if (cmp_keccak_ready_o) begin
+        taken_q <= taken_q + 1;
+        if (bar_step && bar_loads_q == '0 && taken_q < KeyWords) begin
+          bar_q[WordW*taken_q+:WordW] <= keccak_cmp_strm0_i.data ^ keccak_cmp_strm1_i.data;
+        end
+        if (prime_step && prime_loads_q == '0 && taken_q < KeyWords) begin
+          prime_q[WordW*taken_q+:WordW] <= keccak_cmp_strm0_i.data ^ keccak_cmp_strm1_i.data;
+        end
+        if (bar_step && taken_q == KeyWords - 1 && bar_loads_q != 2'd2) begin
+          bar_loads_q <= bar_loads_q + 1'b1;
+        end
+        if (prime_step && taken_q == KeyWords - 1 && prime_loads_q != 2'd2) begin
+          prime_loads_q <= prime_loads_q + 1'b1;
+        end
+      end
+      if (busy_q && mode_q == CmpSelect && cmp_prng_draw_o) begin
+        draws_q <= draws_q + 1;
+        if (draws_q >= 1 && draws_q <= KeyWords) begin
+          r_q[WordW*(draws_q-1)+:WordW] <= prng_cmp_rand_i[RandKeyLsb+:WordW];
+        end
+      end
+    end
+  end
+
+  assign equal_a = equal_q[CmpPassA] && words_q[CmpPassA] == words_exp_q[CmpPassA]
+      && bytes_q[CmpPassA] == bytes_exp_q[CmpPassA];
+  assign equal_b = equal_q[CmpPassB] && words_q[CmpPassB] == words_exp_q[CmpPassB]
+      && bytes_q[CmpPassB] == bytes_exp_q[CmpPassB];
+  assign loads_once = bar_loads_q == 2'd1 && prime_loads_q == 2'd1;
+  assign expect_key = bar_q ^ ((equal_a && equal_b) ? (bar_q ^ prime_q) : '0)
+      ^ (((equal_a != equal_b) || !loads_once) ? r_q : '0);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  select_gives_prime_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish && mode_q == CmpSelect && equal_a && equal_b && loads_once |->
+      (out0_q ^ out1_q) == prime_q);
+
+  select_gives_bar_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish && mode_q == CmpSelect && !equal_a && !equal_b && loads_once |->
+      (out0_q ^ out1_q) == bar_q);
+
+  select_hides_bar_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish && mode_q == CmpSelect && (equal_a != equal_b) && loads_once |->
+      (out0_q ^ out1_q) == (bar_q ^ r_q));
+
+  select_infected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish && mode_q == CmpSelect && !loads_once |-> (out0_q ^ out1_q) == expect_key
+      && draws_q == SelDraws);
+
+  key_load_words_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish && (mode_q == CmpKeyBar || mode_q == CmpKeyPrime) |-> taken_q == KeyWords);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind dpk_cmp dpk_cmp_result_chk u_cmp_result_chk (.*);

@@ -354,21 +354,44 @@ module dpk_seq_sweep_chk
     parameter int unsigned ZeroWords  = 1024,
     parameter int unsigned ResetWords = 2048
 ) (
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               host_seq_start_i,
-    input logic               seq_host_ready_o,
-    input logic               seq_route_zero_o,
-    input logic               seq_route_zero_all_o,
-    input logic [CtAddrW-1:0] seq_route_zero_addr_o,
-    input logic               seq_route_flush_o,
-    input logic               seq_host_done_o,
-    input logic               alarm_i,
-    input logic [  CtAddrW:0] sweep_q,
-    input logic               sweep_all_q,
-    input logic               alarm_seen_q,
-    input logic               job_q
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      host_seq_start_i,
+    input logic                                      seq_host_ready_o,
+    input logic                                      seq_route_zero_o,
+    input logic                                      seq_route_zero_all_o,
+    input logic                        [CtAddrW-1:0] seq_route_zero_addr_o,
+    input logic                                      seq_route_flush_o,
+    input logic                                      seq_host_done_o,
+    input logic                                      alarm_i,
+    input logic                        [  CtAddrW:0] sweep_q,
+    input logic                                      sweep_all_q,
+    input logic                                      alarm_seen_q,
+    input logic                                      job_q,
+    input logic                                      zeroed_q,
+    input logic                                      in_step,
+    input logic                        [        4:0] state_q,
+    input dpk_unit_vec_t                             seq_all_en_o,
+    input dpk_unit_vec_t                             seq_all_clear_o,
+    input dpk_seq_pkg::dpk_route_cfg_t               seq_route_cfg_o
 );
+
+  // a running step that could write a ram: a unit that writes the coefficient, dense or
+  // accumulator rams, or a route select into the scratch, dense, ciphertext or accumulator rams
+  localparam dpk_unit_vec_t WriterUnits = (dpk_unit_vec_t'(1) << UnitConv)
+      | (dpk_unit_vec_t'(1) << UnitSamp) | (dpk_unit_vec_t'(1) << UnitMul)
+      | (dpk_unit_vec_t'(1) << UnitRm) | (dpk_unit_vec_t'(1) << UnitRs);
+  localparam logic [4:0] StateDrain = 5'd6;
+
+  logic ram_write, route_writes;
+  dpk_unit_vec_t unit_run;
+
+  assign unit_run = seq_all_en_o & ~seq_all_clear_o;
+  assign route_writes = (seq_route_cfg_o.scratch_src != dpk_seq_pkg::SrcNone)
+      || seq_route_cfg_o.dense_from_samp || seq_route_cfg_o.dense_from_dma
+      || seq_route_cfg_o.dense_from_ct || seq_route_cfg_o.ct_from_dma || seq_route_cfg_o.acc_xor;
+  assign ram_write = in_step && !seq_route_zero_o
+      && (((unit_run & WriterUnits) != '0) || (unit_run[UnitRoute] && route_writes));
 
   logic admit, first_q;
   logic [ ZeroWords-1:0] swept_q;
@@ -383,7 +406,7 @@ module dpk_seq_sweep_chk
       swept_all_q <= '0;
       first_q <= 1'b1;
     end else begin
-      if (admit) swept_q <= '0;
+      if (admit || ram_write) swept_q <= '0;
       else if (seq_route_zero_o && 32'(seq_route_zero_addr_o) < ZeroWords) begin
         swept_q[seq_route_zero_addr_o] <= 1'b1;
       end
@@ -418,10 +441,15 @@ module dpk_seq_sweep_chk
 
   /* verilator lint_off SYNCASYNCNET */
 
+  // a stop in the zeroization of a job leaves the count for the one drain cycle that follows
   sweep_counter_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_route_zero_o ? 32'(sweep_q) < (seq_route_zero_all_o ? ResetWords : ZeroWords)
-      : sweep_q == '0);
+      (seq_route_zero_o || state_q == StateDrain)
+      ? 32'(sweep_q) < (seq_route_zero_all_o ? ResetWords : ZeroWords) : sweep_q == '0);
+
+  // once the zeroization of a job is over no step writes a ram until the next admission
+  zeroed_stays_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) zeroed_q |-> (&swept_q) && !ram_write);
 
   sweep_upwards_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -461,5 +489,138 @@ bind dpk_seq dpk_seq_sweep_chk #(
     .sweep_q              (sweep_q),
     .sweep_all_q          (sweep_all_q),
     .alarm_seen_q         (alarm_seen_q),
-    .job_q                (job_q)
+    .job_q                (job_q),
+    .zeroed_q             (zeroed_q),
+    .in_step              (in_step),
+    .state_q              (5'(state_q)),
+    .seq_all_en_o         (seq_all_en_o),
+    .seq_all_clear_o      (seq_all_clear_o),
+    .seq_route_cfg_o      (seq_route_cfg_o)
+);
+
+// the order of the key's way out of decapsulation, the rules of the formal proof as concurrent
+// properties
+module dpk_seq_key_chk
+  import dpk_pkg::*;
+#(
+    parameter int unsigned ZeroWords = 1024
+) (
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      host_seq_start_i,
+    input dpk_desc_t                                 host_seq_desc_i,
+    input logic                                      seq_host_ready_o,
+    input logic                                      seq_host_done_o,
+    input dpk_unit_vec_t                             seq_all_en_o,
+    input dpk_unit_vec_t                             seq_all_start_o,
+    input dpk_unit_vec_t                             seq_all_clear_o,
+    input dpk_cmp_cmd_t                              seq_cmp_cmd_o,
+    input dpk_seq_pkg::dpk_route_cfg_t               seq_route_cfg_o,
+    input logic                                      seq_route_zero_o,
+    input logic                        [CtAddrW-1:0] seq_route_zero_addr_o,
+    input logic                                      in_step
+);
+
+  localparam dpk_unit_vec_t WriterUnits = (dpk_unit_vec_t'(1) << UnitConv)
+      | (dpk_unit_vec_t'(1) << UnitSamp) | (dpk_unit_vec_t'(1) << UnitMul)
+      | (dpk_unit_vec_t'(1) << UnitRm) | (dpk_unit_vec_t'(1) << UnitRs);
+
+  logic admit, ram_write, route_writes;
+  logic cmp_start, cmp_clear, dma_clear, route_clear, route_start, key_give, key_write;
+  dpk_unit_vec_t unit_run;
+
+  assign admit = host_seq_start_i && seq_host_ready_o;
+  assign unit_run = seq_all_en_o & ~seq_all_clear_o;
+  assign route_writes = (seq_route_cfg_o.scratch_src != dpk_seq_pkg::SrcNone)
+      || seq_route_cfg_o.dense_from_samp || seq_route_cfg_o.dense_from_dma
+      || seq_route_cfg_o.dense_from_ct || seq_route_cfg_o.ct_from_dma || seq_route_cfg_o.acc_xor;
+  assign ram_write = in_step && !seq_route_zero_o
+      && (((unit_run & WriterUnits) != '0) || (unit_run[UnitRoute] && route_writes));
+  assign cmp_start = unit_run[UnitCmp] && seq_all_start_o[UnitCmp];
+  assign cmp_clear = seq_all_en_o[UnitCmp] && seq_all_clear_o[UnitCmp];
+  assign dma_clear = seq_all_en_o[UnitDma] && seq_all_clear_o[UnitDma];
+  assign route_clear = seq_all_en_o[UnitRoute] && seq_all_clear_o[UnitRoute];
+  assign route_start = unit_run[UnitRoute] && seq_all_start_o[UnitRoute];
+  assign key_write = cmp_start && seq_cmp_cmd_o.mode == CmpKeyWrite;
+  assign key_give = cmp_start && (seq_cmp_cmd_o.mode == CmpKeyWrite
+      || seq_cmp_cmd_o.mode == CmpKeyOut);
+
+  // since the admission: addresses zeroed after the last ram write, dpk_cmp cleared, the key
+  // selected, and a key given out and not yet cleared from the units it passed through
+  logic [ZeroWords-1:0] swept_q;
+  logic decaps_q, in_job_q, cmp_cleared_q, selected_q, cmp_key_q, dma_key_q, route_key_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swept_q       <= '0;
+      decaps_q      <= 1'b0;
+      in_job_q      <= 1'b0;
+      cmp_cleared_q <= 1'b0;
+      selected_q    <= 1'b0;
+      cmp_key_q     <= 1'b0;
+      dma_key_q     <= 1'b0;
+      route_key_q   <= 1'b0;
+    end else begin
+      if (admit || ram_write) swept_q <= '0;
+      else if (seq_route_zero_o && 32'(seq_route_zero_addr_o) < ZeroWords) begin
+        swept_q[seq_route_zero_addr_o] <= 1'b1;
+      end
+      if (admit) begin
+        decaps_q      <= host_seq_desc_i.opcode == OpDecaps;
+        in_job_q      <= 1'b1;
+        cmp_cleared_q <= 1'b0;
+        selected_q    <= 1'b0;
+      end else begin
+        if (seq_host_done_o) in_job_q <= 1'b0;
+        if (cmp_clear) cmp_cleared_q <= 1'b1;
+        if (cmp_start && seq_cmp_cmd_o.mode == CmpSelect) selected_q <= 1'b1;
+      end
+      if (cmp_clear) cmp_key_q <= 1'b0;
+      else if (key_give) cmp_key_q <= 1'b1;
+      if (dma_clear) dma_key_q <= 1'b0;
+      else if (key_write) dma_key_q <= 1'b1;
+      if (route_clear) route_key_q <= 1'b0;
+      else if (key_write) route_key_q <= 1'b1;
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  cmp_cleared_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_start |-> in_job_q && cmp_cleared_q);
+
+  key_after_select_and_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_give |-> decaps_q && selected_q && (&swept_q));
+
+  decaps_no_scratch_key_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decaps_q && (cmp_start || route_start) |-> !seq_route_cfg_o.scratch_to_cmp
+      && (!cmp_start || seq_cmp_cmd_o.mode != CmpKeyLoad));
+
+  key_holders_cleared_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_host_done_o |-> !cmp_key_q && !dma_key_q && !route_key_q);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind dpk_seq dpk_seq_key_chk #(
+    .ZeroWords(ZeroWords)
+) u_dpk_seq_key_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .host_seq_start_i     (host_seq_start_i),
+    .host_seq_desc_i      (host_seq_desc_i),
+    .seq_host_ready_o     (seq_host_ready_o),
+    .seq_host_done_o      (seq_host_done_o),
+    .seq_all_en_o         (seq_all_en_o),
+    .seq_all_start_o      (seq_all_start_o),
+    .seq_all_clear_o      (seq_all_clear_o),
+    .seq_cmp_cmd_o        (seq_cmp_cmd_o),
+    .seq_route_cfg_o      (seq_route_cfg_o),
+    .seq_route_zero_o     (seq_route_zero_o),
+    .seq_route_zero_addr_o(seq_route_zero_addr_o),
+    .in_step              (in_step)
 );

@@ -20,17 +20,19 @@ $(addprefix formal-$(1)-,$(4)): formal-$(1)-%:
 endef
 
 # the longest tasks first, so that make -j starts them first
-formal: formal-mul-hide_m17 formal-mul-reach_hide formal-draw-rm formal-draw-rs formal-prng-fields \
-  formal-mul-hide_m16_wrap formal-draw-reach_rs formal-draw-reach_rm formal-host-reach_rings \
-  formal-host-rings formal-mul-hide_m16 formal-prng-reach formal-draw-reach_keccak formal-draw-samp \
-  formal-dma-read formal-cmp-keyport formal-dma-reach formal-draw-reach_samp formal-draw-keccak \
+formal: formal-mul-hide_m17 formal-mul-reach_hide formal-seq-keys formal-cmp-reach_select \
+  formal-cmp-select formal-draw-rm formal-draw-rs formal-prng-fields formal-mul-hide_m16_wrap \
+  formal-draw-reach_rs formal-draw-reach_rm formal-host-reach_rings formal-host-rings \
+  formal-mul-hide_m16 formal-prng-reach formal-draw-reach_keccak formal-draw-samp formal-dma-read \
+  formal-seq-sweep formal-cmp-keyport formal-dma-reach formal-draw-reach_samp formal-draw-keccak \
   formal-prng-progress formal-route-reach
 
 $(eval $(call FORMAL_template,mul,dv/formal/mul/sweep.sby,$(BUILD)/mul/formal,$(MUL_FORMAL_TASKS)))
 $(eval $(call FORMAL_template,dma,dv/formal/dma/dma.sby,$(FORMAL_OUT)/dma,flight read write reach reach_read))
-$(eval $(call FORMAL_template,cmp,dv/formal/cmp/cmp.sby,$(FORMAL_OUT)/cmp,keyport reach))
+$(eval $(call FORMAL_template,cmp,dv/formal/cmp/cmp.sby,$(FORMAL_OUT)/cmp,\
+  select keyport reach reach_select))
 $(eval $(call FORMAL_template,host,dv/formal/host/host.sby,$(FORMAL_OUT)/host,admit reach rings reach_rings))
-$(eval $(call FORMAL_template,seq,dv/formal/seq/seq.sby,$(FORMAL_OUT)/seq,sweep reach))
+$(eval $(call FORMAL_template,seq,dv/formal/seq/seq.sby,$(FORMAL_OUT)/seq,sweep keys reach))
 $(eval $(call FORMAL_template,route,dv/formal/route/route.sby,$(FORMAL_OUT)/route,\
   steps reach hold reach_hold))
 $(eval $(call FORMAL_template,prng,dv/formal/prng/prng.sby,$(FORMAL_OUT)/prng,fields progress reach))

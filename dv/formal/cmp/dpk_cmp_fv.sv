@@ -10,10 +10,12 @@ module dpk_cmp_fv
     input dpk_strm_t                    acc_strm0_in,
     input dpk_strm_t                    acc_strm1_in,
     input dpk_strm_t                    ct_strm_in,
+    input dpk_strm_t                    keccak_strm0_in,
+    input dpk_strm_t                    keccak_strm1_in,
+    input logic                         wr_ready_in,
     input logic                         scratch_valid_in,
     input logic         [    WordW-1:0] scratch_data0_in,
     input logic         [    WordW-1:0] scratch_data1_in,
-    input logic                         scratch_ready_in,
     input logic         [     CtxW-1:0] ctx_in,
     input logic                         key_ready_in,
     input logic         [RandSampW-1:0] rand_in,
@@ -27,8 +29,8 @@ module dpk_cmp_fv
       .rst_no(rst_ni)
   );
 
-  dpk_strm_t scratch_strm0, scratch_strm1, out_strm0, out_strm1;
-  logic done, acc_ready, ct_ready, scratch_ready, draw;
+  dpk_strm_t scratch_strm0, scratch_strm1, wr_strm0, wr_strm1;
+  logic done, acc_ready, ct_ready, keccak_ready, scratch_ready, draw;
   logic key_valid, key_share;
   logic [KeyW-1:0] key_data;
   logic [CtxW-1:0] key_ctx;
@@ -50,12 +52,15 @@ module dpk_cmp_fv
       .cmp_acc_ready_o    (acc_ready),
       .ct_cmp_strm_i      (ct_strm_in),
       .cmp_ct_ready_o     (ct_ready),
+      .keccak_cmp_strm0_i (keccak_strm0_in),
+      .keccak_cmp_strm1_i (keccak_strm1_in),
+      .cmp_keccak_ready_o (keccak_ready),
+      .cmp_wr_strm0_o     (wr_strm0),
+      .cmp_wr_strm1_o     (wr_strm1),
+      .wr_cmp_ready_i     (wr_ready_in),
       .scratch_cmp_strm0_i(scratch_strm0),
       .scratch_cmp_strm1_i(scratch_strm1),
       .cmp_scratch_ready_o(scratch_ready),
-      .cmp_scratch_strm0_o(out_strm0),
-      .cmp_scratch_strm1_o(out_strm1),
-      .scratch_cmp_ready_i(scratch_ready_in),
       .host_cmp_ctx_i     (ctx_in),
       .key_valid_o        (key_valid),
       .key_ready_i        (key_ready_in),
@@ -67,23 +72,27 @@ module dpk_cmp_fv
       .cmp_prng_draw_o    (draw)
   );
 
-  // the key command, the words it took and the beats given since its start
-  logic clear, start, key_mode_q, give, stop;
-  logic [KeyIdxW-1:0] taken_q;
+  // The key command, the key it must give and the beats given since its start. A key port step
+  // gives the output register as it stands at the start, a key load the words it took.
+  logic clear, start, key_cmd, load_cmd, key_mode_q, load_mode_q, give, stop;
+  logic [1:0] taken_q;
   logic [KeyWords-1:0][WordW-1:0] share0_q, share1_q;
   logic [CtxW-1:0] ctx_q;
   logic owed1_q, gave0_q, gave1_q, gap_q, withdrawn_q, key_open_q, stopped_q;
 
   assign clear = en_in && clear_in;
   assign start = en_in && !clear_in && start_in;
-  assign give  = key_valid && key_ready_in;
+  assign give = key_valid && key_ready_in;
+  assign load_cmd = (cmd_in.mode == CmpKeyLoad);
+  assign key_cmd = (cmd_in.mode == CmpKeyOut) || load_cmd;
 
   // the enable falls while a key command is started and not yet done
-  assign stop  = key_open_q && !en_in;
+  assign stop = key_open_q && !en_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       key_mode_q <= 1'b0;
+      load_mode_q <= 1'b0;
       taken_q <= '0;
       share0_q <= '0;
       share1_q <= '0;
@@ -99,26 +108,30 @@ module dpk_cmp_fv
       gap_q <= give && !key_share;
       if (clear) begin
         key_mode_q <= 1'b0;
+        load_mode_q <= 1'b0;
         owed1_q <= 1'b0;
         withdrawn_q <= 1'b1;
         key_open_q <= 1'b0;
         stopped_q <= 1'b0;
       end else if (start) begin
-        key_mode_q <= (cmd_in.mode == CmpKeyOut);
+        key_mode_q <= key_cmd;
+        load_mode_q <= load_cmd;
         taken_q <= '0;
+        share0_q <= u_dut.out0_q;
+        share1_q <= u_dut.out1_q;
         ctx_q <= ctx_in;
         owed1_q <= 1'b0;
         gave0_q <= 1'b0;
         gave1_q <= 1'b0;
         withdrawn_q <= 1'b0;
-        key_open_q <= (cmd_in.mode == CmpKeyOut);
+        key_open_q <= key_cmd;
       end else begin
         if (done) key_open_q <= 1'b0;
         if (stop) begin
           withdrawn_q <= 1'b1;
           stopped_q   <= 1'b1;
         end
-        if (key_mode_q && scratch_ready && scratch_valid_in) begin
+        if (scratch_ready) begin
           share0_q[taken_q] <= scratch_data0_in;
           share1_q[taken_q] <= scratch_data1_in;
           taken_q <= taken_q + 1'b1;
@@ -178,9 +191,10 @@ module dpk_cmp_fv
       end
       if (gap_q) assert (!key_valid && key_data == '0);
 
-      // one share at a time, each exactly as it was taken
-      if (key_valid && !key_share) assert (key_data == share0_q);
-      if (key_valid && key_share) assert (key_data == share1_q);
+      // one share at a time, each exactly the output register's share, which a key load takes
+      // from the scratch
+      if (key_valid && !key_share) assert (key_data == share0_q && key_data == u_dut.out0_q);
+      if (key_valid && key_share) assert (key_data == share1_q && key_data == u_dut.out1_q);
 
       // held while waiting, unless the enable's fall or a clear withdraws it, which leaves the port
       // zero at once
@@ -202,48 +216,53 @@ module dpk_cmp_fv
   end
 
   // step-by-step form, which makes the rule inductive
+  logic key_state, out_state;
+
+  assign key_state = u_dut.state_q == StKeyIn || u_dut.state_q == StKeyOut0
+      || u_dut.state_q == StKeyGap || u_dut.state_q == StKeyOut1;
+  assign out_state = u_dut.state_q == StKeyOut0 || u_dut.state_q == StKeyGap
+      || u_dut.state_q == StKeyOut1;
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (u_dut.state_q == StKeyIn) assert (key_mode_q && u_dut.word_q == taken_q);
-      if (u_dut.state_q == StKeyIn || u_dut.state_q == StKeyOut0) begin
+      if (u_dut.state_q == StKeyIn) begin
+        assert (key_mode_q && load_mode_q && u_dut.phase_q == PhaseW'(taken_q));
         for (int w = 0; w < int'(KeyWords); w++) begin
-          if (u_dut.state_q == StKeyOut0 || KeyIdxW'(w) < taken_q) begin
-            assert (u_dut.hold0_q[w] == share0_q[w] && u_dut.hold1_q[w] == share1_q[w]);
+          if (w < int'(taken_q)) begin
+            assert (u_dut.out0_q[int'(KeyWords)-int'(taken_q)+w] == share0_q[w]);
+            assert (u_dut.out1_q[int'(KeyWords)-int'(taken_q)+w] == share1_q[w]);
           end
         end
         assert (!gave0_q && !gave1_q && !owed1_q);
       end
+      if (out_state) begin
+        assert (u_dut.out0_q == share0_q && u_dut.out1_q == share1_q);
+        assert (key_mode_q && taken_q == '0);
+      end
       if (u_dut.state_q == StKeyOut0) begin
-        assert (u_dut.show0_q && u_dut.key_valid_q && !u_dut.key_share_q && !u_dut.load1_q);
-        assert (u_dut.key1_q == '0 && u_dut.key_ctx_q == ctx_q && key_mode_q && taken_q == '0);
+        assert (u_dut.show0_q && !u_dut.show1_q && u_dut.key_ctx_q == ctx_q);
+        assert (!gave0_q && !gave1_q && !owed1_q);
       end
       if (u_dut.state_q == StKeyGap) begin
-        assert (u_dut.load1_q && !u_dut.key_valid_q && u_dut.key1_q == '0);
-        assert (u_dut.hold1_q == share1_q && u_dut.hold0_q == '0 && !u_dut.show0_q);
-        assert (owed1_q && gave0_q && !gave1_q && key_mode_q && taken_q == '0);
+        assert (!u_dut.show0_q && !u_dut.show1_q && u_dut.key_ctx_q == '0);
+        assert (owed1_q && gave0_q && !gave1_q);
         assert (gap_q || stopped_q);
       end
       if (u_dut.state_q == StKeyOut1) begin
-        assert (!u_dut.load1_q && u_dut.key_valid_q && u_dut.key_share_q && !u_dut.show0_q);
-        assert (u_dut.key1_q == share1_q && u_dut.hold1_q == '0 && u_dut.hold0_q == '0);
-        assert (u_dut.key_ctx_q == ctx_q);
-        assert (owed1_q && gave0_q && !gave1_q && key_mode_q && taken_q == '0);
+        assert (u_dut.show1_q && !u_dut.show0_q && u_dut.key_ctx_q == ctx_q);
+        assert (owed1_q && gave0_q && !gave1_q);
       end
       if (u_dut.state_q == StDone && key_mode_q) assert (gave0_q && gave1_q);
       if (u_dut.state_q != StKeyOut0 && u_dut.state_q != StKeyOut1) begin
-        assert (!u_dut.key_valid_q && u_dut.key1_q == '0 && !u_dut.show0_q);
-        assert (u_dut.key_ctx_q == '0 && !u_dut.key_share_q);
+        assert (!u_dut.show0_q && !u_dut.show1_q && u_dut.key_ctx_q == '0);
       end
-      if (u_dut.state_q != StKeyGap) assert (!u_dut.load1_q);
-      if (key_mode_q) begin
-        assert (u_dut.state_q == StKeyIn || u_dut.state_q == StKeyOut0
-                || u_dut.state_q == StKeyGap || u_dut.state_q == StKeyOut1
-                || u_dut.state_q == StDone);
-      end else begin
-        assert (u_dut.state_q != StKeyIn && u_dut.state_q != StKeyOut0
-                && u_dut.state_q != StKeyGap && u_dut.state_q != StKeyOut1);
+      if (u_dut.sel_write_q) begin
+        assert (u_dut.state_q == StSelect || u_dut.state_q == StSelEnd);
       end
-      if (!key_mode_q) assert (!owed1_q);
+      if (key_mode_q)
+        assert (key_state || u_dut.state_q == StDone);
+        else assert (!key_state && !owed1_q);
+      if (load_mode_q) assert (key_mode_q);
       if (withdrawn_q) assert (stopped_q || u_dut.state_q == StIdle && !key_mode_q);
       if (stopped_q) assert (key_open_q && withdrawn_q);
       if (key_open_q) begin
@@ -255,19 +274,139 @@ module dpk_cmp_fv
     end
   end
 
+  // A key write gives the words of one share of the output register, word 0 first, each once,
+  // and leaves the register as it found it
+  logic wr_mode_q, wr_share_q, wr_offer_q, wr_give, wr_valid;
+  logic [2:0] wr_taken_q;
+  logic [KeyWords-1:0][WordW-1:0] wr_start0_q, wr_start1_q, wr_turned0, wr_turned1;
+  dpk_strm_t wr_prev0_q, wr_prev1_q, wr_owed0, wr_owed1;
+
+  assign wr_valid = wr_strm0.valid || wr_strm1.valid;
+  assign wr_give  = wr_valid && wr_ready_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_mode_q   <= 1'b0;
+      wr_share_q  <= 1'b0;
+      wr_taken_q  <= '0;
+      wr_start0_q <= '0;
+      wr_start1_q <= '0;
+    end else if (clear) begin
+      wr_mode_q <= 1'b0;
+    end else if (start) begin
+      wr_mode_q   <= (cmd_in.mode == CmpKeyWrite);
+      wr_share_q  <= cmd_in.share;
+      wr_taken_q  <= '0;
+      wr_start0_q <= u_dut.out0_q;
+      wr_start1_q <= u_dut.out1_q;
+    end else if (wr_give) begin
+      wr_taken_q <= wr_taken_q + 1'b1;
+    end
+  end
+
+  // previous word offered, for the hold rule across cycles with the enable low
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_offer_q <= 1'b0;
+      wr_prev0_q <= '0;
+      wr_prev1_q <= '0;
+    end else if (en_in) begin
+      wr_offer_q <= wr_valid && !wr_ready_in && !clear_in;
+      wr_prev0_q <= wr_strm0;
+      wr_prev1_q <= wr_strm1;
+    end
+  end
+
+  // the register as the words taken so far leave it, and the word owed next
+  always_comb begin
+    for (int w = 0; w < int'(KeyWords); w++) begin
+      wr_turned0[w] = wr_start0_q[2'(w)+wr_taken_q[1:0]];
+      wr_turned1[w] = wr_start1_q[2'(w)+wr_taken_q[1:0]];
+    end
+    wr_owed0 = '0;
+    wr_owed1 = '0;
+    if (!wr_share_q) begin
+      wr_owed0 = '{
+          valid: 1'b1,
+          last: wr_taken_q == 3'(KeyWords - 1),
+          strb: '1,
+          data: wr_start0_q[wr_taken_q[1:0]]
+      };
+    end else begin
+      wr_owed1 = '{
+          valid: 1'b1,
+          last: wr_taken_q == 3'(KeyWords - 1),
+          strb: '1,
+          data: wr_start1_q[wr_taken_q[1:0]]
+      };
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // only the commanded share's stream, only in a write step, zero otherwise
+      if (!wr_strm0.valid) assert (wr_strm0 == '0);
+      if (!wr_strm1.valid) assert (wr_strm1 == '0);
+      if (wr_valid) begin
+        assert (wr_mode_q && en_in && !clear_in && wr_taken_q < 3'(KeyWords));
+        assert (wr_share_q ? !wr_strm0.valid : !wr_strm1.valid);
+      end
+
+      // each word in order and once, the last one marked
+      if (wr_strm0.valid) begin
+        assert (wr_strm0.data == wr_start0_q[wr_taken_q[1:0]] && wr_strm0.strb == '1);
+        assert (wr_strm0.last == (wr_taken_q == 3'(KeyWords - 1)));
+      end
+      if (wr_strm1.valid) begin
+        assert (wr_strm1.data == wr_start1_q[wr_taken_q[1:0]] && wr_strm1.strb == '1);
+        assert (wr_strm1.last == (wr_taken_q == 3'(KeyWords - 1)));
+      end
+
+      // a word not taken is offered again unchanged at the next enabled cycle
+      if (wr_offer_q && en_in && !clear_in) begin
+        assert (wr_strm0 == wr_prev0_q && wr_strm1 == wr_prev1_q);
+      end
+
+      // done after the fourth word, with the register back in place
+      if (done && wr_mode_q) begin
+        assert (wr_taken_q == 3'(KeyWords));
+        assert (u_dut.out0_q == wr_start0_q && u_dut.out1_q == wr_start1_q);
+      end
+
+      // step-by-step form
+      if (u_dut.state_q == StWrite) begin
+        assert (wr_mode_q && u_dut.share_q == wr_share_q);
+        assert (u_dut.phase_q == PhaseW'(wr_taken_q) && wr_taken_q < 3'(KeyWords));
+        assert (u_dut.out0_q == (wr_share_q ? wr_start0_q : wr_turned0));
+        assert (u_dut.out1_q == (wr_share_q ? wr_turned1 : wr_start1_q));
+      end
+      if (wr_mode_q) assert (u_dut.state_q == StWrite || u_dut.state_q == StDone);
+      if (u_dut.state_q == StDone && wr_mode_q) begin
+        assert (wr_taken_q == 3'(KeyWords));
+        assert (u_dut.out0_q == wr_start0_q && u_dut.out1_q == wr_start1_q);
+      end
+      if (wr_offer_q) begin
+        assert (u_dut.state_q == StWrite && wr_prev0_q == wr_owed0 && wr_prev1_q == wr_owed1);
+      end
+    end
+  end
+
   // both beats of a key are given, one after a stall, and a beat is withdrawn by a clear or by the
-  // enable's fall
+  // enable's fall; a key load, a key port step and a key write each finish
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover (give && key_share && offer_q);
       cover (offer_q && clear);
       cover (offer_q && !en_in);
       cover (stopped_q && clear && u_dut.state_q == StKeyOut1);
-      cover (done && key_mode_q);
+      cover (done && key_mode_q && load_mode_q);
+      cover (done && key_mode_q && !load_mode_q && share0_q != '0);
+      cover (done && wr_mode_q && wr_share_q && wr_start1_q != '0);
+      cover (wr_offer_q && !en_in);
     end
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{acc_ready, ct_ready, draw, out_strm0, out_strm1};
+  assign unused_outputs = ^{acc_ready, ct_ready, keccak_ready, draw};
 
 endmodule

@@ -41,6 +41,8 @@ rs_model: read_slang --top dpk_rs_draw_fv -f rs_fv.f
 rs_model: prep -top dpk_rs_draw_fv
 cmp_model: read_slang --top dpk_cmp_draw_fv -f cmp_fv.f
 cmp_model: prep -top dpk_cmp_draw_fv
+# the command decode becomes a rom, whose contents an induction step would otherwise leave free
+cmp_model: memory_map
 async2sync
 
 [files]
@@ -100,6 +102,7 @@ rtl/rs/dpk_rs_forney.sv
 rtl/rs/dpk_rs.sv
 rtl/cmp/dpk_cmp_pkg.sv
 rtl/cmp/dpk_cmp_zero.sv
+rtl/cmp/dpk_cmp_pass.sv
 rtl/cmp/dpk_cmp.sv
 dv/formal/draw/dpk_keccak_draw_fv.sv
 dv/formal/draw/dpk_samp_draw_fv.sv

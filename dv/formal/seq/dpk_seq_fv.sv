@@ -91,7 +91,25 @@ module dpk_seq_fv
     if (rst_ni && start_in) assume (host_ready);
   end
 
-  // addresses zeroed since the last admission, and since reset
+  // A running step that could write a ram: a unit that writes the coefficient, dense or
+  // accumulator rams, or a route select into the scratch, dense, ciphertext or accumulator rams.
+  // Clears and steps that only read, deliver or compare write nothing, and in a sweep the zero
+  // writes take the ram ports.
+  localparam dpk_unit_vec_t WriterUnits = (dpk_unit_vec_t'(1) << UnitConv)
+      | (dpk_unit_vec_t'(1) << UnitSamp) | (dpk_unit_vec_t'(1) << UnitMul)
+      | (dpk_unit_vec_t'(1) << UnitRm) | (dpk_unit_vec_t'(1) << UnitRs);
+
+  logic ram_write, route_writes;
+  dpk_unit_vec_t unit_run;
+
+  assign unit_run = unit_en & ~unit_clear;
+  assign route_writes = (route_cfg.scratch_src != SrcNone) || route_cfg.dense_from_samp
+      || route_cfg.dense_from_dma || route_cfg.dense_from_ct || route_cfg.ct_from_dma
+      || route_cfg.acc_xor;
+  assign ram_write = u_dut.in_step && !zero
+      && (((unit_run & WriterUnits) != '0) || (unit_run[UnitRoute] && route_writes));
+
+  // addresses zeroed since the last admission and the last ram write, and since reset
   logic admit;
   logic [ZeroWords-1:0] swept_q;
   logic [ResetWords-1:0] swept_all_q;
@@ -106,7 +124,7 @@ module dpk_seq_fv
       first_q <= 1'b1;
     end else begin
       for (int a = 0; a < int'(ZeroWords); a++) begin
-        if (admit) swept_q[a] <= 1'b0;
+        if (admit || ram_write) swept_q[a] <= 1'b0;
         else if (zero && zero_addr == CtAddrW'(a)) swept_q[a] <= 1'b1;
       end
       for (int a = 0; a < int'(ResetWords); a++) begin
@@ -118,8 +136,8 @@ module dpk_seq_fv
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      // no job is admitted before every address has been zeroed since the last job, and the
-      // first job waits for the sweep of every address after reset
+      // no job is admitted before every address has been zeroed since the last job and its last
+      // ram write, and the first job waits for the sweep of every address after reset
       if (admit) begin
         assert (&swept_q);
         if (first_q) assert (&swept_all_q);
@@ -133,9 +151,16 @@ module dpk_seq_fv
   end
 
   // step-by-step form, which makes the rule inductive
+  localparam int unsigned StateDrain = 6;
+
+  logic drain;
+  assign drain = int'(u_dut.state_q) == StateDrain;
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (!zero) assert (u_dut.sweep_q == '0);
+      // a stop in the sweep of a job leaves the count for one cycle of the drain
+      if (!zero && !drain) assert (u_dut.sweep_q == '0);
+      if (drain) assert (32'(u_dut.sweep_q) < (zero_all ? ResetWords : ZeroWords));
       if (zero) begin
         assert (32'(u_dut.sweep_q) < (zero_all ? ResetWords : ZeroWords));
         for (int a = 0; a < int'(ZeroWords); a++) begin
@@ -147,6 +172,9 @@ module dpk_seq_fv
         if (first_q) assert (zero_all);
       end
       if (flush || host_done || host_ready) assert (&swept_q);
+
+      // once the zeroization of a job is over no step writes a ram until the next admission
+      if (u_dut.zeroed_q) assert (&swept_q && !ram_write);
       if ((flush || host_ready) && first_q) assert (&swept_all_q);
       if (u_dut.job_q) assert (!first_q);
       if (first_q && !host_ready && !flush && !(alarm_in && !u_dut.alarm_seen_q)) begin
@@ -165,8 +193,8 @@ module dpk_seq_fv
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{host_done, reseed, boundary, dma_valid, flush, param, unit_en,
-                            unit_start, unit_clear, keccak_cmd, samp_cmd, mul_cmd, rm_cmd, rs_cmd,
-                            cmp_cmd, draw_cmd, dma_cmd, route_cfg};
+  assign unused_outputs = ^{host_done, reseed, boundary, dma_valid, flush, param, unit_start,
+                            keccak_cmd, samp_cmd, mul_cmd, rm_cmd, rs_cmd, cmp_cmd, draw_cmd,
+                            dma_cmd, route_cfg};
 
 endmodule
