@@ -43,10 +43,29 @@ def unit_files(unit):
             if l.strip().endswith(".sv") and "_pkg" not in l]
 
 
-def candidates(files):
+def changed_lines(path, rev):
+    """Line numbers of the working file that are new or changed since the revision."""
+    known = subprocess.run(["git", "cat-file", "-e", f"{rev}:{path}"], cwd=ROOT,
+                           capture_output=True).returncode == 0
+    if not known:
+        return None
+    diff = subprocess.run(["git", "diff", "--unified=0", "--no-color", rev, "--", path], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(m.group(1)), int(m.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(files, since=None):
     rows = []
     for f in files:
+        # a file that the revision does not hold is new as a whole
+        keep = changed_lines(f, since) if since else None
         for n, text in enumerate((ROOT / f).read_text().splitlines(), 1):
+            if keep is not None and n not in keep:
+                continue
             if not text.strip() or SKIP.match(text):
                 continue
             if not any(re.search(p, text) for _, p, _ in OPERATORS):
@@ -85,6 +104,8 @@ def main():
     ap.add_argument("--seed", default="dupion")
     ap.add_argument("--top-up", action="store_true",
                     help="add rows to a unit whose row left the table, up to the count")
+    ap.add_argument("--since", metavar="REV",
+                    help="draw only from lines added or changed since the revision")
     args = ap.parse_args()
 
     existing = []
@@ -97,7 +118,8 @@ def main():
     kinds_held = {"control": sum(1 for r in held if r[4] == "control"),
                   "data": sum(1 for r in held if r[4] == "data")}
 
-    rows = [r for r in candidates(unit_files(args.unit)) if (r[0], r[3].strip()) not in used]
+    rows = [r for r in candidates(unit_files(args.unit), args.since)
+            if (r[0], r[3].strip()) not in used]
     control = [r for r in rows if r[2] == "control"]
     data = [r for r in rows if r[2] == "data"]
     want = {"control": max(0, (args.count + 1) // 2 - kinds_held["control"]),
