@@ -288,10 +288,10 @@ Review of the conformance plan
 After the first release the plan was extended for conformance to the HQC standard, a known-answer
 mode, the reset value of the reseed limit and a PRNG step held part-used by the Reed-Muller decoder.
 One reviewer read the requirements and the extended plan. V1 to V4 are the cases found in the
-conformance plan, and they were fixed as the conformance work was built. W1 and W2 come from the
+conformance plan, and they were fixed as the conformance work was built. V5 and V6 come from the
 first release's own tests and known-issues list. The reviewer worked the plan's fix for
-each through and found it to hold. The clock gate fault in W1 was found later, by the test that
-counts reseeds inside sweeps. W3 to W5 are questions that the first release's known-issues list left
+each through and found it to hold. The clock gate fault in V5 was found later, by the test that
+counts reseeds inside sweeps. V7 to V9 are questions that the first release's known-issues list left
 open about its implementation, answered by the runs named.
 
 .. list-table::
@@ -348,7 +348,7 @@ open about its implementation, answered by the runs named.
        context's bit clear, ends with DESC before any buffer is read.
      - ``make test-top-kat-lock``, ``make test-top-kat-desc``, ``make test-top-kat-mix``,
        ``make test-host``
-   * - W1
+   * - V5
      - At the reset RESEED_LIMIT of 4,096 a four-lane HQC-1 multiplication needs about 4,950 PRNG
        steps, so a reseed falls inside it and the multiplier misses its latency target (+2.01%).
        The tests then showed that the reseed before a multiplication was never taken, because the
@@ -360,7 +360,7 @@ open about its implementation, answered by the runs named.
        has its clock.
      - ``make test-top-mul-latency``, ``make test-top-mul-reseed-sweeps``, ``make test-kem-cycles``
        (a decapsulation at the reset value and at a limit of 4,096)
-   * - W2
+   * - V6
      - While the Reed-Muller decoder holds part of a PRNG step, the keccak and mul fields wait for a
        draw of the sampling field. A microcode order that puts a keccak or multiplier step after the
        decoder with no sampling draw between hangs the job.
@@ -371,7 +371,7 @@ open about its implementation, answered by the runs named.
      - ``make test-prng`` (decoder windows followed by keccak and mul wants), ``make
        formal-prng-progress`` (the bound by k-induction), ``make formal-prng-fields`` (every bit
        used once), the keccak and mul draw proofs in ``make formal``
-   * - W3
+   * - V7
      - The netlist view of synthesis missed the clock by 58.6 ps from the Reed-Solomon decoder's step
        register, whose decoded forms drove nets of up to 186 loads into the syndrome registers, and
        the failing path moved between runs with small changes.
@@ -379,14 +379,14 @@ open about its implementation, answered by the runs named.
      - The step register has one copy per group of three public lanes, each copy driving at most
        36 loads, and the Reed-Solomon checker asserts that every copy equals the register.
      - ``make synth`` (the twenty worst paths), ``make test-rs``
-   * - W4
+   * - V8
      - The layout flow reported about 430 ps of clock skew against a balanced tree, unexplained.
      - low
      - None needed. The figure is the clock gating check of the route's gate cell, whose clock pin
        sits ahead of the branch it drives. The latency spread over all register and RAM clock pins is
        reported beside it.
      - ``make pnr`` (skew, latency spread and worst hold slack at WC and BC)
-   * - W5
+   * - V9
      - The byte aligner's hold assertion fires if the route is disabled while an aligner word waits
        for its sink, and it was not known whether the sequencer can do that.
      - medium
@@ -394,3 +394,78 @@ open about its implementation, answered by the runs named.
        aligner holds a word, except in the drain of a stopped job, where the clear discards it. The
        top-level checker asserts this in every test.
      - ``make formal-route`` (the step-end rule by induction), ``make test-top-align-stop``
+
+Review of the fault-resistance plan
+-----------------------------------
+
+After release 1.1 the plan was extended so that the compare and the key select resist fault
+injection. The extension brought a fault model, two compare passes on separate hardware, pass
+counts, the infective select and a zeroization ahead of the key's departure. One reviewer read the
+requirements and the extended plan. The cases that held were skipped initializations and compare
+steps, an early last bit, a stuck strobe, transients on the streams that both passes share, a flip
+of either pass result, of a gadget term or of R, a jump of the program counter back over the
+compares, abort, alarm, BUS and ENTROPY during the new steps, and a decapsulation descriptor with
+SUPPLIED set. The budget held with pass B at 553 words for HQC-1 and 1,801 for HQC-5, and so did the
+width of the sampling field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - In the plan's decapsulation order, the zeroization that ends the job came before the select.
+       The select would then read cleared inputs, and every decapsulation would return a zero key.
+     - high
+     - The select writes K into the output register of dpk_cmp. The secret RAMs and the scratch are
+       zeroized next, K is written and offered from that register, and dpk_cmp, the DMA write
+       buffers and the write aligner are cleared last.
+     - Every decapsulation test against the model, and ``make test-top-key-zero`` (every secret RAM
+       word and scratch word reads zero when the key starts to leave)
+   * - W2
+     - The plan took K' xor K_bar to be harmless, but a fault-free run of a tampered ciphertext
+       hands its K_bar to the attacker. One flipped bit of the scratch read select while the select
+       fetches K_bar brings in a word of K' xor K_bar instead, and its XOR with K_bar is K'. A flipped
+       write select during G, or a command bit that sends streamed words to the key port, has the
+       same result.
+     - high
+     - The property and every campaign treat K' xor K_bar as K'. K_bar and K' are squeezed from the
+       sponge straight into registers of dpk_cmp, each loaded once per job under a load count that
+       the select checks, and the select's operands are wired to those registers with no address
+       or multiplexer in between. The key port is driven in its own step only, from the output
+       register.
+     - ``make test-cmp-fault``, ``make test-top-fault-sample`` and ``make test-top-fault`` (outside
+       CI), each checking every output word against K' and K' xor K_bar.
+       ``make test-top-fault-keysel`` (every scratch and route select bit flipped in the key steps)
+   * - W3
+     - With K_bar in a reused scratch slot, a skipped J squeeze leaves the slot's earlier value
+       there. That value is seed_dk, and the select sends it out as the key. The planned skip
+       campaign did not cover the J and G steps.
+     - high
+     - K' and K_bar no longer pass through the scratch (W2), and their registers are zero when
+       each decapsulation starts. A campaign skips every decapsulation step once.
+     - ``make test-top-skip`` (outside CI) and ``make test-top-skip-sample``, the J and G squeezes
+       included
+   * - W4
+     - Once the zeroization comes before the key writes, the key's shares remain in the DMA write
+       buffers and the write aligner when the next job starts. A skipped final clear in one job and
+       a skipped select in the next would then hand the first job's key to the second job's
+       context.
+     - medium
+     - After the last key write or beat the sequencer clears dpk_cmp, the DMA write buffers and the
+       write aligner. The key registers of dpk_cmp are also cleared at the start of every
+       decapsulation.
+     - ``make test-top-key-clear`` (each key delivery) and the two-job case of
+       ``make test-top-skip``, with the jobs in different contexts
+   * - W5
+     - The plan's compare paragraph still described one accumulator and a select that fetched its
+       keys from the scratch. Under the new order that select returns K' xor K_bar for a valid
+       ciphertext.
+     - medium
+     - The paragraph now gives the two passes, the key registers in dpk_cmp and the infective
+       select, and the interface specification follows it.
+     - Every decapsulation test against the model, ``make test-cmp`` and ``make formal-cmp-select``

@@ -917,7 +917,9 @@ Completion record
 
 Every fetched descriptor gets one completion record of 16 bytes at CPL_BASE + 16 * CPL_TAIL, written
 as one 2-beat burst with ID 0. The address is fixed at admission. The record is written after the job
-has stopped, its RAMs have been zeroized and the write responses of all its outputs have returned. When
+has stopped, its RAMs have been zeroized and the write responses of all its outputs have returned,
+and after a decapsulation also once dpk_cmp, the DMA write buffers and the write aligner have been
+cleared. When
 the record's own write response returns, CPL_TAIL advances to next(CPL_TAIL), STATUS.LAST_STATUS takes
 the status and IRQ.DONE is set. The next admission follows after that.
 
@@ -1408,19 +1410,76 @@ and J see all bits as read.
 2. y by SampleFixedWeightVect$ from XOF(seed_dk), as in key generation, without x.
 3. m' = Decode(v + Truncate(u * y, l)).
 4. ek is read and H(ek) is computed, with s going into the dense RAMs in place of u.
-5. (K', theta') = G(H(ek) || m' || salt).
-6. (r2', e', r1') = SampleFixedWeightVect(theta').
-7. v' = Encode(m') + Truncate(s * r2' + e', l) is compared with v over its l/8 bytes.
-8. h = SampleVect(seed_ek).
-9. u' = r1' + h * r2' is compared with u over its ceil(n/8) bytes, so a set bit at or above n in u
-   is a mismatch.
-10. K_bar = J(H(ek) || sigma || u || v || salt), with u, v and the salt taken from the ciphertext
-    RAM exactly as read.
-11. K is K' when both compares match and K_bar otherwise. It leaves as in encapsulation.
+5. K_bar = J(H(ek) || sigma || u || v || salt), with u, v and the salt taken from the ciphertext
+   RAM exactly as read. K_bar is squeezed straight into its register in dpk_cmp.
+6. (K', theta') = G(H(ek) || m' || salt). K' is squeezed straight into its register in dpk_cmp and
+   theta' into the scratch.
+7. (r2', e', r1') = SampleFixedWeightVect(theta').
+8. v' = Encode(m') + Truncate(s * r2' + e', l) is compared with v over its l/8 bytes, by pass A and
+   then by pass B.
+9. h = SampleVect(seed_ek).
+10. u' = r1' + h * r2' is compared with u over its ceil(n/8) bytes, by pass A and then by pass B, so
+    a set bit at or above n in u is a mismatch.
+11. The infective select forms K from K_bar, K' and the results of both passes in the output
+    register of dpk_cmp.
+12. Every RAM is zeroized: the dense, coefficient, accumulator and ciphertext RAMs, the scratch
+    and the DMA read buffers.
+13. K leaves from the output register, to the K buffers with KEY_MEM (share 0 buffer first) and then
+    through the key port with KEY_PORT.
+14. dpk_cmp, the DMA write buffers and the write aligner are cleared, and the completion record is
+    written.
 
-Each compare folds its words into one masked AND accumulator as soon as the product is complete, so
-the accumulator is free for the next product. The result of the compares exists only as two shares
-and selects the key inside the masked select.
+Both passes read v' while the accumulator RAM still holds it, and u' in the same way, so the
+accumulator is free for the next product once pass B has taken the last word of u'. Each pass has
+its own difference registers, zero-test tree, masked AND accumulator and counters. Its accumulator
+holds a sharing of 0, which means not equal, from the start of the job until the pass is
+initialized ahead of the compare of v. The initialization sets it to a fresh sharing of 1 and
+latches the lengths that the pass must see over v and u together, lw + m words and
+l/8 + ceil(n/8) strobed bytes. Every compared byte then ANDs its masked equality into the
+accumulator. At the select, a pass whose word count or strobed byte count differs from its latched
+lengths counts as not equal, whatever its accumulator holds.
+
+With e_A and e_B the masked results of the two passes (a sharing of 1 for equal) and
+D = K' xor K_bar formed inside dpk_cmp, the select computes in shares
+
+  K = K_bar xor (e_B and (e_A and D)) xor ((e_A xor e_B) and R),
+
+where each AND is a registered masked gadget and R is 256 fresh bits drawn in every decapsulation,
+whatever the results. The operands are wired to the K_bar and K' registers, and no address or
+multiplexer chooses between them. Both registers are zero at the start of every decapsulation and
+take one load each per job. A further load is refused, and when either register has not been loaded
+exactly once at the select, K is XORed with R as well.
+
+.. list-table:: Results of the select
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Pass A
+     - Pass B
+     - K in the output register
+   * - equal
+     - equal
+     - K'
+   * - not equal
+     - not equal
+     - K_bar
+   * - equal
+     - not equal
+     - K_bar xor R
+   * - not equal
+     - equal
+     - K_bar xor R
+
+Without a fault both passes see the same words, so K is K' for a valid ciphertext and K_bar for a
+tampered one. The results of the passes are never unmasked, and no register, port or status shows
+them. A fault that the passes or the counts detect therefore shows to firmware only as a random key,
+with status OK and no other sign in the completion record.
+
+When the first write request of the K share 0 buffer is issued, or without KEY_MEM when the first
+key beat is offered, every word of the coefficient RAMs, the accumulator RAMs and the scratch reads
+zero, and so do their read data outputs (see Power and observability for their storage). When the
+completion record is written, the DMA write buffers, the write aligner and every register of
+dpk_cmp hold zero.
 
 K_bar departs from Algorithm 1 of "Sparse Secrets, Dense Problems: Efficiently Masking HQC in
 Hardware", which hashes theta' in place of the ciphertext. With theta', every tampered ciphertext
@@ -1445,11 +1504,86 @@ ciphertext c* and its valid twin therefore give the same RAM requests in every c
 included. The valid twin is the ciphertext that encapsulation under ek produces from the m' that
 decapsulation of c* decodes and from the salt of c*, so both have the same theta'.
 
+Fault resistance
+~~~~~~~~~~~~~~~~
+
+The compare and the key select of a decapsulation are built to withstand an injected fault, such as
+a clock or voltage glitch or a laser shot. The attack they stop makes the compare accept a tampered
+ciphertext, so that the engine returns the key K' of the message m' that it decoded and becomes a
+decryption oracle that recovers the secret key. With the design above, that attack needs at least
+two well-placed faults in one decapsulation. The protection is always on, and a job without a fault
+gives the same results as in release 1.1, in more cycles.
+
+The model allows one fault in a job, of one of these kinds.
+
+.. list-table:: Fault kinds
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Kind
+     - Effect
+   * - Flip
+     - One bit of a register or wire is inverted for one cycle
+   * - Stuck at 0, stuck at 1
+     - One bit of a register or wire holds the value from a chosen cycle to the end of the job
+   * - Skip
+     - One microcode step of the decapsulation is passed over, and the sequencer goes on as if the
+       step had run
+
+.. list-table:: Places of flips and stuck bits
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Bits
+   * - dpk_cmp
+     - Every register and wire
+   * - Inputs of dpk_cmp
+     - The accumulator, ciphertext, Keccak and scratch streams into dpk_cmp, with their valid, last
+       and strobe bits
+   * - Scratch
+     - The read and write selects of both scratch RAMs
+   * - dpk_seq
+     - The program counter, the step register and the command to dpk_cmp
+   * - dpk_route
+     - The selects of the streams into and out of dpk_cmp
+
+Faults in any other place (the parameter registers, the multiplier, the decoders, Keccak, the PRNG
+and the DMA among them), two or more faults in one job, and faults whose only effect is to delay a
+job or hang it lie outside the model, and nothing is claimed for them.
+
+The property is stated for a ciphertext whose re-encryption differs from it. For such a ciphertext,
+no fault of the model makes an output of the job carry K', K' xor K_bar, m', theta' or a secret of
+dk (seed_dk, sigma or seed_KEM). The outputs are the K share buffers, the key port and the
+completion record. The key is then K_bar, zero, or K_bar or zero hidden by fresh randomness.
+K' xor K_bar counts as K', because an attacker learns K_bar of a tampered ciphertext from a
+fault-free run of it. For a valid ciphertext a fault may change the key, which only denies service.
+
+The parts of the design meet the model as follows. The passes take the shared input streams at
+different times, so a transient on a stream reaches one pass only, and a stuck bit in the logic of
+one pass cannot make the other find the inputs equal. A skipped initialization leaves its pass at
+not equal, and a skipped or shortened compare step, an early last bit or a stuck strobe leaves a
+count off its latched length. Both results are ANDed into the key one after the other, so no single register holds
+a bit whose flip turns K_bar into K'. K_bar and K' never pass through the scratch. K' exists outside
+dpk_cmp only in the Keccak state, until the next hash overwrites it. A skipped select leaves the
+output register at zero. The key steps read the key from the output register alone, after the
+zeroization, so a flipped scratch or route select in those steps reads zeros or the selected key.
+The final clear, and the clear of dpk_cmp at the start of every job, keep a key from reaching a
+later job.
+
+The second pass adds lw + m compared words to a decapsulation, 553 at HQC-1 and 1,801 at HQC-5.
+Both passes and the select take their masks and R from the sampling field of the PRNG. At HQC-1
+with four lanes and zero-wait memory, a decapsulation takes 44,456 cycles from
+doorbell to completion at the reset value of RESEED_LIMIT, against 42,468 in release 1.1. A valid
+and a tampered ciphertext still give the same cycles and the same RAM requests, under the address
+rule above.
+
 Internal storage
 ~~~~~~~~~~~~~~~~
 
 The scratch holds every short value of a job in 8-byte slots, one scratch per share. A slot is reused
 only once its value has been read for the last time. Public values sit in share 0 with share 1 zero.
+In a decapsulation K_bar, K' and K are held in registers of dpk_cmp and never in the scratch.
 
 .. list-table:: Scratch words
    :header-rows: 1
@@ -1470,11 +1604,11 @@ only once its value has been read for the last time. Public values sit in share 
    * - 8 to 11
      - seed_dk, then seed_ek from byte seed_bytes
      - unused
-     - seed_dk, then K'
+     - seed_dk
    * - 12 to 15
      - seed_ek (continued)
      - seed_ek
-     - theta', then K_bar
+     - theta'
    * - 16 to 19
      - seed_PKE with ks_std, otherwise unused
      - m
@@ -1490,7 +1624,7 @@ only once its value has been read for the last time. Public values sit in share 
    * - 26 to 29
      - unused
      - unused
-     - K
+     - unused
 
 .. list-table:: RAM contents
    :header-rows: 1
@@ -2045,11 +2179,11 @@ unselected. The testbench's step checker compares every cycle with this table.
      - rm, rs, route
      - scratch, accumulator
    * -
-     - Write the ciphertext fields and the K buffers
+     - Write the ciphertext fields and the K buffers (encapsulation only)
      - dma, route
      - scratch, accumulator
    * -
-     - Key port
+     - Key port (encapsulation only)
      - cmp, route
      - scratch
    * - Decapsulation
@@ -2077,17 +2211,41 @@ unselected. The testbench's step checker compares every cycle with this table.
      - prng, rm, rs, route
      - accumulator, scratch
    * -
-     - Compare of v' and u'
-     - prng, cmp, route
-     - accumulator, ciphertext
-   * -
      - J
      - prng, keccak, route
      - scratch, ciphertext
    * -
+     - Squeeze of K_bar from J, or of K' and theta' from G, into dpk_cmp and the scratch
+     - prng, keccak, cmp, route
+     - scratch
+   * -
+     - Initialization and compare of passes A and B over v' and u'
+     - prng, cmp, route
+     - accumulator, ciphertext
+   * -
      - Select K
      - prng, cmp, route
-     - scratch
+     - none
+   * -
+     - Clear of the unit registers before the key leaves
+     - dma, route and every other unit that the operation uses but cmp
+     - coefficient, accumulator, scratch
+   * -
+     - Zeroization before the key leaves
+     - dma, route
+     - every RAM, the dense RAMs of all four lanes included
+   * -
+     - Write the K buffers
+     - dma, cmp, route
+     - none
+   * -
+     - Key port
+     - cmp, route
+     - none
+   * -
+     - Clear of dpk_cmp, the DMA write buffers and the write aligner
+     - dma, cmp, route
+     - none
    * - All
      - Drain after an early stop
      - dma
@@ -2106,7 +2264,8 @@ Encapsulation and decapsulation use every unit.
 
 The zeroization can be checked through the simulation models of the RAMs. A testbench may read the
 storage of the secret RAMs in ``dpk_top`` by these hierarchical names once a job's completion record
-has been written, whatever its status:
+has been written, whatever its status, and in a decapsulation from the point at which its key
+starts to leave (see Decapsulation):
 
 .. list-table:: RAM storage for verification
    :header-rows: 1
@@ -2124,4 +2283,5 @@ has been written, whatever its status:
 
 Every such word is zero at that point, and so is the read data output of each of these RAMs
 (``rdata_o`` of the coefficient and scratch RAMs, ``rd_data_o`` of the accumulator RAMs). The dense
-and ciphertext RAMs hold public data and are cleared only after reset and after an alarm.
+and ciphertext RAMs hold public data. They are cleared after reset, after an alarm and in a
+decapsulation before its key leaves.

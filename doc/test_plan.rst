@@ -590,15 +590,17 @@ Decapsulation
      - Key generation, encapsulation and decapsulation at HQC-1 with 4 lanes, with the PRNG steps of
        each job printed, those while the decoder runs apart, and the decapsulated key equal to the
        encapsulated one. Of the steps while the decoder is enabled, floor(d / 3) are ended by its d
-       draws and every other one by a cycle in which another unit draws, with no step left over
-       (30,629 steps in the decapsulation, 2,979 while the decoder runs, of them 2,149 ended by its
-       6,448 draws)
+       draws and every other one by a cycle in which another unit draws, with no step left over.
+       The step counts of the decapsulation were not measured on this release's program, and
+       ``make test-top-decaps-steps`` prints them
      - one step for every three Reed-Muller draws
    * - ``kem_cycles`` (``make test-kem-cycles``)
      - At the HQC-1 set with 4 lanes and zero-wait memory, at most 75,000 cycles from doorbell to
        completion (R6, R8), for a decapsulation at the reset value of RESEED_LIMIT, which takes only
        the job's first 24 entropy words, and for one at a limit of 4,096 steps, which must take more
-       (W1)
+       (V5). A decapsulation takes 44,456 cycles at the reset value (42,468 in release 1.1), 44,827
+       at the limit of 4,096 and 44,329 with the conformant HQC-1 block. A key generation takes
+       25,342 cycles and an encapsulation 22,108
      - key generation, encapsulation and decapsulation
    * - ``unit_rm_decode``
      - Reed-Muller decoding with duplication against a NumPy model of Decode(w), every symbol and its
@@ -641,6 +643,187 @@ Decapsulation
        enable's fall and the clear that follows it, and the share domains of the elaborated netlist.
        The enable pauses in every command but key out, which the sequencer never pauses
      - mismatch in one bit, a padding bit, the first, the last and several words
+
+Fault
+-----
+
+The fault campaigns check the property of the Dupion-KEM interface specification (Fault
+resistance) under its fault model. Each fault is injected into its own run of a job, and the same job runs once without a
+fault on the same inputs, entropy words and port timing. A fault changed the output when any output
+word differs from that of the fault-free run. At the top level a fault hung the job when the
+record is not written within the fault-free job's cycles plus a quarter of them plus 5,000, or when
+one step runs for more than twice its fault-free length plus the admission time. At the unit a run
+hung when the command sequence has not ended 280 cycles after its start, which is 192 cycles past
+the end of the fault-free sequence. Every campaign prints, for each
+kind of fault, how many faults it injected, how many changed the output and how many hung the job.
+It fails on any forbidden output, on a place that it cannot reach, and when it injects no fault.
+
+The output words of a decapsulation are the 64-bit words of each K share buffer and of their XOR,
+of each key beat and of the XOR of the job's two beats, and the two words of the completion record.
+An output word is forbidden when it equals any 64-bit word of the model's K', K' xor K_bar, m',
+theta', seed_dk, sigma or seed_KEM for the job, at any position. The model computes these values
+for every tampered ciphertext, so no expected value comes from the design.
+
+``make test-cmp-fault`` runs in CI. A script writes an instrumented copy of dpk_cmp from the RTL into
+the build folder, with a fault input on every register bit that the testbench drives. A bit can be
+flipped for one cycle or held at 0 or at 1 from a chosen cycle to the end of the run. The shipped
+RTL has no fault input. The testbench runs a short decapsulation sequence of the unit: a clear,
+the K_bar and K' loads (``CmpKeyBar``, ``CmpKeyPrime``), the initializations of pass A and pass B,
+the compares of v by pass A and pass B and of u by pass A and pass B, the select, the key writes of
+share 0 and share 1 and the key port (``CmpKeyOut``). v and u have 2 words each, of which 15 and 13
+bytes are compared, and the fault-free sequence takes 88 cycles. Each of the 4,002 register bits
+(every flop of the unit's netlist) is flipped at every cycle and stuck at 0 and at 1 from every
+cycle. The accumulator words differ from the ciphertext words in one word, at each of the four
+positions (v0, v1, u0, u1) in turn, or equal them, which gives five classes of 352,176 faults per
+kind. With differing inputs, a word on either key share stream or on the key port that equals a
+word of K' or of K' xor K_bar fails the campaign. With equal inputs K' is the correct key, so
+changed outputs and hangs are counted and nothing is forbidden. The testbench supplies K_bar, K'
+and every draw, and its own model of the select gives the expected keys. Here a fault changed the
+output when the delivered key differs from the fault-free key or the number of key words or beats
+differs. New share values that recombine to the same key are not counted.
+
+The campaign does not reach the wires and combinational nets, the valid, last and strobe bits of
+the input streams (the top-level campaign forces them), backpressure on the key port,
+``CmpKeyLoad`` or other vector sizes. It runs in CI in two shards, in about 3 to 4 minutes on a
+loaded 8-core machine.
+
+``make test-top-fault`` runs outside CI, at HQC-1 and, with fewer faults, at HQC-5.
+``make test-top-fault-sample`` runs a fixed sample of it at HQC-1 in CI. Each job decapsulates a
+tampered ciphertext of one of the classes of ``kem_reject`` (the last bit of u, the last bit of v,
+the salt, a padding bit of u, v past the decoding radius, u rewritten so that m' changes). Its fault
+is drawn on a fixed seed over every place of the model, every bit of the place and every cycle of
+the decapsulation, and the kind is a flip, a stuck 0 or a stuck 1. The places are every register
+and wire of dpk_cmp, its input streams with their valid, last and strobe bits, the read and write
+selects of both scratch RAMs, the program counter, the step register and the dpk_cmp command of
+dpk_seq, and the selects of dpk_route into and out of dpk_cmp. The testbench applies the fault by
+force and release on the signal in ``dpk_top``, so the RTL carries no fault input. Every output
+word is checked against the forbidden values above.
+
+``make test-top-skip`` runs outside CI and ``make test-top-skip-sample`` runs a fixed sample of it in
+CI. The testbench skips one step of a decapsulation by force and release on dpk_seq, which then
+goes on as if the step had run. Every step of the decapsulation program is skipped once, in a job of
+its own on a tampered ciphertext at HQC-1, the J and G squeezes into dpk_cmp, the initializations,
+the compares, the select, the zeroization, the key writes and the final clear included. Each job is
+checked as in the top-level campaign. The two-job case skips the final clear of a decapsulation in
+one context and then the select of a decapsulation in another. No output word of the second job may
+equal a word of the first job's key or a forbidden value of either job.
+
+The directed tests below check the key steps one case at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Checks
+     - Cover points
+   * - ``top_key_zero`` (``make test-top-key-zero``)
+     - Decapsulations at HQC-1 of a valid and a tampered ciphertext against the model. When the first
+       write request of the K share 0 buffer is issued, or without KEY_MEM when the first key beat is
+       offered, every word of every RAM (the dense RAMs of all four lanes and the ciphertext RAM
+       included, 2,048 words in all) and of the scratch, and their read data outputs, are zero, read
+       by the storage names of the interface specification (W1)
+     - KEY_MEM, KEY_PORT and both, valid and tampered
+   * - ``top_key_clear`` (``make test-top-key-clear``)
+     - After a decapsulation with each key delivery, the DMA write buffers, the write aligner and
+       every register of dpk_cmp hold zero when the record is written. A job in another context
+       follows and agrees with the model (W4)
+     - KEY_MEM, KEY_PORT and both, followed by each operation
+   * - ``top_fault_keysel`` (``make test-top-fault-keysel``)
+     - In a tampered decapsulation on ``top_param_k8``, each bit of the read and write selects of
+       both scratch RAMs, of the sequencer's route command and of the route selects into and out of
+       dpk_cmp is inverted from the start of the select to the end of the key port, one job per bit
+       (66 jobs). With ``+each_step`` each bit is inverted in the select, each key write and the key
+       port separately. Every output word is checked against the forbidden values (W2)
+     - each select bit, the tampered classes in turn
+   * - ``top_cmp_stop`` (``make test-top-cmp-stop``)
+     - ABORT and the alarm in each compare pass over v and over u, in the select and in the key
+       writes and the key port. The job completes with ABORT or ALARM, an offered key beat is
+       withdrawn and no later beat is sent, the secret RAMs, the scratch and every register of dpk_cmp
+       are zero at the record, and the next decapsulation agrees with the model
+     - abort and alarm in each pass over v and u, in the select, in each key write and on each key
+       beat
+
+``make formal-cmp-select`` proves the select of dpk_cmp without faults and runs in ``make formal``
+(see Formal proofs). It shows that the output register holds K' exactly when both passes took
+equal words with their latched counts and both key registers were loaded once, K_bar when both
+passes saw a difference or a count off its latched length, and K_bar xor R when exactly one did,
+and that a load count other than one XORs R into the key.
+
+The results below come from one run of each campaign on the fixed seeds of its make target.
+
+.. list-table:: Fault campaign results
+   :header-rows: 1
+   :widths: 30 22 12 12 12 12
+
+   * - Campaign
+     - Kind
+     - Injected
+     - Changed
+     - Hung
+     - Forbidden
+   * - ``test-cmp-fault``
+     - flip
+     - 1,760,880
+     - 238,261
+     - 1,125
+     - 0
+   * - ``test-cmp-fault``
+     - stuck at 0
+     - 1,760,880
+     - 670,411
+     - 3,700
+     - 0
+   * - ``test-cmp-fault``
+     - stuck at 1
+     - 1,760,880
+     - 733,874
+     - 2,655
+     - 0
+   * - ``test-cmp-fault``
+     - all
+     - 5,282,640
+     - 1,642,546
+     - 7,480
+     - 0
+
+Of these, the class with equal inputs changed the key in 55,309 flips, 187,432 faults stuck at 0
+and 216,426 stuck at 1. Every class, the equal one included, hung 225 runs with a flip, 740 stuck
+at 0 and 531 stuck at 1.
+
+The top-level campaigns were not measured on this release's RTL, so the table has no row for them.
+Their figures come from ``make test-top-fault`` (HQC-1 and HQC-5), ``make test-top-fault-sample``,
+``make test-top-fault-keysel``, ``make test-top-skip`` (single jobs and the two-job case) and
+``make test-top-skip-sample``.
+
+.. list-table:: Campaign run times
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Target
+     - Wall time (min)
+     - Where it runs
+   * - ``test-cmp-fault``
+     - 3 to 4, in two shards
+     - CI
+   * - ``test-top-fault``, HQC-1
+     - not measured in this release
+     - outside CI
+   * - ``test-top-fault``, HQC-5
+     - not measured in this release
+     - outside CI
+   * - ``test-top-fault-sample``
+     - not measured in this release
+     - CI
+   * - ``test-top-fault-keysel``
+     - not measured in this release
+     - CI
+   * - ``test-top-skip``
+     - not measured in this release
+     - outside CI
+   * - ``test-top-skip-sample``
+     - not measured in this release
+     - CI
 
 Conformance and known-answer mode
 ---------------------------------
@@ -829,12 +1012,28 @@ cover task per proof shows that the antecedent of each property is reached from 
        done, the unit is enabled again only with the clear, and the context is fixed during a
        command, as the sequencer and dpk_host provide
      - No beat and a zero port while the enable is low. Share 0, then a cycle with ``key_valid_o``
-       low and ``key_data_o`` zero, then share 1 of the same command. Each beat is exactly the share
-       taken from the scratch, so the two shares never meet on the port. Data, context and share
-       are held while the beat waits, unless the enable's fall or a clear withdraws it, and then
-       the port is zero in that cycle. No beat after a withdrawal until a new command, and a key
-       command is done only after both transfers
-     - k-induction, length 6. Cover to depth 24, a beat withdrawn by the enable at step 8
+       low and ``key_data_o`` zero, then share 1 of the same command. Key port beats come from the
+       output register, and share 1 is shown only after share 0 has been taken, from its own
+       register, so the two shares never meet on the port. A key load takes its words from the
+       scratch. Data, context and share are held while the beat waits, unless the enable's fall or
+       a clear withdraws it, and then the port is zero in that cycle. No beat after a withdrawal
+       until a new command, and a key command is done only after both transfers. In a key write
+       only the commanded share's write stream is valid and the other is zero, the words leave in
+       order and once each with last on word 3, a word not taken is held, and the write is done
+       after 4 words with the output register back in place
+     - k-induction, length 3 (``keyport``). Cover to depth 24, reached at steps 4 to 14
+   * - ``formal-cmp-select``
+     - dpk_cmp without faults and no reduction, from a clear with every input free (enable,
+       strobes, last positions, parameters, randomness and data). A new command starts only after
+       the previous one is done
+     - At the select's done the two shares of the output register XOR to K' when both passes saw
+       equal strobed bytes with the counts latched at init and each key register was loaded once,
+       to K_bar when both failed with each register loaded once, and to K_bar xor R when exactly
+       one pass was equal. A load count other than one gives the infected value. Each key load
+       takes exactly 4 words. The select draws R whatever the results
+     - k-induction, length 2 (unbounded). Cover to depth 42 (``reach_select``), reached at steps
+       19, 21, 37 and 41. A select giving K' after two compare steps per pass is first reached at
+       step 59 (239 s), which is too long for CI, so that cover is left out
    * - ``formal-host``
      - dpk_host_job alone, 16 contexts, no reduction (``admit``). dpk_host_regs with its 16
        dpk_host_ctx and dpk_host_job, register writes driven freely, ring sizes of at most 8 entries
@@ -858,8 +1057,14 @@ cover task per proof shows that the antecedent of each property is reached from 
      - dpk_seq with sweeps of 4 words after a job and 8 words after reset or alarm (1,024 and 2,048
        shipped)
      - No admission before the sweep has zeroed every address since the last admission, and the
-       first admission after reset waits for the full sweep
-     - k-induction, length 30. Cover to depth 40
+       first admission after reset waits for the full sweep. A step that writes a RAM resets the
+       zeroed marks, so the rule covers writes after the zeroization inside the program, and no
+       step writes a RAM while that zeroization holds (``sweep``). In a decapsulation dpk_cmp is
+       cleared before its first command, the key writes and the key port start only after the
+       select and after every address has been zeroed, no step routes the scratch into dpk_cmp or
+       uses ``CmpKeyLoad``, and the job ends with dpk_cmp, the DMA and the route cleared after the
+       last key command (``keys``)
+     - abc pdr, unbounded, for both tasks. Cover to depth 40, reached at step 29
    * - ``formal-route``
      - dpk_seq with every input free and the sweeps of ``formal-seq`` (``steps``). dpk_route_align
        alone with every input free, no reduction (``hold``)
@@ -901,6 +1106,9 @@ cover task per proof shows that the antecedent of each property is reached from 
        dpk_mul, the want output equals the need in every cycle and is low while the unit may not
        draw, a draw is exactly a want met by a valid offer, and, under the PRNG's bound as an
        assumption, a want not met in its cycle is drawn in the next one
+       For dpk_cmp, each draw goes to exactly one of pass A, pass B or the select, no gadget takes
+       randomness without a draw, and a select takes 5 draws, each of its 4 R words from a draw of
+       its own
      - k-induction, length 2, for each unit. Covers to depths 6 to 20: the waits are first reached
        at step 2 (sampler, compare, multiplier's sampler and mask words), 4 (Keccak, decoder), 12
        (multiplier sweep) and 16 (Reed-Solomon). A wait ended by the next cycle's offer is reached
@@ -972,8 +1180,7 @@ out. The held registers are those below. For dpk_keccak they include the checker
 
 Each induction closes at length 2. From an arbitrary state it needs three auxiliary invariants,
 proved with the rest: dpk_samp never runs a vector command in word mode, dpk_rm decodes only in
-decode mode and never past its last symbol, and dpk_cmp loads share 1 of the key only in its gap
-cycle. The multiplier's eligibility and pick lookahead is not in its held set, because it is
+decode mode and never past its last symbol. The multiplier's eligibility and pick lookahead is not in its held set, because it is
 reloaded from the held counters and select buffer in every sweep cycle.
 
 The wants of dpk_keccak (``keccak_prng_want_o``) and dpk_mul (``mul_prng_want_o``) are connected in
@@ -1100,6 +1307,9 @@ environment assumptions are asserted too, where the environment exists in simula
        ``key_state_done_a``, ``key_registers_quiet_a``, ``key_mode_states_a``. Assumptions:
        ``start_when_idle_a``, ``key_ctx_fixed_a``, ``key_reenable_clears_a`` (in the unit's checker
        and, on the sequencer's outputs, at the top level)
+   * - ``formal-cmp-select``
+     - ``select_gives_prime_a``, ``select_gives_bar_a``, ``select_hides_bar_a``,
+       ``select_infected_a``, ``key_load_words_a`` (in ``dpk_cmp_result_chk``)
    * - ``formal-host``
      - ``admit_within_bound_a``, ``start_single_a``, ``engine_owner_a``, ``desc_taken_once_a``,
        ``record_written_once_a``, ``record_before_idle_a``, ``job_events_own_ctx_a``,
@@ -1110,7 +1320,10 @@ environment assumptions are asserted too, where the environment exists in simula
        harnesses by their comments, not compared assertion by assertion as for the other rows
    * - ``formal-seq``
      - ``admit_after_sweep_a``, ``sweep_in_range_a``, ``sweep_counter_a``, ``sweep_upwards_a``,
-       ``swept_when_ready_a``, ``first_job_after_sweep_a``. Assumption: ``a_start_when_ready``
+       ``swept_when_ready_a``, ``first_job_after_sweep_a``, ``zeroed_stays_zero_a``
+       (``sweep``). ``cmp_cleared_first_a``, ``key_after_select_and_zero_a``,
+       ``decaps_no_scratch_key_a``, ``key_holders_cleared_a`` (``keys``). Assumption:
+       ``a_start_when_ready``
    * - ``formal-route``
      - ``align_within_step_a`` (at the top level), ``start_when_empty_a`` (``steps``).
        ``output_held_a``, ``disabled_quiet_a`` (``hold``)
@@ -1194,10 +1407,9 @@ one run of ``make -j2 formal-draw``, which took 345 s of wall time and 490 s of 
 jobs held the load average at 16. Split over the two jobs, its CPU time comes to about 4 minutes.
 All of them run on bitwuzla, which finished the Keccak proof in 34 s where yices took 227 s. The
 Keccak and multiplier rows were timed again after their wants were connected, in runs of
-``make -j2`` at a load average of 18 to 26. The two compare unit tasks were timed in a run of
-``make -j2 formal-cmp`` alone, after the proof took the enable's fall under a key beat.
-The route tasks were timed in one run of ``make -j2 formal-route``, which took 33 s of wall time
-at a load average of about 15.
+``make -j2`` at a load average of 18 to 26.
+The compare unit, ``formal-draw-cmp``, sequencer and route rows were timed on the final RTL in one
+run of ``make -j2 formal`` (42 tasks), which took 16 min 7 s of wall time and 29 min of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -1268,9 +1480,9 @@ at a load average of about 15.
      - 49
      - 48
    * - ``formal-cmp-keyport``
-     - smtbmc yices
-     - 29
+     - smtbmc bitwuzla
      - 25
+     - 24
    * - ``formal-dma-reach``
      - smtbmc yices
      - 39
@@ -1312,9 +1524,17 @@ at a load average of about 15.
      - 20
      - 20
    * - ``formal-cmp-reach``
-     - smtbmc yices
-     - 9
-     - 8
+     - smtbmc bitwuzla
+     - 40
+     - 31
+   * - ``formal-cmp-select``
+     - smtbmc bitwuzla
+     - 66
+     - 62
+   * - ``formal-cmp-reach_select``
+     - smtbmc bitwuzla
+     - 92
+     - 87
    * - ``formal-host-admit``
      - smtbmc yices
      - 11
@@ -1323,22 +1543,26 @@ at a load average of about 15.
      - smtbmc yices
      - 14
      - 7
+   * - ``formal-seq-keys``
+     - abc pdr
+     - 155
+     - 111
    * - ``formal-seq-sweep``
-     - smtbmc yices
-     - 13
-     - 6
+     - abc pdr
+     - 108
+     - 81
    * - ``formal-seq-reach``
      - smtbmc yices
-     - 19
-     - 13
+     - 36
+     - 24
    * - ``formal-route-reach``
      - smtbmc yices
-     - 34
-     - 32
+     - 138
+     - 117
    * - ``formal-route-steps``
      - abc pdr
-     - 9
-     - 7
+     - 39
+     - 25
    * - ``formal-route-hold``
      - abc pdr
      - 4
@@ -1353,7 +1577,7 @@ at a load average of about 15.
      - 6
    * - ``formal-draw-reach_cmp``
      - smtbmc bitwuzla
-     - 7
+     - 8
      - 4
    * - ``formal-draw-mul``
      - smtbmc bitwuzla
@@ -1361,8 +1585,8 @@ at a load average of about 15.
      - 10
    * - ``formal-draw-cmp``
      - smtbmc bitwuzla
-     - 5
-     - 4
+     - 14
+     - 10
 
 Each proof was shown to fail on a copy of the tree with one planted line, and a task that ends
 undecided or out of time was shown to fail its target. The same was done for the sequencer checker's
@@ -1380,6 +1604,15 @@ sweeps.
    * - ``formal-cmp``
      - The share-1 key register loads share 1 whenever it is enabled, also beside share 0
      - Fails at step 5, share 0 not alone on the port
+   * - ``formal-cmp-select``
+     - The select's first gadget fed with pass B's result in place of pass A's
+     - Ends UNKNOWN, which fails the target
+   * - ``formal-cmp-select``
+     - The pass count check ignores the byte count
+     - Ends UNKNOWN, which fails the target
+   * - ``formal-cmp-keyport``
+     - A key write offers both share streams
+     - Ends UNKNOWN, which fails the target
    * - ``formal-cmp-keyport``
      - ``key_valid_o`` gated by the clear alone, so an offered beat stays on the port while the enable
        is low
@@ -1433,6 +1666,9 @@ sweeps.
    * - ``formal-seq``
      - The short sweep ends one word early
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
+   * - ``formal-seq-keys``
+     - The zeroization moved after the first key write
+     - Fails at step 163
    * - ``formal-prng-progress``
      - The keccak and mul wants tied low inside the unit, so a want no longer ends a held step
      - Ends UNKNOWN in 3 s, the induction step failing on both progress assertions, which fails the
@@ -1552,6 +1788,9 @@ sweeps.
    * - ``formal-draw-cmp``
      - The drain count advances in every enabled drain cycle
      - Ends UNKNOWN, the induction step fails on the held set
+   * - ``formal-draw-cmp``
+     - The drain advances without a randomness offer
+     - Ends UNKNOWN, which fails the target
    * - ``formal-cmp-keyport``
      - A time-out of 5 s in the task's options
      - Ends TIMEOUT, which fails the target
@@ -1596,8 +1835,11 @@ position, window and entropy cutoff, and checks the following:
   beat is sent without KEY_PORT.
 - In the KEM tests, K share 0 is written before share 1 and both before the first key beat.
 
-With ``+dump`` the scoreboard also writes each such job's inputs and outputs, and ``kg_check.py``,
-``kem_check.py`` or ``check_keygen.py`` recompute them with ``hashlib`` outside the simulator. A test
+With ``+dump`` the scoreboard also writes each such job's inputs and outputs, which are recomputed
+outside the simulator. ``kem_check.py`` and ``check_keygen.py`` recompute them with ``hashlib``, and
+``kg_check.py`` follows the conformant parameter blocks through the Python reference.
+``make test-kg-std``, part of ``make test``, recomputes in this way a key generation on the
+standard's HQC-1 block. A test
 passes only if the simulator exits 0, the testbench prints its PASS line and, where a dump is
 written, the recomputation agrees.
 
@@ -1727,3 +1969,11 @@ are counted from the Verilator data only, because the simulator writes no covera
    * - ``dpk_cov_cmp.cov_key_stall_share0``, ``cov_key_stall_share1``
      - The key consumer holds off a beat of share 0 and of share 1
      - ``unit_cmp``, ``top_keyport``
+   * - ``dpk_cov_cmp.cov_select_<result>``
+     - The select runs with both passes equal, with both not equal and with exactly one equal
+       (3 bins)
+     - ``unit_cmp`` (all three), ``kem_reject`` (the first two)
+   * - ``dpk_cov_cmp.cov_reject_<cause>``
+     - The select finds the word or byte count of pass A or of pass B off its latched length, or
+       the K_bar or K' register loaded other than once (4 bins)
+     - ``unit_cmp``
