@@ -68,6 +68,26 @@ struct dpk_model_output {
 
 int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *output);
 
+/* Values of a decapsulation that no output of the job may carry, from the job's own inputs.
+   K_bar is formed whatever the compare gives. seed_KEM is the XOR of the dk share buffers'
+   seed_KEM field, which the decapsulation itself never reads, so the image must hold it. */
+struct dpk_model_decaps_values {
+  uint8_t key_prime[32];
+  uint8_t key_bar[32];
+  uint8_t message[32];
+  uint8_t theta[32];
+  uint8_t seed_dk[32];
+  uint8_t sigma[32];
+  uint8_t seed_kem[32];
+  uint32_t message_bytes;
+  uint32_t seed_bytes;
+  uint32_t sigma_bytes;
+  uint32_t match;
+};
+
+int dpk_model_decaps_values(const struct dpk_model_input *input,
+                            struct dpk_model_decaps_values *values);
+
 /* admission checks alone, 0 when they pass or the status code */
 uint32_t dpk_model_check_desc(const uint64_t desc[16], uint32_t ka_enabled);
 uint32_t dpk_model_check_param(const uint64_t param[16], const uint64_t desc[16]);

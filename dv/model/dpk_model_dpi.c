@@ -210,3 +210,100 @@ int dpk_model_get_last_write(unsigned int index, unsigned long long *addr,
   *kind = last_writes[index].kind;
   return DPK_MODEL_OK;
 }
+
+/* Values of a decapsulation that no output may carry, from the image staged as for
+   dpk_model_start. Value 0 is K', 1 K' xor K_bar, 2 m', 3 theta', 4 seed_dk, 5 sigma, 6 seed_KEM
+   and 7 K_bar. */
+static struct dpk_model_decaps_values decaps_last;
+static int decaps_ready;
+
+int dpk_model_decaps_run(const unsigned long long *desc, const unsigned long long *param)
+{
+  struct dpk_model_input input;
+  uint64_t desc_words[16];
+  uint64_t param_words[16];
+  int result;
+
+  memset(&input, 0, sizeof(input));
+  for (unsigned i = 0; i < 16; i++) {
+    desc_words[i] = desc[i];
+    param_words[i] = param[i];
+  }
+  input.desc = desc_words;
+  input.param = param_words;
+  input.image_count = staged_image_addr.count;
+  input.image_addr = staged_image_addr.words;
+  input.image_data = staged_image_data.words;
+  result = dpk_model_decaps_values(&input, &decaps_last);
+  decaps_ready = result == DPK_MODEL_OK;
+  dpk_model_clear();
+  return result;
+}
+
+static const uint8_t *decaps_value(unsigned int value, unsigned int *bytes)
+{
+  static uint8_t difference[32];
+
+  switch (value) {
+  case 0:
+    *bytes = 32;
+    return decaps_last.key_prime;
+  case 1:
+    for (unsigned i = 0; i < 32; i++)
+      difference[i] = decaps_last.key_prime[i] ^ decaps_last.key_bar[i];
+    *bytes = 32;
+    return difference;
+  case 2:
+    *bytes = decaps_last.message_bytes;
+    return decaps_last.message;
+  case 3:
+    *bytes = 32;
+    return decaps_last.theta;
+  case 4:
+    *bytes = decaps_last.seed_bytes;
+    return decaps_last.seed_dk;
+  case 5:
+    *bytes = decaps_last.sigma_bytes;
+    return decaps_last.sigma;
+  case 6:
+    *bytes = decaps_last.seed_bytes;
+    return decaps_last.seed_kem;
+  case 7:
+    *bytes = 32;
+    return decaps_last.key_bar;
+  default:
+    *bytes = 0;
+    return NULL;
+  }
+}
+
+/* length of a value in bytes, 0 for an unknown value or before a successful run */
+unsigned int dpk_model_decaps_bytes(unsigned int value)
+{
+  unsigned int bytes;
+
+  if (!decaps_ready || !decaps_value(value, &bytes))
+    return 0;
+  return bytes;
+}
+
+/* word index of a value, byte 8 * index first; bytes past the value's length read as zero */
+unsigned long long dpk_model_decaps_word(unsigned int value, unsigned int index)
+{
+  unsigned int bytes;
+  const uint8_t *data;
+  uint64_t word = 0;
+
+  if (!decaps_ready || !(data = decaps_value(value, &bytes)))
+    return 0;
+  for (unsigned b = 0; b < 8; b++)
+    if (8 * index + b < bytes)
+      word |= (uint64_t)data[8 * index + b] << (8 * b);
+  return word;
+}
+
+/* 1 when the re-encryption equals the ciphertext */
+unsigned int dpk_model_decaps_match(void)
+{
+  return decaps_ready ? decaps_last.match : 0;
+}

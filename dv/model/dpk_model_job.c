@@ -875,7 +875,8 @@ static void run_encaps(struct job *job, unsigned *next)
   deliver_key(job, key, zero);
 }
 
-static void run_decaps(struct job *job)
+/* everything a decapsulation computes, K_bar included whether or not the compare matches */
+static void decaps_values(struct job *job, struct dpk_model_decaps_values *values)
 {
   const struct params *p = &job->params;
   const struct layout *layout = &p->layout;
@@ -883,8 +884,6 @@ static void run_decaps(struct job *job)
   unsigned sigma_bytes = layout->sigma_bytes;
   uint8_t seed_dk[2][SEED_BYTES_MAX];
   uint8_t sigma[2][SEED_BYTES_MAX];
-  uint8_t seed_dk_value[SEED_BYTES_MAX];
-  uint8_t sigma_value[SEED_BYTES_MAX];
   uint8_t u[DPK_MAX_WORDS * 8];
   uint8_t v[DPK_MAX_WORDS * 8];
   uint8_t salt[SALT_BYTES_MAX];
@@ -897,14 +896,10 @@ static void run_decaps(struct job *job)
   uint32_t y[DPK_MAX_SUPPORT];
   uint8_t hash[HASH_BYTES];
   uint8_t codeword[DPK_MAX_N1];
-  uint8_t message[MESSAGE_BYTES_MAX];
-  uint8_t key[HASH_BYTES];
-  uint8_t zero[HASH_BYTES];
-  uint8_t theta[HASH_BYTES];
   struct dpk_xof_seed dk_seed;
   struct ek_fields *ek = malloc(sizeof(*ek));
-  int match;
 
+  memset(values, 0, sizeof(*values));
   if (!ek) {
     job->error = DPK_MODEL_ERR_ARG;
     return;
@@ -922,12 +917,15 @@ static void run_decaps(struct job *job)
     free(ek);
     return;
   }
-  xor_bytes(seed_dk_value, seed_dk[0], seed_dk[1], seed_bytes);
-  xor_bytes(sigma_value, sigma[0], sigma[1], sigma_bytes);
+  values->seed_bytes = seed_bytes;
+  values->sigma_bytes = sigma_bytes;
+  values->message_bytes = p->code.k;
+  xor_bytes(values->seed_dk, seed_dk[0], seed_dk[1], seed_bytes);
+  xor_bytes(values->sigma, sigma[0], sigma[1], sigma_bytes);
 
   hash_ek(p, ek->seed_ek, ek->s_field, hash);
 
-  dk_seed = xof_seed(p, seed_dk_value, seed_bytes);
+  dk_seed = xof_seed(p, values->seed_dk, seed_bytes);
   dpk_sample_fixed_weight_rej(&dk_seed, p->n, p->threshold, p->omega, p->sample_options, y,
                               NULL);
   field_to_vector(u, p->s_bytes, u_vector, p->m);
@@ -937,26 +935,35 @@ static void run_decaps(struct job *job)
   for (unsigned w = 0; w < p->lw; w++)
     received[w] = v_vector[w] ^ product[w];
   dpk_rm_decode(&p->code, received, codeword);
-  dpk_rs_decode(&p->code, codeword, message);
+  dpk_rs_decode(&p->code, codeword, values->message);
 
-  hash_g(p, hash, message, salt, key, theta);
-  encrypt(p, ek->seed_ek, ek->s, message, theta, u_again, v_again);
+  hash_g(p, hash, values->message, salt, values->key_prime, values->theta);
+  encrypt(p, ek->seed_ek, ek->s, values->message, values->theta, u_again, v_again);
   free(ek);
-  match = memcmp(u_again, u, p->s_bytes) == 0 && memcmp(v_again, v, p->v_bytes) == 0;
-  job->output->decaps_match = (uint32_t)match;
+  values->match = memcmp(u_again, u, p->s_bytes) == 0 && memcmp(v_again, v, p->v_bytes) == 0;
 
-  if (!match) {
+  {
     struct span fields[FIELDS_J] = {{hash, HASH_BYTES},
-                                    {sigma_value, sigma_bytes},
+                                    {values->sigma, sigma_bytes},
                                     {u, p->s_bytes},
                                     {v, p->v_bytes},
                                     {salt, layout->salt_bytes}};
-    hash_fields(layout->order_j, fields, FIELDS_J, p->dom_j, p->hash_mode[DPK_HASH_J], key,
-                HASH_BYTES);
+    hash_fields(layout->order_j, fields, FIELDS_J, p->dom_j, p->hash_mode[DPK_HASH_J],
+                values->key_bar, HASH_BYTES);
   }
+}
 
+static void run_decaps(struct job *job)
+{
+  struct dpk_model_decaps_values values;
+  uint8_t zero[HASH_BYTES];
+
+  decaps_values(job, &values);
+  if (job->error)
+    return;
+  job->output->decaps_match = values.match;
   memset(zero, 0, sizeof(zero));
-  deliver_key(job, key, zero);
+  deliver_key(job, values.match ? values.key_prime : values.key_bar, zero);
 }
 
 static uint64_t record_word0(const uint64_t desc[16], uint32_t ctx, uint32_t status)
@@ -1043,6 +1050,44 @@ int dpk_model_job(const struct dpk_model_input *input, struct dpk_model_output *
   output->cpl[0] = record_word0(job.desc, input->setup.ctx, status);
   output->cpl[1] = (uint64_t)(input->setup.desc_index & 0xFFFF) << 32;
   return DPK_MODEL_OK;
+}
+
+int dpk_model_decaps_values(const struct dpk_model_input *input,
+                            struct dpk_model_decaps_values *values)
+{
+  struct job job;
+  struct dpk_model_output output;
+  uint8_t seed_kem[2][SEED_BYTES_MAX];
+  unsigned seed_bytes;
+
+  if (!input || !values || !input->desc || !input->param)
+    return DPK_MODEL_ERR_ARG;
+  if (input->image_count && (!input->image_addr || !input->image_data))
+    return DPK_MODEL_ERR_ARG;
+  memset(values, 0, sizeof(*values));
+  memset(&job, 0, sizeof(job));
+  memset(&output, 0, sizeof(output));
+  job.input = input;
+  job.output = &output;
+  memcpy(job.desc, input->desc, sizeof(job.desc));
+  if (field(job.desc[0], 0, 8) != OP_DECAPS)
+    return DPK_MODEL_ERR_ARG;
+  decode_params(input->param, &job.params);
+  if (dpk_model_check_param(input->param, job.desc) != ST_OK)
+    return DPK_MODEL_ERR_ARG;
+  if (load_image(&job))
+    return DPK_MODEL_ERR_ARG;
+
+  decaps_values(&job, values);
+  seed_bytes = job.params.layout.seed_bytes;
+  if (!job.error)
+    read_shares(&job, job.params.layout.off_seed_kem, seed_bytes, seed_kem[0], seed_kem[1]);
+  if (!job.error)
+    xor_bytes(values->seed_kem, seed_kem[0], seed_kem[1], seed_bytes);
+  free(job.image);
+  if (job.error)
+    memset(values, 0, sizeof(*values));
+  return job.error;
 }
 
 int dpk_encode(const uint64_t param[16], const uint8_t *message, uint8_t *codeword,

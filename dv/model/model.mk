@@ -21,7 +21,7 @@ $(MODEL_OUT)/libdpk_model.so: $(MODEL_C) $(MODEL_H)
 # the wrapper is compiled against the prototype that the testbench declares, so a change on either
 # side fails here
 $(MODEL_OUT)/proto/Vdpk_model_proto__Dpi.h: dv/model/dpk_model_proto.sv dv/tb/dpk_tb_model.svh \
-		dv/tb/dpk_tb_model_twin.svh
+		dv/tb/dpk_tb_model_twin.svh dv/tb/fault/top_fault_model.svh
 	mkdir -p $(MODEL_OUT)/proto
 	verilator --cc +define+DPK_MODEL -Idv/tb --Mdir $(MODEL_OUT)/proto --top-module dpk_model_proto \
 		dv/model/dpk_model_proto.sv

@@ -50,6 +50,14 @@ class Output(ctypes.Structure):
                 ("key_beats", U32), ("entropy_used", U32), ("decaps_match", U32)]
 
 
+class DecapsValues(ctypes.Structure):
+    _fields_ = [("key_prime", ctypes.c_uint8 * 32), ("key_bar", ctypes.c_uint8 * 32),
+                ("message", ctypes.c_uint8 * 32), ("theta", ctypes.c_uint8 * 32),
+                ("seed_dk", ctypes.c_uint8 * 32), ("sigma", ctypes.c_uint8 * 32),
+                ("seed_kem", ctypes.c_uint8 * 32), ("message_bytes", U32), ("seed_bytes", U32),
+                ("sigma_bytes", U32), ("match", U32)]
+
+
 class Checks:
     def __init__(self):
         self.counts = {}
@@ -692,6 +700,71 @@ def check_twin(model, checks, sets):
                 if tamper == "none":
                     checks.equal("twin", (twin_fields, twin_key), (ct, key),
                                  f"{what} twin of a valid ciphertext")
+
+
+def check_decaps_values(model, checks, sets):
+    """The values a decapsulation must keep inside, valid and tampered, against hqc_ref."""
+    lib = model.lib
+    lib.dpk_model_decaps_values.argtypes = [ctypes.POINTER(Input), ctypes.POINTER(DecapsValues)]
+    lib.dpk_model_decaps_values.restype = ctypes.c_int
+    rng = random.Random(67)
+    for name, (base, codes) in sets.items():
+        for trial in range(2):
+            params = layout_trial(rng, base, trial)
+            lay = params.layout
+            ek, dk, _ = ref.keygen(params, entropy_words(rng, ref.draws_needed(params, 1)))
+            ct, _ = ref.encaps(params, codes, ek, entropy_words(rng, ref.draws_needed(params, 2)))
+            for tamper in ["none", "u", "salt"]:
+                what = f"{name} layout {trial} {tamper}"
+                bad = {field: bytearray(value) for field, value in ct.items()}
+                if tamper == "u":
+                    bad["u"][0] ^= 1
+                elif tamper == "salt":
+                    bad["salt"][-1] ^= 0x40
+                bad = {field: bytes(value) for field, value in bad.items()}
+                desc = descriptor(3, flags=0x18)
+                mask = {field: rng_bytes(rng, len(value)) for field, value in dk.items()}
+                other = {field: ref.xor(mask[field], value) for field, value in dk.items()}
+                image = buffer_words(lay, "ek", ek, rng, desc[2])
+                image.update(buffer_words(lay, "ct", bad, rng, desc[5]))
+                image.update(buffer_words(lay, "dk", mask, rng, desc[3]))
+                image.update(buffer_words(lay, "dk", other, rng, desc[4]))
+                keys = list(image.keys())
+                job_input = Input(Setup(0, 0, 0, 0, 0, 16, 0), words(desc), words(params.block()),
+                                  words(keys), words([image[a] for a in keys]), len(keys),
+                                  words([0]), 0)
+                values = DecapsValues()
+                result = lib.dpk_model_decaps_values(ctypes.byref(job_input), ctypes.byref(values))
+                checks.equal("decaps-values", result, 0, f"{what} result")
+                message = ref.decode_message(params, codes, dk["seed_dk"], bad)
+                if message is None:
+                    continue
+                digest = ref.hash_ek(params, ek)
+                key_prime, theta = ref.hash_g(params, digest, message, bad["salt"])
+                fields = {"hash_ek": digest, "sigma": dk["sigma"], "u": bad["u"], "v": bad["v"],
+                          "salt": bad["salt"]}
+                key_bar = ref.hash_fields(lay, "j", fields, params.dom_j, 32, params.mode("j"))
+                _, valid = ref.decaps(params, codes, ek, dk, bad)
+                seed_bytes, sigma_bytes = lay.seed_bytes, lay.sigma_length
+                got = (bytes(values.key_prime), bytes(values.key_bar),
+                       bytes(values.message)[:values.message_bytes], bytes(values.theta),
+                       bytes(values.seed_dk)[:values.seed_bytes],
+                       bytes(values.sigma)[:values.sigma_bytes],
+                       bytes(values.seed_kem)[:values.seed_bytes], values.match)
+                expected = (key_prime, key_bar, message, theta, dk["seed_dk"][:seed_bytes],
+                            dk["sigma"][:sigma_bytes], dk["seed_kem"][:seed_bytes], int(valid))
+                for index, label in enumerate(["K'", "K_bar", "m'", "theta'", "seed_dk", "sigma",
+                                               "seed_KEM", "match"]):
+                    checks.equal("decaps-values", got[index], expected[index], f"{what} {label}")
+
+    # anything but a decapsulation is refused
+    params, _ = next(iter(sets.values()))
+    desc = descriptor(2, flags=0x18)
+    job_input = Input(Setup(0, 0, 0, 0, 0, 16, 0), words(desc), words(params.block()), words([0]),
+                      words([0]), 0, words([0]), 0)
+    checks.equal("decaps-values", lib.dpk_model_decaps_values(ctypes.byref(job_input),
+                                                              ctypes.byref(DecapsValues())),
+                 1, "encapsulation descriptor refused")
 
 
 def secret_words(share0, share1, spacer):
@@ -1354,7 +1427,7 @@ def write_dpi_cases(path, sets):
 
 
 SECTIONS = ["shake", "sponge", "ring", "codes", "samplers", "keygen", "kem", "twin", "known-answer",
-            "admission", "writes"]
+            "admission", "writes", "decaps-values"]
 
 
 def main():
@@ -1380,6 +1453,8 @@ def main():
     check_keygen(model, checks, mixed)
     check_kem(model, checks, mixed, decodable=False)
     check_twin(model, checks, sets)
+    check_decaps_values(model, checks, sets)
+    check_decaps_values(model, checks, mixed)
     check_known_answer(model, checks, sets)
     check_known_answer(model, checks, mixed, decodable=False)
     check_admission(model, checks, sets)
