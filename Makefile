@@ -24,6 +24,8 @@ MUTANT_UNITS := host dma keccak prng conv samp mul rs rm cmp seq
 include dv/formal/formal.mk
 include dv/lib/domains.mk
 -include dv/tb/vl.mk
+-include dv/tb/fault/fault.mk
+-include dv/tb/tests/keysafe.mk
 include dv/cov/cov.mk
 include syn/pnr.mk
 include syn/eq.mk

@@ -71,4 +71,6 @@
 `DPK_SIM_TEST("kem_reads", test_kem_reads())
 `DPK_SIM_TEST("kem_hiding", test_kem_hiding())
 `include "tests/top_kat_list.svh"
+`include "fault/top_fault_list.svh"
+`include "tests/top_keysafe_list.svh"
 `include "kem_interop_list.svh"

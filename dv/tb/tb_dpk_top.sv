@@ -152,6 +152,10 @@ module tb_dpk_top;
   `include "kem_tests.svh"
   `include "kem_reject.svh"
   `include "tests/top_kem_split.svh"
+`ifndef DPK_NETLIST
+  `include "fault/top_fault.svh"
+  `include "tests/top_keysafe.svh"
+`endif
   `include "kem_interop.svh"
 
   initial begin

@@ -1,0 +1,5 @@
+`DPK_TEST("top_fault", test_top_fault(1'b0))
+`DPK_TEST("top_fault_sample", test_top_fault(1'b1))
+`DPK_TEST("top_skip", test_top_skip(1'b0))
+`DPK_TEST("top_skip_sample", test_top_skip(1'b1))
+`DPK_TEST("top_fault_keysel", test_top_fault_keysel())
