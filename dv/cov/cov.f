@@ -8,3 +8,4 @@ dv/cov/dpk_cov_dma.sv
 dv/cov/dpk_cov_cmp.sv
 dv/cov/dpk_cov_kem.sv
 dv/cov/dpk_cov_kat.sv
+dv/cov/dpk_cov_keysafe.sv
