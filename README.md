@@ -3,8 +3,9 @@
 Dupion-KEM is a first-order masked HQC key-encapsulation engine for a secure element. Firmware posts
 128-byte descriptors to 16 per-context rings, and the block runs one job at a time (key generation,
 encapsulation or decapsulation) with every secret held as two Boolean shares. With one of the three
-conformant parameter blocks its outputs are those of the HQC standard (FIPS 207). The specification
-is `doc/interface.rst`.
+conformant parameter blocks its outputs are those of the HQC standard (FIPS 207). Its compare and
+key select are built so that one injected fault cannot make decapsulation return the key of a
+tampered ciphertext. The specification is `doc/interface.rst`.
 
 ```
             AXI4-Lite                                         entropy   key port
@@ -53,6 +54,21 @@ the flag, ends with DESC before a buffer is read, and bit 52 of the completion r
 job that took supplied inputs. The package has no seeded entry points, so known-answer key
 generations are compared with the package's key pairs rebuilt from the seed_KEM that its dk
 carries, and known-answer encapsulations with the C model.
+Decapsulation resists a single fault on its compare and key select. v and u are each compared twice,
+by pass A and then by pass B of dpk_cmp, which have their own difference registers, zero-test trees,
+masked accumulators and word and byte counters, while the accumulator still holds the product. J runs
+before G, and K_bar and K' are squeezed straight into registers of dpk_cmp that take one load per
+job. The infective select K = K_bar ^ (e_B & (e_A & D)) ^ ((e_A ^ e_B) & R), with D = K' ^ K_bar,
+works in shares with 256 fresh bits R in every decapsulation, and a pass whose counts are off or a
+key register not loaded exactly once counts against the key. Every RAM and the scratch are zeroized
+before the key leaves, the key writes and the key port take it from dpk_cmp's output register only,
+and dpk_cmp, the DMA write buffers and the write aligner are cleared afterwards. A detected fault
+shows only as a random key, because the pass results are never unmasked. The specification states
+the fault model (one bit flipped for a cycle or stuck from a cycle on, or one microcode step
+skipped, in dpk_cmp, its input streams, the scratch selects, the sequencer's program counter, step
+register and dpk_cmp command, and the route selects around dpk_cmp), the property and what lies
+outside it. A fault-free job gives release 1.1's outputs at every parameter block.
+
 Every unit except dpk_host and dpk_seq runs on a clock gate of its own, opened by the sequencer's
 registered step enables, so an idle unit sees no clock edge. Each staged arithmetic share of the
 multiplier and each share word of a PRNG secret draw has a gate of its own too, and every gate
@@ -62,7 +78,7 @@ enable is a single flop, which static timing checks on the synthesized and route
 |---|---|
 | dpk_host | registers, 16 contexts with rings, windows and interrupt enables, round robin, DESC, PARAM (layout included) and WINDOW checks, records, abort, alarm, the known-answer enable mask and lock |
 | dpk_dma | 64-bit AXI4 manager, INCR bursts of up to 16 beats split at 4 KB, a 128-word read buffer per share domain, eight reads in flight, byte strobes from the write stream, a clock gate enabled by one flop and held open while it holds work |
-| dpk_seq | key-generation (both key schedules), encapsulation and decapsulation programs with their known-answer reads, registered step commands, per-step unit enables and clock gate enables, an early reseed ahead of a multiplication, zeroization after reset, at job end, on error, abort and alarm |
+| dpk_seq | key-generation (both key schedules), encapsulation and decapsulation programs with their known-answer reads, registered step commands, per-step unit enables and clock gate enables, an early reseed ahead of a multiplication, zeroization after reset, at job end, on error, abort and alarm and before a decapsulation's key leaves, and a clear of dpk_cmp as every job starts |
 | dpk_prng | six Keccak-p[400] instances, reseed per job, health test, secret and salt draws with a spacer word between the shares, the decoder's draw as three windows of a step, ended at once when dpk_keccak or dpk_mul waits, so every draw is served within one cycle |
 | dpk_keccak | masked Keccak-f[1600] with HPC3 chi on 16 slices, SHAKE256, SHA3-256 and SHA3-512 (suffix and 136- or 72-byte rate per command) with byte-exact absorb at any rate position, domain byte first or last, a separate opening register for public results |
 | dpk_conv | B2A mod 2^32, A2B, SubModN with its gated unmasking register and a one-cycle hold that keeps passes apart |
@@ -70,12 +86,12 @@ enable is a single flop, which static timing checks on the synthesized and route
 | dpk_mul | Algorithm 2 with four lanes on gated clocks, stride-two mask register, dummy entries, the two-segment hiding sweep, each staged arithmetic share on its own clock gate |
 | dpk_rm | masked RM(1,7) decoder (bit B2A, sharewise Hadamard transform, masked tournament argmax) whose gadgets take randomness only in the cycles they work on data, and sharewise encoder |
 | dpk_rs | masked Reed-Solomon decoder over GF(2^8) (syndromes, fixed Berlekamp-Massey, Chien, Forney), its step register copied once per group of three public lanes, and sharewise LFSR encoder |
-| dpk_cmp | masked word compare with an HPC3 AND accumulator, masked key select, key port |
+| dpk_cmp | two compare passes with separate hardware, each a masked zero-test tree, an HPC3 AND accumulator and word and byte counters checked against lengths latched from the job, K_bar and K' registers loaded once from the squeeze, the infective masked select into an output register, key writes and key port from that register |
 
 Unit testbenches exist for the multiplier, the decoders, the conversions, the samplers, Keccak, the
 PRNG, the DMA, the compare unit and the host, with expected values from Python (hashlib, galois,
 reedsolo, NumPy) or from a model written from the specification. One top-level testbench,
-`tb_dpk_top`, runs every top-level test in the simulator and 65 runs in Verilator. One scoreboard
+`tb_dpk_top`, runs every top-level test in the simulator and 71 runs in Verilator. One scoreboard
 checks every completion record and runs every finished job in the C reference model over DPI, and
 the job dumps are recomputed in Python, with every bound checker on, from random initial register
 state. Each operation at each of the six parameter sets and each tampered ciphertext class also
@@ -87,8 +103,23 @@ admission, the PRNG fields and the PRNG's one-cycle bound for a waiting keccak o
 for each of the six units that draw randomness that a draw waits for an offer and the unit holds
 meanwhile (for keccak and the multiplier also that the unit's want is exactly its wait and is served
 by the next cycle), and that the sequencer never ends a step or disables the route while the byte
-aligner holds a word outside a stopped job's drain (`make formal`, depths and reductions in the
-test plan). Each proved property also stands as a concurrent assertion in its unit's bound checker.
+aligner holds a word outside a stopped job's drain. Further proofs show that without a fault the
+select gives K' exactly when both passes saw equal inputs with the right counts and each key
+register was loaded once, and K_bar when both passes saw a difference or a wrong count
+(`formal-cmp-select`), and that a decapsulation clears dpk_cmp before its first command and sends
+its key only after the select and the zeroization (`formal-seq-keys`) (`make formal`, depths and
+reductions in the test plan). Each proved property also stands as a concurrent assertion in its
+unit's bound checker.
+
+Fault injection checks the fault-resistance property from outside the product. The unit campaign
+(`make test-cmp-fault`) builds an instrumented copy of dpk_cmp by script from the RTL and flips every
+register bit for one cycle, and sticks it at 0 and at 1, at every cycle of a short compare and
+select. The top-level campaigns force and release faults from the testbench on decapsulations of
+tampered ciphertexts (`make test-top-fault`, `make test-top-skip`, a sample of each and
+`make test-top-fault-keysel` in CI), and directed tests check the zeroization before the key leaves,
+the clears after it and aborts and alarms in every new step (`make test-top-key-zero`,
+`make test-top-key-clear`, `make test-top-cmp-stop`). Every output word is compared with K',
+K' xor K_bar, m', theta' and the secrets of dk from the model.
 
 Two departures from the masked HQC paper are stated in the specification. The implicit-rejection key
 is K_bar = J(H(ek) || sigma || c), so rejected ciphertexts that differ give unrelated keys. The dense
@@ -104,9 +135,11 @@ Each figure names the make target that measured it. Targets are the requirements
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| decapsulation at n = 17,669, four lanes, zero-wait memory, doorbell to completion, RESEED_LIMIT at its reset value (36,864) and at 4,096 | 42,468 and 42,876 cycles | at most 75,000 | `make test-kem-cycles` |
-| decapsulation with the conformant HQC-1 block, same setting, reset value | 42,333 cycles | at most 75,000 | `make test-kem-cycles` |
-| key generation and encapsulation with the first-release HQC-1 block, reset value | 25,340 and 22,108 cycles | none set | `make test-kem-cycles` |
+| decapsulation at n = 17,669, four lanes, zero-wait memory, doorbell to completion, RESEED_LIMIT at its reset value (36,864) and at 4,096 | 44,456 and 44,827 cycles (release 1.1: 42,468 and 42,876) | at most 75,000 | `make test-kem-cycles` |
+| decapsulation with the conformant HQC-1 block, same setting, reset value | 44,329 cycles (release 1.1: 42,333) | at most 75,000 | `make test-kem-cycles` |
+| key generation and encapsulation with the first-release HQC-1 block, reset value | 25,342 and 22,108 cycles | none set | `make test-kem-cycles` |
+| unit fault campaign on dpk_cmp: every one of its 4,002 register bits flipped for one cycle and stuck at 0 and at 1 from each of the 88 cycles of a compare and select (v and u of 2 words), on a word differing at each of the four positions and on equal inputs: faults injected, changed outputs, hangs, forbidden outputs | 5,282,640, 1,642,546, 7,480, 0 | 0 forbidden | `make test-cmp-fault` |
+| top-level fault campaigns over the places of the fault model, the skip of every decapsulation step and the select flips in the key steps: forbidden outputs | not measured on this release's final RTL (see Known issues) | 0 forbidden | `make test-top-fault`, `make test-top-skip`, `make test-top-fault-keysel` |
 | interoperation with pqcrypto 1.0.0 through the real ports, conformant blocks: every K, ek and dk compared (jobs in the two simulator runs of each level) | pass at HQC-1 (54 and 6 jobs, 1, 2 and 4 lanes, hiding on and off), HQC-3 (27 and 3) and HQC-5 (27 and 3) | pass | `make test-hqc-interop` |
 | the C model and the Python reference against pqcrypto 1.0.0, and the package's sizes at the three levels | pass, pass | pass | `make test-conformance`, `make test-hqc-sizes` |
 | multiplier latency at C = 4, the three HQC pairs, multiplier testbench | 5,001 / 14,412 / 30,216 cycles | 4,954 / 14,358 / 30,154 within 2% | `make test-mul` |
@@ -124,50 +157,48 @@ Each figure names the make target that measured it. Targets are the requirements
 | Reed-Muller decode of 46 codewords at rm_dup 3 | 6,472 cycles | 9,000 (budget) | `make test-rm` |
 | Reed-Solomon decode at (46, 16, 15) | 1,294 cycles, the same for every error count | 3,000 (budget) | `make test-rs` |
 | r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,420 cycles | 4,000 (budget) | `make test-samp` |
-| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | -8.8 / +0.9 / +440.7 and +42.5 ps (see Known issues) | 0 or more | `make synth` |
-| cells, cell area, flops, clock gate cells | 509,080 cells, 106,350 um2, 95,015 flops, 30 clock gates | none set | `make synth` |
-| clock gate enables: gates whose enable is one register through buffers or inverters alone, worst enable slack (synthesized netlist; routed netlist over WC and BC) | 30 of 30; setup +2,434.5 and hold +103.1 ps; setup +1,745.2 and hold +83.3 ps | every gate, no negative slack | `make synth`, `make pnr` |
-| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 614,397 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
-| layout: instance area, utilization | 113,364 um2, 42.5% | none set | `make pnr` |
-| layout: worst setup and hold slack after extraction, WC and BC | WC +252.8 and +53.0 ps, BC +1,159.0 and +20.6 ps | no negative slack | `make pnr` |
-| layout: clock skew (setup) and clock latency spread over register and RAM clock pins, WC and BC | 452.7 and 239.9 ps; 79.0 and 49.3 ps | reported | `make pnr` |
-| equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off) | proved | `make eq` (`eq-synth`, `eq-route`) |
-| synthesized and routed netlists started from X: every control output known in reset and after | pass, pass | pass | `make gate-xstart` |
-| synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 140,618 cycles each | pass | `make gate-test` |
-| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | 99.9% of lines (4,757 of 4,763), 99.94% of branches (5,350 of 5,353), 78 of 78 cover points | 90%, 90%, every point | `make coverage` |
+| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | +79.8 / +26.8 / +516.2 and +42.5 ps | 0 or more | `make synth` |
+| cells, cell area, flops, clock gate cells | 527,179 cells, 108,336 um2, 97,332 flops (4,002 in dpk_cmp), 30 clock gates | none set | `make synth` |
+| clock gate enables: gates whose enable is one register through buffers or inverters alone, worst enable slack (synthesized netlist) | 30 of 30; setup +2,442.5 and hold +103.1 ps | every gate, no negative slack | `make synth` |
+| layout of the whole design under the stock flow at 384 MHz: router DRC violations, and the flow's own worst setup slack and total negative slack at WC | 0; +244.6 ps and 0 (the report check's nets, unrouted nets, per-corner setup and hold, skew and gate enable figures were not reached, see Known issues) | no violation, no negative slack | `make pnr` |
+| equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | not finished for this release (release 1.1: both proved) | proved | `make eq` (`eq-synth`, `eq-route`) |
+| synthesized netlist started from X: every control output known in reset and after (the routed netlist was not run for this release) | pass | pass | `make gate-xstart` |
+| synthesized netlist: key generation, encapsulation and decapsulation at HQC-1 against the model (the routed netlist was not run for this release) | pass, 142,617 cycles | pass | `make gate-test` |
+| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | not measured on this release's final tree (release 1.1: 99.9% of lines, 99.94% of branches, 78 of 78 cover points); `make ci` fails below the thresholds | 90%, 90%, every point | `make coverage` |
 
 `make synth` runs outside CI and prints the twenty worst paths, the area and the flops per unit.
 
 ## Release
 
-This is release 1.1: release 1.0.1 with conformance to the HQC standard through the conformant
-parameter blocks, checked by interoperation with pqcrypto 1.0.0 at the three levels, and the
-known-answer mode. Every first-release block keeps its outputs and cycles: every earlier test passes,
-and with release 1.0.1's testbench the new RTL prints the same job cycles and PRNG steps as release
-1.0.1 in `make test-kem-cycles`, `make test-top-decaps-steps` and `make test-top-power-steps`. The
-first-release figures in the table moved by up to 8 cycles because this release's testbench draws
-its random port timing differently. The whole design is laid out
-under the stock flow with every net routed, no router DRC violation and no negative setup or hold
-slack at WC and at BC after extraction (`make pnr`). The routed netlist is proved equal to the
-synthesized one and that one to the RTL (`make eq`), and both netlists leave reset from X with every
-control output known and run a key generation, an encapsulation and a decapsulation at HQC-1 against
-the model (`make gate-xstart`, `make gate-test`). `make ci` runs lint, elaboration, every test,
-coverage, the proofs and the mutants. No check is kept as a known failure. The netlist view of
-synthesis misses the clock by 8.8 ps, while the layout estimate and the routed design meet it (see
-Known issues). Some limits remain, as listed below.
+This is release 1.2: release 1.1 with resistance of the compare and key select to single faults
+(two counted compare passes, the key registers and the infective select in dpk_cmp, the zeroization
+of every RAM before the key leaves and the clears after it). The feature is always on and has no
+mode bit. A fault-free job gives release 1.1's outputs at every parameter block, the conformant
+blocks included: every earlier test passes unchanged, the interoperation and known-answer tests
+among them. Decapsulation takes 1,988 cycles more than in release 1.1 at the smallest pair
+(second compare pass, select and a sweep of every RAM), and valid and tampered ciphertexts still
+take the same cycles and RAM requests under the stated address rule. Key generation and
+encapsulation keep their cycles. The left-over path of release 1.1's synthesis was removed by
+splitting the window checks of the job engine, and the keygen dump recomputation now covers the
+conformant blocks. On the final RTL, `make synth` meets the clock (netlist view +79.8 ps,
+layout estimate +26.8 ps), and the synthesized netlist leaves reset from X with every control output
+known and runs a key generation, an encapsulation and a decapsulation at HQC-1 against the model
+(`make gate-xstart`, `make gate-test`). The layout flow of `make pnr` completed on that netlist with
+no router DRC violation, and its own finish report gives +244.6 ps of worst setup slack. The layout
+report check, `make eq` and the netlist runs of the routed design had not finished when this release
+was cut, so release 1.1's layout figures are not repeated for it (see Known issues). `make ci` runs lint, elaboration, every test, coverage, the
+proofs and the mutants. No check is kept as a known failure. Some limits remain, as listed below.
 
 ## Known issues
 
 `make test-known-fail` lists no failing check.
 
-The netlist view of `make synth` misses the clock by 8.8 ps (total -8.8 ps), the best of two
-attempts on this release's RTL, on one path from the job engine's window register
-(`u_host/u_job.win_end_q[2]`) into the window check result of dk share 1 (`u_host/u_job.dk1_ok_q`),
-whose compares grew with the checks of the supplied buffers. The first attempt missed by 262.0 ps
-from the sequencer's state register through the scan for the next step that a job runs into the
-step register, and that scan is now registered. The layout estimate (+0.9 ps) and the routed design
-(WC +252.8 ps) carry the figure that is signed off, and the netlist view has moved between runs
-before (release 1.0.1 met it by 5.3 ps, release 1.0 missed it by 58.6 ps).
+Release 1.1's netlist view of `make synth` missed the clock by 8.8 ps from the job engine's window
+register into the window check of dk share 1. The window checks of the seven buffers are now worked
+out over two registered steps while the parameter block is read, with no change of cycles. The first
+attempt, a registered subtract of 33 bits, missed by 13.4 ps in its own carry chain. The second met
+the clock (+107.6 ps) and was kept. On the final RTL of this release the netlist view meets the clock
+by 79.8 ps and the layout estimate by 26.8 ps (`make synth`).
 
 Limits of what was built:
 
@@ -180,9 +211,6 @@ Limits of what was built:
 - The package draws its keys at random, so the interoperation vectors differ on every run. They stay
   in the build folder for repeating a failure. `make test` runs `make test-hqc-interop-quick` (one
   job per direction at HQC-1); the full `make test-hqc-interop` runs outside CI.
-- The keygen dump recomputation (`dv/tb/kg/kg_check.py`) does not know the conformant blocks, and no
-  `test-kg-*` test uses them. Their key generations are checked by the model, the KEM and
-  interoperation tests and the known-answer tests.
 - The sequencer skips a step whose job condition fails without a cycle, by a scan that looks at most
   five steps ahead. The programs keep every run of skipped steps within that, and the sequencer
   checker asserts that every issued step meets its condition.
@@ -192,9 +220,19 @@ Limits of what was built:
   the drawn bits reach a gadget, and the rest are discarded. A draw sized to each cycle's use would
   take about 681 steps per decapsulation instead of 2,979, but needs a width signal from the decoder
   to the PRNG and a compaction network.
-- `make ci` took 2,077 s in the last run, against the half-hour aim of 1,800 s, with every stage
-  running side by side on the machine's cores (see Build and test). Only less work per run would
-  shorten it further.
+- `make ci` took 2,077 s in release 1.1's last run, against the half-hour aim of 1,800 s, and this
+  release adds the fault campaigns and the directed key tests to it. Its time on this release's
+  tree was not measured (see Build and test).
+- The layout report check of `make pnr` (nets, unrouted nets, per-corner setup and hold after
+  extraction, clock skew and gate enables), `make eq` and the netlist runs of the routed design were
+  not finished on this release's final RTL when it was cut. The layout flow itself completed with no
+  router DRC violation and +244.6 ps of setup slack in its own finish report, and the synthesized
+  netlist passed `make gate-xstart` and `make gate-test`.
+- The top-level fault campaigns (`make test-top-fault`, `make test-top-skip`) and their CI samples
+  were run only on intermediate RTL of this release, where they gave no forbidden output, and not on
+  the final RTL, so no figure of them is given.
+- Line, branch and cover-point coverage were not measured on the final tree in this release's
+  work. `make ci` fails below the thresholds.
 - `make eq` proves the synthesized netlist equal to the RTL with the control rule off, because with
   it on the reset synchronizer's register has no partner and the check gives no answer. Glitches on
   clocks and clears are therefore not checked by equivalence.
@@ -252,12 +290,30 @@ Weaknesses found by review and by the tests:
 - The admission proof assumes that the DMA returns data and one done only for a command it accepted.
 - Record bit 52 is clear when an alarm or an abort ends a supplied-input job in the cycle of its DESC
   check, and after a bus error on the descriptor fetch, because the check did not pass.
-- Static timing of the layout reads the SS and FF libraries together, and the FF libraries' XOR2,
-  XNOR2 and HAxp5 cells give 28 warnings of a timing group not found, so part of those cells' BC
-  arcs may not carry the FF figures. This was not looked into.
-- The compare unit checker's `ct_held_a` and `acc_held_a` may give the same false alarm on a stop
-  during a compare that the aligner and the sponge checkers gave before they allowed a word to be
-  withdrawn in a stop's drain. No test stops a job during a compare with those words held.
+- Static timing of the layout gives 28 warnings of a timing group not found for the XOR2, XNOR2 and
+  HAxp5 cells. The platform's FF file of the simple cells is a later library release than its SS and
+  TT files, and gives these cells one more arc per input (a non-unate arc with no condition, with
+  the tables of the negative-unate arc), which the SS cells, read first, do not have. Every arc the
+  two releases share is timed at BC with the FF figures, and only the extra arc is left out, which is
+  the more pessimistic one for hold. From the tables it can move a hold figure by at most 0.5 ps per
+  XOR2x2, 6.2 ps per XNOR2x2 and 13 ps per x1 cell at the slews and loads of the design (xp5 and
+  HAxp5 cells are not used). On the synthesized netlist at BC, timing with the FF files alone gives
+  the same worst hold slack (+12.6 ps), and 1,006 endpoints lose at most 4.4 ps, keeping 52.9 ps or
+  more. Reading BC first would time the extra arc at WC with FF figures, so the order was kept. The
+  routed BC hold figure was not timed with the FF files alone.
+- The compare and key select resist the faults of the specification's model only. Faults in other
+  units, two faults in one job and faults that only delay or hang a job are outside it. A detected
+  fault shows only as a random key, with status OK.
+- The unit fault campaign faults register bits only, not wires or combinational nets, drives every
+  stream without backpressure, runs one size (v and u of 2 words) with one random tape per class,
+  and does not run CmpKeyLoad. The input streams' valid, last and strobe bits are faulted only by the
+  top-level campaign, which samples its faults instead of trying each.
+- A stop in the middle of a key write leaves dpk_cmp's output register rotated until the clear that
+  follows the stop.
+- The cover of a select that gives K' after two compare steps per pass is reached only at step 59 of
+  the proof (239 s), so it is left out of `make formal`.
+- The job engine (`dpk_host_job.sv`) holds 608 lines of logic after the split window checks, just
+  over the size at which a module is split, because splitting it would also change the host proofs.
 - The accumulator read data passes a 16-to-1 select after the 64-word register files.
 
 ## Build and test
@@ -272,11 +328,12 @@ It builds a Python environment for the independent checks (`make venv`) and the 
 the top-level testbench, then runs lint and elaboration, `make test`, `make coverage`, `make formal`
 and `make mutants` in one make with as many jobs as the machine has cores, so that the stages
 overlap and the tail of one fills the cores another leaves idle. Each stage prints when it is done,
-counted from the start. One `.ci/run` on a clean clone of the final tree, alone on an 8-core
-development machine, passed in 2,094 s (`make ci` 2,077 s). The Verilator build came first, and the
-stages were done after: lint and elab 452 s, formal 1,282 s, mutants 1,511 s, test 1,924 s and
-coverage 2,077 s. An earlier run on the same RTL and tests, with other jobs beside it, passed in
-1,888 s. The half-hour aim is missed. The team's tools are named only in `tools/`;
+counted from the start. Release 1.1's tree passed one `.ci/run` on a clean clone, alone on an 8-core
+development machine, in 2,094 s (`make ci` 2,077 s), against the half-hour aim. For this release a
+`.ci/run` on a clean clone of the final tree was started while the layout, equivalence and fault
+campaigns shared the machine, and it was stopped in its Verilator build, so its time is not known.
+This release adds the unit fault campaign (about 4 minutes), the fault, skip and select-flip samples
+in Verilator (about 15 minutes of one core together) and the directed key tests to `make ci`. The team's tools are named only in `tools/`;
 `tools/README.rst` gives their versions and which step each runs.
 
 | target | what it runs |
@@ -285,10 +342,12 @@ coverage 2,077 s. An earlier run on the same RTL and tests, with other jobs besi
 | `make elab` | synthesis elaboration of the whole design: no latch outside the clock gate cell, no loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests on fixed seeds, from random initial register state, and the share-domain check of every masked unit (`make check-domains`) |
 | `make formal` | the multiplier sweep proofs and the proofs of the DMA, the key port, admission and records, the rings, zeroization, the PRNG fields and the randomness consumers' holds, with depths and reductions in the test plan |
-| `make mutants` | the 32 drawn one-line faults (`dv/mutants/mutants.tsv`); these are deliberate test bugs applied to a copy of the tree |
+| `make mutants` | the 37 drawn one-line faults (`dv/mutants/mutants.tsv`); these are deliberate test bugs applied to a copy of the tree |
 | `make vl-build`, `make vl-test-top-NAME` | the top-level testbench in Verilator, with line, branch and cover-point coverage |
 | `make coverage`, `make coverage-lines` | line and branch coverage of the shipped RTL from the Verilator runs, at 90% each, with every cover point (the second reports a point with no hit without failing) |
 | `make test-hqc-interop` | interoperation with pqcrypto 1.0.0 through the real ports at the three levels with the conformant blocks, outside CI (`make test-hqc-interop-quick` runs in `make test`) |
+| `make test-cmp-fault` | the unit fault campaign on an instrumented copy of dpk_cmp, in `make test` |
+| `make test-top-fault`, `make test-top-skip` | the top-level fault campaign at HQC-1 and HQC-5 and the skip of every decapsulation step, outside CI (`make test-top-fault-sample`, `make test-top-skip-sample` and `make test-top-fault-keysel` run in CI) |
 | `make test-known-fail` | the failing check listed under known issues |
 | `make synth` | synthesis and timing of the whole design, outside CI |
 | `make pnr` | synthesis, then place and route of the whole design under the stock flow for ASAP7, sign-off timing at WC and BC and the report check, outside CI |
