@@ -150,7 +150,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cycles that hiding adds per chunk | 4.35 / 4.36 / 4.21 | at most 5 | `make test-mul` |
 | random bits drawn by the multiplier in one cycle, 1, 2 and 4 lanes, hiding on and off | at most 81 | 81 (82 in the targets) | `make test-top-mul-lanes`, `make test-top-mul-lanes-hiding` |
 | enabled units, selected RAMs and gated clock edges with empty rings over 10,000 cycles, after jobs of every operation | 0, 0 and 0 | 0 | `make test-top-power`, `make test-top-idle` |
-| PRNG steps of one decapsulation at HQC-1, four lanes (of them while the Reed-Muller decoder runs) | 30,629 (2,979), against 31,717 (4,065) with a 640-bit decoder draw on every advancing cycle | none set | `make test-top-decaps-steps` |
+| PRNG steps of one decapsulation at HQC-1, four lanes (of them while the Reed-Muller decoder runs) | 31,199 (2,979), against 30,629 (2,979) in release 1.1, the second pass and the select taking the rest | none set | `make test-top-decaps-steps` |
 | Keccak block, absorb and squeeze, at the 136-byte rate (SHAKE256, SHA3-256) and at the 72-byte rate (SHA3-512) | 138 and 130 cycles | 170 | `make test-keccak` |
 | DMA: sixteen-beat reads in flight at 32 cycles of read latency, beats per cycle at zero wait | 8, one beat per cycle each way | 8, one | `make test-dma` |
 | sixteen-beat reads in flight at the top level, 40 cycles of read latency, all three operations | 8 | 8 | `make test-kem-reads` |
