@@ -161,7 +161,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells, cell area, flops, clock gate cells | 527,179 cells, 108,336 um2, 97,332 flops (4,002 in dpk_cmp), 30 clock gates | none set | `make synth` |
 | clock gate enables: gates whose enable is one register through buffers or inverters alone, worst enable slack (synthesized netlist) | 30 of 30; setup +2,442.5 and hold +103.1 ps | every gate, no negative slack | `make synth` |
 | layout of the whole design under the stock flow at 384 MHz: router DRC violations, and the flow's own worst setup slack and total negative slack at WC | 0; +244.6 ps and 0 (the report check's nets, unrouted nets, per-corner setup and hold, skew and gate enable figures were not reached, see Known issues) | no violation, no negative slack | `make pnr` |
-| equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | not finished for this release (release 1.1: both proved) | proved | `make eq` (`eq-synth`, `eq-route`) |
+| equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | the synthesized netlist proved equal to the RTL (control rule off, 2,308 s); the routed netlist not checked for this release | proved | `make eq` (`eq-synth`, `eq-route`) |
 | synthesized netlist started from X: every control output known in reset and after (the routed netlist was not run for this release) | pass | pass | `make gate-xstart` |
 | synthesized netlist: key generation, encapsulation and decapsulation at HQC-1 against the model (the routed netlist was not run for this release) | pass, 142,617 cycles | pass | `make gate-test` |
 | line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | not measured on this release's final tree (release 1.1: 99.9% of lines, 99.94% of branches, 78 of 78 cover points); `make ci` fails below the thresholds | 90%, 90%, every point | `make coverage` |
@@ -184,9 +184,10 @@ conformant blocks. On the final RTL, `make synth` meets the clock (netlist view 
 layout estimate +26.8 ps), and the synthesized netlist leaves reset from X with every control output
 known and runs a key generation, an encapsulation and a decapsulation at HQC-1 against the model
 (`make gate-xstart`, `make gate-test`). The layout flow of `make pnr` completed on that netlist with
-no router DRC violation, and its own finish report gives +244.6 ps of worst setup slack. The layout
-report check, `make eq` and the netlist runs of the routed design had not finished when this release
-was cut, so release 1.1's layout figures are not repeated for it (see Known issues). `make ci` runs lint, elaboration, every test, coverage, the
+no router DRC violation, and its own finish report gives +244.6 ps of worst setup slack. `make eq-synth`
+proves the synthesized netlist equal to the RTL. The layout report check, `eq-route` and the netlist
+runs of the routed design had not finished when this release was cut, so release 1.1's layout
+figures are not repeated for it (see Known issues). `make ci` runs lint, elaboration, every test, coverage, the
 proofs and the mutants. No check is kept as a known failure. Some limits remain, as listed below.
 
 ## Known issues
@@ -224,10 +225,11 @@ Limits of what was built:
   release adds the fault campaigns and the directed key tests to it. Its time on this release's
   tree was not measured (see Build and test).
 - The layout report check of `make pnr` (nets, unrouted nets, per-corner setup and hold after
-  extraction, clock skew and gate enables), `make eq` and the netlist runs of the routed design were
-  not finished on this release's final RTL when it was cut. The layout flow itself completed with no
-  router DRC violation and +244.6 ps of setup slack in its own finish report, and the synthesized
-  netlist passed `make gate-xstart` and `make gate-test`.
+  extraction, clock skew and gate enables), `eq-route` and the netlist runs of the routed design were
+  not finished on this release's final RTL when it was cut. The layout flow itself completed in
+  2,193 s with no router DRC violation and +244.6 ps of setup slack in its own finish report, the
+  synthesized netlist was proved equal to the RTL, and it passed `make gate-xstart` and
+  `make gate-test`.
 - The top-level fault campaigns (`make test-top-fault`, `make test-top-skip`) and their CI samples
   were run only on intermediate RTL of this release, where they gave no forbidden output, and not on
   the final RTL, so no figure of them is given.
