@@ -791,10 +791,35 @@ Of these, the class with equal inputs changed the key in 55,309 flips, 187,432 f
 and 216,426 stuck at 1. Every class, the equal one included, hung 225 runs with a flip, 740 stuck
 at 0 and 531 stuck at 1.
 
-The top-level campaigns were not measured on this release's RTL, so the table has no row for them.
-Their figures come from ``make test-top-fault`` (HQC-1 and HQC-5), ``make test-top-fault-sample``,
-``make test-top-fault-keysel``, ``make test-top-skip`` (single jobs and the two-job case) and
-``make test-top-skip-sample``.
+On the final RTL the three CI samples were run once in the simulator, on the tests as committed.
+
+.. list-table:: Top-level samples on the final RTL
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Run
+     - Injected
+     - Changed
+     - Hung
+     - Forbidden
+   * - ``top_fault_sample``, HQC-1, four faults for each of six tampered classes
+     - 24
+     - 7
+     - 3
+     - 0
+   * - ``top_fault_keysel``, the small set, 11 select bits for each of six classes
+     - 66
+     - 17
+     - 17
+     - 0
+   * - ``top_skip_sample``, the small set, eight single skips and two two-job cases
+     - 10
+     - 7
+     - 0
+     - 0
+
+The full campaigns, ``make test-top-fault`` (HQC-1 and HQC-5) and ``make test-top-skip``, were not
+run on this release's final RTL, so no figure is given for them.
 
 .. list-table:: Campaign run times
    :header-rows: 1

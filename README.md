@@ -139,7 +139,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | decapsulation with the conformant HQC-1 block, same setting, reset value | 44,329 cycles (release 1.1: 42,333) | at most 75,000 | `make test-kem-cycles` |
 | key generation and encapsulation with the first-release HQC-1 block, reset value | 25,342 and 22,108 cycles | none set | `make test-kem-cycles` |
 | unit fault campaign on dpk_cmp: every one of its 4,002 register bits flipped for one cycle and stuck at 0 and at 1 from each of the 88 cycles of a compare and select (v and u of 2 words), on a word differing at each of the four positions and on equal inputs: faults injected, changed outputs, hangs, forbidden outputs | 5,282,640, 1,642,546, 7,480, 0 | 0 forbidden | `make test-cmp-fault` |
-| top-level fault campaigns over the places of the fault model, the skip of every decapsulation step and the select flips in the key steps: forbidden outputs | not measured on this release's final RTL (see Known issues) | 0 forbidden | `make test-top-fault`, `make test-top-skip`, `make test-top-fault-keysel` |
+| top-level samples on the final RTL in the simulator, faults injected, changed outputs, hangs, forbidden outputs: 24 sampled faults at HQC-1, 66 select-bit flips in the key steps, 10 step skips (two of them two-job cases across contexts) | 24, 7, 3, 0; 66, 17, 17, 0; 10, 7, 0, 0 | 0 forbidden | `make test-top-fault-sample`, `make test-top-fault-keysel`, `make test-top-skip-sample` |
 | interoperation with pqcrypto 1.0.0 through the real ports, conformant blocks: every K, ek and dk compared (jobs in the two simulator runs of each level) | pass at HQC-1 (54 and 6 jobs, 1, 2 and 4 lanes, hiding on and off), HQC-3 (27 and 3) and HQC-5 (27 and 3) | pass | `make test-hqc-interop` |
 | the C model and the Python reference against pqcrypto 1.0.0, and the package's sizes at the three levels | pass, pass | pass | `make test-conformance`, `make test-hqc-sizes` |
 | multiplier latency at C = 4, the three HQC pairs, multiplier testbench | 5,001 / 14,412 / 30,216 cycles | 4,954 / 14,358 / 30,154 within 2% | `make test-mul` |
@@ -230,9 +230,10 @@ Limits of what was built:
   2,193 s with no router DRC violation and +244.6 ps of setup slack in its own finish report, the
   synthesized netlist was proved equal to the RTL, and it passed `make gate-xstart` and
   `make gate-test`.
-- The top-level fault campaigns (`make test-top-fault`, `make test-top-skip`) and their CI samples
-  were run only on intermediate RTL of this release, where they gave no forbidden output, and not on
-  the final RTL, so no figure of them is given.
+- The full top-level campaigns (`make test-top-fault` at HQC-1 and HQC-5, `make test-top-skip` over
+  every decapsulation step) were not run on the final RTL, so no figure of them is given. Their CI
+  samples were run once on it in the simulator, with no forbidden output. The sampled faults are a
+  small part of the model's places and cycles.
 - Line, branch and cover-point coverage were not measured on the final tree in this release's
   work. `make ci` fails below the thresholds.
 - `make eq` proves the synthesized netlist equal to the RTL with the control rule off, because with
