@@ -25,12 +25,36 @@ test-top-fault-keysel: vl-test-top-fault-keysel
 $(addprefix vl-test-top-,$(VL_FAULT)): vl-test-top-%: $(VL_BIN)
 	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*) $(FAULT_VL_ARGS)
 
-# outside CI: the full campaign at HQC-1 with a fault-free job of every class, a smaller one at
-# HQC-5, and every step skipped once at HQC-1
-test-top-fault: $(VL_BIN)
-	$(call VL_RUN,fault-hqc1,7) +test=top_fault +set=hqc1 $(FAULT_VL_ARGS)
-	$(call VL_RUN,fault-hqc5,7) +test=top_fault +set=hqc5 +faults=$(FAULT_HQC5_FAULTS) \
-	  $(FAULT_VL_ARGS)
+# Outside CI: the full campaign at HQC-1 with a fault-free job of every class, and a smaller one at
+# HQC-5, each cut into shards that run side by side under make -j. A shard draws the faults ahead
+# of its own part without running them.
+FAULT_HQC1_FAULTS := 360
+FAULT_HQC1_SHARDS := 0 1 2 3 4 5
+FAULT_HQC5_SHARDS := 0 1 2 3
+FAULT_SHARD_RUNS := $(addprefix fault-hqc1-,$(FAULT_HQC1_SHARDS)) \
+  $(addprefix fault-hqc5-,$(FAULT_HQC5_SHARDS))
+
+.PHONY: $(FAULT_SHARD_RUNS)
+
+$(FAULT_SHARD_RUNS): fault-%: $(VL_BIN)
+	@set=$(word 1,$(subst -, ,$*)); shard=$(word 2,$(subst -, ,$*)); \
+	case $$set in \
+	  hqc1) total=$(FAULT_HQC1_FAULTS); shards=$(words $(FAULT_HQC1_SHARDS)) ;; \
+	  *) total=$(FAULT_HQC5_FAULTS); shards=$(words $(FAULT_HQC5_SHARDS)) ;; \
+	esac; \
+	size=$$(( total / shards )); \
+	$(call VL_RUN,fault-$*,7) +test=top_fault +set=$$set +fault_first=$$(( shard * size )) \
+	  +faults=$$size $(FAULT_VL_ARGS)
+
+# the totals add the last table row of every shard
+test-top-fault: $(FAULT_SHARD_RUNS)
+	@for run in $(FAULT_SHARD_RUNS); do \
+	  echo "$$run $$(grep '^  all ' $(VL_OUT)/$$run/run.$(SEED).log | tail -n 1)"; \
+	done | awk '{ split($$1, name, "-"); set = name[2]; rows[set]++; \
+	  for (i = 3; i <= 7; i++) sum[set, i] += $$i } END { for (set in rows) \
+	  printf "fault campaign at %s, %d shards: %d injected, %d changed, %d hung, %d forbidden, " \
+	    "%d not reached\n", set, rows[set], sum[set, 3], sum[set, 4], sum[set, 5], sum[set, 6], \
+	    sum[set, 7] }'
 
 test-top-skip: $(VL_BIN)
 	$(call VL_RUN,skip-hqc1,1) +test=top_skip +set=hqc1 $(FAULT_VL_ARGS)
