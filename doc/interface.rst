@@ -1476,8 +1476,9 @@ them. A fault that the passes or the counts detect therefore shows to firmware o
 with status OK and no other sign in the completion record.
 
 When the first write request of the K share 0 buffer is issued, or without KEY_MEM when the first
-key beat is offered, every word of the coefficient RAMs, the accumulator RAMs and the scratch reads
-zero, and so do their read data outputs (see Power and observability for their storage). When the
+key beat is offered, every word of the dense, coefficient, accumulator and ciphertext RAMs and of
+the scratch reads zero, and so do their read data outputs (see Power and observability for their
+storage). When the
 completion record is written, the DMA write buffers, the write aligner and every register of
 dpk_cmp hold zero.
 
@@ -2280,8 +2281,14 @@ starts to leave (see Decapsulation):
      - ``g_banked.g_bank[a / 64].u_macro.mem[a % 64]``, a < 1024
    * - ``u_scratch0``, ``u_scratch1``
      - ``g_flops.mem_q[a]``, a < 32
+   * - ``g_dense[l].u_dense``, lane l < 4
+     - ``g_banked.g_bank[a / 256].u_macro.mem[a % 256]``, a < 1024
+   * - ``u_ct``
+     - ``g_banked.g_bank[a / 256].u_macro.mem[a % 256]``, a < 2048
 
-Every such word is zero at that point, and so is the read data output of each of these RAMs
-(``rdata_o`` of the coefficient and scratch RAMs, ``rd_data_o`` of the accumulator RAMs). The dense
-and ciphertext RAMs hold public data. They are cleared after reset, after an alarm and in a
-decapsulation before its key leaves.
+Every word of the coefficient and accumulator RAMs and of the scratch is zero at that point, and so
+is the read data output of each of these RAMs (``rdata_o`` of the coefficient and scratch RAMs,
+``rd_data_o`` of the accumulator RAMs). The dense and ciphertext RAMs hold public data. They are
+cleared after reset, after an alarm and in a decapsulation before its key leaves, so in a
+decapsulation their words and ``rdata_o`` are zero too from the point at which the key starts to
+leave.

@@ -59,7 +59,13 @@ pairs of the masked HQC paper and the same pairs with each weight raised by one.
      - 291
 
 Each test below is run by the make target of the same name, with ``test-`` in front and dashes for
-underscores, unless its section names another target.
+underscores, unless its section names another target. A test named ``unit_`` and a unit is a case
+of that unit's testbench and runs in ``make test-`` and the unit (``unit_dma_bursts`` in
+``make test-dma``). Seven rows name top-level tests that were planned and are not built:
+``top_regs_collide``, ``top_check_order``, ``top_entropy_err`` (``top_entropy`` runs the cutoffs
+0, 1, 2 and 16 in key generations, not 255), ``top_doorbell_race``, ``top_entropy_stall``,
+``top_reseed_stall`` and ``top_keygen_contexts``. Their checks are open unless another test below
+names them.
 dpk_rm and dpk_rs are tested as units.
 
 Registers
@@ -372,7 +378,7 @@ Samplers
      - SampleVect writes h with the bits at and above n cleared to each active lane
      - n a multiple of 64 and not
    * - ``unit_samp_rate``
-     - The duplicate checks compare a bank of four candidates per RAM read (R6)
+     - The duplicate checks compare a bank of eight candidates per RAM read (R6)
      - full bank, partial last bank
    * - ``unit_samp_std``
      - The standard's sampler rules against the model, which is first checked on SHAKE256 streams
@@ -720,8 +726,8 @@ The directed tests below check the key steps one case at a time.
    * - ``top_key_zero`` (``make test-top-key-zero``)
      - Decapsulations at HQC-1 of a valid and a tampered ciphertext against the model. When the first
        write request of the K share 0 buffer is issued, or without KEY_MEM when the first key beat is
-       offered, every word of every RAM (the dense RAMs of all four lanes and the ciphertext RAM
-       included, 2,048 words in all) and of the scratch, and their read data outputs, are zero, read
+       offered, every word of every RAM (the four lanes' dense RAMs of 1,024 words each and the
+       ciphertext RAM of 2,048 words included) and of the scratch, and their read data outputs, are zero, read
        by the storage names of the interface specification (W1)
      - KEY_MEM, KEY_PORT and both, valid and tampered
    * - ``top_key_clear`` (``make test-top-key-clear``)
@@ -1077,7 +1083,7 @@ cover task per proof shows that the antecedent of each property is reached from 
        index of the fetched slot, and CPL_TAIL moves to next(CPL_TAIL) only on its write response.
        A record is never written while the ring is full, and never to the watched slot while it
        holds a record that firmware has not consumed through CPL_HEAD
-     - k-induction, length 8 (``admit``) and 2 (``rings``). Covers to depth 30 and 24
+     - k-induction, length 8 (``admit``) and 2 (``rings``). Covers to depth 30 and 20
    * - ``formal-seq``
      - dpk_seq with sweeps of 4 words after a job and 8 words after reset or alarm (1,024 and 2,048
        shipped)
@@ -1820,8 +1826,8 @@ sweeps.
      - A time-out of 5 s in the task's options
      - Ends TIMEOUT, which fails the target
    * - ``formal-cmp-keyport``
-     - Induction length 1 in place of 6
-     - Ends UNKNOWN (the induction step fails), which fails the target
+     - Induction length 1 in place of 3
+     - Ends UNKNOWN in 8 s (the induction step fails on seven assertions), which fails the target
 
 The want faults change up to four lines each, and their bounded runs are 20 steps of the same
 harness from reset. The multiplier's unit test was run on one case of ``dv/unit/mul/runs.txt`` for
