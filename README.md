@@ -159,11 +159,14 @@ Each figure names the make target that measured it. Targets are the requirements
 | r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,420 cycles | 4,000 (budget) | `make test-samp` |
 | synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | +79.8 / +26.8 / +516.2 and +42.5 ps | 0 or more | `make synth` |
 | cells, cell area, flops, clock gate cells | 527,179 cells, 108,336 um2, 97,332 flops (4,002 in dpk_cmp), 30 clock gates | none set | `make synth` |
-| clock gate enables: gates whose enable is one register through buffers or inverters alone, worst enable slack (synthesized netlist) | 30 of 30; setup +2,442.5 and hold +103.1 ps | every gate, no negative slack | `make synth` |
-| layout of the whole design under the stock flow at 384 MHz: router DRC violations, and the flow's own worst setup slack and total negative slack at WC | 0; +244.6 ps and 0 (the report check's nets, unrouted nets, per-corner setup and hold, skew and gate enable figures were not reached, see Known issues) | no violation, no negative slack | `make pnr` |
-| equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | the synthesized netlist proved equal to the RTL (control rule off, 2,308 s); the routed netlist not checked for this release | proved | `make eq` (`eq-synth`, `eq-route`) |
-| synthesized netlist started from X: every control output known in reset and after (the routed netlist was not run for this release) | pass | pass | `make gate-xstart` |
-| synthesized netlist: key generation, encapsulation and decapsulation at HQC-1 against the model (the routed netlist was not run for this release) | pass, 142,617 cycles | pass | `make gate-test` |
+| clock gate enables: gates whose enable is one register through buffers or inverters alone, worst enable slack (synthesized netlist; routed netlist over WC and BC) | 30 of 30; setup +2,442.5 and hold +103.1 ps; setup +1,736.8 and hold +87.0 ps | every gate, no negative slack | `make synth`, `make pnr` |
+| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 634,510 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
+| layout: instance area, utilization | 115,508 um2, 42.5% | none set | `make pnr` |
+| layout: worst setup and hold slack after extraction, WC and BC | WC +245.1 and +61.5 ps, BC +1,146.3 and +20.1 ps | no negative slack | `make pnr` |
+| layout: clock skew (setup) and clock latency spread over register and RAM clock pins, WC and BC | 463.7 and 244.7 ps; 106.6 and 76.0 ps | reported | `make pnr` |
+| equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off, 2,308 s; the second register for register, 31 s) | proved | `make eq` (`eq-synth`, `eq-route`) |
+| synthesized and routed netlists started from X: every control output known in reset and after | pass, pass | pass | `make gate-xstart` |
+| synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 142,617 cycles each | pass | `make gate-test` |
 | line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | not measured on this release's final tree (release 1.1: 99.9% of lines, 99.94% of branches, 78 of 78 cover points); `make ci` fails below the thresholds | 90%, 90%, every point | `make coverage` |
 
 `make synth` runs outside CI and prints the twenty worst paths, the area and the flops per unit.
@@ -181,14 +184,13 @@ take the same cycles and RAM requests under the stated address rule. Key generat
 encapsulation keep their cycles. The left-over path of release 1.1's synthesis was removed by
 splitting the window checks of the job engine, and the keygen dump recomputation now covers the
 conformant blocks. On the final RTL, `make synth` meets the clock (netlist view +79.8 ps,
-layout estimate +26.8 ps), and the synthesized netlist leaves reset from X with every control output
-known and runs a key generation, an encapsulation and a decapsulation at HQC-1 against the model
-(`make gate-xstart`, `make gate-test`). The layout flow of `make pnr` completed on that netlist with
-no router DRC violation, and its own finish report gives +244.6 ps of worst setup slack. `make eq-synth`
-proves the synthesized netlist equal to the RTL. The layout report check, `eq-route` and the netlist
-runs of the routed design had not finished when this release was cut, so release 1.1's layout
-figures are not repeated for it (see Known issues). `make ci` runs lint, elaboration, every test, coverage, the
-proofs and the mutants. No check is kept as a known failure. Some limits remain, as listed below.
+layout estimate +26.8 ps), and `make pnr` lays the design out under the stock flow with every net
+routed, no router DRC violation and no negative setup or hold slack at WC and at BC after
+extraction. The routed netlist is proved equal to the synthesized one and that one to the RTL
+(`make eq`), and both netlists leave reset from X with every control output known and run a key
+generation, an encapsulation and a decapsulation at HQC-1 against the model (`make gate-xstart`,
+`make gate-test`). `make ci` runs lint, elaboration, every test, coverage, the proofs and the
+mutants. No check is kept as a known failure. Some limits remain, as listed below.
 
 ## Known issues
 
@@ -224,12 +226,6 @@ Limits of what was built:
 - `make ci` took 2,077 s in release 1.1's last run, against the half-hour aim of 1,800 s, and this
   release adds the fault campaigns and the directed key tests to it. Its time on this release's
   tree was not measured (see Build and test).
-- The layout report check of `make pnr` (nets, unrouted nets, per-corner setup and hold after
-  extraction, clock skew and gate enables), `eq-route` and the netlist runs of the routed design were
-  not finished on this release's final RTL when it was cut. The layout flow itself completed in
-  2,193 s with no router DRC violation and +244.6 ps of setup slack in its own finish report, the
-  synthesized netlist was proved equal to the RTL, and it passed `make gate-xstart` and
-  `make gate-test`.
 - The full top-level campaigns (`make test-top-fault` at HQC-1 and HQC-5, `make test-top-skip` over
   every decapsulation step) were not run on the final RTL, so no figure of them is given. Their CI
   samples were run once on it in the simulator, with no forbidden output. The sampled faults are a
@@ -276,18 +272,19 @@ Weaknesses found by review and by the tests:
 - The jobs of `make test-kem-split` run on keys and ciphertexts that the C model made, so a fault
   shared by the model and the RTL would hide there. The Python recomputation of every dump and the
   full key-generation and KEM runs limit that risk.
-- The layout report gives a clock skew of 452.7 ps at WC and 239.9 ps at BC after routing. It is
-  the clock gating check of a unit's gate cell (u_route_gate on this layout, u_rm_gate on release
-  1.0.1's), between the gate cell's clock pin and the sequencer register that drives its enable
-  (u_seq/gate_q). Every gate cell is reached ahead of the branch it drives, and the deepest
-  branches, whose flops and RAMs spread over most of the die, put their gate cell furthest ahead.
-  The tree itself is balanced: the register and RAM clock pins, gated or not, are reached within
-  79.0 ps of each other at WC and 49.3 ps at BC, and the RAM models add no clock insertion delay.
-  Every timing check includes the skew and the gating checks keep +1,745.2 ps of setup slack, so the
-  clock-tree settings were left unchanged.
-- On this layout the resizer put a clock inverter (CKINVDCx20) after the QN register that enables
-  the PRNG's and the route's gate cells. The layout report's enable check named inverters by the INV
-  prefix only and failed those two gates, so it now counts the clock inverters as inverters too.
+- The layout report gives a clock skew of 463.7 ps at WC and 244.7 ps at BC after routing. It is
+  the clock gating check of a unit's gate cell (u_route_gate on this layout and release 1.1's,
+  u_rm_gate on release 1.0.1's), between the gate cell's clock pin and the sequencer register that
+  drives its enable (u_seq/gate_q). Every gate cell is reached ahead of the branch it drives, and
+  the deepest branches, whose flops and RAMs spread over most of the die, put their gate cell
+  furthest ahead. The register and RAM clock pins, gated or not, are reached within 106.6 ps of each
+  other at WC and 76.0 ps at BC (release 1.1: 79.0 and 49.3 ps), and the RAM models add no clock
+  insertion delay. Every timing check includes the skew and the gating checks keep +1,736.8 ps of
+  setup slack, so the clock-tree settings were left unchanged.
+- On release 1.1's layout the resizer put a clock inverter (CKINVDCx20) after the QN register that
+  enables the PRNG's and the route's gate cells. The layout report's enable check named inverters by
+  the INV prefix only and failed those two gates, so it counts the clock inverters as inverters too.
+  This release's layout has no clock inverter on a gate enable.
 - After a job that ends with DESC, PARAM or WINDOW, the DMA's read buffers keep the descriptor and
   parameter-block words, which are public, until the next job's sweep.
 - The admission proof assumes that the DMA returns data and one done only for a command it accepted.
