@@ -1924,12 +1924,15 @@ its reason. ``make coverage-lines`` takes the same runs and thresholds and repor
 without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
 runs, which take the full-width ones, because they take over 40 minutes there.
 
-``make coverage`` runs in ``make ci``. On the final RTL the shipped design reaches 4,641 of its 4,646
-lines (99.9%) and 5,265 of its 5,267 branches, and every unit but the sequencer is at 100% of both.
-Every uncovered line is in ``dpk_seq``: the arms for an opcode without a program and for a DMA window
-error in the middle of a job, which the admission checks rule out, and two length codes that no step
-of the step ROM uses. They are left in the count rather than excluded, because the lines that hold
-them also hold arms that are reached.
+``make coverage`` runs in ``make ci``. On the final RTL of release 1.2 the shipped design reaches
+4,925 of its 4,931 lines (99.9%) and 5,469 of its 5,475 branches (99.9%), and all 129 cover points
+are hit. Every unit but dpk_host, dpk_cmp and the sequencer is at 100% of both. The sequencer keeps
+the arms for an opcode without a program and for a DMA window error in the middle of a job, which
+the admission checks rule out, a length code that no step of the step ROM uses, and a stop that
+lands in the clear or flush cycles of the in-program zeroization or in the cycle between two steps. dpk_host keeps an
+abort that lands in the cycle of the buffer window check, and dpk_cmp the saturation of a pass's
+byte count, which a count off by more than its width would need. They are left in the count rather
+than excluded.
 
 Checkers on a gated clock skip the first tick after an asynchronous reset, because Verilator tests
 ``disable iff`` only at the property's clock ticks and a gated clock has none during the reset. An
