@@ -797,7 +797,7 @@ Of these, the class with equal inputs changed the key in 55,309 flips, 187,432 f
 and 216,426 stuck at 1. Every class, the equal one included, hung 225 runs with a flip, 740 stuck
 at 0 and 531 stuck at 1.
 
-On the final RTL the three CI samples were run once in the simulator, on the tests as committed.
+On the final RTL the three CI samples gave these figures in the simulator and in Verilator in CI.
 
 .. list-table:: Top-level samples on the final RTL
    :header-rows: 1
@@ -824,8 +824,88 @@ On the final RTL the three CI samples were run once in the simulator, on the tes
      - 0
      - 0
 
-The full campaigns, ``make test-top-fault`` (HQC-1 and HQC-5) and ``make test-top-skip``, were not
-run on this release's final RTL, so no figure is given for them.
+The full campaigns were run once on the final RTL in Verilator, ``make test-top-fault`` in its ten
+shards side by side. Each of the twelve place groups took 30 faults at HQC-1 and 6 at HQC-5, five
+and one per tampered class.
+
+.. list-table:: Top-level campaigns on the final RTL
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Run
+     - Injected
+     - Changed
+     - Hung
+     - Forbidden
+   * - ``top_fault``, HQC-1, six shards of 60
+     - 360
+     - 106
+     - 59
+     - 0
+   * - ``top_fault``, HQC-5, four shards of 18
+     - 72
+     - 18
+     - 8
+     - 0
+   * - ``top_skip``, HQC-1, each of the 40 steps once and the two two-job cases
+     - 42
+     - 23
+     - 10
+     - 0
+
+.. list-table:: HQC-1 campaign by place group
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Place group
+     - Injected
+     - Changed
+     - Hung
+   * - dpk_seq program counter
+     - 30
+     - 25
+     - 21
+   * - dpk_seq dpk_cmp command
+     - 30
+     - 17
+     - 17
+   * - dpk_cmp output register
+     - 30
+     - 15
+     - 0
+   * - dpk_route selects into and out of dpk_cmp
+     - 30
+     - 14
+     - 14
+   * - dpk_cmp control
+     - 30
+     - 13
+     - 2
+   * - dpk_cmp K_bar and K' registers
+     - 30
+     - 8
+     - 0
+   * - scratch read and write selects
+     - 30
+     - 7
+     - 2
+   * - dpk_cmp select
+     - 30
+     - 4
+     - 0
+   * - dpk_seq step register
+     - 30
+     - 3
+     - 3
+   * - dpk_cmp pass A, pass B, input streams
+     - 30 each
+     - 0
+     - 0
+
+In the skip campaign the ten hung jobs are the skips of the two ek reads and of the eight J and G
+absorb steps. The thirteen other changed outputs come from the skips of the ciphertext read, the
+two sigma reads, H(ek), both squeezes, the select, the zeroization, the two key writes and the key
+port, and from both two-job cases. Every other skip leaves the outputs as they were.
 
 .. list-table:: Campaign run times
    :header-rows: 1
@@ -837,23 +917,21 @@ run on this release's final RTL, so no figure is given for them.
    * - ``test-cmp-fault``
      - 3 to 4, in two shards
      - CI
-   * - ``test-top-fault``, HQC-1
-     - not measured in this release
-     - outside CI
-   * - ``test-top-fault``, HQC-5
-     - not measured in this release
+   * - ``test-top-fault``
+     - 67, ten shards side by side on a loaded 8-core machine (53 to 54 per HQC-1 shard, 64 to 67 per
+       HQC-5 shard)
      - outside CI
    * - ``test-top-fault-sample``
-     - not measured in this release
+     - 19 in the CI run
      - CI
    * - ``test-top-fault-keysel``
-     - not measured in this release
+     - 13 in the CI run
      - CI
    * - ``test-top-skip``
-     - not measured in this release
+     - 25 on a loaded machine
      - outside CI
    * - ``test-top-skip-sample``
-     - not measured in this release
+     - 3 in the CI run
      - CI
 
 Conformance and known-answer mode
