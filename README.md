@@ -139,7 +139,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | decapsulation with the conformant HQC-1 block, same setting, reset value | 44,329 cycles (release 1.1: 42,333) | at most 75,000 | `make test-kem-cycles` |
 | key generation and encapsulation with the first-release HQC-1 block, reset value | 25,342 and 22,108 cycles | none set | `make test-kem-cycles` |
 | unit fault campaign on dpk_cmp: every one of its 4,002 register bits flipped for one cycle and stuck at 0 and at 1 from each of the 88 cycles of a compare and select (v and u of 2 words), on a word differing at each of the four positions and on equal inputs: faults injected, changed outputs, hangs, forbidden outputs | 5,282,640, 1,642,546, 7,480, 0 | 0 forbidden | `make test-cmp-fault` |
-| top-level samples on the final RTL in the simulator, faults injected, changed outputs, hangs, forbidden outputs: 24 sampled faults at HQC-1, 66 select-bit flips in the key steps, 10 step skips (two of them two-job cases across contexts) | 24, 7, 3, 0; 66, 17, 17, 0; 10, 7, 0, 0 | 0 forbidden | `make test-top-fault-sample`, `make test-top-fault-keysel`, `make test-top-skip-sample` |
+| top-level samples in CI, faults injected, changed outputs, hangs, forbidden outputs: 24 sampled faults at HQC-1, 66 select-bit flips in the key steps, 10 step skips (two of them two-job cases across contexts) | 24, 7, 3, 0; 66, 17, 17, 0; 10, 7, 0, 0 | 0 forbidden | `make test-top-fault-sample`, `make test-top-fault-keysel`, `make test-top-skip-sample` |
+| top-level fault campaign on tampered ciphertexts, faults sampled over the twelve place groups of the model (30 per group at HQC-1, 6 at HQC-5), faults injected, changed outputs, hangs, forbidden outputs | HQC-1: 360, 106, 59, 0; HQC-5: 72, 18, 8, 0 | 0 forbidden | `make test-top-fault` |
+| top-level skip campaign at HQC-1: every one of the 40 decapsulation steps skipped once and the two two-job cases across contexts, faults injected, changed outputs, hangs, forbidden outputs | 42, 23, 10, 0 | 0 forbidden | `make test-top-skip` |
 | interoperation with pqcrypto 1.0.0 through the real ports, conformant blocks: every K, ek and dk compared (jobs in the two simulator runs of each level) | pass at HQC-1 (54 and 6 jobs, 1, 2 and 4 lanes, hiding on and off), HQC-3 (27 and 3) and HQC-5 (27 and 3) | pass | `make test-hqc-interop` |
 | the C model and the Python reference against pqcrypto 1.0.0, and the package's sizes at the three levels | pass, pass | pass | `make test-conformance`, `make test-hqc-sizes` |
 | multiplier latency at C = 4, the three HQC pairs, multiplier testbench | 5,001 / 14,412 / 30,216 cycles | 4,954 / 14,358 / 30,154 within 2% | `make test-mul` |
@@ -167,7 +169,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off, 2,308 s; the second register for register, 31 s) | proved | `make eq` (`eq-synth`, `eq-route`) |
 | synthesized and routed netlists started from X: every control output known in reset and after | pass, pass | pass | `make gate-xstart` |
 | synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 142,617 cycles each | pass | `make gate-test` |
-| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | not measured on this release's final tree (release 1.1: 99.9% of lines, 99.94% of branches, 78 of 78 cover points); `make ci` fails below the thresholds | 90%, 90%, every point | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator | 99.9% of lines (4,925 of 4,931), 99.9% of branches (5,469 of 5,475), 129 of 129 cover points | 90%, 90%, every point | `make coverage` |
 
 `make synth` runs outside CI and prints the twenty worst paths, the area and the flops per unit.
 
@@ -189,7 +191,8 @@ routed, no router DRC violation and no negative setup or hold slack at WC and at
 extraction. The routed netlist is proved equal to the synthesized one and that one to the RTL
 (`make eq`), and both netlists leave reset from X with every control output known and run a key
 generation, an encapsulation and a decapsulation at HQC-1 against the model (`make gate-xstart`,
-`make gate-test`). `make ci` runs lint, elaboration, every test, coverage, the proofs and the
+`make gate-test`). The full top-level fault and skip campaigns and the interoperation runs at the
+three levels were run on the final RTL with no forbidden output and no failure. `make ci` runs lint, elaboration, every test, coverage, the proofs and the
 mutants. No check is kept as a known failure. Some limits remain, as listed below.
 
 ## Known issues
@@ -226,12 +229,10 @@ Limits of what was built:
 - `make ci` took 2,077 s in release 1.1's last run, against the half-hour aim of 1,800 s, and this
   release adds the fault campaigns and the directed key tests to it. Its time on this release's
   tree was not measured (see Build and test).
-- The full top-level campaigns (`make test-top-fault` at HQC-1 and HQC-5, `make test-top-skip` over
-  every decapsulation step) were not run on the final RTL, so no figure of them is given. Their CI
-  samples were run once on it in the simulator, with no forbidden output. The sampled faults are a
-  small part of the model's places and cycles.
-- Line, branch and cover-point coverage were not measured on the final tree in this release's
-  work. `make ci` fails below the thresholds.
+- The top-level fault campaign samples 432 faults over the model's places, bits and cycles, a small
+  part of them, and no sampled fault in dpk_cmp's passes or input streams changed an output. The
+  unit campaign tries every register bit of dpk_cmp at every cycle of its short sequence, but no
+  wire.
 - `make eq` proves the synthesized netlist equal to the RTL with the control rule off, because with
   it on the reset synchronizer's register has no partner and the check gives no answer. Glitches on
   clocks and clears are therefore not checked by equivalence.
@@ -266,6 +267,10 @@ Weaknesses found by review and by the tests:
   multiplier is slower there. This does not arise at the HQC sizes.
 - Synthesis keeps equal registers apart, because merging them joined registers of the masked adders.
 - Three mutants are waived as equivalent by reading, with their reasons in `dv/mutants/waived.tsv`.
+- Seven top-level tests of the test plan were planned and never built: the register read-write
+  collisions, the order of several failing admission checks, the entropy cutoff of 255, the
+  doorbell around the admission cycle, entropy and reseed stalls, and key generations across
+  contexts. The test plan names them, and their checks are open unless another test covers them.
 - Checkers on gated clocks skip the first tick after an asynchronous reset in Verilator, which tests
   `disable iff` only at clock ticks. In the simulator the skip changes nothing, because `disable iff`
   already ends those attempts there.
