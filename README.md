@@ -226,9 +226,10 @@ Limits of what was built:
   the drawn bits reach a gadget, and the rest are discarded. A draw sized to each cycle's use would
   take about 681 steps per decapsulation instead of 2,979, but needs a width signal from the decoder
   to the PRNG and a compaction network.
-- `make ci` took 2,077 s in release 1.1's last run, against the half-hour aim of 1,800 s, and this
-  release adds the fault campaigns and the directed key tests to it. Its time on this release's
-  tree was not measured (see Build and test).
+- `make ci` took 4,756 s in the last run on this release's tree, with other jobs beside it for its
+  first 40 minutes, and 4,659 s in one before it, against the half-hour aim of 1,800 s (release
+  1.1: 2,077 s). This release added the unit fault campaign, the fault samples and the directed key
+  tests to it. Only less work per run would shorten it.
 - The top-level fault campaign samples 432 faults over the model's places, bits and cycles, a small
   part of them, and no sampled fault in dpk_cmp's passes or input streams changed an output. The
   unit campaign tries every register bit of dpk_cmp at every cycle of its short sequence, but no
@@ -319,6 +320,10 @@ Weaknesses found by review and by the tests:
   the proof (239 s), so it is left out of `make formal`.
 - The job engine (`dpk_host_job.sv`) holds 608 lines of logic after the split window checks, just
   over the size at which a module is split, because splitting it would also change the host proofs.
+- The sequencer (`dpk_seq.sv`) holds about 945 lines of logic, well over that size. Its field,
+  length and command arithmetic is the part that would move into a module of its own. The cut was
+  not made in this release, because it would need every sign-off run again.
+- `SlotKey` and `SlotTheta` in `dpk_pkg` name scratch slots that the decapsulation no longer uses.
 - The accumulator read data passes a 16-to-1 select after the 64-word register files.
 
 ## Build and test
@@ -333,12 +338,13 @@ It builds a Python environment for the independent checks (`make venv`) and the 
 the top-level testbench, then runs lint and elaboration, `make test`, `make coverage`, `make formal`
 and `make mutants` in one make with as many jobs as the machine has cores, so that the stages
 overlap and the tail of one fills the cores another leaves idle. Each stage prints when it is done,
-counted from the start. Release 1.1's tree passed one `.ci/run` on a clean clone, alone on an 8-core
-development machine, in 2,094 s (`make ci` 2,077 s), against the half-hour aim. For this release a
-`.ci/run` on a clean clone of the final tree was started while the layout, equivalence and fault
-campaigns shared the machine, and it was stopped in its Verilator build, so its time is not known.
-This release adds the unit fault campaign (about 4 minutes), the fault, skip and select-flip samples
-in Verilator (about 15 minutes of one core together) and the directed key tests to `make ci`. The team's tools are named only in `tools/`;
+counted from the start. One `.ci/run` on a clean clone of the final tree passed on an 8-core
+development machine in 4,800 s (`make ci` 4,756 s), with the full fault campaign and the
+interoperation runs beside it for its first 40 minutes. The Verilator build came first (1,542 s),
+and the stages were done after: lint and elab 1,631 s, formal 3,215 s, mutants 3,606 s, test
+4,283 s and coverage 4,756 s. The half-hour aim is missed (release 1.1: 2,077 s). This release adds
+the unit fault campaign, the fault, skip and select-flip samples in Verilator (19, 3 and 13 minutes
+in the CI run) and the directed key tests to `make ci`. The team's tools are named only in `tools/`;
 `tools/README.rst` gives their versions and which step each runs.
 
 | target | what it runs |
