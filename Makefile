@@ -26,7 +26,10 @@ include dv/lib/domains.mk
 -include dv/tb/vl.mk
 -include dv/tb/fault/fault.mk
 -include dv/tb/tests/keysafe.mk
+-include dv/tb/tests/plan_a.mk
+-include dv/tb/tests/plan_b.mk
 include dv/cov/cov.mk
+-include dv/mutants/eq.mk
 include syn/pnr.mk
 include syn/eq.mk
 include dv/gate/gate.mk

@@ -61,11 +61,9 @@ pairs of the masked HQC paper and the same pairs with each weight raised by one.
 Each test below is run by the make target of the same name, with ``test-`` in front and dashes for
 underscores, unless its section names another target. A test named ``unit_`` and a unit is a case
 of that unit's testbench and runs in ``make test-`` and the unit (``unit_dma_bursts`` in
-``make test-dma``). Seven rows name top-level tests that were planned and are not built:
-``top_regs_collide``, ``top_check_order``, ``top_entropy_err`` (``top_entropy`` runs the cutoffs
-0, 1, 2 and 16 in key generations, not 255), ``top_doorbell_race``, ``top_entropy_stall``,
-``top_reseed_stall`` and ``top_keygen_contexts``. Their checks are open unless another test below
-names them.
+``make test-dma``). ``top_reseed_stall`` fails on the current design and runs only in
+``make test-known-fail`` (see the README's known issues), so its cover points are not among those
+that coverage requires.
 dpk_rm and dpk_rs are tested as units.
 
 Registers
@@ -85,9 +83,17 @@ Registers
      - each register read and written, AW before W, W before AW, both together, each strobe byte,
        SLVERR on read and on write
    * - ``top_regs_collide``
-     - A read and a write of one register accepted in one cycle return the old value. A W1C write to
-       IRQ in the cycle of a new completion leaves the bit set.
-     - read-write collision on RW, RO and W1C registers, IRQ set and clear in one cycle
+     - A write and a read of one register are driven onto the register port together, and also
+       with the read one and two cycles early or late. On read-write, read-only and W1C registers a
+       read accepted before or in the same cycle as the write returns the old value, a later read
+       the old or the new value, and a read after the write response the new value. A W1C of
+       IRQ.DONE is then started at 17 offsets, one cycle apart, around the release of a held
+       record response, first with DONE clear and then with DONE still set by the job before. With
+       DONE clear every completion shows on ``irq_o``. With DONE set the result must move once
+       from a clear before the set to a clear after it, with one offset between them that leaves
+       DONE set without a gap. The sweep runs with a memory without wait states.
+     - ``cov_collide_rw``, ``cov_collide_ro``, ``cov_collide_w1c``, ``cov_irq_clear_before_set``,
+       ``cov_irq_clear_with_set``, ``cov_irq_clear_after_set``
 
 Admission and errors
 --------------------
@@ -116,17 +122,34 @@ Admission and errors
        WINDOW. Unused address words outside the window pass. K buffers are checked only with KEY_MEM.
      - each buffer per opcode, low end, high end, window with WIN_END at or below WIN_BASE
    * - ``top_check_order``
-     - Descriptors that fail several checks report the first in the order DESC, WINDOW on the
-       parameter block, PARAM, WINDOW on the buffers
-     - each pair of failing checks
+     - Descriptors that fail every set of two to five checks, and each check alone, in three
+       rounds with a random opcode, parameter set and way to fail each check. The checks are DESC,
+       WINDOW on the parameter block, BUS on the parameter fetch, PARAM and WINDOW on a used
+       buffer. The record carries the status of the first failing check in that order with the
+       descriptor's tag and opcode, and agrees with the reference model wherever the first check
+       is not BUS, which the model does not know. The parameter block is read only once its window
+       check has passed, nothing else is read or written, no entropy word is taken, and
+       ``seq_all_unit_en`` and ``ram_any_cs`` stay zero.
+     - ``cov_order_desc_param_window`` and the other nine pairs of checks named the same way,
+       ``cov_order_all``
    * - ``top_bus_err``
      - SLVERR and DECERR on the descriptor fetch (BUS, tag and opcode zero), on the parameter block,
        on a job's read and write beats (BUS after the drain), and on the record write (ring fault,
        CPL_TAIL unchanged)
      - each response code in each phase
    * - ``top_entropy_err``
-     - A run of identical entropy words reaching the cutoff stops the job with ENTROPY and zeroizes
-     - cutoff 0, 1, 2, 16 and 255, run in the reseed words and in the draws
+     - Runs of identical entropy words are placed at chosen word indices of key generations and
+       encapsulations of the small set. A run of two words at cutoffs 0, 1 and 2, and a run as
+       long as the cutoff at 16 and 255, that starts in the reseed words or in the draws ends the
+       job with ENTROPY. The job takes no word after the run's last, writes nothing but its record,
+       leaves the secret RAMs zeroized and stays enabled, and its record agrees with the reference
+       model. A run one word shorter passes at 16 and 255, and a job without a run passes at each
+       cutoff, both checked against the model. Runs of 255 words and the encapsulation at 16 use
+       RESEED_LIMIT 16, so that the job takes enough words. The entropy source keeps its valid
+       high, because a word it drops is computed again once the run has ended.
+     - ``cov_entropy_cutoff0_reseed`` to ``cov_entropy_cutoff255_reseed`` and
+       ``cov_entropy_cutoff0_draw`` to ``cov_entropy_cutoff255_draw`` for cutoffs 0, 1, 2, 16 and
+       255, ``cov_entropy_cutoff16_pass``, ``cov_entropy_cutoff255_pass``
 
 Rings
 -----
@@ -152,9 +175,18 @@ Rings
        fault.
      - descriptor slot out, completion slot out, clear by ENABLE
    * - ``top_doorbell_race``
-     - Doorbell writes placed around the admission cycle. Each descriptor completes once, in ring
-       order.
-     - doorbell in the cycle admission reads DESC_TAIL
+     - Context 2 has its record written and the write response held while context 5 is pending.
+       The response is released and the doorbell of context 3 is written at 21 offsets around it,
+       one cycle apart, with a memory without wait states. A doorbell answered before the response
+       returns must be admitted ahead of context 5, and one written after the fetch of context 5
+       behind it. Between them either order is allowed, and the order may change only once along
+       the sweep. Further sweeps ring a second descriptor of a pending context, the held context's
+       own next descriptor, and three doorbells in a row whose first is written twice. A random
+       phase posts, rings and takes records on four contexts under backpressure, one of them with
+       room for a single record. Each descriptor is fetched once and completes once, in ring order.
+     - ``cov_doorbell_seen``, ``cov_doorbell_missed``, ``cov_doorbell_at_admission``,
+       ``cov_doorbell_second_pending``, ``cov_doorbell_own_context``, ``cov_doorbell_several``,
+       ``cov_doorbell_ring_wrap``, ``cov_doorbell_random``
 
 Abort
 -----
@@ -272,13 +304,35 @@ Entropy
      - The repetition count fails at max(cutoff, 2) identical words and restarts at each job
      - cutoff 0, 1, 2 and 255, run across the reseed and the draws
    * - ``top_entropy_stall``
-     - ``entropy_valid_i`` dropped at random through key generation. The result is unchanged and the
-       datapath stalls with its state held.
-     - stall in the reseed, in a draw, in a sweep
+     - Three key generations at HQC-1 on 1, 2 and 4 lanes, with hiding at random. The source is
+       valid 25% to 85% of the time, and RESEED_LIMIT lies between 256 and 2,048 so that the sweep
+       reseeds. In each job the source also stops for 300 to 1,500 cycles once in the first
+       reseed, once in the seed draws and once in a reseed inside the sweep. From 32 cycles after
+       the last word until the source resumes, ``entropy_ready_o`` must stay high, and the unit
+       enables, every word of the coefficient, accumulator, scratch and dense RAMs, the staged
+       shares and the result copy must stay unchanged, with no PRNG step, no multiplier advance
+       and no bus request. Every job agrees with the model, and the reseed checks of
+       ``top_reseed_stall`` run as well.
+     - stall of 256 cycles in the reseed, in a draw, in a sweep
    * - ``top_reseed_stall``
-     - A small RESEED_LIMIT with entropy stalls during sweeps. The reseed waits for the next step or
-       chunk boundary and the P4 checker holds (R3).
-     - reseed due in mid-sweep, reseed at a chunk boundary, limit 0
+     - Fails: the reseed due in the last chunk of an encapsulation's first product is taken only
+       ahead of the second product, past the step boundaries of the encode, the write of v and the
+       sampling of h. Key generations at HQC-1 at RESEED_LIMIT 5, 16, one to three chunks' worth of steps,
+       1,000 to 3,000 and 0, then two encapsulations on the last keys at 16 and at one to three
+       chunks' worth. The source is valid 30% to 60% of the time and stops for 300 to 1,500
+       cycles inside reseeds of each sweep, or through the whole sweep at limit 0. Three jobs
+       rewrite RESEED_LIMIT after admission and must keep their snapshot. The testbench counts
+       the PRNG steps since the last reseed. In a sweep a reseed opens only at a chunk boundary,
+       a boundary at or past the limit is followed by a reseed before the next multiplier draw
+       and any other boundary by a draw, and the multiplier neither draws in the middle of a
+       reseed nor advances without its randomness. Ahead of each multiplication a reseed is taken
+       exactly when fewer than B steps are left. Outside the multiplier a reseed opens only where
+       the sequencer changes steps, and it must open at the first such change once the limit is
+       reached. At limit 0 a sweep never asks for entropy and a key generation takes its 42 words
+       alone. Every job agrees with the model. The P4 checker holds, sees advances on every used
+       lane and on no other, and sees advances after the first reseed of each sweep (R3).
+     - limit reached in mid-chunk, reseed at a chunk boundary, sweep at limit 0 with the source
+       stopped
 
 Keccak
 ------
@@ -525,8 +579,16 @@ Key generation
        shares, the entropy word order and the completion record
      - 1 and 2 lanes, random memory latency, each parameter set
    * - ``top_keygen_contexts``
-     - Key generation queued on several contexts at once, records in ring order per context
-     - all sixteen contexts busy
+     - Key generations at the small set (n = 960) queued on all sixteen contexts at once, two or
+       three per context on a descriptor ring one entry deeper, with completion rings of 3 or 4
+       entries and random lane counts. Firmware reads each record as it arrives and posts the
+       rest of the context's 3 to 6 jobs into the freed slots, so both rings wrap. Each context's
+       descriptors are fetched and its records written in ring order, each record with the
+       descriptor index and tag of its own job. The first 17 admissions go round robin from
+       context to context, no context waits past 15 admissions of others, the bursts of each job
+       stay in its context's window, and every job agrees with the model. DESC_HEAD, CPL_TAIL and
+       STATUS of every context are checked at the end.
+     - all sixteen contexts with jobs queued, descriptor ring wrap, completion ring wrap
    * - ``kg_layout`` (``make test-kg-layout``)
      - Key generation at the default layout, a stress layout and random layouts against the model
        byte for byte, every byte outside the fields untouched (S5, T3)

@@ -9,3 +9,5 @@ dv/cov/dpk_cov_cmp.sv
 dv/cov/dpk_cov_kem.sv
 dv/cov/dpk_cov_kat.sv
 dv/cov/dpk_cov_keysafe.sv
+dv/cov/dpk_cov_plan_a.sv
+dv/cov/dpk_cov_plan_b.sv

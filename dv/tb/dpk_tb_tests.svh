@@ -73,4 +73,6 @@
 `include "tests/top_kat_list.svh"
 `include "fault/top_fault_list.svh"
 `include "tests/top_keysafe_list.svh"
+`include "tests/top_plan_a_list.svh"
+`include "tests/top_plan_b_list.svh"
 `include "kem_interop_list.svh"

@@ -156,6 +156,8 @@ module tb_dpk_top;
   `include "fault/top_fault.svh"
   `include "tests/top_keysafe.svh"
 `endif
+  `include "tests/top_plan_a.svh"
+  `include "tests/top_plan_b.svh"
   `include "kem_interop.svh"
 
   initial begin
