@@ -29,6 +29,7 @@ module dpk_cmp
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                         cmp_scratch_ready_o,
     input  logic         [     CtxW-1:0] host_cmp_ctx_i,
+    output logic                         cmp_seq_key_ok_o,
     output logic                         key_valid_o,
     input  logic                         key_ready_i,
     output logic         [     KeyW-1:0] key_data_o,
@@ -54,6 +55,7 @@ module dpk_cmp
   logic run, clear, start, launch;
   logic word_take, drain_adv, init_adv, sel_adv, sel_rot, sel_late;
   logic keccak_take, wr_take, scratch_take, key_give, key_word_last;
+  logic key_ok;
 
   assign run = seq_cmp_en_i && !seq_cmp_clear_i;
   assign clear = seq_cmp_en_i && seq_cmp_clear_i;
@@ -76,7 +78,7 @@ module dpk_cmp
   assign cmp_keccak_ready_o = keccak_take;
   assign scratch_take = run && (state_q == StKeyIn) && scratch_cmp_strm0_i.valid;
   assign cmp_scratch_ready_o = scratch_take;
-  assign wr_take = run && (state_q == StWrite) && wr_cmp_ready_i;
+  assign wr_take = run && (state_q == StWrite) && key_ok && wr_cmp_ready_i;
   assign key_give = key_valid_o && key_ready_i;
   assign key_word_last = (phase_q == PhaseW'(KeyWords - 1));
 
@@ -111,11 +113,14 @@ module dpk_cmp
         if (sel_adv && (phase_q == PhaseW'(SelDraws - 1))) state_d = StSelEnd;
       end
       StSelEnd:  state_d = StDone;
-      StWrite:   if (wr_take && key_word_last) state_d = StDone;
+      StWrite:   if (!key_ok || (wr_take && key_word_last)) state_d = StDone;
       StKeyIn:   if (scratch_take && key_word_last) state_d = StKeyOut0;
-      StKeyOut0: if (key_give) state_d = StKeyGap;
+      StKeyOut0: begin
+        if (!key_ok) state_d = StDone;
+        else if (key_give) state_d = StKeyGap;
+      end
       StKeyGap:  state_d = StKeyOut1;
-      StKeyOut1: if (key_give) state_d = StDone;
+      StKeyOut1: if (!key_ok || key_give) state_d = StDone;
       default:   state_d = StIdle;
     endcase
   end
@@ -365,14 +370,32 @@ module dpk_cmp
     else if (out1_en) out1_q <= clear ? '0 : {in_word1, out1_q[KeyWords-1:1]};
   end
 
+  // Word loads of the output register are counted, and the key leaves only after exactly one
+  // complete select or scratch load. A skipped, cut-short or repeated select would otherwise hand
+  // out the cleared zeros or a stale key. The count never depends on the pass results.
+  logic [OutLoadsW-1:0] out_loads_q;
+  logic out_load;
+
+  assign out_load = out_write || scratch_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_loads_q <= '0;
+    else if (clear || out_load) begin
+      out_loads_q <= clear ? '0 : out_loads_q + OutLoadsW'(out_loads_q != '1);
+    end
+  end
+
+  assign key_ok = (out_loads_q == OutLoadsW'(KeyWords));
+  assign cmp_seq_key_ok_o = key_ok;
+
   // key write, word 0 of the rotating share; the stream offers only while enabled
   always_comb begin
     cmp_wr_strm0_o = '0;
     cmp_wr_strm1_o = '0;
-    if (run && (state_q == StWrite) && !share_q) begin
+    if (run && (state_q == StWrite) && key_ok && !share_q) begin
       cmp_wr_strm0_o = '{valid: 1'b1, last: key_word_last, strb: '1, data: out0_q[0]};
     end
-    if (run && (state_q == StWrite) && share_q) begin
+    if (run && (state_q == StWrite) && key_ok && share_q) begin
       cmp_wr_strm1_o = '{valid: 1'b1, last: key_word_last, strb: '1, data: out1_q[0]};
     end
   end
@@ -380,11 +403,12 @@ module dpk_cmp
   // key port: each share is gated by its own flop, share 1 opens one cycle after share 0 was taken
   // and closed, so the merge onto the bus never sees both shares
   logic [CtxW-1:0] key_ctx_q;
-  logic show0_q, show1_q, show0_set, show_en;
+  logic show0_q, show1_q, show0_set, show_en, refuse;
 
   assign show0_set = (launch && (seq_cmp_cmd_i.mode == CmpKeyOut))
       || (scratch_take && key_word_last);
   assign show_en = clear || run;
+  assign refuse = ((state_q == StKeyOut0) || (state_q == StKeyOut1)) && !key_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,16 +416,17 @@ module dpk_cmp
       show1_q   <= 1'b0;
       key_ctx_q <= '0;
     end else if (show_en) begin
-      show0_q <= !clear && (show0_set || (show0_q && !key_give));
-      show1_q <= !clear && ((state_q == StKeyGap) || (show1_q && !key_give));
-      key_ctx_q <= (clear || key_give) ? '0
+      show0_q <= !clear && !refuse && (show0_set || (show0_q && !key_give));
+      show1_q <= !clear && !refuse && ((state_q == StKeyGap) || (show1_q && !key_give));
+      key_ctx_q <= (clear || key_give || refuse) ? '0
           : (show0_set || (state_q == StKeyGap)) ? host_cmp_ctx_i : key_ctx_q;
     end
   end
 
-  assign key_valid_o = run && (show0_q || show1_q);
-  assign key_share_o = run && show1_q;
-  assign key_ctx_o   = run ? key_ctx_q : '0;
-  assign key_data_o  = ({KeyW{run && show0_q}} & out0_q) | ({KeyW{run && show1_q}} & out1_q);
+  assign key_valid_o = run && key_ok && (show0_q || show1_q);
+  assign key_share_o = run && key_ok && show1_q;
+  assign key_ctx_o = (run && key_ok) ? key_ctx_q : '0;
+  assign key_data_o  = ({KeyW{run && key_ok && show0_q}} & out0_q)
+      | ({KeyW{run && key_ok && show1_q}} & out1_q);
 
 endmodule

@@ -18,6 +18,8 @@ package dpk_cmp_pkg;
   localparam int unsigned PassWordsW = WordCountW + 1;
   localparam int unsigned PassBytesW = NW;
   localparam int unsigned LoadsW = 2;
+  // word loads of the output register, saturating above the one complete select
+  localparam int unsigned OutLoadsW = $clog2(KeyWords + 1) + 1;
 
   // randomness of a pass draw; both passes read the same bits, and one pass takes each draw
   localparam int unsigned RandTreeLsb = 0;

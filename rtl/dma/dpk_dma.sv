@@ -61,7 +61,9 @@ module dpk_dma
     input  logic         [  AxiIdW-1:0] m_axi_rid_i,
     input  logic         [   WordW-1:0] m_axi_rdata_i,
     input  logic         [         1:0] m_axi_rresp_i,
-    input  logic                        m_axi_rlast_i
+    input  logic                        m_axi_rlast_i,
+    output logic         [   StrbW-1:0] dma_host_key_strb_o,
+    output logic                        dma_host_key_share_o
 );
 
   localparam int unsigned TrackW = $bits(dpk_dma_track_t);
@@ -244,7 +246,9 @@ module dpk_dma
       .m_axi_bresp_i      (m_axi_bresp_i),
       .wr_done_valid_o    (wr_done_valid),
       .wr_done_err_o      (wr_done_err),
-      .done_wr_pop_i      (done_wr_pop)
+      .done_wr_pop_i      (done_wr_pop),
+      .wr_key_strb_o      (dma_host_key_strb_o),
+      .wr_key_share_o     (dma_host_key_share_o)
   );
 
   // commands complete in the order they were accepted

@@ -32,6 +32,7 @@ package dpk_dma_pkg;
     logic [BeatsW-1:0] beats;
     logic              cmd_end;
     logic [StrbW-1:0]  last_strb;
+    logic              key;
   } dpk_dma_burst_t;
 
   typedef struct packed {

@@ -226,6 +226,6 @@ module dpk_dma_rd
   // only the domain bit of the ID and the error bit of the response matter here
   logic unused_beat_bits;
   assign unused_beat_bits = ^{m_axi_rid_i[AxiIdW-1:1], m_axi_rresp_i[0], track_head.share,
-                              track_head.beats};
+                              track_head.beats, track_head.key};
 
 endmodule

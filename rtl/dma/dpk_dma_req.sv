@@ -50,7 +50,7 @@ module dpk_dma_req
   logic chk_in_window, chk_empty, chk_needs_split, chk_advance, chk_en;
 
   // address generators, one per direction
-  logic [1:0] gen_valid_q, gen_share_q, gen_burst_end, gen_ok, gen_issue, gen_load;
+  logic [1:0] gen_valid_q, gen_share_q, gen_key_q, gen_burst_end, gen_ok, gen_issue, gen_load;
   logic [BusWordAddrW-1:0] gen_word_q[2];
   logic [CmdWordsW-1:0] gen_left_q[2];
   logic [StrbW-1:0] gen_strb_q[2];
@@ -138,6 +138,7 @@ module dpk_dma_req
       if (!rst_ni) begin
         gen_valid_q[d] <= 1'b0;
         gen_share_q[d] <= 1'b0;
+        gen_key_q[d]   <= 1'b0;
         gen_word_q[d]  <= '0;
         gen_left_q[d]  <= '0;
         gen_strb_q[d]  <= '0;
@@ -147,6 +148,7 @@ module dpk_dma_req
         end else if (gen_load[d]) begin
           gen_valid_q[d] <= 1'b1;
           gen_share_q[d] <= chk_cmd_q.share;
+          gen_key_q[d]   <= chk_cmd_q.key;
           gen_word_q[d]  <= chk_cmd_q.addr[AxiAddrW-1:3];
           gen_left_q[d]  <= CmdWordsW'(({1'b0, chk_cmd_q.bytes} + 17'd7) >> 3);
           gen_strb_q[d]  <= last_strb_of(chk_cmd_q.bytes[2:0]);
@@ -162,7 +164,8 @@ module dpk_dma_req
             share: gen_share_q[d],
             beats: gen_beats[d],
             cmd_end: gen_burst_end[d],
-            last_strb: gen_strb_q[d]
+            last_strb: gen_strb_q[d],
+            key: gen_key_q[d]
         };
   end
 

@@ -34,7 +34,10 @@ module dpk_dma_wr
     // command completion per share domain
     output logic           [       1:0]              wr_done_valid_o,
     output logic           [       1:0]              wr_done_err_o,
-    input  logic           [       1:0]              done_wr_pop_i
+    input  logic           [       1:0]              done_wr_pop_i,
+    // strobes of each key beat that the bus takes
+    output logic           [ StrbW-1:0]              wr_key_strb_o,
+    output logic                                     wr_key_share_o
 );
 
   localparam int unsigned BurstW = $bits(dpk_dma_burst_t);
@@ -61,7 +64,7 @@ module dpk_dma_wr
   logic [DoneCountW-1:0] done_count[2];
 
   // data channel register
-  logic w_valid_q, w_last_q, w_share_q, w_gap_q;
+  logic w_valid_q, w_last_q, w_share_q, w_key_q, w_gap_q;
   logic [ WordW-1:0] w_data_q [2];
   logic [ StrbW-1:0] w_strb_q;
   logic [BeatsW-1:0] w_beat_q;
@@ -163,6 +166,7 @@ module dpk_dma_wr
       w_strb_q  <= '0;
       w_last_q  <= 1'b0;
       w_share_q <= 1'b0;
+      w_key_q   <= 1'b0;
       w_gap_q   <= 1'b1;
       w_beat_q  <= '0;
     end else if (w_en) begin
@@ -171,12 +175,14 @@ module dpk_dma_wr
         w_strb_q  <= w_next_strb;
         w_last_q  <= w_burst_last;
         w_share_q <= queue_head.share;
+        w_key_q   <= queue_head.key;
         w_gap_q   <= 1'b0;
         w_beat_q  <= w_burst_last ? '0 : w_beat_q + 1'b1;
       end else begin
         w_valid_q <= 1'b0;
         w_strb_q  <= '0;
         w_last_q  <= 1'b0;
+        w_key_q   <= 1'b0;
         w_gap_q   <= 1'b1;
         if (flush_i) w_beat_q <= '0;
       end
@@ -198,6 +204,9 @@ module dpk_dma_wr
   assign m_axi_wdata_o = w_data_q[0] | w_data_q[1];
   assign m_axi_wstrb_o = w_strb_q;
   assign m_axi_wlast_o = w_last_q;
+
+  assign wr_key_strb_o = (w_valid_q && w_key_q && m_axi_wready_i) ? w_strb_q : '0;
+  assign wr_key_share_o = w_share_q;
 
   // write responses, in order within each domain
   assign m_axi_bready_o = en_i;

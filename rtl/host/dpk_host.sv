@@ -51,6 +51,11 @@ module dpk_host
     input  dpk_status_e            seq_host_status_i,
     input  logic                   seq_host_ready_i,
 
+    input logic [StrbW-1:0] dma_host_key_strb_i,
+    input logic             dma_host_key_share_i,
+    input logic             key_host_give_i,
+    input logic             key_host_share_i,
+
     output dpk_prng_cfg_t host_prng_cfg_o
 );
 
@@ -144,6 +149,8 @@ module dpk_host
   );
 
   // job engine
+  logic key_job_bad;
+
   dpk_host_job u_job (
       .clk_i               (clk_i),
       .rst_ni              (rst_sync_n),
@@ -175,7 +182,21 @@ module dpk_host
       .host_seq_abort_o    (host_seq_abort_o),
       .seq_host_done_i     (seq_host_done_i),
       .seq_host_status_i   (seq_host_status_i),
-      .seq_host_ready_i    (seq_host_ready_i)
+      .seq_host_ready_i    (seq_host_ready_i),
+      .key_job_bad_i       (key_job_bad)
+  );
+
+  // key words delivered by the dma and the key port against the descriptor's request
+  dpk_host_key_count u_key_count (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .job_key_start_i (host_seq_start_o),
+      .job_key_desc_i  (host_seq_desc_o),
+      .dma_key_strb_i  (dma_host_key_strb_i),
+      .dma_key_share_i (dma_host_key_share_i),
+      .port_key_give_i (key_host_give_i),
+      .port_key_share_i(key_host_share_i),
+      .key_job_bad_o   (key_job_bad)
   );
 
 endmodule

@@ -36,7 +36,8 @@ module dpk_host_job
     output logic                   host_seq_abort_o,
     input  logic                   seq_host_done_i,
     input  dpk_status_e            seq_host_status_i,
-    input  logic                   seq_host_ready_i
+    input  logic                   seq_host_ready_i,
+    input  logic                   key_job_bad_i
 );
 
   localparam int unsigned AddrWords = DescWordSupp;
@@ -545,7 +546,8 @@ module dpk_host_job
       JobRun: begin
         if (seq_host_done_i) begin
           status_en = 1'b1;
-          status_d  = alarm_any ? StAlarm : seq_host_status_i;
+          status_d  = alarm_any ? StAlarm
+              : ((seq_host_status_i == StOk) && key_job_bad_i) ? StKey : seq_host_status_i;
           state_d   = JobCplWait;
         end
       end

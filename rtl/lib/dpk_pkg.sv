@@ -87,7 +87,8 @@ package dpk_pkg;
     StBus     = 8'd4,
     StEntropy = 8'd5,
     StAbort   = 8'd6,
-    StAlarm   = 8'd7
+    StAlarm   = 8'd7,
+    StKey     = 8'd8
   } dpk_status_e;
 
   // descriptor, 16 words
@@ -280,9 +281,6 @@ package dpk_pkg;
   localparam logic [ScratchAddrW-1:0] SlotMsg = 5'd16;
   localparam logic [ScratchAddrW-1:0] SlotSalt = 5'd20;
   localparam logic [ScratchAddrW-1:0] SlotHashEk = 5'd22;
-  localparam logic [ScratchAddrW-1:0] SlotKey = 5'd26;
-  // theta takes the seed_dk slot, which is dead once y is sampled
-  localparam logic [ScratchAddrW-1:0] SlotTheta = 5'd8;
 
   // register map
   localparam logic [RegAddrW-1:0] RegId = 12'h000;
@@ -329,6 +327,7 @@ package dpk_pkg;
     logic                share;
     logic [AxiAddrW-1:0] addr;
     logic [ByteLenW-1:0] bytes;
+    logic                key;
   } dpk_dma_cmd_t;
 
   typedef struct packed {

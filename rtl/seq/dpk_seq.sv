@@ -31,6 +31,7 @@ module dpk_seq
     output dpk_rm_cmd_t     seq_rm_cmd_o,
     output dpk_rs_cmd_t     seq_rs_cmd_o,
     output dpk_cmp_cmd_t    seq_cmp_cmd_o,
+    input  logic            cmp_seq_key_ok_i,
     output dpk_draw_cmd_t   seq_prng_draw_cmd_o,
 
     // clock gates
@@ -201,12 +202,12 @@ module dpk_seq
   assign seed_ek_slot = (desc_q.opcode == OpEncaps) ? SlotSeedEk : SlotDecapsSeedEk;
 
   // the step as run: the field taken from the order, the sinks of an ek field, and a key delivery
-  // that the descriptor did not ask for, or that would come before the zeroization, reduced to an
-  // empty step
+  // that the descriptor did not ask for, that would come before the zeroization, or that would
+  // follow anything but exactly one complete select, reduced to an empty step
   logic step_skip;
   assign step_skip = ((step_rom.key_cond == KeyToMem) && !desc_q.key_mem)
       || ((step_rom.key_cond == KeyToPort) && !desc_q.key_port)
-      || (step_rom.after_zero && !zeroed_q);
+      || (step_rom.after_zero && !(zeroed_q && cmp_seq_key_ok_i));
 
   // u, v and the salt of decapsulation come from the ciphertext ram
   dpk_field_e step_field;
@@ -714,6 +715,8 @@ module dpk_seq
     dma_cmd_d.share = step_next_q.dma_share;
     dma_cmd_d.addr = dma_base;
     dma_cmd_d.bytes = {field_mem_words, 3'b000};
+    dma_cmd_d.key = step_next_q.dma_write
+        && ((step_next_q.dma_buf == BufKey0) || (step_next_q.dma_buf == BufKey1));
   end
 
   // dma commands accepted and not yet done

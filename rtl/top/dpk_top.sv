@@ -89,6 +89,11 @@ module dpk_top
   logic seq_host_done;
   dpk_status_e seq_host_status;
   logic seq_host_ready;
+
+  // key delivery, counted by the host against the descriptor
+  logic [StrbW-1:0] dma_host_key_strb;
+  logic dma_host_key_share, key_host_give, cmp_seq_key_ok;
+  assign key_host_give = key_valid_o && key_ready_i;
   dpk_host_pkg::dpk_prng_cfg_t host_prng_cfg;
 
   dpk_param_t seq_all_param;
@@ -242,6 +247,10 @@ module dpk_top
       .seq_host_done_i     (seq_host_done),
       .seq_host_status_i   (seq_host_status),
       .seq_host_ready_i    (seq_host_ready),
+      .dma_host_key_strb_i (dma_host_key_strb),
+      .dma_host_key_share_i(dma_host_key_share),
+      .key_host_give_i     (key_host_give),
+      .key_host_share_i    (key_share_o),
       .host_prng_cfg_o     (host_prng_cfg)
   );
 
@@ -271,6 +280,7 @@ module dpk_top
       .seq_rm_cmd_o         (seq_rm_cmd),
       .seq_rs_cmd_o         (seq_rs_cmd),
       .seq_cmp_cmd_o        (seq_cmp_cmd),
+      .cmp_seq_key_ok_i     (cmp_seq_key_ok),
       .seq_prng_draw_cmd_o  (seq_prng_draw_cmd),
       .seq_prng_reseed_o    (seq_prng_reseed),
       .prng_seq_ready_i     (prng_seq_ready),
@@ -517,7 +527,9 @@ module dpk_top
       .m_axi_rid_i        (m_axi_rid_i),
       .m_axi_rdata_i      (m_axi_rdata_i),
       .m_axi_rresp_i      (m_axi_rresp_i),
-      .m_axi_rlast_i      (m_axi_rlast_i)
+      .m_axi_rlast_i      (m_axi_rlast_i),
+      .dma_host_key_strb_o (dma_host_key_strb),
+      .dma_host_key_share_o(dma_host_key_share)
   );
   assign all_seq_done[UnitDma] = dma_seq_done;
 
@@ -773,6 +785,7 @@ module dpk_top
       .scratch_cmp_strm1_i(scratch_cmp_strm1),
       .cmp_scratch_ready_o(cmp_scratch_ready),
       .host_cmp_ctx_i     (host_seq_ctx),
+      .cmp_seq_key_ok_o   (cmp_seq_key_ok),
       .key_valid_o        (key_valid_o),
       .key_ready_i        (key_ready_i),
       .key_data_o         (key_data_o),
