@@ -97,6 +97,7 @@
 #define DPK_ST_ENTROPY 5u
 #define DPK_ST_ABORT   6u
 #define DPK_ST_ALARM   7u
+#define DPK_ST_KEY     8u
 
 /* descriptor */
 #define DPK_DESC_BYTES 128u
