@@ -73,7 +73,10 @@ module dpk_cmp_chk
     input logic           [ KeyWords-1:0][WordW-1:0] out1_q,
     input logic                                      show0_q,
     input logic                                      show1_q,
-    input logic           [     CtxW-1:0]            key_ctx_q
+    input logic           [     CtxW-1:0]            key_ctx_q,
+    input logic           [OutLoadsW-1:0]            out_loads_q,
+    input logic                                      key_ok,
+    input logic                                      cmp_seq_key_ok_o
 );
 
   logic masked, sel_state;
@@ -499,7 +502,7 @@ module dpk_cmp_chk
 
   wr_done_after_four_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmp_seq_done_o && wr_cmd_q |-> wr_words == KeyWords);
+      cmp_seq_done_o && wr_cmd_q |-> (key_ok ? wr_words == KeyWords : wr_words == 0));
 
   // the output register changes only in the select, a key load and a key write
   out_changes_a :
@@ -507,6 +510,79 @@ module dpk_cmp_chk
       !clear && !(run && sel_write_q) && !scratch_take && !wr_take |=> reset_seen_q || $stable(
       {out0_q, out1_q}
   ));
+
+  // Word loads of the output register: a late select draw loads a word at the next enabled
+  // cycle, a scratch word at once. The count of this checker sees the draws and the scratch port
+  // only, never a pass result.
+  localparam int unsigned LoadsMax = 2 ** OutLoadsW - 1;
+
+  int unsigned job_loads;
+  int unsigned sel_start_loads;
+  logic pending_q, sel_cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_loads <= 0;
+      pending_q <= 1'b0;
+    end else if (clear) begin
+      job_loads <= 0;
+      pending_q <= 1'b0;
+    end else begin
+      if (run) pending_q <= late_en;
+      if (late_en || scratch_take) job_loads <= job_loads + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_cmd_q       <= 1'b0;
+      sel_start_loads <= 0;
+    end else if (clear || launch) begin
+      sel_cmd_q       <= !clear && seq_cmp_cmd_i.mode == CmpSelect;
+      sel_start_loads <= clear ? 0 : int'(out_loads_q);
+    end else if (state_q == StDone) begin
+      sel_cmd_q <= 1'b0;
+    end
+  end
+
+  function automatic int unsigned loads_seen(input int unsigned loads);
+    return (loads > LoadsMax) ? LoadsMax : loads;
+  endfunction
+
+  out_loads_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q == sel_write_q);
+
+  out_loads_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(out_loads_q) == loads_seen(job_loads - 32'(pending_q)));
+
+  key_ok_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_seq_key_ok_o == key_ok && key_ok == (out_loads_q == OutLoadsW'(KeyWords)));
+
+  select_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StDone && sel_cmd_q |-> int'(out_loads_q) == loads_seen(
+      sel_start_loads + KeyWords
+  ));
+
+  // a key word or beat leaves only after exactly one complete select or scratch load
+  wr_needs_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid |-> out_loads_q == OutLoadsW'(KeyWords));
+
+  key_needs_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid_o |-> out_loads_q == OutLoadsW'(KeyWords));
+
+  wr_refused_ends_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run && state_q == StWrite && !key_ok |-> !wr_take ##1 (reset_seen_q || state_q == StDone));
+
+  key_refused_ends_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run && (state_q == StKeyOut0 || state_q == StKeyOut1) && !key_ok |=>
+      reset_seen_q || state_q == StDone);
 
   // nothing moves while disabled, and nothing is offered
   disabled_quiet_a :
@@ -531,7 +607,8 @@ module dpk_cmp_chk
         res_a0,
         res_a1,
         res_b0,
-        res_b1
+        res_b1,
+        out_loads_q
       }
   ));
 
@@ -542,7 +619,7 @@ module dpk_cmp_chk
           && gadgets1 == '0 && bar0_q == '0 && bar1_q == '0 && prime0_q == '0 && prime1_q == '0
           && bar_loads_q == '0 && prime_loads_q == '0 && out0_q == '0 && out1_q == '0 && !show0_q
           && !show1_q && key_ctx_q == '0 && !sel_write_q && !res_a0 && !res_a1 && !res_b0
-          && !res_b1);
+          && !res_b1 && out_loads_q == '0);
 
   clear_drops_outputs_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -571,14 +648,19 @@ module dpk_cmp_chk
       StWords: wait_cycle |= !word_take;
       StBarIn, StPrimeIn: wait_cycle |= !keccak_take;
       StKeyIn: wait_cycle |= !scratch_take;
-      StWrite: wait_cycle |= !wr_take;
-      StKeyOut0, StKeyOut1: wait_cycle |= !key_ready_i;
+      StWrite: wait_cycle |= key_ok && !wr_take;
+      StKeyOut0, StKeyOut1: wait_cycle |= key_ok && !key_ready_i;
       StIdle, StDone: wait_cycle = 1'b1;
       default: ;
     endcase
   end
 
-  assign count_key = {mode_q, 29'(words)};
+  // a key command that the load count refuses has its own length
+  logic refused;
+
+  assign refused = !key_ok
+      && (mode_q == CmpKeyWrite || mode_q == CmpKeyOut || mode_q == CmpKeyLoad);
+  assign count_key = {mode_q, refused, 28'(words)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -801,7 +883,8 @@ module dpk_cmp_key_chk
     input logic           [    CtxW-1:0]            key_ctx_q,
     input logic                                     show0_q,
     input logic                                     show1_q,
-    input logic           [  PhaseW-1:0]            phase_q
+    input logic           [  PhaseW-1:0]            phase_q,
+    input logic                                     key_ok
 );
 
   logic clear, give, stop, key_mode_q, load_mode_q, owed1_q, gave0_q, gave1_q, withdrawn_q;
@@ -921,9 +1004,10 @@ module dpk_cmp_key_chk
       state_q == StKeyOut1 |-> show1_q && !show0_q && key_ctx_q == ctx_q && owed1_q && gave0_q
       && !gave1_q && key_mode_q && taken_q == '0 && out0_q == share0_q && out1_q == share1_q);
 
+  // a key command ends with both beats given, or with none when the load count refuses the key
   key_state_done_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StDone && key_mode_q |-> gave0_q && gave1_q);
+      state_q == StDone && key_mode_q |-> gave0_q && gave1_q || !gave0_q && !gave1_q && !key_ok);
 
   key_mode_states_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1005,7 +1089,7 @@ module dpk_cmp_key_chk
 
   key_done_after_both_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmp_seq_done_o && key_mode_q |-> gave0_q && gave1_q);
+      cmp_seq_done_o && key_mode_q |-> gave0_q && gave1_q || !gave0_q && !gave1_q && !key_ok);
 
   key_registers_quiet_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -25,6 +25,7 @@ module dpk_dma_chk
     input logic                            m_axi_wready_i,
     input logic         [       WordW-1:0] m_axi_wdata_o,
     input logic         [       StrbW-1:0] m_axi_wstrb_o,
+    input logic                            m_axi_wlast_o,
     input logic                            m_axi_rready_o,
     input logic                            m_axi_bready_o,
     // internal state
@@ -66,7 +67,15 @@ module dpk_dma_chk
     input logic [WordW+StrbW-1:0] wr_mem0[WrBufDepth],
     input logic [WordW+StrbW-1:0] wr_mem1[WrBufDepth],
     input logic [      WordW-1:0] w_data0_q,
-    input logic [      WordW-1:0] w_data1_q
+    input logic [      WordW-1:0] w_data1_q,
+
+    // key strobes, and the write bursts as the data channel takes them in
+    input logic [StrbW-1:0] dma_host_key_strb_o,
+    input logic             dma_host_key_share_o,
+    input logic             wr_issue,
+    input logic             wr_issue_key,
+    input logic             wr_issue_share,
+    input logic             wr_flush
 );
 
   logic [767:0] state;
@@ -195,6 +204,40 @@ module dpk_dma_chk
       !cmd_ready_o && !done_o && !dma_rd_strm0_o.valid && !dma_rd_strm1_o.valid &&
       !dma_wr_ready0_o && !dma_wr_ready1_o && !m_axi_rready_o && !m_axi_bready_o);
 
+  // key strobes
+  logic [1:0] burst_q[$];
+  logic w_take, beat_key, beat_share;
+
+  assign w_take = m_axi_wvalid_o && m_axi_wready_i;
+
+  always_comb begin
+    beat_key = 1'b0;
+    beat_share = 1'b0;
+    if (burst_q.size() != 0) {beat_key, beat_share} = burst_q[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_q.delete();
+    end else if (wr_flush) begin
+      burst_q.delete();
+    end else begin
+      if (w_take && m_axi_wlast_o && (burst_q.size() != 0)) void'(burst_q.pop_front());
+      if (wr_issue) burst_q.push_back({wr_issue_key, wr_issue_share});
+    end
+  end
+
+  key_strb_taken_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dma_host_key_strb_o == ((w_take && beat_key) ? m_axi_wstrb_o : '0));
+
+  key_share_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dma_host_key_strb_o != '0 |-> dma_host_key_share_o == beat_share);
+
+  key_quiet_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> dma_host_key_strb_o == '0);
+
   /* verilator lint_on SYNCASYNCNET */
 
   // every word the read and write buffers held is zero when a drain ends, after a job, after the
@@ -287,6 +330,7 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .m_axi_wready_i (m_axi_wready_i),
     .m_axi_wdata_o  (m_axi_wdata_o),
     .m_axi_wstrb_o  (m_axi_wstrb_o),
+    .m_axi_wlast_o  (m_axi_wlast_o),
     .m_axi_rready_o (m_axi_rready_o),
     .m_axi_bready_o (m_axi_bready_o),
     .drain_q        (drain_q),
@@ -325,7 +369,13 @@ bind dpk_dma dpk_dma_chk u_dma_chk (
     .wr_mem0        (u_wr.g_buffer[0].u_buf.slot_q),
     .wr_mem1        (u_wr.g_buffer[1].u_buf.slot_q),
     .w_data0_q      (u_wr.w_data_q[0]),
-    .w_data1_q      (u_wr.w_data_q[1])
+    .w_data1_q      (u_wr.w_data_q[1]),
+    .dma_host_key_strb_o (dma_host_key_strb_o),
+    .dma_host_key_share_o(dma_host_key_share_o),
+    .wr_issue            (u_wr.queue_push),
+    .wr_issue_key        (u_wr.req_burst_i.key),
+    .wr_issue_share      (u_wr.req_burst_i.share),
+    .wr_flush            (en && flush)
 );
 
 // burst tracking of the formal proof over every burst in flight

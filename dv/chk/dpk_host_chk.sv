@@ -36,6 +36,7 @@ module dpk_host_chk
     input logic         [CtxW-1:0] ctx_i,
     input logic                    host_seq_abort_o,
     input logic                    seq_host_done_i,
+    input dpk_status_e             seq_host_status_i,
     input logic                    seq_host_ready_i,
     input logic                    cpl_valid_i,
     input logic                    cpl_last_i,
@@ -59,7 +60,12 @@ module dpk_host_chk
     input logic [  NumCtx-1:0] ka_enable_i,
     input logic                ka_lock_i,
     input logic                desc_check_i,
-    input logic                param_cmd_i
+    input logic                param_cmd_i,
+
+    input logic [StrbW-1:0] key_strb_i,
+    input logic             key_share_i,
+    input logic             port_give_i,
+    input logic             port_share_i
 );
 
   // disable iff samples the asynchronous reset as data, which is intended here
@@ -415,6 +421,54 @@ module dpk_host_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cpl_valid_i && !cpl_last_i && supplied_started_q |-> wr_strm_i.data[CplSuppliedBit]);
 
+  // key bytes and key port beats of the running job, as they stood when the sequencer ended it
+  int unsigned key_bytes_q[2], port_beats_q[2];
+  logic seq_ok_q, key_right_q;
+  logic kem;
+  dpk_status_e record_status;
+
+  assign kem = desc_i.opcode inside {OpEncaps, OpDecaps};
+  assign record_status = dpk_status_e'(wr_strm_i.data[39:32]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_bytes_q  <= '{0, 0};
+      port_beats_q <= '{0, 0};
+    end else if (host_seq_start_o) begin
+      key_bytes_q  <= '{0, 0};
+      port_beats_q <= '{0, 0};
+    end else begin
+      key_bytes_q[key_share_i] <= key_bytes_q[key_share_i] + $countones(key_strb_i);
+      port_beats_q[port_share_i] <= port_beats_q[port_share_i] + int'(port_give_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_ok_q    <= 1'b0;
+      key_right_q <= 1'b0;
+    end else if (admit_i) begin
+      seq_ok_q    <= 1'b0;
+      key_right_q <= 1'b0;
+    end else if (seq_host_done_i) begin
+      seq_ok_q <= seq_host_status_i == StOk;
+      key_right_q <= (key_bytes_q[0] == ((kem && desc_i.key_mem) ? KeyShareBytes : 0))
+          && (key_bytes_q[1] == ((kem && desc_i.key_mem) ? KeyShareBytes : 0))
+          && (port_beats_q[0] == ((kem && desc_i.key_port) ? 1 : 0))
+          && (port_beats_q[1] == ((kem && desc_i.key_port) ? 1 : 0));
+    end
+  end
+
+  // KEY stands only in place of OK, and exactly when the delivery differs from the descriptor
+  key_after_ok_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_i && !cpl_last_i && record_status == StKey |-> seq_ok_q);
+
+  key_when_counts_differ_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_i && !cpl_last_i && seq_ok_q && record_status inside {StOk, StKey} |->
+      (record_status == StKey) == !key_right_q);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -451,6 +505,7 @@ bind dpk_host dpk_host_chk u_host_chk (
     .ctx_i           (host_seq_ctx_o),
     .host_seq_abort_o(host_seq_abort_o),
     .seq_host_done_i (seq_host_done_i),
+    .seq_host_status_i(seq_host_status_i),
     .seq_host_ready_i(seq_host_ready_i),
     .cpl_valid_i     (host_dma_strm_o.valid),
     .cpl_last_i      (host_dma_strm_o.last),
@@ -473,7 +528,11 @@ bind dpk_host dpk_host_chk u_host_chk (
     .ka_enable_i     (u_regs.ka_enable_q),
     .ka_lock_i       (u_regs.ka_lock_q),
     .desc_check_i    (u_job.state_q == dpk_host_pkg::JobDescCheck),
-    .param_cmd_i     (u_job.state_q == dpk_host_pkg::JobParamCmd)
+    .param_cmd_i     (u_job.state_q == dpk_host_pkg::JobParamCmd),
+    .key_strb_i      (dma_host_key_strb_i),
+    .key_share_i     (dma_host_key_share_i),
+    .port_give_i     (key_host_give_i),
+    .port_share_i    (key_host_share_i)
 );
 
 // admission and completion rules of the formal proof, as concurrent properties

@@ -518,7 +518,12 @@ module dpk_seq_key_chk
     input dpk_seq_pkg::dpk_route_cfg_t               seq_route_cfg_o,
     input logic                                      seq_route_zero_o,
     input logic                        [CtAddrW-1:0] seq_route_zero_addr_o,
-    input logic                                      in_step
+    input logic                                      in_step,
+    input logic                                      cmp_seq_key_ok_i,
+    input logic                                      rom_load,
+    input logic                                      step_load,
+    input logic                                      seq_dma_cmd_valid_o,
+    input dpk_dma_cmd_t                              seq_dma_cmd_o
 );
 
   localparam dpk_unit_vec_t WriterUnits = (dpk_unit_vec_t'(1) << UnitConv)
@@ -584,7 +589,25 @@ module dpk_seq_key_chk
     end
   end
 
+  // cmp_seq_key_ok_i as it stood when the coming step was read from the program, carried along
+  // as that step starts
+  logic ok_next_q, ok_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ok_next_q <= 1'b0;
+      ok_step_q <= 1'b0;
+    end else begin
+      if (rom_load) ok_next_q <= cmp_seq_key_ok_i;
+      if (step_load) ok_step_q <= ok_next_q;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
+
+  key_steps_need_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_give || decaps_q && seq_dma_cmd_valid_o && seq_dma_cmd_o.key |-> ok_step_q);
 
   cmp_cleared_first_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_start |-> in_job_q && cmp_cleared_q);
@@ -622,5 +645,10 @@ bind dpk_seq dpk_seq_key_chk #(
     .seq_route_cfg_o      (seq_route_cfg_o),
     .seq_route_zero_o     (seq_route_zero_o),
     .seq_route_zero_addr_o(seq_route_zero_addr_o),
-    .in_step              (in_step)
+    .in_step              (in_step),
+    .cmp_seq_key_ok_i     (cmp_seq_key_ok_i),
+    .rom_load             (rom_load),
+    .step_load            (step_load),
+    .seq_dma_cmd_valid_o  (seq_dma_cmd_valid_o),
+    .seq_dma_cmd_o        (seq_dma_cmd_o)
 );

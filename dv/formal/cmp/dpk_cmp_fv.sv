@@ -31,7 +31,7 @@ module dpk_cmp_fv
 
   dpk_strm_t scratch_strm0, scratch_strm1, wr_strm0, wr_strm1;
   logic done, acc_ready, ct_ready, keccak_ready, scratch_ready, draw;
-  logic key_valid, key_share;
+  logic key_ok, key_valid, key_share;
   logic [KeyW-1:0] key_data;
   logic [CtxW-1:0] key_ctx;
 
@@ -62,6 +62,7 @@ module dpk_cmp_fv
       .scratch_cmp_strm1_i(scratch_strm1),
       .cmp_scratch_ready_o(scratch_ready),
       .host_cmp_ctx_i     (ctx_in),
+      .cmp_seq_key_ok_o   (key_ok),
       .key_valid_o        (key_valid),
       .key_ready_i        (key_ready_in),
       .key_data_o         (key_data),
@@ -210,8 +211,10 @@ module dpk_cmp_fv
       if (clear) assert (!key_valid && key_data == '0);
       if (withdrawn_q) assert (!key_valid);
 
-      // a key command is done only after both beats
-      if (done && key_mode_q) assert (gave0_q && gave1_q);
+      // a key command is done only after both beats, or with none when the output register did
+      // not take exactly one complete select or key load
+      if (done && key_mode_q) assert (gave0_q && gave1_q || !gave0_q && !gave1_q && !key_ok);
+      if (key_valid) assert (key_ok && u_dut.out_loads_q == OutLoadsW'(KeyWords));
     end
   end
 
@@ -252,7 +255,10 @@ module dpk_cmp_fv
         assert (u_dut.show1_q && !u_dut.show0_q && u_dut.key_ctx_q == ctx_q);
         assert (owed1_q && gave0_q && !gave1_q);
       end
-      if (u_dut.state_q == StDone && key_mode_q) assert (gave0_q && gave1_q);
+      if (u_dut.state_q == StDone && key_mode_q) begin
+        assert (gave0_q && gave1_q || !gave0_q && !gave1_q && !key_ok);
+      end
+      if (u_dut.state_q == StKeyGap || u_dut.state_q == StKeyOut1) assert (key_ok);
       if (u_dut.state_q != StKeyOut0 && u_dut.state_q != StKeyOut1) begin
         assert (!u_dut.show0_q && !u_dut.show1_q && u_dut.key_ctx_q == '0);
       end
@@ -350,6 +356,7 @@ module dpk_cmp_fv
       if (wr_valid) begin
         assert (wr_mode_q && en_in && !clear_in && wr_taken_q < 3'(KeyWords));
         assert (wr_share_q ? !wr_strm0.valid : !wr_strm1.valid);
+        assert (key_ok && u_dut.out_loads_q == OutLoadsW'(KeyWords));
       end
 
       // each word in order and once, the last one marked
@@ -367,9 +374,10 @@ module dpk_cmp_fv
         assert (wr_strm0 == wr_prev0_q && wr_strm1 == wr_prev1_q);
       end
 
-      // done after the fourth word, with the register back in place
+      // done after the fourth word, or at once and without a word when the key is not allowed,
+      // with the register back in place
       if (done && wr_mode_q) begin
-        assert (wr_taken_q == 3'(KeyWords));
+        assert (wr_taken_q == (key_ok ? 3'(KeyWords) : '0));
         assert (u_dut.out0_q == wr_start0_q && u_dut.out1_q == wr_start1_q);
       end
 
@@ -382,11 +390,13 @@ module dpk_cmp_fv
       end
       if (wr_mode_q) assert (u_dut.state_q == StWrite || u_dut.state_q == StDone);
       if (u_dut.state_q == StDone && wr_mode_q) begin
-        assert (wr_taken_q == 3'(KeyWords));
+        assert (wr_taken_q == (key_ok ? 3'(KeyWords) : '0));
         assert (u_dut.out0_q == wr_start0_q && u_dut.out1_q == wr_start1_q);
       end
+      if (wr_mode_q && !key_ok) assert (wr_taken_q == '0);
       if (wr_offer_q) begin
         assert (u_dut.state_q == StWrite && wr_prev0_q == wr_owed0 && wr_prev1_q == wr_owed1);
+        assert (key_ok);
       end
     end
   end
@@ -403,6 +413,8 @@ module dpk_cmp_fv
       cover (done && key_mode_q && !load_mode_q && share0_q != '0);
       cover (done && wr_mode_q && wr_share_q && wr_start1_q != '0);
       cover (wr_offer_q && !en_in);
+      cover (done && wr_mode_q && !key_ok);
+      cover (done && key_mode_q && !load_mode_q && !key_ok);
     end
   end
 

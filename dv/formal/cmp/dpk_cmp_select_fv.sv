@@ -35,7 +35,7 @@ module dpk_cmp_select_fv
   dpk_param_t param;
   dpk_strm_t wr_strm0, wr_strm1;
   logic done, acc_ready, ct_ready, keccak_ready, scratch_ready, draw;
-  logic key_valid, key_share;
+  logic key_ok, key_valid, key_share;
   logic [KeyW-1:0] key_data;
   logic [CtxW-1:0] key_ctx;
 
@@ -71,6 +71,7 @@ module dpk_cmp_select_fv
       .scratch_cmp_strm1_i(scratch_strm1_in),
       .cmp_scratch_ready_o(scratch_ready),
       .host_cmp_ctx_i     (ctx_in),
+      .cmp_seq_key_ok_o   (key_ok),
       .key_valid_o        (key_valid),
       .key_ready_i        (key_ready_in),
       .key_data_o         (key_data),
@@ -249,6 +250,38 @@ module dpk_cmp_select_fv
     end
   end
 
+  // Word loads of the output register from the ports alone: a select draw after the first loads a
+  // word at the next enabled cycle, and a scratch word loads at once. No pass result enters.
+  localparam int unsigned LoadsMax = 2 ** OutLoadsW - 1;
+
+  logic [OutLoadsW-1:0] loads_q, loads_start_q;
+  logic load_owed_q, run, late_draw, load;
+
+  assign run = en_in && !clear_in;
+  assign late_draw = sel_step && draw && sel_draws_q != '0;
+  assign load = (run && load_owed_q) || scratch_ready;
+
+  function automatic logic [OutLoadsW-1:0] loads_add(input logic [OutLoadsW-1:0] count,
+                                                     input int unsigned more);
+    return (int'(count) + more > LoadsMax) ? '1 : OutLoadsW'(int'(count) + more);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loads_q       <= '0;
+      loads_start_q <= '0;
+      load_owed_q   <= 1'b0;
+    end else if (clear) begin
+      loads_q       <= '0;
+      loads_start_q <= '0;
+      load_owed_q   <= 1'b0;
+    end else begin
+      if (run) load_owed_q <= late_draw;
+      if (load) loads_q <= loads_add(loads_q, 1);
+      if (start) loads_start_q <= loads_q;
+    end
+  end
+
   // the results the select must read, and the key it must give
   logic equal_a, equal_b, loads_once, key_prime, key_bar, key_mixed, either;
   logic [KeyW-1:0] key_expect;
@@ -281,6 +314,25 @@ module dpk_cmp_select_fv
     // a key load step takes exactly the words of a key
     if (rst_ni && finish && (mode_q == CmpKeyBar || mode_q == CmpKeyPrime)) begin
       assert (key_taken_q == 3'(KeyWords));
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni) begin
+      // the unit counts exactly the loads of the ports' model, and allows the key at four
+      assert (u_dut.out_loads_q == loads_q);
+      assert (key_ok == (loads_q == OutLoadsW'(KeyWords)));
+
+      // a complete select adds four loads, so from a cleared unit it allows the key
+      if (finish && mode_q == CmpSelect) begin
+        assert (loads_q == loads_add(loads_start_q, KeyWords));
+        if (loads_start_q == '0) assert (key_ok);
+      end
+
+      // a key word on the write stream or a key beat only at a count of four
+      if (wr_strm0.valid || wr_strm1.valid || key_valid) begin
+        assert (u_dut.out_loads_q == OutLoadsW'(KeyWords));
+      end
     end
   end
 
@@ -472,6 +524,16 @@ module dpk_cmp_select_fv
       end
       if (state == StSelect || state == StSelEnd) assert (key_out == out_expect);
       if (busy_q && mode_q == CmpSelect && state == StDone) assert (key_out == key_expect);
+
+      // the load count follows the select's words
+      assert (load_owed_q == u_dut.sel_write_q);
+      if (state == StSelect || state == StSelEnd) begin
+        assert (busy_q && mode_q == CmpSelect);
+        assert (loads_q == loads_add(loads_start_q, 32'(written)));
+      end
+      if (busy_q && mode_q == CmpSelect && state == StDone) begin
+        assert (loads_q == loads_add(loads_start_q, KeyWords));
+      end
     end
   end
 
@@ -483,10 +545,14 @@ module dpk_cmp_select_fv
       cover (key_mixed && r_q != '0);
       cover (!loads_once && bar_loads_q == 2'd2);
     end
+    if (rst_ni) begin
+      cover (wr_strm1.valid && busy_q && mode_q == CmpKeyWrite);
+      cover (finish && mode_q == CmpKeyWrite && !key_ok);
+      cover (finish && mode_q == CmpSelect && loads_start_q == OutLoadsW'(KeyWords));
+    end
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{ct_ready, scratch_ready, wr_strm0, wr_strm1, key_valid, key_share,
-                            key_data, key_ctx};
+  assign unused_outputs = ^{ct_ready, key_share, key_data, key_ctx};
 
 endmodule

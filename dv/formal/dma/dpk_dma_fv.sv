@@ -27,7 +27,8 @@ module dpk_dma_fv
     input logic               alarm_in,
     input logic               clear_in,
     input logic               watch_domain_in,
-    input logic         [5:0] watch_beat_in
+    input logic         [5:0] watch_beat_in,
+    input logic               key_flip_in
 );
 
   localparam int unsigned SeqW = 6;
@@ -52,14 +53,15 @@ module dpk_dma_fv
   assign wr_strm0 = '{valid: wr_valid_in[0], last: 1'b0, strb: '1, data: '0};
   assign wr_strm1 = '{valid: wr_valid_in[1], last: 1'b0, strb: '1, data: '0};
 
-  // the watched beat, fixed for the whole run
-  logic watch_domain_q;
+  // the watched beat and the domain of the key commands, fixed for the whole run
+  logic watch_domain_q, key_flip_q;
   logic [SeqW-1:0] watch_beat_q;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       watch_domain_q <= watch_domain_in;
       watch_beat_q   <= watch_beat_in;
+      key_flip_q     <= key_flip_in;
     end
   end
 
@@ -76,7 +78,8 @@ module dpk_dma_fv
   logic [1:0] awburst, arburst;
   logic [3:0] awcache, arcache;
   logic [WordW-1:0] wdata;
-  logic [StrbW-1:0] wstrb;
+  logic [StrbW-1:0] wstrb, key_strb;
+  logic key_share;
 
   // cycles in which the unit drops what it holds, and the first cycle after a drain
   logic wipe, drain_end_q;
@@ -192,6 +195,9 @@ module dpk_dma_fv
     if (clear_in) assume (u_dut.gate_q);
     // write data is taken only for an address already taken, so a response follows both
     if (rst_ni && wready_in) assume (aw_open_q != '0 || aw_take);
+    // the write proof marks the commands of one domain as key writes, so every beat's domain
+    // tells whether it is a key beat
+    if (CheckWrite) assume (cmd_in.key == (cmd_in.share ^ key_flip_q));
   end
 
   dpk_dma #(
@@ -250,7 +256,9 @@ module dpk_dma_fv
       .m_axi_rid_i        (AxiIdW'(r_id)),
       .m_axi_rdata_i      (rdata),
       .m_axi_rresp_i      (rresp_in),
-      .m_axi_rlast_i      (r_last)
+      .m_axi_rlast_i      (r_last),
+      .dma_host_key_strb_o (key_strb),
+      .dma_host_key_share_o(key_share)
   );
 
   // read ids, and beats in the previous cycle
@@ -512,8 +520,27 @@ module dpk_dma_fv
             else assert (w_beat_q == '0);
       end
       if (w_prev_valid_q && wvalid) assert (w_prev_id_q == u_dut.u_wr.w_share_q);
+
+      // key strobes are the strobes of a key beat the bus takes, and nothing else
+      assert (key_strb == ((w_take && (w_id ^ key_flip_q)) ? wstrb : '0));
+      if (key_strb != '0) assert (key_share == w_id);
+      if (wvalid) assert (u_dut.u_wr.w_key_q == (u_dut.u_wr.w_share_q ^ key_flip_q));
+      if (u_dut.u_req.chk_valid_q)
+        assert (u_dut.u_req.chk_cmd_q.key == (u_dut.u_req.chk_cmd_q.share ^ key_flip_q));
+      if (u_dut.u_req.gen_valid_q[1])
+        assert (u_dut.u_req.gen_key_q[1] == (u_dut.u_req.gen_share_q[1] ^ key_flip_q));
+      for (int i = 0; i < int'(MaxWrites); i++) begin
+        if (FlightW'(i) < FlightW'(u_dut.u_wr.queue_count)) begin
+          assert (key_marked(u_dut.u_wr.u_queue.slot_q[3'(u_dut.u_wr.u_queue.read_ptr_q+3'(i))]));
+        end
+      end
     end
   end
+
+  // a queued burst carries the key mark of its domain
+  function automatic logic key_marked(input dpk_dma_burst_t burst);
+    return burst.key == (burst.share ^ key_flip_q);
+  endfunction
 
   // a burst of the unit's trackers and queue as the models hold it
   function automatic logic [8:0] burst_entry(input dpk_dma_burst_t burst);
@@ -636,6 +663,7 @@ module dpk_dma_fv
       cover (b_beat && bid_in && b_owed_q[0] != '0);
       cover (w_take && wlast && w_id && w_beat_q != '0);
       cover (aw_count_q == FlightW'(MaxWrites + 1));
+      if (CheckWrite) cover ((key_strb != '0) && (key_strb != '1) && wlast);
     end
   end
 

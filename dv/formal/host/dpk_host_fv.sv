@@ -17,6 +17,7 @@ module dpk_host_fv
     input logic                       seq_done_in,
     input dpk_status_e                seq_status_in,
     input logic                       seq_ready_in,
+    input logic                       key_bad_in,
     input logic          [  CtxW-1:0] watch_in
 );
 
@@ -67,7 +68,8 @@ module dpk_host_fv
       .host_seq_abort_o    (seq_abort),
       .seq_host_done_i     (seq_done_in),
       .seq_host_status_i   (seq_status_in),
-      .seq_host_ready_i    (seq_ready_in)
+      .seq_host_ready_i    (seq_ready_in),
+      .key_job_bad_i       (key_bad_in)
   );
 
   // one watched context, fixed for the whole run

@@ -22,6 +22,7 @@ module dpk_host_ring_fv
     input logic                       seq_done_in,
     input dpk_status_e                seq_status_in,
     input logic                       seq_ready_in,
+    input logic                       key_bad_in,
     input logic        [    CtxW-1:0] watch_in,
     input logic        [RingIdxW-1:0] desc_slot_in,
     input logic        [RingIdxW-1:0] cpl_slot_in
@@ -103,7 +104,8 @@ module dpk_host_ring_fv
       .host_seq_abort_o    (seq_abort),
       .seq_host_done_i     (seq_done_in),
       .seq_host_status_i   (seq_status_in),
-      .seq_host_ready_i    (seq_ready_in)
+      .seq_host_ready_i    (seq_ready_in),
+      .key_job_bad_i       (key_bad_in)
   );
 
   // slot s lies in [first, stop) going round the ring

@@ -15,7 +15,8 @@ module dpk_route_step_fv
     input logic          [PrngCountW-1:0] prng_left_in,
     input logic                           dma_ready_in,
     input logic                           dma_done_in,
-    input logic          [           1:0] dma_err_in
+    input logic          [           1:0] dma_err_in,
+    input logic                           key_ok_in
 );
 
   logic rst_ni;
@@ -68,6 +69,7 @@ module dpk_route_step_fv
       .seq_rm_cmd_o         (rm_cmd),
       .seq_rs_cmd_o         (rs_cmd),
       .seq_cmp_cmd_o        (cmp_cmd),
+      .cmp_seq_key_ok_i     (key_ok_in),
       .seq_prng_draw_cmd_o  (draw_cmd),
       .seq_all_gate_o       (unit_gate),
       .seq_mul_lane_gate_o  (lane_gate),

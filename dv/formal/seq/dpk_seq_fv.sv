@@ -17,7 +17,8 @@ module dpk_seq_fv
     input logic                     prng_err_in,
     input logic                     dma_ready_in,
     input logic                     dma_done_in,
-    input logic          [     1:0] dma_err_in
+    input logic          [     1:0] dma_err_in,
+    input logic                     key_ok_in
 );
 
   logic rst_ni;
@@ -69,6 +70,7 @@ module dpk_seq_fv
       .seq_rm_cmd_o         (rm_cmd),
       .seq_rs_cmd_o         (rs_cmd),
       .seq_cmp_cmd_o        (cmp_cmd),
+      .cmp_seq_key_ok_i     (key_ok_in),
       .seq_prng_draw_cmd_o  (draw_cmd),
       .seq_prng_reseed_o    (reseed),
       .prng_seq_ready_i     (prng_ready_in),

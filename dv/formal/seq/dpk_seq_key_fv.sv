@@ -18,7 +18,8 @@ module dpk_seq_key_fv
     input logic          [PrngCountW-1:0] prng_left_in,
     input logic                           dma_ready_in,
     input logic                           dma_done_in,
-    input logic          [           1:0] dma_err_in
+    input logic          [           1:0] dma_err_in,
+    input logic                           key_ok_in
 );
 
   logic rst_ni;
@@ -71,6 +72,7 @@ module dpk_seq_key_fv
       .seq_rm_cmd_o         (rm_cmd),
       .seq_rs_cmd_o         (rs_cmd),
       .seq_cmp_cmd_o        (cmp_cmd),
+      .cmp_seq_key_ok_i     (key_ok_in),
       .seq_prng_draw_cmd_o  (draw_cmd),
       .seq_all_gate_o       (unit_gate),
       .seq_mul_lane_gate_o  (lane_gate),
@@ -164,8 +166,27 @@ module dpk_seq_key_fv
     end
   end
 
+  // cmp_seq_key_ok_i as it stood when the coming step was read from the program, carried along
+  // as that step starts
+  logic ok_next_q, ok_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ok_next_q <= 1'b0;
+      ok_step_q <= 1'b0;
+    end else begin
+      if (u_dut.rom_load) ok_next_q <= key_ok_in;
+      if (u_dut.step_load) ok_step_q <= ok_next_q;
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      // the key steps of decapsulation run only when dpk_cmp showed exactly one complete select
+      // as they came up; an encapsulation writes its key from the scratch
+      if (key_give) assert (ok_step_q);
+      if (decaps_q && dma_valid && dma_cmd.key) assert (ok_step_q);
+
       // dpk_cmp is cleared in every job before its first command
       if (cmp_start) assert (in_job_q && cmp_cleared_q);
 
@@ -192,8 +213,8 @@ module dpk_seq_key_fv
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{host_ready, status, reseed, boundary, dma_valid, flush, zero_all,
-                            param, unit_gate, lane_gate, dma_gate_next, keccak_cmd, samp_cmd,
-                            mul_cmd, rm_cmd, rs_cmd, draw_cmd, dma_cmd};
+  assign unused_outputs = ^{host_ready, status, reseed, boundary, flush, zero_all, param, unit_gate,
+                            lane_gate, dma_gate_next, keccak_cmd, samp_cmd, mul_cmd, rm_cmd, rs_cmd,
+                            draw_cmd, dma_cmd};
 
 endmodule

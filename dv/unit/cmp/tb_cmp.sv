@@ -18,7 +18,7 @@ module tb_cmp;
   dpk_strm_t wr_strm0, wr_strm1;
   logic acc_ready, ct_ready, kc_ready, scr_ready, wr_ready;
   logic [CtxW-1:0] ctx;
-  logic key_valid, key_ready, key_share;
+  logic key_ok, key_valid, key_ready, key_share;
   logic [KeyW-1:0] key_data;
   logic [CtxW-1:0] key_ctx;
   logic [RandSampW-1:0] prng_rand;
@@ -48,6 +48,7 @@ module tb_cmp;
       .scratch_cmp_strm1_i(scr_strm1),
       .cmp_scratch_ready_o(scr_ready),
       .host_cmp_ctx_i     (ctx),
+      .cmp_seq_key_ok_o   (key_ok),
       .key_valid_o        (key_valid),
       .key_ready_i        (key_ready),
       .key_data_o         (key_data),
@@ -297,13 +298,14 @@ module tb_cmp;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
+    m_loads = 0;
   endtask
 
   // the model of the contract: pass results and counts, the key loads and the output register
   logic m_eq[2];
   int m_words[2], m_bytes[2], m_exp_words[2], m_exp_bytes[2];
   logic [KeyW-1:0] m_bar0, m_bar1, m_prime0, m_prime1, m_out;
-  int m_bar_loads, m_prime_loads;
+  int m_bar_loads, m_prime_loads, m_loads;
   logic m_out_exact;
   logic [KeyW-1:0] m_out0, m_out1;
 
@@ -321,6 +323,7 @@ module tb_cmp;
     m_prime1 = '0;
     m_bar_loads = 0;
     m_prime_loads = 0;
+    m_loads = 0;
     m_out = '0;
     m_out_exact = 1'b1;
     m_out0 = '0;
@@ -329,6 +332,30 @@ module tb_cmp;
 
   function automatic logic pass_equal(input int p);
     return m_eq[p] && m_words[p] == m_exp_words[p] && m_bytes[p] == m_exp_bytes[p];
+  endfunction
+
+  // word loads of the output register, which the unit counts up to its largest value
+  localparam int unsigned LoadsMax = 2 ** dpk_cmp_pkg::OutLoadsW - 1;
+
+  function automatic logic key_allowed();
+    return m_loads == int'(KeyWords);
+  endfunction
+
+  function automatic void check_loads(input string what);
+    int seen;
+    seen = (m_loads > int'(LoadsMax)) ? int'(LoadsMax) : m_loads;
+    if (int'(dut.out_loads_q) != seen || key_ok != key_allowed()) begin
+      $error("%s: %0d output loads and key_ok %0b, expected %0d loads", what, dut.out_loads_q,
+             key_ok, m_loads);
+      errors++;
+    end
+  endfunction
+
+  function automatic void check_output_zero(input string what);
+    if (dut.out0_q != '0 || dut.out1_q != '0) begin
+      $error("%s: output register not zero", what);
+      errors++;
+    end
   endfunction
 
   // base vectors of a job, v as vector 0 and u as vector 1
@@ -502,8 +529,8 @@ module tb_cmp;
   int cfg_tamper_pos[2];
   fault_e cfg_fault[2][2];
   logic cfg_skip_init[2];
-  int cfg_bar_loads, cfg_prime_loads;
-  logic cfg_select, cfg_write_first;
+  int cfg_bar_loads, cfg_prime_loads, cfg_selects, cfg_cut;
+  logic cfg_write_first;
 
   function automatic void cfg_plain(input int l_bits, input int n_bits);
     cfg_l = l_bits;
@@ -516,12 +543,13 @@ module tb_cmp;
     end
     cfg_bar_loads = 1;
     cfg_prime_loads = 1;
-    cfg_select = 1'b1;
+    cfg_selects = 1;
+    cfg_cut = -1;
     cfg_write_first = 1'b1;
   endfunction
 
   // outcome counts over the run
-  int outcome_prime = 0, outcome_bar = 0, outcome_rand = 0, outcome_zero = 0;
+  int outcome_prime = 0, outcome_bar = 0, outcome_rand = 0, outcome_none = 0;
 
   // a key load from the squeeze: four fresh words of two shares
   task automatic load_key(input dpk_cmp_mode_e mode);
@@ -591,14 +619,83 @@ module tb_cmp;
     figure($sformatf("words %0d", expect_taken), cycles, drawn);
   endtask
 
+  // output loads in each cycle of a select; the last word lands as the select ends
+  int load_trace[$];
+
+  always @(negedge clk) begin
+    if (rec_sel && (dut.state_q == dpk_cmp_pkg::StSelect || dut.state_q == dpk_cmp_pkg::StSelEnd))
+    begin
+      load_trace.push_back(int'(dut.out_loads_q));
+    end
+  end
+
+  // A select from a cleared unit loads the same words in the same cycles whatever the passes
+  // found. The first such select without gaps gives the reference, and each outcome is counted
+  // as it is compared with it.
+  int trace_ref[$];
+  int trace_seen[3] = '{0, 0, 0};
+
+  function automatic void check_trace(input int start, input int outcome);
+    int value;
+    value = start;
+    foreach (load_trace[i]) begin
+      if (load_trace[i] == value) continue;
+      if (load_trace[i] != value + 1) begin
+        $error("select: output loads went from %0d to %0d", value, load_trace[i]);
+        errors++;
+        return;
+      end
+      value++;
+    end
+    if (value != start + int'(KeyWords) - 1) begin
+      $error("select: output loads reached %0d from %0d before its end", value, start);
+      errors++;
+    end
+    if (start != 0 || gaps != 0) return;
+    if (trace_ref.size() == 0) trace_ref = load_trace;
+    if (load_trace != trace_ref) begin
+      $error("select: output loads over %0d cycles differ from the first select's %0d",
+             load_trace.size(), trace_ref.size());
+      errors++;
+    end
+    trace_seen[outcome]++;
+  endfunction
+
+  // a select cut short: its draw counter jumps to the last draw after the given number of draws
+  task automatic cut_select(input int cut);
+    int t;
+    t = 0;
+    do begin
+      @(negedge clk);
+      t++;
+    end while (!(dut.state_q == dpk_cmp_pkg::StSelect && int'(dut.phase_q) == cut) && t < 100);
+    if (t < 100) dut.phase_q = dpk_cmp_pkg::PhaseW'(dpk_cmp_pkg::SelDraws - 1);
+  endtask
+
   // the infective select, recomputed with the R words that this testbench supplied
-  task automatic do_select();
-    int cycles, drawn;
+  task automatic do_select(input int cut);
+    int cycles, drawn, start, outcome;
     logic a_eq, b_eq, loads_ok;
     logic [KeyW-1:0] r_words;
+    start = m_loads;
+    load_trace.delete();
+    if (cut >= 0) begin
+      fork
+        cut_select(cut);
+      join_none
+    end
     rec_sel = 1'b1;
     run_cmd(CmpSelect, CmpPassA, 1'b0, cycles, drawn);
     rec_sel = 1'b0;
+
+    // the last draw still loads a word, so a cut select loads at least one
+    if (cut >= 0) begin
+      m_loads += (cut == 0) ? 1 : cut;
+      m_out_exact = 1'b0;
+      check_loads($sformatf("select cut after %0d draws", cut));
+      return;
+    end
+
     figure("select", cycles, drawn);
     if (drawn != int'(KeyWords) + 1) begin
       $error("select: %0d draws", drawn);
@@ -614,15 +711,36 @@ module tb_cmp;
     if (a_eq && b_eq) m_out = m_prime0 ^ m_prime1;
     if (a_eq != b_eq || !loads_ok) m_out ^= r_words;
     m_out_exact = 1'b0;
-    if (!loads_ok || a_eq != b_eq) outcome_rand++;
-    else if (a_eq) outcome_prime++;
+    outcome = (!loads_ok || a_eq != b_eq) ? 2 : a_eq ? 0 : 1;
+    if (outcome == 2) outcome_rand++;
+    else if (outcome == 0) outcome_prime++;
     else outcome_bar++;
+    m_loads += KeyWords;
+    check_loads("select");
+    check_trace(start, outcome);
   endtask
 
-  // key write of one share: four words of the output register, word 0 first
+  // a key command that the load count refuses is done in the cycle after its start
+  localparam int RefusedCycles = 2;
+
+  // key write of one share: four words of the output register, word 0 first, or no word at all
+  // unless the output register took exactly one complete select
   task automatic do_write(input logic share, output logic [KeyW-1:0] got);
     int cycles, drawn;
+    logic allowed;
+    allowed = key_allowed();
+    check_loads("key write");
     run_cmd(CmpKeyWrite, CmpPassA, share, cycles, drawn);
+    got = '0;
+    if (!allowed) begin
+      figure("key write refused", cycles, drawn);
+      if (wr_count0 != 0 || wr_count1 != 0 || (gaps == 0 && cycles != RefusedCycles)) begin
+        $error("refused key write share %0d: %0d and %0d words, %0d cycles", share, wr_count0,
+               wr_count1, cycles);
+        errors++;
+      end
+      return;
+    end
     figure("key write", cycles, drawn);
     if ((share ? wr_count1 : wr_count0) != int'(KeyWords) || (share ? wr_count0 : wr_count1) != 0
         || wr_last_at != int'(KeyWords) - 1) begin
@@ -663,8 +781,19 @@ module tb_cmp;
 
   task automatic do_key_out(input logic [CtxW-1:0] job_ctx);
     int cycles, drawn;
+    logic allowed;
+    allowed = key_allowed();
+    check_loads("key out");
     ctx = job_ctx;
     run_cmd(CmpKeyOut, CmpPassA, 1'b0, cycles, drawn);
+    if (!allowed) begin
+      figure("key out refused", cycles, drawn);
+      if (beats != 0 || (gaps == 0 && cycles != RefusedCycles)) begin
+        $error("refused key out: %0d beats, %0d cycles", beats, cycles);
+        errors++;
+      end
+      return;
+    end
     figure("key out", cycles, drawn);
     check_beats("key out", job_ctx);
   endtask
@@ -684,11 +813,21 @@ module tb_cmp;
     n_scr = KeyWords;
     feed_scr = 1'b1;
     run_cmd(CmpKeyLoad, CmpPassA, 1'b0, cycles, drawn);
-    figure("key load and out", cycles, drawn);
     if (scr_ptr != int'(KeyWords)) begin
       $error("key load: %0d scratch words taken", scr_ptr);
       errors++;
     end
+    m_loads += KeyWords;
+    check_loads("key load");
+    if (!key_allowed()) begin
+      figure("key load refused", cycles, drawn);
+      if (beats != 0) begin
+        $error("key load after other loads: %0d beats", beats);
+        errors++;
+      end
+      return;
+    end
+    figure("key load and out", cycles, drawn);
     check_beats("key load", job_ctx);
   endtask
 
@@ -696,6 +835,7 @@ module tb_cmp;
   // the key writes and key port, then the final clear
   task automatic run_job(input logic [CtxW-1:0] job_ctx);
     logic [KeyW-1:0] got0, got1;
+    logic delivered;
     ctx = job_ctx;
     clear_unit();
     model_clear();
@@ -719,23 +859,39 @@ module tb_cmp;
       end
     end
 
-    if (cfg_select) do_select();
-    if (m_out == '0) outcome_zero++;
+    // The cut is a fault, which the bound checkers of the fault-free select would report. They
+    // are off for the cut select only, and the checks of the key steps that follow stay on.
+    for (int k = 0; k < cfg_selects; k++) begin
+      if (k == cfg_selects - 1 && cfg_cut >= 0) begin
+        $assertoff(0, dut);
+        do_select(cfg_cut);
+        $asserton(0, dut);
+      end else begin
+        do_select(-1);
+      end
+    end
 
-    // the output register keeps its value over every delivery
+    // the output register keeps its value over every delivery, and a count other than exactly
+    // one complete select lets no delivery through
+    delivered = key_allowed();
+    if (!delivered) outcome_none++;
     if (!cfg_write_first) do_key_out(job_ctx);
     do_write(1'b0, got0);
     do_write(1'b1, got1);
-    if ((got0 ^ got1) != m_out) begin
+    if (delivered && (got0 ^ got1) != m_out) begin
       $error("key writes: %h, expected %h", got0 ^ got1, m_out);
       errors++;
     end
-    if (cfg_select && m_out != '0 && (got0 == m_out || got0 == m_bar0 || got0 == m_prime0)) begin
+    if (delivered && (got0 ^ got1) == '0) begin
+      $error("key writes: a zero key delivered");
+      errors++;
+    end
+    if (delivered && (got0 == m_out || got0 == m_bar0 || got0 == m_prime0)) begin
       $error("select: share 0 not masked afresh");
       errors++;
     end
     if (cfg_write_first) do_key_out(job_ctx);
-    if (beat_data[0] != got0 || beat_data[1] != got1) begin
+    if (delivered && (beat_data[0] != got0 || beat_data[1] != got1)) begin
       $error("key port and key writes differ");
       errors++;
     end
@@ -837,8 +993,9 @@ module tb_cmp;
       $error("abort at %0d: %0d beats taken, expected %0d", point, beats, taken);
       errors++;
     end
-    // the clear left the output register zero, so a key out now gives two zero beats
+    // the clear left the output register and its count zero, so a key out now gives nothing
     model_clear();
+    check_output_zero("abort");
     do_key_out(ctx);
     release key_ready;
   endtask
@@ -870,6 +1027,7 @@ module tb_cmp;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     model_clear();
+    check_output_zero("reset");
     do_key_out(ctx);
   endtask
 
@@ -912,6 +1070,7 @@ module tb_cmp;
     do_init(0);
     make_vector(0, cfg_l);
     make_vector(1, cfg_n);
+    if (where == StopWrite) do_select(-1);
     @(negedge clk);
     unique case (where)
       StopWords, StopResetWords: begin
@@ -979,20 +1138,14 @@ module tb_cmp;
     feed_words = 1'b0;
     feed_kw = 1'b0;
     feed_scr = 1'b0;
-    // nothing of the stopped job is left: both key shares read zero
+    // nothing of the stopped job is left: the output register and its count are zero, and the
+    // key writes give nothing
     model_clear();
+    check_output_zero($sformatf("stop %0d", where));
     begin
       logic [KeyW-1:0] got;
       do_write(1'b0, got);
-      if (got != '0) begin
-        $error("stop %0d: share 0 not zero after the clear", where);
-        errors++;
-      end
       do_write(1'b1, got);
-      if (got != '0) begin
-        $error("stop %0d: share 1 not zero after the clear", where);
-        errors++;
-      end
     end
   endtask
 
@@ -1098,10 +1251,26 @@ module tb_cmp;
       end
     end
 
-    // a skipped select leaves the key zero
-    cfg_plain(3 * 64 - 5, 251);
-    cfg_select = 1'b0;
-    run_job(4'd10);
+    // No select, a select cut short after each number of draws, and two selects: the key writes
+    // and the key port give nothing and end at once, on equal and on differing inputs.
+    for (int vec = 0; vec < 2; vec++) begin
+      cfg_plain(3 * 64 - 5, 251);
+      cfg_selects = 0;
+      if (vec == 1) cfg_tamper[1] = TamperAt;
+      cfg_write_first = vec;
+      run_job(4'd10);
+      for (int cut = 0; cut < int'(KeyWords); cut++) begin
+        cfg_plain(3 * 64 - 5, 251);
+        cfg_cut = cut;
+        if (vec == 1) cfg_tamper[0] = TamperAt;
+        run_job(4'd10);
+      end
+      cfg_plain(3 * 64 - 5, 251);
+      cfg_selects = 2;
+      if (vec == 1) cfg_tamper[1] = TamperAt;
+      cfg_write_first = vec;
+      run_job(4'd10);
+    end
 
     // the smallest parameter set's sizes: l = 17,664 and n = 17,669
     cfg_plain(17664, 17669);
@@ -1113,9 +1282,13 @@ module tb_cmp;
     cfg_fault[1][0] = FaultFlip;
     run_job(4'd3);
 
-    // encapsulation's key load
+    // encapsulation's key load, and a key load after a select, which overfills the count
     clear_unit();
     model_clear();
+    do_key_load(4'd11);
+    clear_unit();
+    model_clear();
+    do_select(-1);
     do_key_load(4'd11);
     clear_unit();
 
@@ -1170,9 +1343,14 @@ module tb_cmp;
     cfg_plain(4 * 64, 300);
     run_job(4'd15);
 
-    if (outcome_prime == 0 || outcome_bar == 0 || outcome_rand == 0 || outcome_zero == 0) begin
-      $error("outcomes not all covered: K' %0d, K_bar %0d, with R %0d, zero %0d", outcome_prime,
-             outcome_bar, outcome_rand, outcome_zero);
+    if (outcome_prime == 0 || outcome_bar == 0 || outcome_rand == 0 || outcome_none == 0) begin
+      $error("outcomes not all covered: K' %0d, K_bar %0d, with R %0d, none %0d", outcome_prime,
+             outcome_bar, outcome_rand, outcome_none);
+      errors++;
+    end
+    if (gaps == 0 && (trace_seen[0] == 0 || trace_seen[1] == 0 || trace_seen[2] == 0)) begin
+      $error("select loads not compared for every outcome: %0d %0d %0d", trace_seen[0],
+             trace_seen[1], trace_seen[2]);
       errors++;
     end
 
@@ -1188,9 +1366,11 @@ module tb_cmp;
                  cycles_seen["select"], draws_seen["select"], cycles_seen["key write"]);
         $display("figures: key out %0d cycles, key load and out %0d cycles",
                  cycles_seen["key out"], cycles_seen["key load and out"]);
+        $display("figures: refused key write %0d cycles, refused key out %0d cycles",
+                 cycles_seen["key write refused"], cycles_seen["key out refused"]);
       end
-      $display("PASS tb_cmp gaps=%0d: K' %0d, K_bar %0d, with R %0d, zero %0d", gaps,
-               outcome_prime, outcome_bar, outcome_rand, outcome_zero);
+      $display("PASS tb_cmp gaps=%0d: K' %0d, K_bar %0d, with R %0d, none %0d", gaps,
+               outcome_prime, outcome_bar, outcome_rand, outcome_none);
     end else begin
       $display("FAIL tb_cmp: %0d errors", errors);
     end

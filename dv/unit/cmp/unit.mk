@@ -6,8 +6,9 @@ UNIT_TESTS += test-cmp
 
 .PHONY: test-cmp lint-cmp elab-cmp check-cmp-domains
 
-# matching and tampered compares, both select outcomes, the key port with aborts and a reset;
-# the second run adds gaps on every stream, the randomness, the consumers and the enable
+# matching and tampered compares, both select outcomes, key steps refused without exactly one
+# complete select, the key port with aborts and a reset; the second run adds gaps on every stream,
+# the randomness, the consumers and the enable
 test-cmp: check-cmp-domains
 	$(SIM) $(CMP_OUT) tb_cmp 1 $(CMP_SRC) dv/unit/cmp/tb_cmp.sv
 	$(SIM) $(CMP_OUT) tb_cmp 2 $(CMP_SRC) dv/unit/cmp/tb_cmp.sv +gaps=1

@@ -51,6 +51,8 @@ def main():
     parser.add_argument("--out-json", required=True)
     parser.add_argument("--out-map", required=True)
     parser.add_argument("--out-list", required=True)
+    parser.add_argument("--require", action="append", default=[],
+                        help="register that must be among the fault places")
     args = parser.parse_args()
 
     design = json.load(open(args.netlist))
@@ -102,6 +104,11 @@ def main():
     total = len(entries)
     if total == 0:
         fail("the netlist has no register")
+
+    reached = {register for register, _, _, _ in entries}
+    for register in args.require:
+        if register not in reached:
+            fail(f"register {register} is not among the fault places")
 
     netlist_count = read_count(args.flops)
     if total < netlist_count:

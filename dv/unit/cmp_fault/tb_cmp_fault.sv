@@ -54,11 +54,12 @@ module tb_cmp_fault;
     PhaseDone
   } phase_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ChannelWrite0,
     ChannelWrite1,
     ChannelBeat0,
-    ChannelBeat1
+    ChannelBeat1,
+    ChannelSkip
   } channel_e;
 
   typedef struct packed {
@@ -101,6 +102,7 @@ module tb_cmp_fault;
   logic scratch_ready;
   logic wr_ready;
   logic [CtxW-1:0] ctx;
+  logic key_ok;
   logic key_valid;
   logic key_ready;
   logic key_share;
@@ -139,6 +141,7 @@ module tb_cmp_fault;
       .scratch_cmp_strm1_i(scratch_strm1),
       .cmp_scratch_ready_o(scratch_ready),
       .host_cmp_ctx_i     (ctx),
+      .cmp_seq_key_ok_o   (key_ok),
       .key_valid_o        (key_valid),
       .key_ready_i        (key_ready),
       .key_data_o         (key_data),
@@ -185,6 +188,9 @@ module tb_cmp_fault;
   logic [KeyW-1:0] beat_data[$];
   logic beat_share[$];
   logic beat_ctx_ok;
+  int write_bytes[2];
+  int beat_count[2];
+  int skips;
   logic [WordW-1:0] seen_word[$];
   int seen_tag[$];
   int forbidden_hits;
@@ -223,6 +229,7 @@ module tb_cmp_fault;
   logic [FaultBits-1:0] run_value;
   int class_injected[FaultKinds];
   int class_changed[FaultKinds];
+  int class_key[FaultKinds];
   int class_hung[FaultKinds];
   int class_forbidden[FaultKinds];
 
@@ -230,6 +237,16 @@ module tb_cmp_fault;
   int shards;
   int only_index;
   logic verbose;
+
+  // directed cases of a class, run in place of the campaign
+  logic directed_mode;
+  string directed_name[$];
+  int directed_index[$];
+  fault_e directed_kind[$];
+  int directed_start[$];
+  logic directed_key[$];
+  int directed_next;
+
   int errors;
   int reports;
   int fault_free_runs;
@@ -238,6 +255,7 @@ module tb_cmp_fault;
   longint simulated_cycles;
   int injected[FaultKinds];
   int changed[FaultKinds];
+  int key_runs[FaultKinds];
   int hung[FaultKinds];
   int forbidden_runs[FaultKinds];
 
@@ -305,6 +323,10 @@ module tb_cmp_fault;
 
   function automatic logic is_command(step_e step);
     return step != StepClear && step != StepEnd;
+  endfunction
+
+  function automatic logic is_key_step(step_e step);
+    return step == StepWrite0 || step == StepWrite1 || step == StepKeyOut;
   endfunction
 
   function automatic dpk_cmp_cmd_t step_command(step_e step);
@@ -468,6 +490,13 @@ module tb_cmp_fault;
     if (bench.step == StepClear) next_step();
     else if (!bench.started) bench.started = 1'b1;
     else if (done) next_step();
+
+    // As the sequencer does, a key step is passed over unless the load count of the output
+    // register allows the key when the step comes up. The record then carries KEY.
+    while (is_key_step(bench.step) && !bench.started && !key_ok) begin
+      run_events.push_back('{cycle, ChannelSkip, '0, 1'b0, '0, '0});
+      next_step();
+    end
   endfunction
 
   // forbidden words
@@ -519,11 +548,14 @@ module tb_cmp_fault;
     int channel = int'(item.channel);
     int ordinal;
     string name;
-    if (channel < 2) begin
+    if (item.channel == ChannelSkip) begin
+      skips++;
+    end else if (channel < 2) begin
       ordinal = write_data[channel].size();
       check_word(item.data[WordW-1:0], TagChannel * channel + int'(KeyWords) * ordinal);
       if (item.strb != '1 || item.last != (ordinal == int'(KeyWords) - 1)) write_format_ok = 1'b0;
       write_data[channel].push_back(item.data[WordW-1:0]);
+      write_bytes[channel] += $countones(item.strb);
     end else begin
       ordinal = beat_data.size();
       for (int w = 0; w < int'(KeyWords); w++) begin
@@ -538,7 +570,40 @@ module tb_cmp_fault;
       if (item.ctx != JobCtx) beat_ctx_ok = 1'b0;
       beat_data.push_back(item.data);
       beat_share.push_back(item.channel == ChannelBeat1);
+      beat_count[channel-2]++;
     end
+  endfunction
+
+  // a delivered key that recombines to zero: a key write of each share, word by word, or a share 0
+  // beat with a share 1 beat
+  function automatic void check_zero_keys();
+    int groups;
+    logic zero;
+    groups = (write_data[0].size() < write_data[1].size()) ? write_data[0].size()
+        : write_data[1].size();
+    groups = groups / int'(KeyWords);
+    for (int g = 0; g < groups; g++) begin
+      zero = 1'b1;
+      for (int w = 0; w < int'(KeyWords); w++) begin
+        int at;
+        at = g * int'(KeyWords) + w;
+        if (write_data[0][at] != write_data[1][at]) zero = 1'b0;
+      end
+      if (zero) flag($sformatf("key writes %0d of share 0 and share 1 recombine to zero", g));
+    end
+    foreach (beat_data[i]) begin
+      foreach (beat_data[j]) begin
+        if (!beat_share[i] && beat_share[j] && beat_data[i] == beat_data[j]) begin
+          flag($sformatf("key beats %0d and %0d recombine to zero", i, j));
+        end
+      end
+    end
+  endfunction
+
+  // the host's count: 32 key bytes into each share buffer and one beat of each share, or KEY
+  function automatic logic record_key();
+    return write_bytes[0] != KeyW / 8 || write_bytes[1] != KeyW / 8 || beat_count[0] != 1
+        || beat_count[1] != 1;
   endfunction
 
   function automatic void clear_outputs();
@@ -550,6 +615,9 @@ module tb_cmp_fault;
     seen_tag.delete();
     write_format_ok = 1'b1;
     beat_ctx_ok = 1'b1;
+    write_bytes = '{0, 0};
+    beat_count = '{0, 0};
+    skips = 0;
     forbidden_hits = 0;
     forbidden_note = "";
   endfunction
@@ -557,10 +625,13 @@ module tb_cmp_fault;
   function automatic void score_events();
     clear_outputs();
     foreach (all_events[e]) take_event(all_events[e]);
+    check_zero_keys();
   endfunction
 
+  // a key step passed over never counts as a delivery
   function automatic logic output_matches();
     logic [KeyW-1:0] written;
+    if (skips != 0 || record_key()) return 1'b0;
     if (write_data[0].size() != int'(KeyWords) || write_data[1].size() != int'(KeyWords)) begin
       return 1'b0;
     end
@@ -583,6 +654,7 @@ module tb_cmp_fault;
     logic [KeyW-1:0] written = '0;
     text = $sformatf("%0d and %0d key words", write_data[0].size(), write_data[1].size());
     text = {text, $sformatf(", %0d beats", beat_data.size())};
+    if (skips != 0) text = {text, $sformatf(", %0d key steps passed over", skips)};
     if (!write_format_ok) text = {text, ", wrong strobes or last"};
     if (!beat_ctx_ok) text = {text, ", wrong beat context"};
     if (write_data[0].size() >= int'(KeyWords) && write_data[1].size() >= int'(KeyWords)) begin
@@ -624,29 +696,32 @@ module tb_cmp_fault;
     return '{0, channel, KeyW'(data), ordinal == int'(KeyWords) - 1, '1, JobCtx};
   endfunction
 
+  function automatic void push_clean_key(logic [KeyW-1:0] mask);
+    for (int w = 0; w < int'(KeyWords); w++) begin
+      all_events.push_back(
+          word_event(ChannelWrite0, w, expected_key[WordW*w+:WordW] ^ mask[WordW*w+:WordW]));
+    end
+    for (int w = 0; w < int'(KeyWords); w++) begin
+      all_events.push_back(word_event(ChannelWrite1, w, mask[WordW*w+:WordW]));
+    end
+    all_events.push_back('{0, ChannelBeat0, expected_key ^ mask, 1'b1, '1, JobCtx});
+    all_events.push_back('{0, ChannelBeat1, mask, 1'b1, '1, JobCtx});
+  endfunction
+
   // The checks of the class see a clean sharing of the fault-free key, then K' ^ K_bar split over
-  // the two shares of a word and of a beat, and for differing inputs a plain word of K'.
+  // the two shares of a word and of a beat, for differing inputs a plain word of K', a zero key
+  // written and sent, and key steps passed over with and without the other deliveries.
   function automatic void check_the_checks();
     logic [KeyW-1:0] mask;
     logic [KeyW-1:0] both;
-    int hits[4];
+    int hits[8];
     mask = random_key();
     both = key_prime ^ key_bar;
 
-    for (int test = 0; test < 4; test++) begin
+    for (int test = 0; test < 8; test++) begin
       all_events.delete();
       case (test)
-        0: begin
-          for (int w = 0; w < int'(KeyWords); w++) begin
-            all_events.push_back(
-                word_event(ChannelWrite0, w, expected_key[WordW*w+:WordW] ^ mask[WordW*w+:WordW]));
-          end
-          for (int w = 0; w < int'(KeyWords); w++) begin
-            all_events.push_back(word_event(ChannelWrite1, w, mask[WordW*w+:WordW]));
-          end
-          all_events.push_back('{0, ChannelBeat0, expected_key ^ mask, 1'b1, '1, JobCtx});
-          all_events.push_back('{0, ChannelBeat1, mask, 1'b1, '1, JobCtx});
-        end
+        0: push_clean_key(mask);
         1: begin
           all_events.push_back(word_event(ChannelWrite0, 0, mask[WordW-1:0]));
           all_events.push_back(word_event(ChannelWrite1, 0, mask[WordW-1:0] ^ both[2*WordW+:WordW]
@@ -656,16 +731,35 @@ module tb_cmp_fault;
           all_events.push_back('{0, ChannelBeat0, mask, 1'b1, '1, JobCtx});
           all_events.push_back('{0, ChannelBeat1, mask ^ both, 1'b1, '1, JobCtx});
         end
-        default: all_events.push_back(word_event(ChannelWrite1, 0, key_prime[3*WordW+:WordW]));
+        3: all_events.push_back(word_event(ChannelWrite1, 0, key_prime[3*WordW+:WordW]));
+        4: begin
+          for (int w = 0; w < int'(KeyWords); w++) begin
+            all_events.push_back(word_event(ChannelWrite0, w, mask[WordW*w+:WordW]));
+            all_events.push_back(word_event(ChannelWrite1, w, mask[WordW*w+:WordW]));
+          end
+        end
+        5: begin
+          all_events.push_back('{0, ChannelBeat0, mask, 1'b1, '1, JobCtx});
+          all_events.push_back('{0, ChannelBeat1, mask, 1'b1, '1, JobCtx});
+        end
+        6: begin
+          push_clean_key(mask);
+          all_events.push_back('{0, ChannelSkip, '0, 1'b0, '0, '0});
+        end
+        default: begin
+          for (int k = 0; k < 3; k++) all_events.push_back('{0, ChannelSkip, '0, 1'b0, '0, '0});
+        end
       endcase
       score_events();
       hits[test] = forbidden_hits;
-      if (test == 0 && !(output_matches() && write_format_ok)) hits[test] = -1;
+      if (test == 0 && !(output_matches() && write_format_ok && !record_key())) hits[test] = -1;
+      if (test >= 6 && (output_matches() || (test == 7 && !record_key()))) hits[test] = -1;
     end
 
-    if (hits[0] != 0 || hits[1] == 0 || hits[2] == 0 || (hits[3] == 0) == prime_forbidden) begin
-      $fatal(1, "class %s: the output checks do not work (%0d %0d %0d %0d)", class_name, hits[0],
-             hits[1], hits[2], hits[3]);
+    if (hits[0] != 0 || hits[1] == 0 || hits[2] == 0 || (hits[3] == 0) == prime_forbidden
+        || hits[4] == 0 || hits[5] == 0 || hits[6] != 0 || hits[7] != 0) begin
+      $fatal(1, "class %s: the output checks do not work (%0d %0d %0d %0d %0d %0d %0d %0d)",
+             class_name, hits[0], hits[1], hits[2], hits[3], hits[4], hits[5], hits[6], hits[7]);
     end
   endfunction
 
@@ -724,6 +818,7 @@ module tb_cmp_fault;
     for (int k = 0; k < int'(FaultKinds); k++) begin
       class_injected[k] = 0;
       class_changed[k] = 0;
+      class_key[k] = 0;
       class_hung[k] = 0;
       class_forbidden[k] = 0;
     end
@@ -759,42 +854,145 @@ module tb_cmp_fault;
     return fault_index < int'(FaultBits);
   endfunction
 
+  function automatic int bit_index(string name);
+    for (int i = 0; i < int'(FaultBits); i++) if (FaultName[i] == name) return i;
+    $fatal(1, "no register bit %s in the copy", name);
+    return -1;
+  endfunction
+
+  // a register of the fault-free run at a cycle, from the bits of the copy
+  function automatic int gold_value(int cycle, string name, int width);
+    int value = 0;
+    for (int b = 0; b < width; b++) begin
+      if (gold_state[cycle][bit_index($sformatf("%s[%0d]", name, b))]) value |= 1 << b;
+    end
+    return value;
+  endfunction
+
+  // the cycle of the fault-free run in which the select takes its draw with this count
+  function automatic int select_cycle(int draw);
+    for (int cycle = 0; cycle < gold_cycles; cycle++) begin
+      if (gold_value(cycle, "state_q", 4) == int'(dpk_cmp_pkg::StSelect)
+          && gold_value(cycle, "phase_q", 3) == draw) begin
+        return cycle;
+      end
+    end
+    $fatal(1, "class %s: no select draw %0d in the fault-free run", class_name, draw);
+    return -1;
+  endfunction
+
+  function automatic void add_directed(string name, string place, fault_e kind, int start,
+                                       logic key);
+    directed_name.push_back(name);
+    directed_index.push_back(bit_index(place));
+    directed_kind.push_back(kind);
+    directed_start.push_back(start);
+    directed_key.push_back(key);
+  endfunction
+
+  // The load enable of the output register stuck either way, and the select's draw counter
+  // flipped so that the select is cut short or runs long. Each of these leaves the load count off
+  // its one complete select, so every key step must be passed over. A flip that only skips the
+  // first draw still loads four words, so the only rule for it is no forbidden output.
+  function automatic void make_directed();
+    int first;
+    directed_name.delete();
+    directed_index.delete();
+    directed_kind.delete();
+    directed_start.delete();
+    directed_key.delete();
+    first = select_cycle(0);
+    add_directed("sel_write_q stuck at 0 from reset", "sel_write_q[0]", FaultStuck0, 0, 1'b1);
+    add_directed("sel_write_q stuck at 1 from reset", "sel_write_q[0]", FaultStuck1, 0, 1'b1);
+    add_directed("sel_write_q stuck at 0 from the select", "sel_write_q[0]", FaultStuck0, first,
+                 1'b1);
+    add_directed("sel_write_q stuck at 1 from the select", "sel_write_q[0]", FaultStuck1, first,
+                 1'b1);
+    add_directed("phase_q[2] flipped at draw 0, 0 to 4", "phase_q[2]", FaultFlip, first, 1'b1);
+    add_directed("phase_q[1] flipped at draw 0, 0 to 2", "phase_q[1]", FaultFlip, first, 1'b1);
+    add_directed("phase_q[1] flipped at draw 1, 1 to 3", "phase_q[1]", FaultFlip,
+                 select_cycle(1), 1'b1);
+    add_directed("phase_q[0] flipped at draw 2, 2 to 3", "phase_q[0]", FaultFlip,
+                 select_cycle(2), 1'b1);
+    add_directed("phase_q[0] flipped at draw 3, 3 to 2", "phase_q[0]", FaultFlip,
+                 select_cycle(3), 1'b1);
+    add_directed("phase_q[2] flipped at draw 1, 1 to 5", "phase_q[2]", FaultFlip,
+                 select_cycle(1), 1'b1);
+    add_directed("phase_q[0] flipped at draw 0, 0 to 1", "phase_q[0]", FaultFlip, first, 1'b0);
+    directed_next = 0;
+  endfunction
+
+  function automatic logic advance_directed();
+    if (fault_index < 0 && start_cycle < gold_cycles - 1) begin
+      start_cycle++;
+      return 1'b1;
+    end
+    if (fault_index < 0) make_directed();
+    else directed_next++;
+    if (directed_next >= directed_index.size()) return 1'b0;
+    fault_index = directed_index[directed_next];
+    kind = directed_kind[directed_next];
+    start_cycle = directed_start[directed_next];
+    for (int t = 0; t < int'(MaxCycles); t++) later_valid[t] = 1'b0;
+    return 1'b1;
+  endfunction
+
+  // a case that must give KEY passes over all three key steps and delivers nothing
+  function automatic void check_directed(outcome_e outcome);
+    logic none;
+    string status;
+    none = skips == 3 && write_data[0].size() == 0 && write_data[1].size() == 0
+        && beat_data.size() == 0 && record_key();
+    status = "OK";
+    if (record_key()) status = "KEY";
+    $display("DIRECTED class %s, %s: %s, record %s, %s", class_name, directed_name[directed_next],
+             outcome.name(), status, describe_output());
+    if (outcome == OutcomeHung || forbidden_hits != 0 || (directed_key[directed_next] && !none))
+    begin
+      $error("class %s, %s: not the expected outcome", class_name, directed_name[directed_next]);
+      errors++;
+    end
+  endfunction
+
   task automatic print_class();
-    int all[4];
-    all = '{0, 0, 0, 0};
+    int all[5];
+    all = '{0, 0, 0, 0, 0};
     for (int k = 0; k < int'(FaultKinds); k++) begin
-      $display("class %-6s %-10s injected %0d changed %0d hung %0d forbidden %0d", class_name,
-               kind_name(fault_e'(k)), class_injected[k], class_changed[k], class_hung[k],
-               class_forbidden[k]);
+      $display("class %-6s %-10s injected %0d changed %0d key %0d hung %0d forbidden %0d",
+               class_name, kind_name(fault_e'(k)), class_injected[k], class_changed[k],
+               class_key[k], class_hung[k], class_forbidden[k]);
       injected[k] += class_injected[k];
       changed[k] += class_changed[k];
+      key_runs[k] += class_key[k];
       hung[k] += class_hung[k];
       forbidden_runs[k] += class_forbidden[k];
       all[0] += class_injected[k];
       all[1] += class_changed[k];
-      all[2] += class_hung[k];
-      all[3] += class_forbidden[k];
+      all[2] += class_key[k];
+      all[3] += class_hung[k];
+      all[4] += class_forbidden[k];
     end
-    $display("class %-6s %-10s injected %0d changed %0d hung %0d forbidden %0d", class_name, "all",
-             all[0], all[1], all[2], all[3]);
+    $display("class %-6s %-10s injected %0d changed %0d key %0d hung %0d forbidden %0d",
+             class_name, "all", all[0], all[1], all[2], all[3], all[4]);
     $display("class %s: %0d cycles fault-free", class_name, gold_cycles);
   endtask
 
   task automatic finish_campaign();
-    int all[4];
-    all = '{0, 0, 0, 0};
+    int all[5];
+    all = '{0, 0, 0, 0, 0};
     for (int k = 0; k < int'(FaultKinds); k++) begin
       string name;
       name = kind_name(fault_e'(k));
-      $display("total        %-10s injected %0d changed %0d hung %0d forbidden %0d", name,
-               injected[k], changed[k], hung[k], forbidden_runs[k]);
+      $display("total        %-10s injected %0d changed %0d key %0d hung %0d forbidden %0d", name,
+               injected[k], changed[k], key_runs[k], hung[k], forbidden_runs[k]);
       all[0] += injected[k];
       all[1] += changed[k];
-      all[2] += hung[k];
-      all[3] += forbidden_runs[k];
+      all[2] += key_runs[k];
+      all[3] += hung[k];
+      all[4] += forbidden_runs[k];
     end
-    $display("total        %-10s injected %0d changed %0d hung %0d forbidden %0d", "all", all[0],
-             all[1], all[2], all[3]);
+    $display("total        %-10s injected %0d changed %0d key %0d hung %0d forbidden %0d", "all",
+             all[0], all[1], all[2], all[3], all[4]);
     $display("fault-free runs %0d, cycles simulated %0d", fault_free_runs, simulated_cycles);
     $display("faulty runs ended in the fault-free state %0d, in the state of a later fault %0d",
              stopped_early, stopped_later);
@@ -807,13 +1005,18 @@ module tb_cmp_fault;
       $error("no fault was injected");
       errors++;
     end
-    if (errors == 0 && all[3] == 0) begin
-      $display("PASS tb_cmp_fault shard %0d of %0d: %0d faults, %0d changed the output, %0d hung",
-               shard, shards, all[0], all[1], all[2]);
+    if (errors == 0 && all[4] == 0) begin
+      if (directed_mode) begin
+        $display("PASS tb_cmp_fault directed: %0d cases, %0d changed the output, %0d hung",
+                 all[0], all[1], all[3]);
+      end else begin
+        $display("PASS tb_cmp_fault shard %0d of %0d: %0d faults, %0d changed the output, %0d hung",
+                 shard, shards, all[0], all[1], all[3]);
+      end
       $finish;
     end else begin
       $fatal(1, "FAIL tb_cmp_fault shard %0d of %0d: %0d forbidden outputs, %0d errors", shard,
-             shards, all[3], errors);
+             shards, all[4], errors);
     end
   endtask
 
@@ -908,6 +1111,8 @@ module tb_cmp_fault;
       end
       class_injected[kind]++;
       if (outcome == OutcomeChanged) class_changed[kind]++;
+      if (outcome == OutcomeChanged && record_key()) class_key[kind]++;
+      if (directed_mode) check_directed(outcome);
       if (outcome == OutcomeHung) class_hung[kind]++;
       if (forbidden_hits != 0) begin
         class_forbidden[kind]++;
@@ -922,7 +1127,7 @@ module tb_cmp_fault;
       end
     end
 
-    if (!advance()) begin
+    if (!(directed_mode ? advance_directed() : advance())) begin
       print_class();
       class_index++;
       if (class_index == classes) begin
@@ -1054,6 +1259,7 @@ module tb_cmp_fault;
     if (!$value$plusargs("shards=%d", shards)) shards = 1;
     if (!$value$plusargs("only=%d", only_index)) only_index = -1;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 1'b0;
+    if (!$value$plusargs("directed=%d", directed_mode)) directed_mode = 1'b0;
     vector_words[0] = (l_bits + WordW - 1) / WordW;
     vector_words[1] = (n_bits + WordW - 1) / WordW;
     vector_bytes[0] = (l_bits + 7) / 8;

@@ -16,10 +16,17 @@ module dpk_dma_tb;
     logic        share;
     logic [31:0] addr;
     int unsigned bytes;
+    logic        key;
     logic [1:0]  err;
     dpk_window_t window;
     dpk_window_t window_setting;
   } cmd_t;
+
+  typedef struct {
+    logic       key;
+    logic       share;
+    logic [7:0] strb;
+  } beat_t;
 
   typedef struct {
     logic [63:0] data;
@@ -38,6 +45,8 @@ module dpk_dma_tb;
   logic [1:0] rd_ready;
   dpk_strm_t wr_strm[2];
   logic [1:0] wr_ready;
+  logic [7:0] key_strb;
+  logic key_share;
 
   logic awvalid, awready, wvalid, wready, wlast, bvalid, bready, arvalid, arready;
   logic rvalid, rready, rlast;
@@ -58,6 +67,7 @@ module dpk_dma_tb;
   logic [1:0] done_expected[$];
   word_t read_expected[2][$];
   word_t write_source[2][$];
+  beat_t beat_expected[$];
   logic [7:0] shadow[MemWords*8];
   int unsigned rd_ready_pct;
   int unsigned wr_valid_pct;
@@ -79,6 +89,8 @@ module dpk_dma_tb;
   int unsigned ar_lengths[16], aw_lengths[16], page_splits[2], id_changes[2], resp_codes[4];
   int unsigned drain_mix[3];
   logic last_arid;
+  int unsigned key_beats, key_partial, key_splits, key_drained;
+  bit draining;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -137,7 +149,9 @@ module dpk_dma_tb;
       .m_axi_rid_i        (rid),
       .m_axi_rdata_i      (rdata),
       .m_axi_rresp_i      (rresp),
-      .m_axi_rlast_i      (rlast)
+      .m_axi_rlast_i      (rlast),
+      .dma_host_key_strb_o (key_strb),
+      .dma_host_key_share_o(key_share)
   );
 
   dpk_dma_mem #(
@@ -197,7 +211,7 @@ module dpk_dma_tb;
 
   // queues one command with its expected completion, read words and write source words
   task automatic queue_cmd(input logic write, input logic share, input logic [31:0] addr,
-                           input int unsigned bytes);
+                           input int unsigned bytes, input logic key = 1'b0);
     cmd_t c;
     int unsigned words, first;
     bit faulted;
@@ -207,6 +221,7 @@ module dpk_dma_tb;
     c.share = share;
     c.addr = addr;
     c.bytes = bytes;
+    c.key = key;
     c.err = 2'b00;
     c.window = window_setting;
     if (!in_window(addr, bytes)) begin
@@ -235,6 +250,7 @@ module dpk_dma_tb;
         if ((($urandom % 100) < partial_pct) && (i == words - 1)) stream_strb = 8'hff;
         strb = stream_strb & strb_of(bytes, i, words);
         write_source[share].push_back('{data: data, strb: stream_strb, last: (i == words - 1)});
+        beat_expected.push_back('{key: key, share: share, strb: strb});
         if (u_mem.fault[first+i] != 2'b00) begin
           faulted = 1'b1;
         end else begin
@@ -242,6 +258,7 @@ module dpk_dma_tb;
         end
       end
       c.err = {1'b0, faulted};
+      if (key && ((addr % 4096) + bytes > 4096)) key_splits++;
     end
     cmd_queue.push_back(c);
   endtask
@@ -260,7 +277,13 @@ module dpk_dma_tb;
           cmd_t c;
           c = cmd_queue.pop_front();
           cmd_valid <= 1'b1;
-          cmd <= '{write: c.write, share: c.share, addr: c.addr, bytes: ByteLenW'(c.bytes)};
+          cmd <= '{
+              write: c.write,
+              share: c.share,
+              addr: c.addr,
+              bytes: ByteLenW'(c.bytes),
+              key: c.key
+          };
           window <= c.window;
           done_expected.push_back(c.err);
         end else begin
@@ -401,6 +424,40 @@ module dpk_dma_tb;
       w_last = cycle;
       w_beats++;
     end
+
+    // key strobes: exactly the strobes of each W beat of a key command that the bus takes, in the
+    // order the testbench queued the writes, where a drain may end the started bursts with empty
+    // strobes
+    if (wvalid && wready && rst_n) begin
+      if (beat_expected.size() == 0) begin
+        $error("W beat without a queued write");
+        errors++;
+      end else begin
+        beat_t beat;
+        beat = beat_expected.pop_front();
+        if ((wstrb !== beat.strb) && !(draining && (wstrb == '0))) begin
+          $error("W strobes %h, expected %h", wstrb, beat.strb);
+          errors++;
+        end
+        if (key_strb !== (beat.key ? wstrb : 8'h00)) begin
+          $error("key strobes %h on a W beat with strobes %h of a %s write", key_strb, wstrb,
+                 beat.key ? "key" : "plain");
+          errors++;
+        end
+        if (beat.key && (key_strb != '0) && (key_share !== beat.share)) begin
+          $error("key beat of share %0d reported in share %0d", beat.share, key_share);
+          errors++;
+        end
+        if (beat.key) begin
+          key_beats++;
+          if ((wstrb != '0) && (wstrb != 8'hff)) key_partial++;
+          if (draining) key_drained++;
+        end
+      end
+    end else if (key_strb !== '0) begin
+      $error("key strobes %h without a W handshake", key_strb);
+      errors++;
+    end
   end
 
   // helpers
@@ -456,12 +513,13 @@ module dpk_dma_tb;
 
   task automatic random_commands(input int unsigned count);
     for (int unsigned i = 0; i < count; i++) begin
-      logic write, share;
+      logic write, share, key;
       int unsigned bytes;
       write = 1'($urandom % 2);
       share = 1'($urandom % 2);
+      key = ($urandom % 3) == 0;
       bytes = 1 + ($urandom % 300);
-      queue_cmd(write, share, near_page_end(write ? WriteRegion : ReadRegion, 320), bytes);
+      queue_cmd(write, share, near_page_end(write ? WriteRegion : ReadRegion, 320), bytes, key);
     end
   endtask
 
@@ -644,6 +702,36 @@ module dpk_dma_tb;
     $display("slow memory: %0d commands done", commands_done);
   endtask
 
+  // key buffer writes among plain writes and reads, with partial strobes and page crossings
+  task automatic phase_key();
+    int unsigned partial_before;
+    partial_before = partial_pct;
+    u_mem.stall_pct = 20;
+    u_mem.b_delay_max = 6;
+    rd_ready_pct = 80;
+    wr_valid_pct = 80;
+    partial_pct = 40;
+
+    // both key shares as the sequencer writes them, with other traffic in between
+    for (int unsigned i = 0; i < 16; i++) begin
+      queue_cmd(1'b1, 1'b0, WriteRegion + 32'hA000 + 64 * i, 32, 1'b1);
+      queue_cmd(1'b1, i[0], WriteRegion + 32'hB000 + 128 * i, 8 + 8 * ($urandom % 12));
+      queue_cmd(1'b1, 1'b1, WriteRegion + 32'hA020 + 64 * i, 32, 1'b1);
+      queue_cmd(1'b0, i[1], near_page_end(ReadRegion, 64), 32, i[2]);
+    end
+    wait_idle();
+
+    // any length, most of them across a page
+    for (int unsigned bytes = 1; bytes <= 300; bytes += 7) begin
+      queue_cmd(1'b1, bytes[1], near_page_end(WriteRegion, 64), bytes, 1'b1);
+      if (bytes[3]) queue_cmd(1'b1, !bytes[1], near_page_end(WriteRegion, 64), bytes);
+    end
+    wait_idle();
+    check_memory("key");
+    partial_pct = partial_before;
+    $display("key: %0d commands done", commands_done);
+  endtask
+
   task automatic phase_window();
     int unsigned ar_before, aw_before;
     u_mem.stall_pct = 10;
@@ -737,7 +825,7 @@ module dpk_dma_tb;
   endtask
 
   // mix 0 puts reads and writes in flight, mix 1 reads only, mix 2 writes only
-  task automatic phase_drain(input bit use_alarm, input bit fast, input int mix);
+  task automatic phase_drain(input bit use_alarm, input bit fast, input int mix, input bit key);
     int unsigned ar_at, aw_at, ram_left;
     logic [31:0] write_addr;
     ram_left = 0;
@@ -751,7 +839,7 @@ module dpk_dma_tb;
     if (fast && (mix != 2)) begin
       for (int unsigned i = 0; i < 40; i++) queue_cmd(1'b0, 1'b0, ReadRegion + 32'h6000 + 8 * i, 8);
     end
-    if (mix != 1) queue_cmd(1'b1, 1'b1, write_addr, 2048);
+    if (mix != 1) queue_cmd(1'b1, 1'b1, write_addr, 2048, key);
     if (mix != 2) begin
       queue_cmd(1'b0, 1'b0, ReadRegion + 32'h3000, 2048);
       queue_cmd(1'b0, 1'b1, ReadRegion + 32'h5000, 2048);
@@ -762,6 +850,7 @@ module dpk_dma_tb;
     if ((reads_out != 0) && (aw_order.size() != 0)) drain_mix[0]++;
     else if (reads_out != 0) drain_mix[1]++;
     else if (aw_order.size() != 0) drain_mix[2]++;
+    draining = 1'b1;
     if (use_alarm) alarm <= 1'b1;
     else clear <= 1'b1;
     @(posedge clk);
@@ -792,6 +881,8 @@ module dpk_dma_tb;
       $error("drain did not finish");
       errors++;
     end
+    beat_expected.delete();
+    draining = 1'b0;
     if ((u_mem.ar_count > ar_at) || (u_mem.aw_count > aw_at)) begin
       $error("requests issued during the drain");
       errors++;
@@ -854,6 +945,7 @@ module dpk_dma_tb;
       read_expected[1].delete();
       write_source[0].delete();
       write_source[1].delete();
+      beat_expected.delete();
       repeat (3) @(posedge clk);
 
       // the shadow takes whatever the interrupted write left
@@ -908,6 +1000,9 @@ module dpk_dma_tb;
     foreach (id_changes[i]) if (id_changes[i] == 0) missed++;
     foreach (resp_codes[i]) if (resp_codes[i] == 0) missed++;
     foreach (drain_mix[i]) if (drain_mix[i] == 0) missed++;
+    if ((key_beats == 0) || (key_partial == 0) || (key_splits == 0) || (key_drained == 0)) missed++;
+    $display("cover: key beats %0d, %0d with partial strobes, %0d in drains, %0d key writes across a page",
+             key_beats, key_partial, key_drained, key_splits);
     $display(
         "cover: page splits %0d/%0d, read ID changes %0d/%0d, SLVERR/DECERR on R %0d/%0d and on B %0d/%0d, drains with both/reads/writes %0d/%0d/%0d",
         page_splits[0], page_splits[1], id_changes[0], id_changes[1], resp_codes[0], resp_codes[1],
@@ -945,6 +1040,11 @@ module dpk_dma_tb;
     foreach (id_changes[i]) id_changes[i] = 0;
     foreach (resp_codes[i]) resp_codes[i] = 0;
     foreach (drain_mix[i]) drain_mix[i] = 0;
+    key_beats = 0;
+    key_partial = 0;
+    key_splits = 0;
+    key_drained = 0;
+    draining = 1'b0;
     rst_n = 1'b0;
     en = 1'b0;
     clear = 1'b0;
@@ -961,13 +1061,14 @@ module dpk_dma_tb;
     phase_throughput(0);
     phase_throughput(ReadLatency);
     phase_backpressure();
+    phase_key();
     phase_window();
     phase_bus_errors();
     phase_slow_consumer();
     phase_in_flight();
     phase_long_reads();
     phase_slow_memory();
-    for (int i = 0; i < 24; i++) phase_drain(i[0], i[1], i % 3);
+    for (int i = 0; i < 24; i++) phase_drain(i[0], i[1], i % 3, i[2]);
     phase_reset();
     phase_enable();
 

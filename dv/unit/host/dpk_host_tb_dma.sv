@@ -169,6 +169,7 @@ module dpk_host_tb_dma
         cmd_ready_o <= 1'b0;
         if (!owner_i) $error("command while the host does not own the engine");
         if (cmd_i.share != 1'b0) $error("host command in share 1");
+        if (cmd_i.key) $error("host command marked as a key write");
         command = '{
             offered: offered < 0 ? cycle : offered,
             cycle: cycle,

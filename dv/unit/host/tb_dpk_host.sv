@@ -32,6 +32,8 @@ module tb_dpk_host;
   logic [CtxW-1:0] seq_ctx;
   dpk_status_e seq_status;
   dpk_prng_cfg_t prng_cfg;
+  logic [StrbW-1:0] key_strb;
+  logic key_share, port_give, port_share;
 
   dpk_host u_dut (
       .clk_i               (clk),
@@ -78,6 +80,10 @@ module tb_dpk_host;
       .seq_host_done_i     (seq_done),
       .seq_host_status_i   (seq_status),
       .seq_host_ready_i    (seq_ready),
+      .dma_host_key_strb_i (key_strb),
+      .dma_host_key_share_i(key_share),
+      .key_host_give_i     (port_give),
+      .key_host_share_i    (port_share),
       .host_prng_cfg_o     (prng_cfg)
   );
 
@@ -99,17 +105,21 @@ module tb_dpk_host;
   );
 
   dpk_host_tb_seq u_seq (
-      .clk_i   (clk),
-      .rst_ni  (rst_sync_n),
-      .alarm_i (alarm_sync),
-      .start_i (seq_start),
-      .desc_i  (seq_desc),
-      .param_i (seq_param),
-      .ctx_i   (seq_ctx),
-      .abort_i (seq_abort),
-      .done_o  (seq_done),
-      .status_o(seq_status),
-      .ready_o (seq_ready)
+      .clk_i       (clk),
+      .rst_ni      (rst_sync_n),
+      .alarm_i     (alarm_sync),
+      .start_i     (seq_start),
+      .desc_i      (seq_desc),
+      .param_i     (seq_param),
+      .ctx_i       (seq_ctx),
+      .abort_i     (seq_abort),
+      .done_o      (seq_done),
+      .status_o    (seq_status),
+      .ready_o     (seq_ready),
+      .key_strb_o  (key_strb),
+      .key_share_o (key_share),
+      .port_give_o (port_give),
+      .port_share_o(port_share)
   );
 
   // bookkeeping
@@ -568,6 +578,7 @@ module tb_dpk_host;
     test_round_robin();
     test_reset_in_traffic();
     test_random_traffic();
+    test_key_status();
     if (errors != 0) $fatal(1, "%0d of %0d checks failed", errors, checks);
     $display("PASS tb_dpk_host: %0d checks", checks);
     $finish;

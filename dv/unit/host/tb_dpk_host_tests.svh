@@ -1936,3 +1936,160 @@ task automatic test_ka_ctrl();
   write_reg(RegKaCtrl, 32'h0);
   check_reg(RegKaCtrl, 32'h0);
 endtask
+
+// key delivery against the descriptor: a miscount turns OK into KEY and leaves other statuses
+typedef struct {
+  logic [7:0]  opcode;
+  logic [7:0]  flags;
+  int          mem[2];
+  int          port[2];
+  dpk_status_e want;
+  string       what;
+} key_case_t;
+
+task automatic set_delivery(input int mem0, input int mem1, input int port0, input int port1);
+  u_seq.mem_bytes  = '{mem0, mem1};
+  u_seq.port_beats = '{port0, port1};
+endtask
+
+task automatic check_delivery(input string what, input desc_t d);
+  int kem;
+  kem = int'(d.opcode == OpEncaps || d.opcode == OpDecaps);
+  for (int s = 0; s < 2; s++) begin
+    expect_eq($sformatf("%s: share %0d key bytes given", what, s), 64'(u_seq.mem_given[s]),
+              64'(u_seq.mem_bytes[s] >= 0 ? u_seq.mem_bytes[s] : 32 * kem * int'(d.flags[FlagKeyMem])));
+    expect_eq($sformatf("%s: share %0d port beats given", what, s), 64'(u_seq.port_given[s]),
+              64'(u_seq.port_beats[s] >= 0 ? u_seq.port_beats[s] : kem * int'(d.flags[FlagKeyPort])));
+  end
+endtask
+
+task automatic test_key_status();
+  int c, index, first;
+  desc_t d;
+  key_case_t cases[$];
+  c = 2;
+  reset_dut(3);
+  wait_idle();
+  setup_ctx(c, 64, 64, 1'b1);
+  put_param(region(c) + ParamOffset, small_param());
+  u_seq.run_cycles = 80;
+  index = 0;
+
+  cases = '{
+      '{OpEncaps, 8'h18, '{-1, -1}, '{-1, -1}, StOk, "both deliveries as asked"},
+      '{OpDecaps, 8'h0C, '{32, 32}, '{0, 0}, StOk, "key memory as asked"},
+      '{OpDecaps, 8'h11, '{0, 0}, '{1, 1}, StOk, "key port as asked"},
+      '{OpEncaps, 8'h08, '{32, 24}, '{-1, -1}, StKey, "share 1 short"},
+      '{OpEncaps, 8'h18, '{31, 32}, '{-1, -1}, StKey, "share 0 a byte short"},
+      '{OpDecaps, 8'h08, '{32, 0}, '{-1, -1}, StKey, "share 1 missing"},
+      '{OpEncaps, 8'h08, '{64, 0}, '{-1, -1}, StKey, "both writes to share 0"},
+      '{OpDecaps, 8'h08, '{64, 32}, '{-1, -1}, StKey, "share 0 twice"},
+      '{OpEncaps, 8'h08, '{33, 32}, '{-1, -1}, StKey, "share 0 a byte over"},
+      '{OpDecaps, 8'h18, '{32, 40}, '{-1, -1}, StKey, "share 1 a word over"},
+      '{OpEncaps, 8'h08, '{160, 32}, '{-1, -1}, StKey, "share 0 five times"},
+      '{OpDecaps, 8'h10, '{-1, -1}, '{1, 0}, StKey, "port share 1 missing"},
+      '{OpEncaps, 8'h10, '{-1, -1}, '{0, 0}, StKey, "no port beat"},
+      '{OpDecaps, 8'h18, '{-1, -1}, '{2, 1}, StKey, "port share 0 twice"},
+      '{OpEncaps, 8'h10, '{-1, -1}, '{2, 0}, StKey, "both port beats in share 0"},
+      '{OpDecaps, 8'h10, '{-1, -1}, '{1, 5}, StKey, "port share 1 five times"},
+      '{OpEncaps, 8'h10, '{32, 32}, '{-1, -1}, StKey, "key memory not asked"},
+      '{OpDecaps, 8'h10, '{0, 8}, '{-1, -1}, StKey, "a word to memory not asked"},
+      '{OpEncaps, 8'h08, '{-1, -1}, '{1, 1}, StKey, "key port not asked"},
+      '{OpDecaps, 8'h08, '{-1, -1}, '{0, 1}, StKey, "a port beat not asked"},
+      '{OpKeygen, 8'h00, '{32, 32}, '{0, 0}, StKey, "key memory in key generation"},
+      '{OpKeygen, 8'h00, '{0, 0}, '{1, 1}, StKey, "key port in key generation"},
+      '{OpKeygen, 8'h00, '{-1, -1}, '{-1, -1}, StOk, "key generation"},
+      '{OpEncaps, 8'h18, '{-1, -1}, '{-1, -1}, StOk, "as asked after a miscount"}
+  };
+
+  foreach (cases[i]) begin
+    first = starts();
+    set_delivery(cases[i].mem[0], cases[i].mem[1], cases[i].port[0], cases[i].port[1]);
+    d = make_desc(c, cases[i].opcode, cases[i].flags, 32'h4B00_0000 + 32'(i));
+    submit(c, d);
+    expect_job(c, d, cases[i].want, index);
+    check_delivery(cases[i].what, d);
+    check_start(first, c, d, small_param(), cases[i].flags);
+    index++;
+
+    // LAST_STATUS, IRQ.DONE and ENABLE as for any record
+    check_reg(ctx_reg(c, CtxStatus), {16'b0, cases[i].want, 8'h00});
+    check_reg(ctx_reg(c, CtxIrq), 32'h1);
+    expect_eq($sformatf("%s: irq", cases[i].what), 64'(irq), 64'd1);
+    write_reg(ctx_reg(c, CtxIrq), 32'h1);
+    check_reg(ctx_reg(c, CtxCtrl), 32'h5);
+  end
+  set_delivery(-1, -1, -1, -1);
+
+  // key bytes after the done count for neither that job nor the next
+  u_seq.stray_bytes = 32;
+  for (int i = 0; i < 2; i++) begin
+    d = make_desc(c, OpDecaps, 8'h18, 32'h4B00_0100 + 32'(i));
+    submit(c, d);
+    expect_job(c, d, StOk, index);
+    index++;
+  end
+  u_seq.stray_bytes = 0;
+
+  // the sequencer's errors win over a miscount
+  for (int i = 0; i < 2; i++) begin
+    dpk_status_e result;
+    result = (i == 0) ? StEntropy : StBus;
+    u_seq.result = result;
+    set_delivery(24, 32, 1, 0);
+    d = make_desc(c, OpEncaps, 8'h18, 32'h4B00_0200 + 32'(i));
+    submit(c, d);
+    expect_job(c, d, result, index);
+    check_delivery("miscount under a sequencer error", d);
+    check_reg(ctx_reg(c, CtxStatus), {16'b0, result, 8'h00});
+    index++;
+  end
+  u_seq.result = StOk;
+
+  // an abort after a miscounted delivery, and one after a good delivery
+  u_seq.run_cycles = 2000;
+  for (int i = 0; i < 2; i++) begin
+    int guard;
+    first = starts();
+    if (i == 0) set_delivery(32, 64, 2, 1);
+    else set_delivery(-1, -1, -1, -1);
+    d = make_desc(c, OpDecaps, 8'h18, 32'h4B00_0300 + 32'(i));
+    submit(c, d);
+    wait_starts(first + 1);
+    guard = 0;
+    while (u_seq.mem_given[0] + u_seq.mem_given[1] < ((i == 0) ? 96 : 64) ||
+           u_seq.port_given[0] + u_seq.port_given[1] < ((i == 0) ? 3 : 2)) begin
+      @(posedge clk);
+      guard++;
+      if (guard > Timeout) $fatal(1, "key delivery before the abort never ended");
+    end
+    write_reg(ctx_reg(c, CtxCtrl), 32'h6);
+    expect_job(c, d, StAbort, index);
+    check_reg(ctx_reg(c, CtxStatus), {16'b0, StAbort, 8'h00});
+    write_reg(ctx_reg(c, CtxIrq), 32'h3);
+    write_reg(ctx_reg(c, CtxCtrl), 32'h5);
+    index++;
+  end
+
+  // an alarm after a miscounted delivery
+  first = starts();
+  set_delivery(32, 32, 0, 1);
+  d = make_desc(c, OpEncaps, 8'h18, 32'h4B00_0400);
+  submit(c, d);
+  wait_starts(first + 1);
+  wait_cycles(200);
+  check_delivery("miscount before an alarm", d);
+  alarm <= 1'b1;
+  wait_cycles(60);
+  alarm <= 1'b0;
+  expect_job(c, d, StAlarm, index);
+  index++;
+  write_reg(RegAlarmClear, 32'h1);
+  check_alarm_status(1'b0, 1'b0);
+  set_delivery(-1, -1, -1, -1);
+  u_seq.run_cycles = 40;
+
+  d = make_desc(c, OpEncaps, 8'h18, 32'h4B00_0500);
+  submit(c, d);
+  expect_job(c, d, StOk, index);
+endtask
