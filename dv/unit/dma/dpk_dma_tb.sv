@@ -35,7 +35,7 @@ module dpk_dma_tb;
   } word_t;
 
   logic clk, rst_n;
-  logic en, clear, alarm;
+  logic en, clear, alarm, gate_next;
   logic cmd_valid, cmd_ready, done, busy;
   dpk_dma_cmd_t cmd;
   logic [1:0] err;
@@ -99,7 +99,7 @@ module dpk_dma_tb;
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .seq_dma_en_i       (en),
-      .seq_dma_gate_next_i(1'b0),
+      .seq_dma_gate_next_i(gate_next),
       .seq_dma_clear_i    (clear),
       .alarm_i            (alarm),
       .cmd_valid_i        (cmd_valid),
@@ -526,6 +526,19 @@ module dpk_dma_tb;
   task automatic set_window(input logic check, input logic [31:0] base, input logic [31:0] limit);
     window_setting = '{check: check, base: base, limit: limit};
   endtask
+
+  // words held in the read buffer rams
+  function automatic int unsigned read_ram_words();
+    int unsigned used;
+    used = 0;
+    for (int unsigned i = 0; i < 64; i++) begin
+      if (u_dma.u_rd.g_capture[0].u_buf.u_data.g_banked.g_bank[0].u_macro.mem[i] !== '0) used++;
+      if (u_dma.u_rd.g_capture[0].u_buf.u_data.g_banked.g_bank[1].u_macro.mem[i] !== '0) used++;
+      if (u_dma.u_rd.g_capture[1].u_buf.u_data.g_banked.g_bank[0].u_macro.mem[i] !== '0) used++;
+      if (u_dma.u_rd.g_capture[1].u_buf.u_data.g_banked.g_bank[1].u_macro.mem[i] !== '0) used++;
+    end
+    return used;
+  endfunction
 
   // phases
 
@@ -992,6 +1005,70 @@ module dpk_dma_tb;
     $display("enable: %0d commands done", commands_done);
   endtask
 
+  // An alarm raised while the unit is held in reset is seen in its first enabled cycle, and the
+  // drain it starts zeroes what earlier reads left in the read buffer rams. The gate is opened
+  // ahead of the enable, as the sequencer does for the zeroization after reset.
+  task automatic phase_alarm_reset();
+    int unsigned ram_used, ram_left, busy_cycles, ar_at, aw_at;
+    u_mem.stall_pct = 0;
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+    queue_cmd(1'b0, 1'b0, ReadRegion + 32'h2000, 512);
+    queue_cmd(1'b0, 1'b1, ReadRegion + 32'h2400, 512);
+    wait_idle();
+    ram_used = read_ram_words();
+    if (ram_used == 0) begin
+      $error("no read buffer ram word to zero before the reset");
+      errors++;
+    end
+
+    #1;
+    rst_n = 1'b0;
+    en = 1'b0;
+    alarm = 1'b1;
+    repeat (3) @(posedge clk);
+    ar_at = u_mem.ar_count;
+    aw_at = u_mem.aw_count;
+    #1;
+    rst_n = 1'b1;
+    gate_next <= 1'b1;
+    repeat (3) @(posedge clk);
+    en <= 1'b1;
+
+    busy_cycles = 0;
+    repeat (300) begin
+      @(posedge clk);
+      if (busy) busy_cycles++;
+    end
+    ram_left = read_ram_words();
+    if (busy_cycles == 0) begin
+      $error("no drain for an alarm raised in reset");
+      errors++;
+    end
+    if (busy) begin
+      $error("drain for an alarm raised in reset did not finish");
+      errors++;
+    end
+    if (ram_left != 0) begin
+      $error("%0d of %0d read buffer ram words not zeroed for an alarm raised in reset", ram_left,
+             ram_used);
+      errors++;
+    end
+    if ((u_mem.ar_count != ar_at) || (u_mem.aw_count != aw_at)) begin
+      $error("requests issued under an alarm raised in reset");
+      errors++;
+    end
+
+    alarm <= 1'b0;
+    gate_next <= 1'b0;
+    repeat (2) @(posedge clk);
+    random_commands(10);
+    wait_idle();
+    check_memory("after an alarm raised in reset");
+    $display("alarm in reset: %0d drain cycles, %0d read buffer ram words, %0d commands done",
+             busy_cycles, ram_used, commands_done);
+  endtask
+
   task automatic check_cover();
     int unsigned missed;
     missed = 0;
@@ -1049,6 +1126,7 @@ module dpk_dma_tb;
     en = 1'b0;
     clear = 1'b0;
     alarm = 1'b0;
+    gate_next = 1'b0;
     window_setting = '0;
     fill_memory();
     u_mem.r_latency = ReadLatency;
@@ -1071,6 +1149,7 @@ module dpk_dma_tb;
     for (int i = 0; i < 24; i++) phase_drain(i[0], i[1], i % 3, i[2]);
     phase_reset();
     phase_enable();
+    phase_alarm_reset();
 
     check_cover();
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);

@@ -232,6 +232,28 @@ module tb_samp;
   longint unsigned word_trace[string];
   int timing_pairs;
 
+  // reset leaves the reduction pipelines of both shares empty, as a clear does
+  task automatic check_reset_state();
+    if ({dut.u_barrett0.mu_ll_q, dut.u_barrett0.mu_lh_q, dut.u_barrett0.mu_hl_q,
+         dut.u_barrett0.mu_hh_q, dut.u_barrett0.value_s1_q, dut.u_barrett0.carry_s1_q,
+         dut.u_barrett0.quotient_q, dut.u_barrett0.value_s2_q, dut.u_barrett0.carry_s2_q,
+         dut.u_barrett0.qn_low_q, dut.u_barrett0.qn_high_q, dut.u_barrett0.value_s3_q,
+         dut.u_barrett0.carry_s3_q, dut.u_barrett0.rem_s4_q, dut.u_barrett0.carry_s4_q,
+         dut.u_barrett0.rem_s5_q, dut.u_barrett0.carry_s5_q} != '0) begin
+      errors++;
+      $error("share 0 reduction pipeline not empty after reset");
+    end
+    if ({dut.u_barrett1.mu_ll_q, dut.u_barrett1.mu_lh_q, dut.u_barrett1.mu_hl_q,
+         dut.u_barrett1.mu_hh_q, dut.u_barrett1.value_s1_q, dut.u_barrett1.carry_s1_q,
+         dut.u_barrett1.quotient_q, dut.u_barrett1.value_s2_q, dut.u_barrett1.carry_s2_q,
+         dut.u_barrett1.qn_low_q, dut.u_barrett1.qn_high_q, dut.u_barrett1.value_s3_q,
+         dut.u_barrett1.carry_s3_q, dut.u_barrett1.rem_s4_q, dut.u_barrett1.carry_s4_q,
+         dut.u_barrett1.rem_s5_q, dut.u_barrett1.carry_s5_q} != '0) begin
+      errors++;
+      $error("share 1 reduction pipeline not empty after reset");
+    end
+  endtask
+
   task automatic run_case(input string dir, input int abort_after, input bit with_clear);
     int fd, code;
     logic [1:0] mode, vectors;
@@ -413,6 +435,7 @@ module tb_samp;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
+    check_reset_state();
     en_run = 1'b1;
     fd = $fopen({case_root, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL samp: no case list in %s", case_root);
