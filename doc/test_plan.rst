@@ -150,6 +150,21 @@ Admission and errors
      - ``cov_entropy_cutoff0_reseed`` to ``cov_entropy_cutoff255_reseed`` and
        ``cov_entropy_cutoff0_draw`` to ``cov_entropy_cutoff255_draw`` for cutoffs 0, 1, 2, 16 and
        255, ``cov_entropy_cutoff16_pass``, ``cov_entropy_cutoff255_pass``
+   * - ``unit_host_key``
+     - An encapsulation or decapsulation ends with KEY in place of OK when the key bytes written to
+       either key buffer differ from 32 with KEY_MEM (0 without), or the key port beats of either
+       share differ from one with KEY_PORT (0 without). A key generation expects none. ENTROPY,
+       BUS, ABORT and ALARM are kept over a miscount. KEY sets LAST_STATUS and IRQ.DONE and leaves
+       ENABLE set. The counts start from zero at each job, and key bytes after the sequencer's done
+       count for no job. The bound checker counts each job's key strobe bytes and key port beats
+       itself, from the start to the sequencer's done. It asserts that a record with KEY follows a
+       sequencer status of OK (``key_after_ok_a``), and that after such a job a record of OK or KEY
+       carries KEY exactly when its counts differ from the descriptor
+       (``key_when_counts_differ_a``).
+     - share short by a byte and by a word, share missing, both writes in share 0, share 0 twice,
+       a byte and a word over, 160 bytes to one share, port beat missing, port beat twice, both port
+       beats in share 0, five port beats in one share, each delivery not asked for, key delivery in
+       a key generation, correct delivery after a miscount
 
 Rings
 -----
@@ -284,6 +299,17 @@ DMA and AXI
    * - ``unit_dma_errors``
      - SLVERR and DECERR on R and B beats give the bus error with the command's done
      - each response code on each channel
+   * - ``unit_dma_key``
+     - ``dma_host_key_strb_o`` carries the WSTRB of each W beat of a command with ``key`` set in
+       the cycle the bus takes it, and is zero in every other cycle and for every other command.
+       ``dma_host_key_share_o`` gives the share of each such beat. The testbench predicts every W
+       beat from its own command list, in queue order. A burst started before a drain may end with
+       empty strobes, and the key strobes then follow WSTRB. A read with ``key`` set reports
+       nothing. The bound checker also asserts the key strobes zero in reset
+       (``key_quiet_in_reset_a``).
+     - key writes of 32 bytes per share between plain writes and reads, key writes of 1 to 300
+       bytes across a 4 KB boundary, partial stream strobes, key beats in alarm and clear drains,
+       reset with key writes in flight
 
 Entropy
 -------
@@ -709,8 +735,24 @@ Decapsulation
      - Word compare with padding bits included, the masked key select with the same cycles for both
        outcomes, the key port under backpressure, abort and reset in mid-transfer, a stop by the
        enable's fall and the clear that follows it, and the share domains of the elaborated netlist.
-       The enable pauses in every command but key out, which the sequencer never pauses
-     - mismatch in one bit, a padding bit, the first, the last and several words
+       The enable pauses in every command but key out, which the sequencer never pauses. The
+       testbench keeps its own count of the output register's word loads, 4 for a complete select
+       and one for each scratch word. After every select and key load, and before every key write
+       and key port command, ``out_loads_q`` must equal that count (saturating at 15) and
+       ``cmp_seq_key_ok_o`` must be high exactly when the count is 4. Key writes and the key port
+       deliver only after exactly one complete select or one key load of 4 words. After no
+       select, a select cut short, two selects, or a key load after a select, a key write offers
+       no word and the key port no beat, and the command is done in the second cycle after its
+       start without waiting for a consumer. A select from a cleared unit loads its words in the
+       same cycles for K', K_bar and K_bar xor R, so the count never depends on the compare. A
+       delivered key is never zero
+     - mismatch in one bit, a padding bit, the first, the last and several words. No select, a
+       select cut after 0, 1, 2 and 3 draws, and two selects, each on equal and on differing
+       inputs, and a key load after a select
+
+A select is cut short by a write to the unit's draw counter (``phase_q``) that jumps to the last
+draw, and a cut after d draws loads max(d, 1) words. The bound checkers of the fault-free select
+are switched off for that select only and stay on for the key commands that follow it.
 
 Fault
 -----
@@ -732,28 +774,81 @@ An output word is forbidden when it equals any 64-bit word of the model's K', K'
 theta', seed_dk, sigma or seed_KEM for the job, at any position. The model computes these values
 for every tampered ciphertext, so no expected value comes from the design.
 
-``make test-cmp-fault`` runs in CI. A script writes an instrumented copy of dpk_cmp from the RTL into
-the build folder, with a fault input on every register bit that the testbench drives. A bit can be
-flipped for one cycle or held at 0 or at 1 from a chosen cycle to the end of the run. The shipped
-RTL has no fault input. The testbench runs a short decapsulation sequence of the unit: a clear,
-the K_bar and K' loads (``CmpKeyBar``, ``CmpKeyPrime``), the initializations of pass A and pass B,
-the compares of v by pass A and pass B and of u by pass A and pass B, the select, the key writes of
-share 0 and share 1 and the key port (``CmpKeyOut``). v and u have 2 words each, of which 15 and 13
-bytes are compared, and the fault-free sequence takes 88 cycles. Each of the 4,002 register bits
-(every flop of the unit's netlist) is flipped at every cycle and stuck at 0 and at 1 from every
-cycle. The accumulator words differ from the ciphertext words in one word, at each of the four
-positions (v0, v1, u0, u1) in turn, or equal them, which gives five classes of 352,176 faults per
-kind. With differing inputs, a word on either key share stream or on the key port that equals a
-word of K' or of K' xor K_bar fails the campaign. With equal inputs K' is the correct key, so
-changed outputs and hangs are counted and nothing is forbidden. The testbench supplies K_bar, K'
-and every draw, and its own model of the select gives the expected keys. Here a fault changed the
-output when the delivered key differs from the fault-free key or the number of key words or beats
-differs. New share values that recombine to the same key are not counted.
+``make test-cmp-fault`` runs the full unit campaign in CI, split over two shards by register bit.
+A script writes an instrumented copy of dpk_cmp from the RTL into the build folder, with a fault
+input on every register bit that the testbench drives. The script fails when the load count
+(``out_loads_q``), the load enable of the output register (``sel_write_q``), the select's draw
+counter (``phase_q``) or the state register is missing from the fault places. A bit can be flipped
+for one cycle or held at 0 or at 1 from a chosen cycle to the end of the run. The shipped RTL has no
+fault input. The testbench runs a short decapsulation sequence of the unit: a clear, the K_bar and
+K' loads (``CmpKeyBar``, ``CmpKeyPrime``), the initializations of pass A and pass B, the compares of
+v by pass A and pass B and of u by pass A and pass B, the select, the key writes of share 0 and
+share 1 and the key port (``CmpKeyOut``). v and u have 2 words each, of which 15 and 13 bytes are
+compared, and the fault-free sequence takes 88 cycles. Each of the 4,006 register bits (every flop
+of the unit's netlist) is flipped at every cycle and stuck at 0 and at 1 from every cycle. The
+accumulator words differ from the ciphertext words in one word, at each of the four positions (v0,
+v1, u0, u1) in turn, or equal them, which gives five classes of 352,528 faults per kind.
+
+The testbench stands in for the sequencer at the key steps. When a key write or the key port comes
+up, it reads ``cmp_seq_key_ok_o`` and passes the step over, delivering nothing, if that is low. The
+host's count is then applied to the run. The job carries KEY unless each share took exactly 32 key
+bytes (the set strobes of its write words) and the port gave exactly one beat of each share. A run
+with a step passed over, or with any other count, never counts as a delivered key.
+
+With differing inputs, a word on either key share stream or on the key port that equals a word of
+K' or of K' xor K_bar fails the campaign. In every class, the equal one included, a delivered key
+of zero fails it too. Such a key is a key write of share 0 whose four words equal those of the
+matching write of share 1, or a share 0 beat equal to a share 1 beat. With equal inputs K' is the
+correct key, so nothing else is forbidden there. The testbench supplies K_bar, K' and every draw,
+and its own model of the select gives the expected keys. Here a fault changed the output when the
+delivered key differs from the fault-free key, when the number of key words or beats differs, or
+when a key step is passed over. New share values that recombine to the same key are not counted.
+Before each class the testbench runs its checks on made-up outputs. A clean sharing must pass, and
+K' xor K_bar split over two shares, a plain word of K', a zero key written and sent, and a key step
+passed over must each be caught.
 
 The campaign does not reach the wires and combinational nets, the valid, last and strobe bits of
 the input streams (the top-level campaign forces them), backpressure on the key port,
-``CmpKeyLoad`` or other vector sizes. It runs in CI in two shards, in about 3 to 4 minutes on a
-loaded 8-core machine.
+``CmpKeyLoad`` or other vector sizes.
+
+``make test-cmp-fault`` also runs the directed cases below on each of the five classes, and fails
+unless each case gives its expected result. A stuck fault starts at the given cycle and lasts to the
+end of the run, and a flip lasts one cycle. A result of KEY means that all three key steps were
+passed over, no key word or beat was delivered and the run did not hang.
+
+.. list-table:: Directed cases of the unit campaign
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Fault
+     - Expected
+     - Result in every class
+   * - ``sel_write_q`` stuck at 0, from reset and from the select's first draw
+     - KEY
+     - KEY
+   * - ``sel_write_q`` stuck at 1, from reset and from the select's first draw
+     - KEY
+     - KEY
+   * - ``phase_q[2]`` flipped at draw 0 (0 to 4, one draw)
+     - KEY
+     - KEY
+   * - ``phase_q[1]`` flipped at draw 0 (0 to 2) and at draw 1 (1 to 3)
+     - KEY
+     - KEY
+   * - ``phase_q[0]`` flipped at draw 2 (2 to 3) and at draw 3 (3 to 2)
+     - KEY
+     - KEY
+   * - ``phase_q[2]`` flipped at draw 1 (1 to 5, the counter wraps)
+     - KEY
+     - KEY
+   * - ``phase_q[0]`` flipped at draw 0 (0 to 1, the first draw skipped)
+     - no forbidden output
+     - Four loads, so the key is delivered with OK. It is the expected key turned by one word, with
+       one word of K_bar in place of a word of K' in the equal class
+
+The first draw of the select only fills the difference gadget, so a select that skips it still
+loads four words and the count cannot see it. The delivered key is then made of words of K_bar
+(and, with equal inputs, of K'), none of them forbidden.
 
 ``make test-top-fault`` runs outside CI, at HQC-1 and, with fewer faults, at HQC-5.
 ``make test-top-fault-sample`` runs a fixed sample of it at HQC-1 in CI. Each job decapsulates a
@@ -816,48 +911,32 @@ The directed tests below check the key steps one case at a time.
 (see Formal proofs). It shows that the output register holds K' exactly when both passes took
 equal words with their latched counts and both key registers were loaded once, K_bar when both
 passes saw a difference or a count off its latched length, and K_bar xor R when exactly one did,
-and that a load count other than one XORs R into the key.
+and that a load count other than one XORs R into the key. It also shows that the output register's
+load count is 4 after a complete select from a cleared unit, and that no key word or key beat
+leaves at any other count.
 
-The results below come from one run of each campaign on the fixed seeds of its make target.
+The results below come from one run of each campaign on the fixed seeds of its make target. The
+unit campaign was run on the final RTL and gave the totals below over the three kinds and the five
+classes. The changed outputs include the runs that ended with KEY.
 
-.. list-table:: Fault campaign results
+.. list-table:: Unit fault campaign result
    :header-rows: 1
-   :widths: 30 22 12 12 12 12
+   :widths: 20 20 12 12 12 12 12
 
    * - Campaign
-     - Kind
+     - Faults
      - Injected
      - Changed
+     - Of these KEY
      - Hung
      - Forbidden
    * - ``test-cmp-fault``
-     - flip
-     - 1,760,880
-     - 238,261
-     - 1,125
+     - flip, stuck at 0 and stuck at 1
+     - 5,287,920
+     - 1,648,331
+     - 9,820
+     - 6,360
      - 0
-   * - ``test-cmp-fault``
-     - stuck at 0
-     - 1,760,880
-     - 670,411
-     - 3,700
-     - 0
-   * - ``test-cmp-fault``
-     - stuck at 1
-     - 1,760,880
-     - 733,874
-     - 2,655
-     - 0
-   * - ``test-cmp-fault``
-     - all
-     - 5,282,640
-     - 1,642,546
-     - 7,480
-     - 0
-
-Of these, the class with equal inputs changed the key in 55,309 flips, 187,432 faults stuck at 0
-and 216,426 stuck at 1. Every class, the equal one included, hung 225 runs with a flip, 740 stuck
-at 0 and 531 stuck at 1.
 
 On the final RTL the three CI samples gave these figures in the simulator and in Verilator in CI.
 
@@ -977,7 +1056,8 @@ port, and from both two-job cases. Every other skip leaves the outputs as they w
      - Wall time (min)
      - Where it runs
    * - ``test-cmp-fault``
-     - 3 to 4, in two shards
+     - 1.5 to 2 on a loaded 8-core machine, two shards with the directed cases and the build of
+       the copy
      - CI
    * - ``test-top-fault``
      - 67, ten shards side by side on a loaded 8-core machine (53 to 54 per HQC-1 shard, 64 to 67 per
@@ -1175,9 +1255,12 @@ cover task per proof shows that the antecedent of each property is reached from 
        written before it is released, and each word leaving its stream once and in arrival order,
        for one symbolic watched beat, across drains (k-induction). W beats follow the offered AW bursts
        with WLAST on the last beat, W idle between domains, and each B response taken once by the
-       tracker of its ID (k-induction)
+       tracker of its ID (k-induction). In the write proof the commands of one domain, chosen freely
+       at reset, are key writes. The key strobes equal WSTRB on each W beat of that domain that the
+       bus takes, are zero in every other cycle, and carry the beat's domain (k-induction)
      - k-induction, length 12 for the flight and drain rules, 6 for the read order and 4 for the
-       write bursts. Covers to depth 24 and, at the 2-word buffer, 20
+       write bursts. Covers to depth 24 and, at the 2-word buffer, 20. A partial key beat is
+       covered on the last beat of a burst
    * - ``formal-cmp``
      - dpk_cmp, no reduction. Once the enable falls between the start of a key command and its
        done, the unit is enabled again only with the clear, and the context is fixed during a
@@ -1188,11 +1271,14 @@ cover task per proof shows that the antecedent of each property is reached from 
        register, so the two shares never meet on the port. A key load takes its words from the
        scratch. Data, context and share are held while the beat waits, unless the enable's fall or
        a clear withdraws it, and then the port is zero in that cycle. No beat after a withdrawal
-       until a new command, and a key command is done only after both transfers. In a key write
-       only the commanded share's write stream is valid and the other is zero, the words leave in
-       order and once each with last on word 3, a word not taken is held, and the write is done
-       after 4 words with the output register back in place
-     - k-induction, length 3 (``keyport``). Cover to depth 24, reached at steps 4 to 14
+       until a new command. A key command is done only after both transfers, or without either
+       when ``cmp_seq_key_ok_o`` is low. In a key write only the commanded share's write
+       stream is valid and the other is zero, the words leave in order and once each with last on
+       word 3, a word not taken is held, and the write is done after 4 words with the output
+       register back in place, or at once without a word when the load count is not 4. A word or
+       a beat is offered only when the output register's load count is 4
+     - k-induction, length 3 (``keyport``). Cover to depth 24, reached at steps 4 to 14. The
+       covers of a refused key write and a refused key port command are reached within that depth
    * - ``formal-cmp-select``
      - dpk_cmp without faults and no reduction, from a clear with every input free (enable,
        strobes, last positions, parameters, randomness and data). A new command starts only after
@@ -1201,10 +1287,17 @@ cover task per proof shows that the antecedent of each property is reached from 
        equal strobed bytes with the counts latched at init and each key register was loaded once,
        to K_bar when both failed with each register loaded once, and to K_bar xor R when exactly
        one pass was equal. A load count other than one gives the infected value. Each key load
-       takes exactly 4 words. The select draws R whatever the results
+       takes exactly 4 words. The select draws R whatever the results. The harness counts the
+       output register's word loads from the ports alone (a select draw after the first loads a
+       word at the next enabled cycle, a scratch word loads at once), and ``out_loads_q`` equals
+       that count in every cycle. No pass result enters the count. ``cmp_seq_key_ok_o`` is high
+       exactly when the count is 4, a complete select adds 4, so a select from a cleared unit
+       allows the key, and a word on either key write stream or a key port beat comes only at a
+       count of 4
      - k-induction, length 2 (unbounded). Cover to depth 42 (``reach_select``), reached at steps
-       19, 21, 37 and 41. A select giving K' after two compare steps per pass is first reached at
-       step 59 (239 s), which is too long for CI, so that cover is left out
+       19, 21, 37 and 41. Three more covers (a key write word, a refused key write and a second
+       select) are reached within that depth. A select giving K' after two compare steps per pass
+       is first reached at step 59 (239 s), which is too long for CI, so that cover is left out
    * - ``formal-host``
      - dpk_host_job alone, 16 contexts, no reduction (``admit``). dpk_host_regs with its 16
        dpk_host_ctx and dpk_host_job, register writes driven freely, ring sizes of at most 8 entries
@@ -1231,10 +1324,12 @@ cover task per proof shows that the antecedent of each property is reached from 
        first admission after reset waits for the full sweep. A step that writes a RAM resets the
        zeroed marks, so the rule covers writes after the zeroization inside the program, and no
        step writes a RAM while that zeroization holds (``sweep``). In a decapsulation dpk_cmp is
-       cleared before its first command, the key writes and the key port start only after the
-       select and after every address has been zeroed, no step routes the scratch into dpk_cmp or
-       uses ``CmpKeyLoad``, and the job ends with dpk_cmp, the DMA and the route cleared after the
-       last key command (``keys``)
+       cleared before its first command. The key writes and the key port start only after the
+       select and after every address has been zeroed, and only when ``cmp_seq_key_ok_i`` (a free
+       input of the harness) was high in the cycle in which the step was read from the program.
+       The DMA writes to the K buffers follow the same rule. No step routes the scratch into
+       dpk_cmp or uses ``CmpKeyLoad``, and the job ends with dpk_cmp, the DMA and the route
+       cleared after the last key command (``keys``)
      - abc pdr, unbounded, for both tasks. Cover to depth 40, reached at step 29
    * - ``formal-route``
      - dpk_seq with every input free and the sweeps of ``formal-seq`` (``steps``). dpk_route_align
@@ -1299,6 +1394,8 @@ cover task per proof shows that the antecedent of each property is reached from 
 The reductions keep the shipped RTL and set parameters that default to the shipped values
 (``RdDepth`` of dpk_dma, ``ZeroWords`` and ``ResetWords`` of dpk_seq). The sequencer's reduction keeps
 every branch of the sweep control, because only the two end compares depend on the lengths.
+The host and route harnesses leave ``key_job_bad_i`` of dpk_host_job and ``cmp_seq_key_ok_i`` of
+dpk_seq free, because their properties depend neither on the status nor on the key steps.
 The consumers' side of the randomness handshake is proved in ``formal-draw``, from any state, with
 the definitions of "needs randomness" that the units' checkers use. A clear or a start counts as a
 restart and is left out, because dpk_keccak, dpk_rm, dpk_rs and dpk_cmp reload their counters on a
@@ -1468,19 +1565,24 @@ environment assumptions are asserted too, where the environment exists in simula
        ``write_beats_with_aw_a``, ``write_domain_apart_a``, ``write_idle_zero_a``,
        ``write_response_counted_a``, ``write_responses_owed_a``, ``write_bursts_open_a``,
        ``write_queue_count_a``, ``drain_end_quiet_a``, ``drain_end_zero_a``, ``sweep_in_drain_a``,
-       ``drain_gate_open_a``, ``alarm_held_empty_a``
+       ``drain_gate_open_a``, ``alarm_held_empty_a``, ``key_strb_taken_beat_a``, ``key_share_a``
    * - ``formal-cmp``
      - ``key_quiet_a``, ``disabled_quiet_a``, ``key_share1_owed_a``,
        ``key_none_after_withdrawal_a``, ``key_offer_between_words_a``, ``key_gap_zero_a``,
        ``key_share0_alone_a``, ``key_share1_alone_a``, ``key_offer_held_a``,
        ``key_withdrawn_zero_a``, ``key_clear_withdraws_a``, ``key_done_after_both_a``,
        ``key_state_in_a``, ``key_state_out0_a``, ``key_state_gap_a``, ``key_state_out1_a``,
-       ``key_state_done_a``, ``key_registers_quiet_a``, ``key_mode_states_a``. Assumptions:
+       ``key_state_done_a``, ``key_registers_quiet_a``, ``key_mode_states_a``,
+       ``wr_needs_count_a``, ``key_needs_count_a``, ``wr_refused_ends_a``, ``key_refused_ends_a``.
+       ``key_state_done_a``, ``key_done_after_both_a`` and ``wr_done_after_four_a`` allow a command
+       that ends without a beat or word when the load count is not 4. Assumptions:
        ``start_when_idle_a``, ``key_ctx_fixed_a``, ``key_reenable_clears_a`` (in the unit's checker
        and, on the sequencer's outputs, at the top level)
    * - ``formal-cmp-select``
      - ``select_gives_prime_a``, ``select_gives_bar_a``, ``select_hides_bar_a``,
-       ``select_infected_a``, ``key_load_words_a`` (in ``dpk_cmp_result_chk``)
+       ``select_infected_a``, ``key_load_words_a`` (in ``dpk_cmp_result_chk``),
+       ``out_loads_count_a``, ``out_loads_pending_a``, ``key_ok_count_a``, ``select_count_a`` (in
+       ``dpk_cmp_chk``)
    * - ``formal-host``
      - ``admit_within_bound_a``, ``start_single_a``, ``engine_owner_a``, ``desc_taken_once_a``,
        ``record_written_once_a``, ``record_before_idle_a``, ``job_events_own_ctx_a``,
@@ -1493,7 +1595,8 @@ environment assumptions are asserted too, where the environment exists in simula
      - ``admit_after_sweep_a``, ``sweep_in_range_a``, ``sweep_counter_a``, ``sweep_upwards_a``,
        ``swept_when_ready_a``, ``first_job_after_sweep_a``, ``zeroed_stays_zero_a``
        (``sweep``). ``cmp_cleared_first_a``, ``key_after_select_and_zero_a``,
-       ``decaps_no_scratch_key_a``, ``key_holders_cleared_a`` (``keys``). Assumption:
+       ``decaps_no_scratch_key_a``, ``key_holders_cleared_a``, ``key_steps_need_count_a``
+       (``keys``, in ``dpk_seq_key_chk``). Assumption:
        ``a_start_when_ready``
    * - ``formal-route``
      - ``align_within_step_a`` (at the top level), ``start_when_empty_a`` (``steps``).
@@ -1568,8 +1671,8 @@ while other jobs held its load average between 19 and 24, and the run took 358 s
 of ``formal-host`` were timed alone, at a load average of about 13. CPU time is that
 of SymbiYosys and its solvers, which depends less on the load than the wall time does. The DMA read
 order and write bursts run on bitwuzla.
-The DMA rows come from a later run of ``make -j2 formal-dma``, which took 92 s of wall time
-while the load average rose from about 2 to 34, after the drains and the two inductions were added.
+The DMA rows come from a later run of ``make -j2`` of the DMA tasks at a load average of 18 to 27,
+after the key strobe properties were added.
 The multiplier's traces are simulated from the witness, because bitwuzla took 5 minutes to return
 every net of the 50-step cover trace and 17 minutes for the 81-step one. The three PRNG tasks were
 timed in one run of ``make -j2 formal-prng`` (65 s of wall time, load average 23 to 25) after the
@@ -1579,8 +1682,11 @@ jobs held the load average at 16. Split over the two jobs, its CPU time comes to
 All of them run on bitwuzla, which finished the Keccak proof in 34 s where yices took 227 s. The
 Keccak and multiplier rows were timed again after their wants were connected, in runs of
 ``make -j2`` at a load average of 18 to 26.
-The compare unit, ``formal-draw-cmp``, sequencer and route rows were timed on the final RTL in one
-run of ``make -j2 formal`` (42 tasks), which took 16 min 7 s of wall time and 29 min of CPU time.
+The compare unit, ``formal-draw-cmp``, sequencer and route rows were timed in one run of
+``make -j2 formal`` (42 tasks), which took 16 min 7 s of wall time and 29 min of CPU time. After the
+output register's load count was added, ``formal-cmp-select``, ``formal-cmp-reach``,
+``formal-cmp-reach_select`` and the sequencer tasks were timed again, two tasks at a time in runs
+of ``make -j2``. Their CPU time was not recorded.
 
 .. list-table::
    :header-rows: 1
@@ -1648,15 +1754,15 @@ run of ``make -j2 formal`` (42 tasks), which took 16 min 7 s of wall time and 29
      - 57
    * - ``formal-dma-read``
      - smtbmc bitwuzla
-     - 49
-     - 48
+     - 44
+     - 34
    * - ``formal-cmp-keyport``
      - smtbmc bitwuzla
      - 25
      - 24
    * - ``formal-dma-reach``
      - smtbmc yices
-     - 39
+     - 70
      - 38
    * - ``formal-draw-reach_samp``
      - smtbmc bitwuzla
@@ -1684,28 +1790,28 @@ run of ``make -j2 formal`` (42 tasks), which took 16 min 7 s of wall time and 29
      - 17
    * - ``formal-dma-flight``
      - smtbmc yices
-     - 30
-     - 30
+     - 34
+     - 24
    * - ``formal-dma-write``
      - smtbmc bitwuzla
-     - 39
-     - 37
+     - 73
+     - 35
    * - ``formal-dma-reach_read``
      - smtbmc yices
-     - 20
-     - 20
+     - 18
+     - 16
    * - ``formal-cmp-reach``
      - smtbmc bitwuzla
-     - 40
-     - 31
+     - 25
+     - not recorded
    * - ``formal-cmp-select``
      - smtbmc bitwuzla
-     - 66
-     - 62
+     - 38
+     - not recorded
    * - ``formal-cmp-reach_select``
      - smtbmc bitwuzla
-     - 92
-     - 87
+     - 100
+     - not recorded
    * - ``formal-host-admit``
      - smtbmc yices
      - 11
@@ -1716,16 +1822,16 @@ run of ``make -j2 formal`` (42 tasks), which took 16 min 7 s of wall time and 29
      - 7
    * - ``formal-seq-keys``
      - abc pdr
-     - 155
-     - 111
+     - 50
+     - not recorded
    * - ``formal-seq-sweep``
      - abc pdr
-     - 108
-     - 81
+     - 59
+     - not recorded
    * - ``formal-seq-reach``
      - smtbmc yices
-     - 36
-     - 24
+     - 12
+     - not recorded
    * - ``formal-route-reach``
      - smtbmc yices
      - 138
@@ -1781,6 +1887,10 @@ sweeps.
    * - ``formal-cmp-select``
      - The pass count check ignores the byte count
      - Ends UNKNOWN, which fails the target
+   * - ``formal-cmp-select``
+     - The output register's load count takes one more load when pass A's result is 1 at the
+       select's second draw
+     - Ends UNKNOWN, the induction step failing on the count, which fails the target
    * - ``formal-cmp-keyport``
      - A key write offers both share streams
      - Ends UNKNOWN, which fails the target
@@ -1823,6 +1933,13 @@ sweeps.
      - A write response pops the trackers of both IDs
      - Fails the induction step, and as a 14-step bounded run at step 9, the response trackers no
        longer matching the responses owed
+   * - ``formal-dma-write``
+     - The key strobes do not wait for WREADY
+     - Ends UNKNOWN (the induction step fails), and fails at step 7 as a 14-step bounded run.
+       ``test-dma`` fails on ``key_strb_taken_beat_a`` and on the testbench's key strobe check
+   * - ``formal-dma-write``
+     - The key share output is tied to share 0
+     - Fails at step 7 as a 14-step bounded run. ``test-dma`` fails on ``key_share_a``
    * - ``formal-dma-read``
      - An assertion that the word held in a reused slot never leaves its stream
      - Ends UNKNOWN (the induction step fails on that assertion), which fails the target in 65 s.
@@ -1834,12 +1951,32 @@ sweeps.
    * - ``test-dma``
      - The alarm no longer stops new requests once its drain is over
      - Fails on ``alarm_held_empty_a`` (24 times), with data mismatches in the drain phase
+   * - ``test-dma``
+     - The address generator drops the command's key flag
+     - The testbench finds every key beat without its strobes. ``formal-dma-write`` fails as a
+       bounded run
+   * - ``test-host``
+     - The key byte count wraps instead of saturating
+     - 160 bytes to one share give OK, and ``key_when_counts_differ_a`` fails
+   * - ``test-host``
+     - The key port count wraps instead of saturating
+     - Five beats in one share give OK, and ``key_when_counts_differ_a`` fails
+   * - ``test-host``
+     - KEY replaces any status
+     - ENTROPY, BUS and ABORT records read KEY, and ``key_after_ok_a`` fails
+   * - ``test-host``
+     - The counts are not cleared at the start of a job
+     - Jobs after one with a key delivery read KEY, and ``key_when_counts_differ_a`` fails
    * - ``formal-seq``
      - The short sweep ends one word early
      - Fails at step 26, the zeroed addresses incomplete when the sequencer becomes ready
    * - ``formal-seq-keys``
      - The zeroization moved after the first key write
      - Fails at step 163
+   * - ``formal-seq-keys``
+     - The key steps of decapsulation are passed over on the zeroization flag alone, without
+       ``cmp_seq_key_ok_i``
+     - Fails at step 188, a key step started while the count was not 4
    * - ``formal-prng-progress``
      - The keccak and mul wants tied low inside the unit, so a want no longer ends a held step
      - Ends UNKNOWN in 3 s, the induction step failing on both progress assertions, which fails the
@@ -2016,10 +2153,16 @@ written, the recomputation agrees.
 
 The unit testbenches of dpk_host and dpk_cmp are kept. The dpk_host testbench runs the unit
 against a scripted sequencer and DMA, which return every sequencer status and bus error at a chosen
-cycle, and it checks each parameter-block rule and window fault with a block of its own. The real
-units do not produce these outcomes on demand at the top level. The dpk_cmp testbench aborts the
-key-out command before and between the two shares, resets with a beat on the key port and tampers
-padding bits and single words of the compare, which a top-level decapsulation does not control.
+cycle, and it checks each parameter-block rule and window fault with a block of its own. The
+scripted sequencer also delivers the key. For an encapsulation or decapsulation it gives 32 key
+bytes per share on the DMA's key strobe inputs and one key port beat per share, as KEY_MEM and
+KEY_PORT ask. The bytes come in beats with partial, scattered and empty strobes, with the two shares
+mixed, and every beat lands at least a cycle before the done. A test can set the bytes and beats of
+each share, which is how ``unit_host_key`` makes each miscount. The scripted DMA fails any host
+command that has ``key`` set. The real units do not produce these outcomes on demand at the top
+level. The dpk_cmp testbench aborts the key-out command before and between the two shares, resets
+with a beat on the key port and tampers padding bits and single words of the compare, which a
+top-level decapsulation does not control.
 
 Verilator
 ---------
@@ -2151,3 +2294,57 @@ are counted from the Verilator data only, because the simulator writes no covera
      - The select finds the word or byte count of pass A or of pass B off its latched length, or
        the K_bar or K' register loaded other than once (4 bins)
      - ``unit_cmp``
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, a one-line fault drawn from the
+shipped RTL, to a copy of the tree and runs the row's test, which must fail. A mutant that builds
+and passes its test survives, and the target fails unless every row is killed or waived in
+``dv/mutants/waived.tsv``. A row is applied by matching its old text, so it follows its line when
+the file is edited, and a row whose text is gone stops the run. Row M40 was drawn on the
+sequencer's skip line, which changed when the key delivery count was added, so it left the table.
+The draw script added one row on the changed line in its place, again M40 (``drop-not``, killed by
+``test-kem-basic``).
+
+A mutant stays waived only when an equivalence run proves that no output of its unit can differ. The
+run is a SymbiYosys miter of the unit and a copy with the mutant applied by its old text, both read
+by Yosys with ``read_slang``. Both copies take the same inputs, reset is held in the first cycle for
+both, every other input is free, and every output is compared in every cycle. The proof must be
+unbounded. ``make mutants-eq`` holds the run of each waived row and fails on a counterexample, an
+undecided run or its time limit of 600 s. It runs in about 8 s on one core. The three rows first
+waived by reading were each run as such a miter. M33 was proved equivalent and stays waived. M07 and
+M18 gave counterexamples and left the waiver list, and new checks in their unit testbenches now kill
+them.
+
+.. list-table:: Waived and formerly waived mutants
+   :header-rows: 1
+   :widths: 8 22 35 35
+
+   * - Mutant
+     - Change
+     - Run
+     - Result
+   * - M33
+     - dpk_host_layout_check, reset value of ``layout_job_error_o`` 0 to 1
+     - Miter of dpk_host_param_check, the smallest module above the mutated line whose outputs the
+       rest of the host reads, because the layout check's own output differs in reset and is read
+       only when the parameter check finishes. abc scorr followed by pdr (``make mutants-eq``,
+       ``dv/mutants/eq/m33.sby``)
+     - Proved equivalent without a depth bound, in about 7 s. The row stays waived
+   * - M07
+     - dpk_dma, reset value of ``alarm_seen_q`` 0 to 1
+     - Miter of dpk_dma, which holds the mutated line, with the clock gate cell's latch kept and
+       the clock modelled edge by edge. Bounded run of 8 steps with smtbmc and yices
+     - Counterexample at step 5. With the unit enabled and the alarm low after reset, the mutant
+       opens its clock gate, so ``m_axi_rready_o`` and ``m_axi_bready_o`` rise one cycle early. An
+       alarm already high in the first enabled cycle starts no drain, and the read buffer RAMs keep
+       their words. ``test-dma`` kills it with the alarm raised in reset (drain seen, read buffer
+       RAMs zero, no request issued)
+   * - M18
+     - dpk_samp_barrett, reset value of ``carry_s3_q`` 0 to 1
+     - Miter of dpk_samp, because the Barrett carry reaches ``samp_conv_red0_o.carry`` and
+       ``samp_conv_red1_o.carry`` without a register. Bounded run of 20 steps with abc bmc3
+     - Counterexample at step 4. After a start without a clear and two pipeline advances, the
+       mutant drives the reduction carries high while their valid is low. ``test-samp`` kills it
+       by checking that reset leaves every register of both Barrett pipelines at zero
