@@ -30,3 +30,16 @@ pnr-report:
 	  PNR_BC_LIBS="$(PNR_BC_LIBS)" sta -no_init -no_splash -exit syn/pnr_sta.tcl > $(PNR_OUT)/sta.log 2>&1 \
 	  || { tail -n 20 $(PNR_OUT)/sta.log; echo "FAIL pnr: static timing did not run"; exit 1; }
 	python3 syn/pnr_report.py $(PNR_OUT) $(PNR_OUT)/sta.log
+
+# the routed netlist's hold at the fast corner with its library files alone, once per layout
+.PHONY: pnr-bc-hold
+pnr-bc-hold:
+	@test -f $(PNR_OUT)/results/asap7/$(TOP)/base/6_final.v || { echo "FAIL pnr-bc-hold: no routed netlist, run make pnr"; exit 1; }
+	PNR_TOP=$(TOP) PNR_RESULTS=$(PNR_OUT)/results/asap7/$(TOP)/base PNR_BC_LIBS="$(PNR_BC_LIBS)" \
+	  sta -no_init -no_splash -exit syn/pnr_bc_hold.tcl > $(PNR_OUT)/sta_bc_hold.log 2>&1 \
+	  || { tail -n 20 $(PNR_OUT)/sta_bc_hold.log; echo "FAIL pnr-bc-hold: static timing did not run"; exit 1; }
+	@awk '/^corner BC alone min/ {on = 1; next} on && NF == 0 && n > 0 {on = 0} \
+	  on && $$1 != "Group" && $$1 !~ /^-+$$/ && NF == 2 && $$2 ~ /^-?[0-9.]+$$/ { \
+	    if (n == 0 || $$2 < worst) worst = $$2; n++ } \
+	  END {if (n == 0) exit 1; printf "BC hold with the fast files alone: worst slack %.1f ps\n", worst}' \
+	  $(PNR_OUT)/sta_bc_hold.log || { echo "FAIL pnr-bc-hold: no slack in the report"; exit 1; }
