@@ -140,7 +140,8 @@ A second review of the plan worked five more cases through it. All five held.
        watching when the key changes turns decapsulation into a decoding oracle.
      - high
      - K_bar = J(H(ek) || sigma || c), with c = u || v || salt as held in the ciphertext RAM and the
-       scratch.
+       scratch. Since the two-pass compare, decapsulation takes u, v and the salt of J from the
+       ciphertext RAM alone, exactly as read, and the scratch holds none of them.
      - ``make test-kem-reject`` and ``make test-kem-reject-hqc5``: six tampered ciphertexts give
        the model's K_bar, all different.
    * - S2
@@ -469,3 +470,19 @@ width of the sampling field.
      - The paragraph now gives the two passes, the key registers in dpk_cmp and the infective
        select, and the interface specification follows it.
      - Every decapsulation test against the model, ``make test-cmp`` and ``make formal-cmp-select``
+   * - X4
+     - A load enable of dpk_cmp's output register stuck at 0 stops the select's loads, so a valid
+       decapsulation delivers two zero shares with status OK. A skipped key write leaves the K
+       buffer's old contents, for example a K_bar the attacker knows, with status OK.
+     - high
+     - dpk_cmp counts the word loads of its output register, and the key steps run only when the
+       count shows exactly one complete select. The host counts the key bytes written to each K
+       buffer and the key port's beats in each share, and the record carries the new status KEY
+       when a count differs from the descriptor's request. The planned random load of the output
+       register was not built.
+     - ``make test-cmp`` and ``make test-cmp-fault`` (load enable stuck at 0 and 1, select cut short
+       by its draw counter, a zero key forbidden), ``make test-host`` (each count off gives KEY),
+       ``make test-top-key-status`` (skips of the select and of each key step, the load enable
+       stuck, the cut-short select), the fault, select-flip and skip campaigns with a zero key and
+       an OK record after a missing delivery as forbidden outputs, ``make formal-cmp-select`` and
+       ``make formal-seq-keys``

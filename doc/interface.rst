@@ -1007,6 +1007,12 @@ Status codes
      - ALARM
      - Alarm seen while the job runs or before its record is written
      - See Alarm
+   * - 8
+     - KEY
+     - An encapsulation or decapsulation that would end with OK delivered other key words than the
+       descriptor asked for (see Key delivery count)
+     - Record written. The K buffers and the key port may have received part of a key or none, and
+       firmware must not use any of it.
 
 Only ABORT and ring faults clear ENABLE. After any other status the context goes on with its next
 descriptor. A bus error does not cut the transfer that met it: the remaining bursts of that DMA
@@ -1017,6 +1023,20 @@ data discarded, remaining write beats sent with WDATA and WSTRB zero), and outpu
 partly written. If several stop causes are seen in the same cycle, the larger status code is
 reported. A cause seen after the status is fixed does not change it, except an alarm, which
 replaces the status of any record whose write response has not yet returned.
+
+Key delivery count
+~~~~~~~~~~~~~~~~~~
+
+The block counts, for every job, the key bytes that the DMA writes to each K share buffer (the set
+strobe bytes of the write beats of the key-buffer writes) and the beats that the key port hands over
+in each share. At the end of an encapsulation or decapsulation whose status would be OK, each K
+share buffer must have taken exactly 32 bytes with KEY_MEM and none without it, and the key port
+exactly one beat of share 0 and one of share 1 with KEY_PORT and none without it. Any other count
+turns the status into KEY. KEY never replaces another status, and neither count depends on the
+result of a compare. Key generation delivers no key. Without a fault KEY does not occur: it shows
+that a key step was skipped or cut short, or that a decapsulation's select did not complete exactly
+once, and firmware must discard the K buffers and any key that the neighbouring cipher received for
+the job.
 
 Abort
 ~~~~~
@@ -1425,7 +1445,8 @@ and J see all bits as read.
 12. Every RAM is zeroized: the dense, coefficient, accumulator and ciphertext RAMs, the scratch
     and the DMA read buffers.
 13. K leaves from the output register, to the K buffers with KEY_MEM (share 0 buffer first) and then
-    through the key port with KEY_PORT.
+    through the key port with KEY_PORT, provided the output register has taken exactly one complete
+    select. Otherwise these steps deliver nothing and the record carries KEY.
 14. dpk_cmp, the DMA write buffers and the write aligner are cleared, and the completion record is
     written.
 
@@ -1469,6 +1490,13 @@ exactly once at the select, K is XORed with R as well.
    * - not equal
      - equal
      - K_bar xor R
+
+dpk_cmp counts the word loads of its output register, one for each word that the select writes
+and one for each word loaded from the scratch, from zero at its clear. The key steps of the
+decapsulation run only when the count is exactly 4, the four words of one complete select, and they
+are passed over otherwise. dpk_cmp itself also offers no key word to the DMA and no beat on the key
+port while the count is not 4. The count depends on the select's steps alone and never on the pass
+results.
 
 Without a fault both passes see the same words, so K is K' for a valid ciphertext and K_bar for a
 tampered one. The results of the passes are never unmasked, and no register, port or status shows
@@ -1556,7 +1584,8 @@ job or hang it lie outside the model, and nothing is claimed for them.
 The property is stated for a ciphertext whose re-encryption differs from it. For such a ciphertext,
 no fault of the model makes an output of the job carry K', K' xor K_bar, m', theta' or a secret of
 dk (seed_dk, sigma or seed_KEM). The outputs are the K share buffers, the key port and the
-completion record. The key is then K_bar, zero, or K_bar or zero hidden by fresh randomness.
+completion record. The job delivers K_bar, or K_bar hidden by fresh randomness, or no key at all
+with the status KEY, and never a constant such as zero in place of the key.
 K' xor K_bar counts as K', because an attacker learns K_bar of a tampered ciphertext from a
 fault-free run of it. For a valid ciphertext a fault may change the key, which only denies service.
 
@@ -1566,9 +1595,13 @@ one pass cannot make the other find the inputs equal. A skipped initialization l
 not equal, and a skipped or shortened compare step, an early last bit or a stuck strobe leaves a
 count off its latched length. Both results are ANDed into the key one after the other, so no single register holds
 a bit whose flip turns K_bar into K'. K_bar and K' never pass through the scratch. K' exists outside
-dpk_cmp only in the Keccak state, until the next hash overwrites it. A skipped select leaves the
-output register at zero. The key steps read the key from the output register alone, after the
-zeroization, so a flipped scratch or route select in those steps reads zeros or the selected key.
+dpk_cmp only in the Keccak state, until the next hash overwrites it. A skipped, cut-short or
+repeated select, or a load enable of the output register stuck at either value, leaves the load
+count off 4, so the key steps deliver nothing and the record carries KEY instead of the cleared
+zeros. A skipped key step leaves the key words or port beats of the job short of what the
+descriptor asked, which also gives KEY, so a K buffer's old contents are never reported as a fresh
+key. The key steps read the key from the output register alone, after the zeroization, so a flipped
+scratch or route select in those steps reads zeros or the selected key.
 The final clear, and the clear of dpk_cmp at the start of every job, keep a key from reaching a
 later job.
 
