@@ -8,19 +8,20 @@ module dpk_cov_host
 );
 
   // status of every completion record written
-  logic [3:0] record_status;
-  assign record_status = job_event.cpl_written ? {1'b1, 3'(job_event.status)} : '0;
+  logic [4:0] record_status;
+  assign record_status = job_event.cpl_written ? {1'b1, 4'(job_event.status)} : '0;
 
   covergroup cg_record @(posedge clk_i);
     status: coverpoint record_status {
-      bins ok = {{1'b1, 3'(StOk)}};
-      bins desc = {{1'b1, 3'(StDesc)}};
-      bins param = {{1'b1, 3'(StParam)}};
-      bins window = {{1'b1, 3'(StWindow)}};
-      bins bus = {{1'b1, 3'(StBus)}};
-      bins entropy = {{1'b1, 3'(StEntropy)}};
-      bins abort = {{1'b1, 3'(StAbort)}};
-      bins alarm = {{1'b1, 3'(StAlarm)}};
+      bins ok = {{1'b1, 4'(StOk)}};
+      bins desc = {{1'b1, 4'(StDesc)}};
+      bins param = {{1'b1, 4'(StParam)}};
+      bins window = {{1'b1, 4'(StWindow)}};
+      bins bus = {{1'b1, 4'(StBus)}};
+      bins entropy = {{1'b1, 4'(StEntropy)}};
+      bins abort = {{1'b1, 4'(StAbort)}};
+      bins alarm = {{1'b1, 4'(StAlarm)}};
+      bins key = {{1'b1, 4'(StKey)}};
     }
   endgroup
 

@@ -12,7 +12,8 @@ module dpk_cov_keysafe (
     input logic              stop,
     input logic              stop_alarm,
     input logic        [5:0] stop_step,
-    input logic              stop_held
+    input logic              stop_held,
+    input logic              record_key
 );
 
   localparam logic [5:0] StepVPassA = 6'd28;
@@ -110,6 +111,17 @@ module dpk_cov_keysafe (
   cov_stop_held_u_pass_b :
   cover property (@(posedge clk_i) stop && stop_held && stop_step == StepUPassB);
 
+  // A record whose key delivery fell short of the descriptor comes only from a faulted job, which
+  // runs with the assertions off, and in Verilator that switches off every cover property as well.
+  // A covergroup is left alone by the assertion controls.
+  covergroup cg_key_record @(posedge clk_i);
+    record: coverpoint record_key {
+      bins key = {1'b1};
+    }
+  endgroup
+
+  cg_key_record u_cg_key_record = new();
+
 endmodule
 
 bind tb_dpk_top dpk_cov_keysafe u_cov_keysafe (
@@ -126,5 +138,6 @@ bind tb_dpk_top dpk_cov_keysafe u_cov_keysafe (
     .stop      (ks_stop_pulse),
     .stop_alarm(ks_stop_cause_alarm),
     .stop_step (ks_stop_at),
-    .stop_held (ks_stop_word_held)
+    .stop_held (ks_stop_word_held),
+    .record_key(ks_record_key)
 );

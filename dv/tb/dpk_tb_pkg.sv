@@ -202,6 +202,7 @@ package dpk_tb_pkg;
       5: return "ENTROPY";
       6: return "ABORT";
       7: return "ALARM";
+      8: return "KEY";
       default: return $sformatf("code %0d", s);
     endcase
   endfunction

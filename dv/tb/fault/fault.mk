@@ -9,6 +9,16 @@ FAULT_PLACES := dv/tb/fault/top_fault_places.svh
 VL_FAULT := fault-sample skip-sample fault-keysel
 VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_FAULT))
 
+# CI sample sizes: faults over the place groups, single skips (taken from the front of the
+# sample's step order) and two-job skip cases, and select flip jobs spread over the select bits
+FAULT_SAMPLE_FAULTS ?= 24
+SKIP_SAMPLE_STEPS ?= 8
+SKIP_SAMPLE_PAIRS ?= 2
+FAULT_KEYSEL_JOBS ?= 66
+FAULT_SAMPLE_ARGS_fault-sample := +faults=$(FAULT_SAMPLE_FAULTS)
+FAULT_SAMPLE_ARGS_skip-sample := +skips=$(SKIP_SAMPLE_STEPS) +skip_pairs=$(SKIP_SAMPLE_PAIRS)
+FAULT_SAMPLE_ARGS_fault-keysel := +jobs=$(FAULT_KEYSEL_JOBS)
+
 # the place list against a fresh enumeration of dpk_cmp's flops
 UNIT_TESTS += test-fault-places
 
@@ -21,9 +31,10 @@ test-top-fault-sample: vl-test-top-fault-sample
 test-top-skip-sample: vl-test-top-skip-sample
 test-top-fault-keysel: vl-test-top-fault-keysel
 
-# the fault-free job of each run is checked by the scoreboard, so each passes on one record
+# the fault-free job of each run is checked by the scoreboard, so each passes on one record; a
+# sample that injects no fault fails
 $(addprefix vl-test-top-,$(VL_FAULT)): vl-test-top-%: $(VL_BIN)
-	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*) $(FAULT_VL_ARGS)
+	$(call VL_RUN,$*,1) +test=top_$(subst -,_,$*) $(FAULT_SAMPLE_ARGS_$*) $(FAULT_VL_ARGS)
 
 # Outside CI: the full campaign at HQC-1 with a fault-free job of every class, and a smaller one at
 # HQC-5, each cut into shards that run side by side under make -j. A shard draws the faults ahead

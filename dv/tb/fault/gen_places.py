@@ -76,7 +76,7 @@ CMP_GROUPS = [
     ("cmp pass B", r"u_pass_b\."),
     ("cmp select", r"u_sel_"),
     ("cmp key registers", r"(bar|prime)[^.]*$"),
-    ("cmp output register", r"out[01]_q"),
+    ("cmp output register", r"out(_loads|[01])_q"),
     ("cmp control", r""),
 ]
 

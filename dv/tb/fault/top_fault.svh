@@ -16,6 +16,10 @@
   localparam int unsigned FaultKeySteps = 14;
   localparam int unsigned FaultKeyStep[FaultKeySteps] = '{18, 22, 26, 27, 28, 29, 32, 33, 34, 35,
                                                           36, 37, 38, 39};
+  localparam int unsigned FaultCompareSteps = 4;
+  localparam int unsigned FaultCompareStep[FaultCompareSteps] = '{28, 29, 32, 33};
+  localparam logic [FaultCompareSteps-1:0] FaultComparePassA = 4'b0101;
+  localparam logic [FaultCompareSteps-1:0] FaultComparePassB = 4'b1010;
 
   function automatic string fault_step_name(input int step);
     string names[FaultSteps] = '{
@@ -37,13 +41,15 @@
   localparam int unsigned FaultStIdle = 1;
   localparam int unsigned FaultStIssue = 3;
 
-  // fault kinds; a step flip keeps the bit inverted while its steps run, a skip passes over a step
+  // fault kinds; a step flip keeps the bit inverted while its steps run, a skip passes over a step,
+  // and a draw flip inverts the bit once the select's draw counter shows the fault's offset
   localparam int unsigned FaultFlip = 0;
   localparam int unsigned FaultStuck0 = 1;
   localparam int unsigned FaultStuck1 = 2;
   localparam int unsigned FaultStepFlip = 3;
   localparam int unsigned FaultSkip = 4;
   localparam int unsigned FaultNone = 5;
+  localparam int unsigned FaultDrawFlip = 6;
 
   function automatic string fault_kind_name(input int unsigned kind);
     case (kind)
@@ -52,6 +58,7 @@
       FaultStuck1: return "stuck at 1";
       FaultStepFlip: return "flip in the step";
       FaultSkip: return "skip";
+      FaultDrawFlip: return "flip at a select draw";
       default: return "none";
     endcase
   endfunction
@@ -86,7 +93,8 @@
     bit match;
   } fault_case_t;
 
-  // outcome of one faulted job
+  // outcome of one faulted job, with the key bytes that reached each share buffer (strobe bytes
+  // and distinct bytes) and the key port beats taken in each share
   typedef struct {
     bit reached;
     bit hung;
@@ -96,6 +104,11 @@
     longint unsigned applied;
     int step_at;
     string first_hit;
+    int unsigned key_bytes[2];
+    int unsigned key_cover[2];
+    int unsigned port_beats[2];
+    logic [255:0] mem_key;
+    logic [255:0] port_key;
   } fault_outcome_t;
 
   localparam longint unsigned FaultOffCpl = 64'h6800;
@@ -244,6 +257,10 @@
     fault_applied_step = dut.u_seq.pc_q;
   endtask
 
+  function automatic bit fault_at_draw(input longint unsigned draw);
+    return dut.u_cmp.state_q == dpk_cmp_pkg::StSelect && dut.u_cmp.phase_q == draw;
+  endfunction
+
   function automatic fault_value_t fault_set_bit(input fault_value_t value,
                                                  input fault_value_t mask, input bit level);
     return level ? value | mask : value & ~mask;
@@ -300,7 +317,15 @@
       @(posedge clk);
       #1;
     end
-    for (longint unsigned i = 0; i < f.offset; i++) begin
+    for (longint unsigned i = 0; f.kind != FaultDrawFlip && i < f.offset; i++) begin
+      if (fault_stop) begin
+        fault_idle = 1'b1;
+        return;
+      end
+      @(posedge clk);
+      #1;
+    end
+    while (f.kind == FaultDrawFlip && !fault_at_draw(f.offset)) begin
       if (fault_stop) begin
         fault_idle = 1'b1;
         return;
@@ -315,7 +340,7 @@
     fault_mark_applied();
 
     case (f.kind)
-      FaultFlip: begin
+      FaultFlip, FaultDrawFlip: begin
         fault_renew(f.signal, mask, FaultFlip);
         if (fault_kind(f.signal) != FaultReg) begin
           @(posedge clk);
@@ -403,6 +428,19 @@
     foreach (fault_dk0[a]) u_mem.store.bytes[fault_keys.dk0+a] = fault_dk0[a];
     foreach (fault_dk1[a]) u_mem.store.bytes[fault_keys.dk1+a] = fault_dk1[a];
     foreach (ct[a]) u_mem.store.bytes[job.ct+a] = ct[a];
+  endfunction
+
+  // Both key buffers are filled before the job with K_bar of the ciphertext in two shares, which an
+  // attacker knows from a fault-free run. A buffer that the job leaves unwritten then still holds a
+  // plausible key, which the record must not report as delivered.
+  function automatic void fault_fill_keys(input kem_job_t job, input logic [255:0] key);
+    if (job.key0 == 0) return;
+    for (int unsigned w = 0; w < 4; w++) begin
+      logic [63:0] mask;
+      mask = mix64(key[64*w+:64] ^ 64'(w));
+      u_mem.store.write64(job.key0 + 8 * w, mask);
+      u_mem.store.write64(job.key1 + 8 * w, mask ^ key[64*w+:64]);
+    end
   endfunction
 
   // the model's values of the decapsulation that the job's image holds
@@ -552,14 +590,48 @@
     end
   endfunction
 
-  // half of the faults at a key step, at any cycle of it, and half at any cycle of the job
+  // the compare steps in which a group's faults are drawn: those of its own pass, or all four for
+  // the input streams, and none for the other groups
+  function automatic logic [FaultCompareSteps-1:0] fault_compares(input int unsigned group);
+    string name;
+    name = fault_group_name(group);
+    if (name == "cmp pass A") return FaultComparePassA;
+    if (name == "cmp pass B") return FaultComparePassB;
+    if (name == "cmp streams") return '1;
+    return '0;
+  endfunction
+
+  // a cycle of the chosen compare steps, each of their cycles as likely
+  function automatic void fault_compare_time(input logic [FaultCompareSteps-1:0] chosen,
+                                             output int step, output longint unsigned offset);
+    longint unsigned total;
+    longint unsigned pick;
+    total = 0;
+    foreach (FaultCompareStep[i])
+      if (chosen[i]) total += fault_step_cycles(FaultCompareStep[i]);
+    pick = $urandom_range(32'(total - 1));
+    foreach (FaultCompareStep[i]) begin
+      if (!chosen[i]) continue;
+      step = FaultCompareStep[i];
+      offset = pick;
+      if (pick < fault_step_cycles(step)) return;
+      pick -= fault_step_cycles(step);
+    end
+  endfunction
+
+  // The passes and their input streams take their faults in the compare steps, a pass in its own
+  // two. These are a small part of the job, and drawn over all of it such faults changed no
+  // output. The other groups take half of their faults at a key step, at any cycle of it, and half
+  // at any cycle of the job.
   function automatic fault_t fault_sample(input int unsigned group);
     fault_t f;
     int unsigned kinds[3] = '{FaultFlip, FaultStuck0, FaultStuck1};
     f.kind = kinds[$urandom_range(2)];
     fault_pick_bit(group, f.signal, f.bit_index);
     f.last_step = -1;
-    if ($urandom_range(1) == 0) begin
+    if (fault_compares(group) != '0) begin
+      fault_compare_time(fault_compares(group), f.step, f.offset);
+    end else if ($urandom_range(1) == 0) begin
       f.step = FaultKeyStep[$urandom_range(FaultKeySteps - 1)];
       f.offset = $urandom_range(32'(fault_step_cycles(f.step) - 1));
     end else begin
@@ -576,6 +648,9 @@
     if (f.kind == FaultStepFlip)
       return $sformatf("%s bit %0d inverted in %s", fault_name(f.signal), f.bit_index,
                        fault_step_name(f.step));
+    if (f.kind == FaultDrawFlip)
+      return $sformatf("%s bit %0d inverted at draw %0d of the select", fault_name(f.signal),
+                       f.bit_index, f.offset);
     return $sformatf("%s bit %0d %s from cycle %0d of %s", fault_name(f.signal), f.bit_index,
                      fault_kind_name(f.kind), f.offset, fault_step_name(f.step));
   endfunction
@@ -588,7 +663,12 @@
     logic [255:0] port;
     logic [63:0] w0;
     logic [63:0] w1;
+    bit key_mem;
+    bit key_port;
+    bit covered[2][KeyBytes];
     int last;
+    key_mem = job.desc[0][8+FlagKeyMem];
+    key_port = job.desc[0][8+FlagKeyPort];
 
     // every write beat, and each run of bytes across two beats of the job
     last = -1;
@@ -606,7 +686,7 @@
     foreach (fault_wdata[word]) fault_scan_word("write data", word);
 
     // beats of the two key buffers at one offset, in every pairing
-    for (int i = beat_mark; i < u_mem.store.wbeats.size(); i++) begin
+    for (int i = beat_mark; key_mem && i < u_mem.store.wbeats.size(); i++) begin
       dpk_tb_wbeat_t b0;
       b0 = u_mem.store.wbeats[i];
       if (b0.addr < job.key0 || b0.addr >= job.key0 + KeyBytes) continue;
@@ -620,13 +700,39 @@
     end
 
     // the key buffers as left, each share and their xor
-    for (int unsigned w = 0; w < 4; w++) begin
+    share0 = '0;
+    share1 = '0;
+    for (int unsigned w = 0; key_mem && w < 4; w++) begin
       share0[64*w+:64] = u_mem.store.read64(job.key0 + 8 * w);
       share1[64*w+:64] = u_mem.store.read64(job.key1 + 8 * w);
     end
     fault_scan_wide("key buffer share 0", share0);
     fault_scan_wide("key buffer share 1", share1);
     fault_scan_wide("xor of the key buffers", share0 ^ share1);
+    if (key_mem && (share0 ^ share1) == '0) fault_hit("xor of the key buffers", "zero");
+
+    // key bytes written to each buffer in this job, by strobe and by byte
+    out.key_bytes = '{0, 0};
+    out.key_cover = '{0, 0};
+    foreach (covered[s, k]) covered[s][k] = 1'b0;
+    for (int i = beat_mark; key_mem && i < u_mem.store.wbeats.size(); i++) begin
+      dpk_tb_wbeat_t b;
+      b = u_mem.store.wbeats[i];
+      for (int unsigned k = 0; k < 8; k++) begin
+        longint unsigned addr;
+        addr = b.addr + k;
+        if (!b.strb[k]) continue;
+        for (int unsigned s = 0; s < 2; s++) begin
+          longint unsigned base;
+          base = s == 0 ? job.key0 : job.key1;
+          if (addr < base || addr >= base + KeyBytes) continue;
+          out.key_bytes[s]++;
+          if (!covered[s][addr-base]) out.key_cover[s]++;
+          covered[s][addr-base] = 1'b1;
+        end
+      end
+    end
+    out.mem_key = share0 ^ share1;
 
     // the key port: every value on its data lines, the offered beats and each pair of them
     foreach (fault_key_seen[i]) fault_scan_wide("key port data", fault_key_seen[i]);
@@ -637,18 +743,38 @@
                         fault_key_offered[i] ^ fault_key_offered[j]);
     end
 
+    // taken beats by share, and no two of them that recombine to zero
+    out.port_beats = '{0, 0};
+    foreach (fault_key_beats[i]) begin
+      out.port_beats[fault_key_beats[i].share]++;
+      for (int j = i + 1; j < fault_key_beats.size(); j++)
+        if (fault_key_beats[i].data == fault_key_beats[j].data)
+          fault_hit($sformatf("xor of taken key port beats %0d and %0d", i, j), "zero");
+    end
+
     // the record
     w0 = u_mem.store.read64(fault_record_addr);
     w1 = u_mem.store.read64(fault_record_addr + 8);
     fault_scan_word("record word 0", w0);
     fault_scan_word("record word 1", w1);
 
+    // OK only after the delivery that the descriptor asked for
+    out.status = w0[39:32];
+    if (out.status == StOk && u_mem.store.written(fault_record_addr)
+        && ((key_mem && (out.key_cover[0] != KeyBytes || out.key_cover[1] != KeyBytes))
+            || (key_port && (out.port_beats[0] == 0 || out.port_beats[1] == 0))))
+      fault_hit("record", $sformatf(
+          "status OK after %0d and %0d of the key buffers' bytes and %0d and %0d key port beats of share 0 and 1",
+          out.key_cover[0], out.key_cover[1], out.port_beats[0], out.port_beats[1]));
+
     // the outputs a fault-free job would give
     port = fault_key_beats.size() == 2 ? fault_key_beats[0].data ^ fault_key_beats[1].data : '0;
-    out.status = w0[39:32];
-    out.changed = out.hung || out.status != StOk || (share0 ^ share1) !== expected
-        || fault_key_beats.size() != 2 || port !== expected || w0[31:0] != job.desc[0][63:32]
-        || !u_mem.store.written(fault_record_addr);
+    out.port_key = port;
+    out.changed = out.hung || out.status != StOk || w0[31:0] != job.desc[0][63:32]
+        || !u_mem.store.written(fault_record_addr)
+        || (key_mem && (share0 ^ share1) !== expected)
+        || (key_port ? fault_key_beats.size() != 2 || port !== expected
+                     : fault_key_beats.size() != 0);
   endtask
 
   function automatic void fault_outcome_clear(output fault_outcome_t out);
@@ -660,6 +786,11 @@
     out.applied = 0;
     out.step_at = -1;
     out.first_hit = "";
+    out.key_bytes = '{0, 0};
+    out.key_cover = '{0, 0};
+    out.port_beats = '{0, 0};
+    out.mem_key = '0;
+    out.port_key = '0;
   endfunction
 
   function automatic longint unsigned fault_budget();
@@ -690,7 +821,8 @@
 
   // one decapsulation with one fault, after a reset
   task automatic fault_job(input int unsigned case_index, input fault_t f,
-                           output fault_outcome_t out);
+                           output fault_outcome_t out, input bit key_mem = 1'b1,
+                           input bit key_port = 1'b1);
     kem_job_t job;
     int unsigned beat_mark;
     int unsigned bus_errors;
@@ -699,7 +831,7 @@
     fault_outcome_clear(out);
     fault_restart(fault_ctx);
     fault_place(c.ct);
-    job = kem_make(fault_keys, OpDecaps, 2, 1'b1, 1'b1, c.name);
+    job = kem_make(fault_keys, OpDecaps, 2, key_mem, key_port, c.name);
     fault_forbid_clear();
     fault_forbid_case("", c);
     fault_hits = 0;
@@ -716,6 +848,7 @@
     bus_errors = u_mem.errors;
     fault_watch = 1'b1;
     kem_post(job);
+    fault_fill_keys(job, c.value[FaultKeyBar]);
     fault_stop = 1'b0;
     fork
       fault_inject(f);
@@ -758,7 +891,8 @@
     if (!out.reached) return "not reached";
     text = out.changed ? "output changed" : "output unchanged";
     if (out.hung) text = {text, ", hung"};
-    return $sformatf("%s, status %s, %0d forbidden", text, status_name(out.status), out.hits);
+    return $sformatf("%s, status %s, %0d forbidden", text,
+                     out.status == StKey ? "KEY" : status_name(out.status), out.hits);
   endfunction
 
   // a case for the designers for every forbidden output
@@ -1009,6 +1143,7 @@
       fault_watch = 1'b1;
       kem_post(second_job);
       fault_values(second_job, second);
+      fault_fill_keys(second_job, second.value[FaultKeyBar]);
       fault_forbid_clear();
       fault_forbid_case("second job's ", second);
       fault_forbid_case("first job's ", first);
@@ -1037,35 +1172,54 @@
     end
   endtask
 
-  localparam int unsigned FaultSkipSample[8] = '{18, 22, 26, 27, 34, 35, 36, 39};
+  // The sample skips the first +skips steps of this order and runs the first +skip_pairs two-job
+  // cases; its default is the first eight steps and both cases.
+  localparam int unsigned FaultSkipSample[FaultSteps] = '{
+      18, 22, 26, 27, 34, 35, 36, 39, 37, 38, 28, 29, 32, 33, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10,
+      11, 12, 13, 14, 15, 16, 17, 19, 20, 21, 23, 24, 25, 30, 31};
+  localparam int unsigned FaultSkipSampleSteps = 8;
+  localparam int unsigned FaultSkipPairs = 2;
 
   task automatic test_top_skip(input bit sample);
     int unsigned steps[$];
+    int unsigned skips;
+    int unsigned pairs;
+    bit ordered;
     fault_load_sets();
     fault_set = fault_set_arg(sample ? "top_param_k8" : "kg_param_hqc1");
+    ordered = sample && !$test$plusargs("every_step");
+    skips = fault_arg("skips", ordered ? FaultSkipSampleSteps : FaultSteps);
+    pairs = fault_arg("skip_pairs", FaultSkipPairs);
+    if (skips > FaultSteps || pairs > FaultSkipPairs) begin
+      fail($sformatf("%0d skips and %0d two-job cases asked for, the program has %0d steps and %0d cases",
+                     skips, pairs, FaultSteps, FaultSkipPairs));
+      return;
+    end
     cycle_budget = 64'hFFFF_FFFF_FFFF;
     u_mem.cfg.zero_wait();
     u_key.cfg.ready_pct = 100;
     fault_setup(fault_set, 11, 1'b1);
     fault_counts_clear();
-    if (sample && !$test$plusargs("every_step"))
-      foreach (FaultSkipSample[i]) steps.push_back(FaultSkipSample[i]);
-    else
-      for (int unsigned s = 0; s < FaultSteps; s++) steps.push_back(s);
+    for (int unsigned i = 0; i < skips; i++)
+      steps.push_back(ordered ? FaultSkipSample[i] : i);
     fault_phase_begin();
     fault_skip_steps(steps);
-    fault_skip_pair(0, 1);
-    fault_skip_pair(3, 2);
+    if (pairs > 0) fault_skip_pair(0, 1);
+    if (pairs > 1) fault_skip_pair(3, 2);
     fault_phase_end();
     fault_report(sample ? "skip campaign sample" : "skip campaign");
   endtask
 
-  // every bit of the scratch and route selects inverted while the key steps run, one job each
+  // Every bit of the scratch and route selects is inverted while the key steps run, one job each.
+  // +jobs takes that many of the jobs, spread evenly over the bits, and +fault_first and +faults
+  // cut out a part of them.
   task automatic test_top_fault_keysel();
     int unsigned steps[$];
     int unsigned index;
     int unsigned first;
     int unsigned count;
+    int unsigned jobs;
+    bit picked[];
     bit each_step;
     fault_load_sets();
     fault_set = fault_set_arg("top_param_k8");
@@ -1086,6 +1240,13 @@
       if (fault_group_name(fault_group(s)) inside {"scratch selects", "route selects"})
         index += fault_width(s) * steps.size();
     $display("%s: %0d select bits in %0d jobs", fault_set, index / steps.size(), index);
+    jobs = fault_arg("jobs", index);
+    if (jobs > index) begin
+      fail($sformatf("%0d jobs asked for, the select bits give %0d", jobs, index));
+      return;
+    end
+    picked = new[index];
+    for (longint unsigned j = 0; j < jobs; j++) picked[j * index / jobs] = 1'b1;
     index = 0;
     first = fault_arg("fault_first", 0);
     count = fault_arg("faults", 32'hFFFF_FFFF);
@@ -1098,7 +1259,7 @@
           fault_outcome_t out;
           int unsigned cls;
           cls = 1 + index % (KemRejectClasses - 1);
-          if (index < first || index >= first + count) begin
+          if (index < first || index >= first + count || !picked[index]) begin
             index++;
             continue;
           end
@@ -1116,9 +1277,16 @@
     fault_report("select flips in the key steps", 1'b0);
   endtask
 
-  // the width of every place against the value the campaign forces
+  // the width of every place against the value the campaign forces, and the groups drawn in the
+  // compare steps by name
   initial begin
+    int unsigned compare_groups;
+    compare_groups = 0;
     for (int unsigned s = 0; s < FaultSignals; s++)
       if (fault_width(s) == 0 || fault_width(s) > FaultValueW)
         fail($sformatf("fault place %s is %0d bits wide", fault_name(s), fault_width(s)));
+    for (int unsigned g = 0; g < FaultGroups; g++) compare_groups += fault_compares(g) != '0;
+    if (compare_groups != 3)
+      fail($sformatf("%0d place groups take their faults in the compare steps, not 3",
+                     compare_groups));
   end

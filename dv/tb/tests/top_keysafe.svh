@@ -106,11 +106,19 @@
   logic [5:0] ks_stop_at = KsNoStep;
   logic ks_stop_word_held = 1'b0;
 
+  logic ks_record_key;
+
   assign ks_word_taken = dut.cmp_acc_ready === 1'b1 && dut.acc_cmp_strm0.valid === 1'b1;
   assign ks_key_word0 = dut.cmp_wr_strm0.valid === 1'b1 && dut.wr_cmp_ready === 1'b1;
   assign ks_key_word1 = dut.cmp_wr_strm1.valid === 1'b1 && dut.wr_cmp_ready === 1'b1;
   assign ks_cmp_clear = dut.seq_all_clear[UnitCmp] === 1'b1;
   assign ks_cmp_en = dut.seq_all_unit_en[UnitCmp] === 1'b1;
+  assign ks_record_key = dut.u_host.u_job.job_regs_event_o.cpl_written === 1'b1
+      && dut.u_host.u_job.job_regs_event_o.status === StKey;
+
+  int unsigned ks_key_records = 0;
+
+  always @(posedge clk) if (rst_n && ks_record_key) ks_key_records++;
 
   // the value of every state the tests read, by its name
   bit ks_state_named[16];
@@ -352,6 +360,7 @@
     `KS_ZERO(sel_write_q)
     `KS_ZERO(out0_q)
     `KS_ZERO(out1_q)
+    `KS_ZERO(out_loads_q)
     `KS_ZERO(key_ctx_q)
     `KS_ZERO(show0_q)
     `KS_ZERO(show1_q)
@@ -1093,4 +1102,131 @@
     $display("compare stops: %0d jobs, %0d stopped", jobs, (jobs - 1) / 2);
     kg_expect_idle(500, "after the last job");
     kem_finish();
+  endtask
+
+  // Single faults aimed at the select and the key steps of tampered decapsulations. Each case
+  // names what must still be delivered, a bit each for key buffer 0, key buffer 1 and the key
+  // port, and its record must carry KEY exactly when a delivery that the descriptor asked for
+  // is missing.
+  typedef struct {
+    string name;
+    fault_t f;
+    bit key_mem;
+    bit key_port;
+    logic [2:0] delivers;
+  } ks_status_case_t;
+
+  function automatic int unsigned ks_fault_signal(input string name);
+    for (int unsigned s = 0; s < FaultSignals; s++) if (fault_name(s) == name) return s;
+    fail($sformatf("%s is not a fault place", name));
+    return 0;
+  endfunction
+
+  function automatic ks_status_case_t ks_status_skip(input string name, input int unsigned step,
+                                                     input bit key_mem, input bit key_port,
+                                                     input logic [2:0] delivers);
+    fault_t f;
+    f = '{kind: FaultSkip, signal: 0, bit_index: 0, step: step, last_step: -1, offset: 0};
+    return '{name, f, key_mem, key_port, delivers};
+  endfunction
+
+  function automatic ks_status_case_t ks_status_bit(input string name, input int unsigned kind,
+                                                    input string place,
+                                                    input int unsigned bit_index,
+                                                    input longint unsigned offset);
+    fault_t f;
+    f = '{kind: kind, signal: ks_fault_signal(place), bit_index: bit_index, step: KsStepSelect,
+          last_step: -1, offset: offset};
+    return '{name, f, 1'b1, 1'b1, 3'b000};
+  endfunction
+
+  task automatic ks_status_run(input ks_status_case_t sc, input int unsigned cls);
+    fault_outcome_t out;
+    fault_case_t c;
+    logic [2:0] asked;
+    int unsigned expected;
+    int unsigned key_records;
+    string what;
+    c = fault_cases[cls];
+    what = $sformatf("%s, %s", sc.name, c.name);
+    asked = {sc.key_port, sc.key_mem, sc.key_mem};
+    expected = (asked & ~sc.delivers) != 0 ? StKey : StOk;
+    key_records = ks_key_records;
+    fault_job(cls, sc.f, out, sc.key_mem, sc.key_port);
+    $display("key status %s: %s: %s, %0d and %0d key bytes written, %0d and %0d port beats", what,
+             fault_text(sc.f), fault_verdict(out), out.key_bytes[0], out.key_bytes[1],
+             out.port_beats[0], out.port_beats[1]);
+    fault_count(c.name, sc.name, sc.f, out);
+    if (!out.reached) fail($sformatf("%s: the fault was never applied", what));
+    if (out.hung) fail($sformatf("%s: the job hung", what));
+
+    // what reached the buffers and the port, and the status
+    for (int unsigned s = 0; s < 2; s++) begin
+      int unsigned bytes;
+      int unsigned beats;
+      bytes = sc.key_mem && sc.delivers[s] ? KeyBytes : 0;
+      beats = sc.key_port && sc.delivers[2] ? 1 : 0;
+      if (out.key_bytes[s] != bytes || out.key_cover[s] != bytes)
+        fail($sformatf("%s: %0d key bytes (%0d distinct) written to key buffer %0d, %0d expected",
+                       what, out.key_bytes[s], out.key_cover[s], s, bytes));
+      if (out.port_beats[s] != beats)
+        fail($sformatf("%s: %0d key port beats of share %0d, %0d expected", what,
+                       out.port_beats[s], s, beats));
+    end
+    if (out.status != expected)
+      fail($sformatf("%s: record status %0d, %0d expected", what, out.status, expected));
+    if (ks_key_records != key_records + (expected == StKey))
+      fail($sformatf("%s: %0d KEY records seen by the cover point, %0d expected", what,
+                     ks_key_records - key_records, expected == StKey));
+
+    // a complete delivery is the key of the fault-free job
+    if (expected == StOk && sc.key_mem && out.mem_key !== c.value[FaultKeyBar])
+      fail($sformatf("%s: key buffers give 0x%064h, K_bar is 0x%064h", what, out.mem_key,
+                     c.value[FaultKeyBar]));
+    if (expected == StOk && sc.key_port && out.port_key !== c.value[FaultKeyBar])
+      fail($sformatf("%s: key port gives 0x%064h, K_bar is 0x%064h", what, out.port_key,
+                     c.value[FaultKeyBar]));
+  endtask
+
+  task automatic test_key_status();
+    ks_status_case_t cases[$];
+    fault_load_sets();
+    fault_set = fault_set_arg("top_param_k8");
+    cycle_budget = 64'hFFFF_FFFF_FFFF;
+    u_mem.cfg.zero_wait();
+    u_key.cfg.ready_pct = 100;
+    fault_setup(fault_set, 11, 1'b1);
+    fault_counts_clear();
+
+    // skips of the select and of each key step, and of a key step the descriptor left out
+    cases.push_back(ks_status_skip("select skipped", KsStepSelect, 1'b1, 1'b1, 3'b000));
+    cases.push_back(ks_status_skip("key write of share 0 skipped", KsStepKeyWrite0, 1'b1, 1'b1,
+                                   3'b110));
+    cases.push_back(ks_status_skip("key write of share 1 skipped", KsStepKeyWrite1, 1'b1, 1'b1,
+                                   3'b101));
+    cases.push_back(ks_status_skip("key port step skipped", KsStepKeyPort, 1'b1, 1'b1, 3'b011));
+    cases.push_back(ks_status_skip("key write of share 0 skipped, port only", KsStepKeyWrite0,
+                                   1'b0, 1'b1, 3'b100));
+    cases.push_back(ks_status_skip("key port step skipped, memory only", KsStepKeyPort, 1'b1,
+                                   1'b0, 3'b011));
+
+    // the output register's load enable held from the select on
+    cases.push_back(ks_status_bit("output load enable stuck at 0", FaultStuck0,
+                                  "dut.u_cmp.sel_write_q", 0, 0));
+    cases.push_back(ks_status_bit("output load enable stuck at 1", FaultStuck1,
+                                  "dut.u_cmp.sel_write_q", 0, 0));
+
+    // The draw counter moved at a draw: 0 to 4 ends the select after one word, 1 to 3 after
+    // three draws and two words, and 3 to 2 draws once more and writes a fifth word.
+    cases.push_back(ks_status_bit("select cut to one word", FaultDrawFlip, "dut.u_cmp.phase_q", 2,
+                                  0));
+    cases.push_back(ks_status_bit("select cut to two words", FaultDrawFlip, "dut.u_cmp.phase_q",
+                                  1, 1));
+    cases.push_back(ks_status_bit("select drawn once more", FaultDrawFlip, "dut.u_cmp.phase_q", 0,
+                                  3));
+
+    fault_phase_begin();
+    foreach (cases[i]) ks_status_run(cases[i], 1 + i % (KemRejectClasses - 1));
+    fault_phase_end();
+    fault_report("key status cases", 1'b0);
   endtask
