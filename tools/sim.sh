@@ -9,7 +9,7 @@ shift 3
 mkdir -p "$out"
 log="$out/$top.$seed.log"
 set +e
-poppy sim --top "$top" --seed "$seed" -initreg "random:$seed" --cache "$out/cache" "$@" >"$log" 2>&1
+poppy sim --build-threads 1 --top "$top" --seed "$seed" -initreg "random:$seed" --cache "$out/cache" "$@" >"$log" 2>&1
 rc=$?
 set -e
 if [ $rc -ne 0 ] || ! grep -q '^PASS' "$log"; then
