@@ -40,31 +40,34 @@ MUTANT_PHONY = $(addprefix mutant-,$(MUTANT_IDS))
 
 all: lint test elab
 
-# The stages run side by side, each as a make of its own that takes its jobs from this make's job
-# slots, so the tail of one stage fills the cores that another leaves idle. Coverage and the proofs
-# build in folders of their own, because some unit tests write their generated inputs where the
-# Verilator runs of the same units read them. Each stage prints when it is done, counted from the
-# start, after the Verilator build that coverage needs has been made first with every core.
+# The stages start together, each as a make of its own that takes its jobs from this make's job
+# slots, so the proofs, the simulator tests and the mutants fill the cores while coverage waits for
+# its Verilator build. That build's C++ compile runs CI_VL_JOBS jobs of its own beside the slots:
+# its several hundred short compiles would otherwise win one slot at a time from the long jobs around them and
+# hold back every Verilator run. Coverage and the proofs build in folders of their own, because
+# some unit tests write their generated inputs where the Verilator runs of the same units read
+# them. Each stage prints when it is done, counted from the start.
 JOBS ?= $(shell nproc)
+CI_VL_JOBS ?= $(shell n=$(JOBS); echo $$(( n > 4 ? n / 2 : 2 )))
 CI_VENV = VENV=$(abspath $(VENV))
 CI_STAGE = @$(MAKE) $(CI_VENV) $(2) || { echo "stage $(1): FAIL after $$(( $$(date +%s) - $(CI_START) )) s"; \
   exit 1; }; echo "stage $(1): done $$(( $$(date +%s) - $(CI_START) )) s after the start"
 
 ci: venv
 	@start=$$(date +%s); status=0; \
-	$(MAKE) -j$(JOBS) $(CI_VENV) BUILD=$(BUILD)/ci-cov vl-build && \
 	$(MAKE) -j$(JOBS) CI_START=$$start ci-stages || status=1; \
 	echo "ci: $$([ $$status -eq 0 ] && echo PASS || echo FAIL) after $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
+# coverage first, so that the Verilator build starts at once
 .PHONY: ci-stages ci-lint ci-test ci-coverage ci-formal ci-mutants
-ci-stages: ci-mutants ci-coverage ci-test ci-formal ci-lint
+ci-stages: ci-coverage ci-test ci-formal ci-mutants ci-lint
 ci-lint:
 	$(call CI_STAGE,lint and elab,lint elab)
 ci-test:
 	$(call CI_STAGE,test,test)
 ci-coverage:
-	$(call CI_STAGE,coverage,BUILD=$(BUILD)/ci-cov coverage)
+	$(call CI_STAGE,coverage,BUILD=$(BUILD)/ci-cov VL_BUILD_JOBS=$(CI_VL_JOBS) coverage)
 ci-formal:
 	$(call CI_STAGE,formal,BUILD=$(BUILD)/ci-formal formal)
 ci-mutants:
@@ -99,7 +102,12 @@ UNIT_TESTS += test-header
 test-header:
 	python3 sw/tools/gen_std_params.py --check
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+# the longest first, so that none of them is left to run alone at the end of the stage; a name
+# that is not in either list is passed over
+TEST_FIRST := test-kem-reject-hqc5 test-kem-reject test-kem-hiding test-top-mul-reseed-sweeps \
+  test-cmp-fault check-domains test-kem-layout test-kem-basic-hqc5w test-kem-basic-hqc5 test-kem-basic
+test: $(foreach name,$(TEST_FIRST),$(filter $(name),$(UNIT_TESTS) $(TOP_TESTS))) \
+  $(UNIT_TESTS) $(TOP_TESTS)
 
 comma := ,
 # one target per row of the drawn units, each after its catching test has passed on the tree itself
@@ -113,7 +121,11 @@ mutant-$(word 1,$(subst $(comma), ,$(1))): $(if $(CI_START),,$(word 3,$(subst $(
 endef
 $(foreach r,$(MUTANT_ROWS),$(eval $(call MUTANT_template,$(r))))
 
-mutants: $(addprefix mutant-,$(MUTANT_IDS))
+# the rows whose catching tests run longest go first
+MUTANT_FIRST_UNITS := mul seq
+MUTANT_FIRST := $(foreach r,$(MUTANT_ROWS),$(if $(filter $(word 2,$(subst $(comma), ,$(r))),\
+  $(MUTANT_FIRST_UNITS)),$(word 1,$(subst $(comma), ,$(r)))))
+mutants: $(addprefix mutant-,$(filter $(MUTANT_IDS),$(MUTANT_FIRST)) $(MUTANT_IDS)) $(MUTANTS_EQ_CI)
 	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
 
 clean:

@@ -5,7 +5,8 @@ COV_MIN_BRANCHES := 90
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -j 2 \
   -Wno-fatal -Wno-lint -Wno-style
 COV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0
-COV_UNITS := host dma prng keccak conv samp mul rm rs cmp route
+# longest first; each is a build and a chain of runs
+COV_UNITS := samp mul conv host rm prng cmp rs dma keccak route
 VL_UNIT_TESTS := $(addprefix vl-test-unit-,$(COV_UNITS))
 
 .PHONY: coverage coverage-lines $(VL_UNIT_TESTS)
@@ -147,9 +148,11 @@ COV_REPORT = verilator_coverage --write $(COV_OUT)/merged.dat --write-info $(COV
 	  --inputs $(COV_DATA) --min-lines $(COV_MIN_LINES) --min-branches $(COV_MIN_BRANCHES) \
 	  --uncovered $(COV_OUT)/uncovered.txt
 
-# lines, branches and every cover point
-# the unit runs first, because some are long chains of seeds that would otherwise end last
-coverage: $$(VL_UNIT_TESTS) $$(VL_TOP_TESTS)
+# lines, branches and every cover point; the top-level build is named first so that it starts at
+# once, the unit runs fill the slots while it compiles, and the longest top-level runs start as
+# soon as it is done
+coverage: $(VL_BIN) $$(VL_UNIT_TESTS) \
+  $$(foreach run,$$(VL_TOP_FIRST),$$(filter $$(run),$$(VL_TOP_TESTS))) $$(VL_TOP_TESTS)
 	$(COV_REPORT)
 
 # the same runs and thresholds, with a cover point that has no hit reported but not failed

@@ -8,16 +8,31 @@ VL_CFLAGS := -fno-var-tracking
 VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 --unroll-stmts 64 \
-  --output-split 20000 --output-split-cfuncs 2000 --output-groups 16 -j $(VL_JOBS) \
+  --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 -j $(VL_JOBS) \
   -CFLAGS "$(VL_CFLAGS)" --top-module tb_dpk_top
 VL_SOURCES := dv/tb/vl.vlt -f $(RTL_LIST) -f dv/tb/tb.f $(abspath $(MODEL_DPI_A))
 
 # make -n runs every recipe line that names the sub-make, so the compile line is left out under
-# -n, or it would append a build result to build.log that never happened
+# -n, or it would append a build result to build.log that never happened.
+# Each test body is one coroutine of up to 100,000 lines, because Verilator inlines every task at
+# each call, and at -O1 the compiler spends minutes on each. The files that hold a body move to
+# the -O0 class, which halves the build's CPU time and leaves the run times as they were, since
+# the design and the checkers stay at -O1. VL_BUILD_JOBS gives the compile a job count of its own
+# instead of the calling make's slots.
 define VL_COMPILE
-case " $$MAKEFLAGS" in *jobserver*) jobs= ;; *) jobs=-j$(VL_JOBS) ;; esac; \
+jobs=$(VL_BUILD_JOBS:%=-j%); \
+[ -n "$$jobs" ] || case " $$MAKEFLAGS" in *jobserver*) ;; *) jobs=-j$(VL_JOBS) ;; esac; \
+classes() { sed -n "/^$$1 += \\\\$$/,/^$$/p" $(VL_OBJ)/Vtb_dpk_top_classes.mk | \
+  awk 'NR > 1 && NF {print $$1}'; }; \
+bodies=$$(cd $(VL_OBJ) && grep -l '__PVT__test_matched = 1U' Vtb_dpk_top_tb_dpk_top__*.cpp | \
+  sed 's/\.cpp$$//'); \
+fast=$$(classes VM_CLASSES_FAST | grep -vxF -e "$$bodies"); \
+slow="$$(classes VM_CLASSES_SLOW) $$bodies"; \
+echo "$$(echo $$bodies | wc -w) test body files at" \
+  "$(patsubst OPT_SLOW=%,%,$(filter OPT_SLOW=%,$(VL_OPT)))" | tee -a $(VL_OUT)/build.log; \
 /usr/bin/time -f '%e %U %S' -o $(VL_OUT)/compile.time \
-  $(MAKE) $$jobs -C $(VL_OBJ) -f Vtb_dpk_top.mk $(VL_OPT) >> $(VL_OUT)/build.log 2>&1; rc=$$?; \
+  $(MAKE) $$jobs -C $(VL_OBJ) -f Vtb_dpk_top.mk $(VL_OPT) VM_CLASSES_FAST="$$(echo $$fast)" \
+  VM_CLASSES_SLOW="$$(echo $$slow)" >> $(VL_OUT)/build.log 2>&1; rc=$$?; \
 cat $(VL_OUT)/verilate.time $(VL_OUT)/compile.time | awk -v rc=$$rc '{wall += $$1; cpu += $$2 + $$3} \
   NR == 1 {verilate = $$1} END {printf "verilator build: exit %d, %d s (%d s to verilate), " \
   "%d s of CPU\n", rc, wall, verilate, cpu}' | tee -a $(VL_OUT)/build.log; \
@@ -29,7 +44,8 @@ endef
 vl-build: $(VL_BIN)
 
 # the C++ compile is a sub-make, so under make -j it takes its jobs from the calling make and runs
-# beside the other targets without loading the machine past its job count
+# beside the other targets without loading the machine past its job count, unless VL_BUILD_JOBS
+# is set
 $(VL_BIN): $(shell find rtl dv/tb dv/chk dv/cov -name '*.sv*' -o -name '*.f' 2>/dev/null) \
   $(MODEL_DPI_A) dv/tb/vl.mk
 	rm -rf $(VL_OBJ)
@@ -67,7 +83,10 @@ VL_CHECKED_LONG := mul-abort-offsets
 # known-answer jobs against the model over DPI
 VL_KAT := kat-mix kat-abort kat-alarm kat-lock kat-desc
 
-# longest first, so that under make -j the last to finish is a short one
+# longest first, so that under make -j the last to finish is a short one; the runs that other
+# files add go to the end of the list, and the long ones among them are named in VL_TOP_FIRST
+VL_TOP_FIRST := $(addprefix vl-test-top-,fault-sample fault-keysel mul-abort-offsets kem-basic \
+  key-zero cmp-stop keygen-contexts)
 VL_TOP_TESTS += $(addprefix vl-test-top-,$(VL_CHECKED_LONG) $(VL_KEM) $(VL_KEM_REJECT) $(VL_KEM_OP) \
   $(VL_KG) $(VL_JOBS_TOP) $(VL_KAT) $(VL_CHECKED) $(VL_MUL) $(VL_KEM_PLAIN) $(VL_PORTS) $(VL_SHELL))
 
