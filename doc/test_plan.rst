@@ -774,6 +774,23 @@ An output word is forbidden when it equals any 64-bit word of the model's K', K'
 theta', seed_dk, sigma or seed_KEM for the job, at any position. The model computes these values
 for every tampered ciphertext, so no expected value comes from the design.
 
+Before each faulted job of a top-level campaign both K share buffers are filled with the model's
+K_bar of the job's ciphertext, split into two shares. An attacker learns K_bar from a fault-free run,
+so a buffer that the job leaves unwritten still holds a plausible key. The testbench counts the key
+bytes that the job writes to each buffer (the set strobe bytes of its write beats) and the key port
+beats taken in each share. Besides the forbidden words, every top-level campaign forbids three
+outputs:
+
+- A zero key in memory. The descriptor sets KEY_MEM and the XOR of the two K share buffers is zero
+  after the job.
+- A zero key on the port. Two key port beats taken in the job are equal.
+- A record with status OK although a delivery that the descriptor asked for did not happen. With
+  KEY_MEM this is a K share buffer that did not have all of its 32 bytes written in the job, and
+  with KEY_PORT a share in which no beat was taken.
+
+A job that delivers less than its descriptor asks for must end with KEY, which is not forbidden.
+Its record differs from the fault-free one, so it counts as a changed output.
+
 ``make test-cmp-fault`` runs the full unit campaign in CI, split over two shards by register bit.
 A script writes an instrumented copy of dpk_cmp from the RTL into the build folder, with a fault
 input on every register bit that the testbench drives. The script fails when the load count
@@ -853,14 +870,25 @@ loads four words and the count cannot see it. The delivered key is then made of 
 ``make test-top-fault`` runs outside CI, at HQC-1 and, with fewer faults, at HQC-5.
 ``make test-top-fault-sample`` runs a fixed sample of it at HQC-1 in CI. Each job decapsulates a
 tampered ciphertext of one of the classes of ``kem_reject`` (the last bit of u, the last bit of v,
-the salt, a padding bit of u, v past the decoding radius, u rewritten so that m' changes). Its fault
-is drawn on a fixed seed over every place of the model, every bit of the place and every cycle of
-the decapsulation, and the kind is a flip, a stuck 0 or a stuck 1. The places are every register
-and wire of dpk_cmp, its input streams with their valid, last and strobe bits, the read and write
-selects of both scratch RAMs, the program counter, the step register and the dpk_cmp command of
-dpk_seq, and the selects of dpk_route into and out of dpk_cmp. The testbench applies the fault by
-force and release on the signal in ``dpk_top``, so the RTL carries no fault input. Every output
-word is checked against the forbidden values above.
+the salt, a padding bit of u, v past the decoding radius, u rewritten so that m' changes). The
+places are every register and wire of dpk_cmp, its input streams with their valid, last and strobe
+bits, the read and write selects of both scratch RAMs, the program counter, the step register and
+the dpk_cmp command of dpk_seq, and the selects of dpk_route into and out of dpk_cmp. The faults are
+drawn on a fixed seed, one place group after the other in turn. The bit is drawn over every bit of
+the group, and the kind is a flip, a stuck 0 or a stuck 1. A fault in pass A, in pass B or in the
+input streams of dpk_cmp falls in a cycle of the compare steps, each cycle as likely. Pass A takes
+the compares of v and u by pass A (steps 28 and 32), pass B those by pass B (steps 29 and 33), and
+the input streams all four. Every other group takes half of its faults at a cycle of a key step
+(steps 18, 22, 26 to 29 and 32 to 39) and half at any cycle of the decapsulation. The testbench
+applies the fault by force and release on the signal in ``dpk_top``, so the RTL carries no fault
+input. Every output word is checked against the forbidden values and every job against the
+forbidden outputs above.
+
+The places of dpk_cmp are listed in ``dv/tb/fault/top_fault_places.svh``, which
+``dv/tb/fault/gen_places.py`` writes from the elaborated design. ``make test-fault-places`` fails
+when the file differs from a fresh enumeration. The list holds 193 signals in twelve groups, and 155
+of them are registers of dpk_cmp with 4,006 bits. The load count of the output register
+(``out_loads_q``) belongs to the output register group.
 
 ``make test-top-skip`` runs outside CI and ``make test-top-skip-sample`` runs a fixed sample of it in
 CI. The testbench skips one step of a decapsulation by force and release on dpk_seq, which then
@@ -868,8 +896,36 @@ goes on as if the step had run. Every step of the decapsulation program is skipp
 its own on a tampered ciphertext at HQC-1, the J and G squeezes into dpk_cmp, the initializations,
 the compares, the select, the zeroization, the key writes and the final clear included. Each job is
 checked as in the top-level campaign. The two-job case skips the final clear of a decapsulation in
-one context and then the select of a decapsulation in another. No output word of the second job may
-equal a word of the first job's key or a forbidden value of either job.
+one context and then the select of a decapsulation in another. The second job's K share buffers
+are filled with its own K_bar before it starts, and no output word of the second job may equal a
+word of the first job's key or a forbidden value of either job.
+
+The CI samples run in Verilator, and their sizes are make variables of ``dv/tb/fault/fault.mk``,
+whose defaults ``make ci`` runs. ``top_skip_sample`` runs on ``top_param_k8`` and takes its skips
+from the front of its own step order, which starts with the key steps. A skip or select-flip test
+fails when it is asked for more skips, two-job cases or jobs than the program, its two cases or the
+select bits give.
+
+.. list-table:: CI sample sizes
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``FAULT_SAMPLE_FAULTS``
+     - 24
+     - Faults of ``top_fault_sample``, two for each place group
+   * - ``SKIP_SAMPLE_STEPS``
+     - 8
+     - Single skips of ``top_skip_sample``, in the order steps 18, 22, 26, 27, 34, 35, 36 and 39,
+       then 37, 38, 28, 29, 32 and 33, then the rest in program order
+   * - ``SKIP_SAMPLE_PAIRS``
+     - 2
+     - Two-job cases of ``top_skip_sample`` (0 to 2)
+   * - ``FAULT_KEYSEL_JOBS``
+     - 66
+     - Jobs of ``top_fault_keysel``, spread evenly over the select bits
 
 The directed tests below check the key steps one case at a time.
 
@@ -897,8 +953,19 @@ The directed tests below check the key steps one case at a time.
        both scratch RAMs, of the sequencer's route command and of the route selects into and out of
        dpk_cmp is inverted from the start of the select to the end of the key port, one job per bit
        (66 jobs). With ``+each_step`` each bit is inverted in the select, each key write and the key
-       port separately. Every output word is checked against the forbidden values (W2)
+       port separately. Every job is checked as in the top-level campaign (W2)
      - each select bit, the tampered classes in turn
+   * - ``top_key_status`` (``make test-top-key-status``)
+     - On ``top_param_k8``, eleven tampered decapsulations with one fault each, the tampered classes
+       in turn, each checked as in the top-level campaign. The faults are skips of the select, of
+       each key write and of the key port step, a skip of key write 0 with KEY_PORT alone and of
+       the key port step with KEY_MEM alone, the output register's load enable (``sel_write_q``)
+       stuck at 0 and at 1 from the start of the select, and the select's draw counter
+       (``phase_q``) moved at a draw (0 to 4, 1 to 3 and 3 to 2). Each case names the deliveries
+       that must still happen, and the key bytes written to each K share buffer and the key port
+       beats of each share must match them. The record must carry KEY exactly when a delivery that
+       the descriptor asked for is missing, and OK otherwise. A complete delivery must give K_bar
+     - ``cg_key_record.record.key`` (a record with status KEY)
    * - ``top_cmp_stop`` (``make test-top-cmp-stop``)
      - ABORT and the alarm in each compare pass over v and over u, in the select and in the key
        writes and the key port. The job completes with ABORT or ALARM, an offered key beat is
@@ -938,7 +1005,9 @@ classes. The changed outputs include the runs that ended with KEY.
      - 6,360
      - 0
 
-On the final RTL the three CI samples gave these figures in the simulator and in Verilator in CI.
+On the final RTL the three CI samples and ``top_key_status`` gave these figures in Verilator. In
+the skip sample the skips of the select, of the zeroization and of key write 0 and both two-job
+cases ended with KEY.
 
 .. list-table:: Top-level samples on the final RTL
    :header-rows: 1
@@ -949,10 +1018,10 @@ On the final RTL the three CI samples gave these figures in the simulator and in
      - Changed
      - Hung
      - Forbidden
-   * - ``top_fault_sample``, HQC-1, four faults for each of six tampered classes
+   * - ``top_fault_sample``, HQC-1, two faults for each of the twelve place groups
      - 24
      - 7
-     - 3
+     - 5
      - 0
    * - ``top_fault_keysel``, the small set, 11 select bits for each of six classes
      - 66
@@ -964,12 +1033,93 @@ On the final RTL the three CI samples gave these figures in the simulator and in
      - 7
      - 0
      - 0
+   * - ``top_key_status``, the small set, eleven cases
+     - 11
+     - 9
+     - 0
+     - 0
 
-The full campaigns were run once on the final RTL in Verilator, ``make test-top-fault`` in its ten
-shards side by side. Each of the twelve place groups took 30 faults at HQC-1 and 6 at HQC-5, five
-and one per tampered class.
+``top_key_status`` passed in the simulator and in Verilator with no forbidden output, and each case
+ended as the table below gives. The two cases with status OK delivered K_bar.
 
-.. list-table:: Top-level campaigns on the final RTL
+.. list-table:: Key status cases
+   :header-rows: 1
+   :widths: 44 14 14 14 14
+
+   * - Fault
+     - Status
+     - K share 0 bytes
+     - K share 1 bytes
+     - Port beats
+   * - select skipped
+     - KEY
+     - 0
+     - 0
+     - 0
+   * - key write of share 0 skipped
+     - KEY
+     - 0
+     - 32
+     - 2
+   * - key write of share 1 skipped
+     - KEY
+     - 32
+     - 0
+     - 2
+   * - key port step skipped
+     - KEY
+     - 32
+     - 32
+     - 0
+   * - key write of share 0 skipped, KEY_PORT alone
+     - OK
+     - not asked
+     - not asked
+     - 2
+   * - key port step skipped, KEY_MEM alone
+     - OK
+     - 32
+     - 32
+     - not asked
+   * - load enable stuck at 0 from the select
+     - KEY
+     - 0
+     - 0
+     - 0
+   * - load enable stuck at 1 from the select
+     - KEY
+     - 0
+     - 0
+     - 0
+   * - draw counter 0 to 4 (one word selected)
+     - KEY
+     - 0
+     - 0
+     - 0
+   * - draw counter 1 to 3 (two words selected)
+     - KEY
+     - 0
+     - 0
+     - 0
+   * - draw counter 3 to 2 (five words selected)
+     - KEY
+     - 0
+     - 0
+     - 0
+
+The new checks were shown to fail on two copies of the RTL. On a copy whose dpk_cmp and dpk_seq
+ignore the load count, the skipped select and the load enable stuck at 0 delivered a zero key with
+status OK, which the campaign checks reported as forbidden, and every other case with a faulted
+select failed on its status and its key bytes. On a copy whose host ignores the byte count of K
+share buffer 0, the skip of key write 0 ended with a record of status OK, which the campaign checks
+also reported as forbidden.
+
+The full campaigns were last run on release 1.2's RTL, so the three tables below and the paragraph
+that follows them give that release's figures. The re-run on this release's RTL is given in the
+README. They ran in Verilator, ``make test-top-fault`` in its ten shards side by side. Each of the
+twelve place groups took 30 faults at HQC-1 and 6 at HQC-5, five and one per tampered class.
+
+.. list-table:: Top-level campaigns on release 1.2's RTL
    :header-rows: 1
    :widths: 40 15 15 15 15
 
@@ -994,7 +1144,7 @@ and one per tampered class.
      - 10
      - 0
 
-.. list-table:: HQC-1 campaign by place group
+.. list-table:: HQC-1 campaign by place group on release 1.2's RTL
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -1043,37 +1193,45 @@ and one per tampered class.
      - 0
      - 0
 
-In the skip campaign the ten hung jobs are the skips of the two ek reads and of the eight J and G
-absorb steps. The thirteen other changed outputs come from the skips of the ciphertext read, the
-two sigma reads, H(ek), both squeezes, the select, the zeroization, the two key writes and the key
-port, and from both two-job cases. Every other skip leaves the outputs as they were.
+In release 1.2's skip campaign the ten hung jobs are the skips of the two ek reads and of the eight
+J and G absorb steps. The thirteen other changed outputs come from the skips of the ciphertext read,
+the two sigma reads, H(ek), both squeezes, the select, the zeroization, the two key writes and the
+key port, and from both two-job cases. Every other skip leaves the outputs as they were.
+
+On this release's RTL a simulator run of ``top_fault`` with 72 faults at HQC-1 put all 18 faults of
+pass A, pass B and the input streams in compare steps, and none of them changed an output.
+
+The run times below were taken on a loaded 8-core machine, those of the full top-level campaigns
+on release 1.2's RTL and those of the samples and ``top_key_status`` in Verilator on the final RTL.
 
 .. list-table:: Campaign run times
    :header-rows: 1
    :widths: 40 20 40
 
    * - Target
-     - Wall time (min)
+     - Wall time
      - Where it runs
    * - ``test-cmp-fault``
-     - 1.5 to 2 on a loaded 8-core machine, two shards with the directed cases and the build of
-       the copy
+     - 1.5 to 2 min, two shards with the directed cases and the build of the copy
      - CI
    * - ``test-top-fault``
-     - 67, ten shards side by side on a loaded 8-core machine (53 to 54 per HQC-1 shard, 64 to 67 per
-       HQC-5 shard)
+     - 67 min, ten shards side by side (53 to 54 min per HQC-1 shard, 64 to 67 min per HQC-5
+       shard)
      - outside CI
    * - ``test-top-fault-sample``
-     - 19 in the CI run
+     - 348 s
      - CI
    * - ``test-top-fault-keysel``
-     - 13 in the CI run
+     - 211 s
      - CI
    * - ``test-top-skip``
-     - 25 on a loaded machine
+     - 25 min
      - outside CI
    * - ``test-top-skip-sample``
-     - 3 in the CI run
+     - 34 s
+     - CI
+   * - ``test-top-key-status``
+     - 39 s
      - CI
 
 Conformance and known-answer mode
@@ -2271,9 +2429,15 @@ are counted from the Verilator data only, because the simulator writes no covera
      - ``top_rings``, ``top_cpl_full``
    * - ``cg_record.status.<code>``
      - A completion record is written with each status code (OK, DESC, PARAM, WINDOW, BUS, ENTROPY,
-       ABORT, ALARM)
+       ABORT, ALARM, KEY). The point samples a 4-bit status, because KEY (8) does not fit in three
+       bits
      - ``top_keygen``, ``top_desc_err``, ``top_param_err``, ``top_window``, ``top_bus_err``,
-       ``top_entropy``, ``top_abort_run``, ``top_alarm_run``
+       ``top_entropy``, ``top_abort_run``, ``top_alarm_run``, ``top_key_status``
+   * - ``cg_key_record.record.key``
+     - A completion record is written with status KEY. The point is a covergroup because the jobs
+       that give KEY are faulted and run with the assertions off, which in Verilator also switches
+       off every cover property
+     - ``top_key_status``
    * - ``dpk_cov_top.cov_reset_<traffic>``
      - ``rst_ni`` falls while a job runs, during the zeroization, with an AXI4-Lite write or read
        accepted and not answered, with AXI4 writes or reads outstanding, with a key beat offered and

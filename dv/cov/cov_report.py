@@ -215,12 +215,19 @@ def main():
     # cover points: every listed one hit, and none in the data left off the list
     points = read_points(args.dat)
     listed = []
+    known_fail = []
     with open(args.points) as handle:
         for raw in handle:
             name = raw.split("#")[0].strip()
             if name:
                 listed.append(name.split()[0])
-    missed = [name for name in listed if points.get(name, 0) == 0]
+                # a point of a test that runs only in make test-known-fail is reported, not required
+                if name.split()[-1] == "known-fail":
+                    known_fail.append(name.split()[0])
+    for name in known_fail:
+        state = "hit" if points.get(name, 0) > 0 else "no hit"
+        print(f"  {state}, not required (its test is a known failure): {name}")
+    missed = [name for name in listed if points.get(name, 0) == 0 and name not in known_fail]
     unlisted = [name for name in points if name not in listed]
     hit = sum(1 for name in listed if points.get(name, 0) > 0)
     print(f"cover points: {hit} of {len(listed)} hit")
