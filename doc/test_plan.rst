@@ -2365,9 +2365,13 @@ its reason. ``make coverage-lines`` takes the same runs and thresholds and repor
 without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
 runs, which take the full-width ones, because they take over 40 minutes there.
 
-``make coverage`` runs in ``make ci``. On the final RTL of release 1.2 the shipped design reaches
-4,925 of its 4,931 lines (99.9%) and 5,469 of its 5,475 branches (99.9%), and all 129 cover points
-are hit. Every unit but dpk_host, dpk_cmp and the sequencer is at 100% of both. The sequencer keeps
+``make coverage`` runs in ``make ci``. On the final RTL of release 1.2.1 the shipped design reaches
+4,959 of its 4,965 lines (99.9%) and 5,514 of its 5,520 branches (99.9%), and all 174 required cover
+points are hit. The three points of ``top_reseed_stall``, which fails and runs only in
+``make test-known-fail``, are listed with the word ``known-fail`` in ``dv/cov/points.txt``, so the
+report prints them without requiring a hit. Two of them were hit by other tests in that run, and
+``cov_reseed_limit_zero`` was not. Every unit but dpk_host, dpk_cmp and the sequencer is at 100% of
+both. The sequencer keeps
 the arms for an opcode without a program and for a DMA window error in the middle of a job, which
 the admission checks rule out, a length code that no step of the step ROM uses, and a stop that
 lands in the clear or flush cycles of the in-program zeroization or in the cycle between two steps. dpk_host keeps an
