@@ -28,6 +28,8 @@ include dv/lib/domains.mk
 -include dv/tb/tests/keysafe.mk
 -include dv/tb/tests/plan_a.mk
 -include dv/tb/tests/plan_b.mk
+-include dv/tb/tests/alarm_edges.mk
+-include dv/tb/tests/weight_one.mk
 include dv/cov/cov.mk
 -include dv/mutants/eq.mk
 include syn/pnr.mk

@@ -158,6 +158,8 @@ module tb_dpk_top;
 `endif
   `include "tests/top_plan_a.svh"
   `include "tests/top_plan_b.svh"
+  `include "tests/top_alarm_edges.svh"
+  `include "tests/top_weight_one.svh"
   `include "kem_interop.svh"
 
   initial begin
