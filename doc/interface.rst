@@ -308,9 +308,10 @@ registers start at 0x000. Context c (0 to 15) has a block of registers at 0x100 
      - SLVERR, ignored
 
 Unmapped addresses are 0x020 to 0x0FF, offsets 0x34 to 0x3F of each context block, and 0x500 to
-0xFFF. The write address and write data may arrive in either order or together. Bits that are not
-listed read as zero and ignore writes. A read accepted in the same cycle as a write to the same
-register returns the value before the write.
+0xFFF. The write address and write data may arrive in either order or together. A write takes effect
+at the rising edge after its write handshake, which is the later of its AW and W handshakes. A read
+accepted in the same cycle as a write to the same register returns the value before the write. Bits
+that are not listed read as zero and ignore writes.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1041,13 +1042,22 @@ the job.
 Abort
 ~~~~~
 
-Writing 1 to CTRL.ABORT always clears CTRL.ENABLE, also when the same write sets ENABLE. The ABORT
-bit reads 1 for one cycle and then clears, while the block keeps the request until the job has
-stopped. If the context's descriptor has been fetched and the job's status is not yet fixed, the job
-stops and completes with ABORT. Otherwise the abort only clears ENABLE. The pending descriptors then
-stay in the ring and no record is written, also when the context had just been admitted and its
-descriptor was not yet fetched. Clearing ENABLE by a plain CTRL write lets a running job finish and
-stops further admissions of the context.
+Writing 1 to CTRL.ABORT always clears CTRL.ENABLE, also when the same write sets ENABLE. The abort
+acts two cycles after its write handshake, and the block keeps the request until the job has
+stopped. ABORT reads 1 only to a read whose AR handshake comes one cycle after the write handshake,
+and 0 to every other read.
+
+If the context's descriptor has been fetched and the job's status is not yet fixed when the abort
+acts, the job stops and completes with ABORT. Otherwise the abort only clears ENABLE. The pending
+descriptors then stay in the ring and no record is written, also when the context had just been
+admitted and its descriptor was not yet fetched. Clearing ENABLE by a plain CTRL write lets a running
+job finish and stops further admissions of the context.
+
+A descriptor counts as fetched once the block has requested its fetch, even when the ARVALID of that
+fetch, which rises two cycles after the request, comes after the abort has acted. Such a descriptor
+is read in full and its job completes with ABORT. Apart from its completion record, an aborted job
+raises no new ARVALID or AWVALID and takes no entropy word later than eight cycles after the write
+handshake.
 
 Memory interface
 ----------------
