@@ -492,14 +492,15 @@ Offsets are relative to 0x100 + 0x40 * c. Ring indices are 16 bits wide.
      - next(CPL_TAIL) equals CPL_HEAD and the completion ring has no free record
    * - 3
      - RING_FAULT
-     - A ring fault disabled the context. Cleared by a CTRL write that sets ENABLE.
+     - A ring fault disabled the context. Cleared by a CTRL write after which ENABLE is 1. A write
+       that also sets ABORT leaves it set.
    * - 15:8
      - LAST_STATUS
      - Status code of the context's last completion record
 
 Ring indices advance with next(i), which is 0 when i + 1 is at least the ring size and i + 1 otherwise.
 With a ring size below 2, next(i) is always 0, which is why CPL_FULL reads 1 after reset.
-DESC_HEAD, CPL_TAIL and RING_FAULT change only by reset and by the block. Ring registers should be
+DESC_HEAD and CPL_TAIL change only by reset and by the block. Ring registers should be
 set up while ENABLE is 0 and the rings are empty. DESC_HEAD cannot reach a DESC_TAIL at or above
 DESC_SIZE, and the context then stays pending until firmware corrects DESC_TAIL.
 
@@ -920,9 +921,9 @@ Every fetched descriptor gets one completion record of 16 bytes at CPL_BASE + 16
 as one 2-beat burst with ID 0. The address is fixed at admission. The record is written after the job
 has stopped, its RAMs have been zeroized and the write responses of all its outputs have returned,
 and after a decapsulation also once dpk_cmp, the DMA write buffers and the write aligner have been
-cleared. When
-the record's own write response returns, CPL_TAIL advances to next(CPL_TAIL), STATUS.LAST_STATUS takes
-the status and IRQ.DONE is set. The next admission follows after that.
+cleared. At the second rising edge after the record's B handshake, CPL_TAIL advances to
+next(CPL_TAIL), STATUS.LAST_STATUS takes the status and IRQ.DONE is set. The next admission follows
+after that.
 
 .. list-table::
    :header-rows: 1
@@ -959,6 +960,10 @@ the status and IRQ.DONE is set. The next admission follows after that.
    * - w1
      - [63:48]
      - Zero
+
+The status of a job that reaches the sequencer is fixed once the sequencer has stopped, cleared and
+zeroized the job. The status of a job that ends at admission is fixed by the check or stop that ends
+it. An alarm after that point can still change the status in the record, but not the cycle count.
 
 A SLVERR or DECERR on the record write is a ring fault. CPL_TAIL, LAST_STATUS and IRQ.DONE are left
 unchanged, ENABLE is cleared, and STATUS.RING_FAULT and IRQ.FAULT are set.
