@@ -1194,10 +1194,11 @@ it and the test never holds words of both share domains of a secret at once.
 Key port
 --------
 
-With KEY_PORT set, an encapsulation or a decapsulation sends K through the key port in two beats,
-after the writes of K to memory when KEY_MEM is also set. A beat is transferred at a rising edge of
-``clk_i`` at which ``key_valid_o`` and ``key_ready_i`` are both high. ``key_ready_i`` may be high before
-a beat is offered, and ``key_valid_o`` never waits for it.
+With KEY_PORT set, an encapsulation or a decapsulation sends K through the key port in two beats.
+With KEY_MEM also set, the first beat is offered after the write responses of both K buffers have
+returned. A beat is transferred at a rising edge of ``clk_i`` at which ``key_valid_o`` and
+``key_ready_i`` are both high. ``key_ready_i`` may be high before a beat is offered, and
+``key_valid_o`` never waits for it.
 
 .. list-table:: Key beats
    :header-rows: 1
@@ -1402,8 +1403,9 @@ no seed, so it is the same under both schedules.
 3. y, then x, by SampleFixedWeightVect$ from XOF(seed_dk).
 4. h = SampleVect(seed_ek).
 5. s = x + h * y.
-6. seed_ek and s are written to their fields of the ek buffer, in that order. Share b of seed_dk,
-   sigma and seed_KEM is written to their fields of dk share buffer b, in that order, share 0 first.
+6. The outputs are written to their fields, the ek buffer first (seed_ek, then s), then dk share
+   buffer 0 and then dk share buffer 1, each with its share of seed_dk, sigma and seed_KEM in that
+   order.
 
 The shares written are random, and only their XOR is defined. The bytes of the buffers outside these
 fields are not written.
