@@ -2056,6 +2056,8 @@ The table gives the outcome wherever two requests can meet on one register, addr
    * - Register write while a job runs
      - Takes effect for later jobs. The job keeps its admission snapshot of the window, the ring
        slot addresses and the global PRNG settings.
+   * - KA_CTRL write in the cycle the DESC check of a SUPPLIED descriptor reads it
+     - The order is free. Either way bit 52 of the record agrees with the status.
    * - Descriptor or parameter block rewritten in memory after admission
      - Both are read once, right after admission. A rewrite before its read is seen, a rewrite after
        it has no effect on the job.
