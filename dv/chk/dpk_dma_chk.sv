@@ -81,6 +81,7 @@ module dpk_dma_chk
   logic [767:0] state;
   logic ar_waiting_q, aw_waiting_q, w_waiting_q, enable_q;
   logic ar_new, aw_new, w_new;
+  logic gate_passed_q, alarm_pending;
 
   assign state = 768'({
     drain_q,
@@ -120,17 +121,20 @@ module dpk_dma_chk
       enable_q <= 1'b0;
       aw_waiting_q <= 1'b0;
       w_waiting_q <= 1'b0;
+      gate_passed_q <= 1'b0;
     end else begin
       ar_waiting_q <= m_axi_arvalid_o && !m_axi_arready_i;
       enable_q <= seq_dma_en_i;
       aw_waiting_q <= m_axi_awvalid_o && !m_axi_awready_i;
       w_waiting_q <= m_axi_wvalid_o && !m_axi_wready_i;
+      if (gate_open) gate_passed_q <= 1'b1;
     end
   end
 
   assign ar_new = m_axi_arvalid_o && !ar_waiting_q;
   assign aw_new = m_axi_awvalid_o && !aw_waiting_q;
   assign w_new  = m_axi_wvalid_o && !w_waiting_q;
+  assign alarm_pending = alarm_i && !alarm_seen_q && seq_dma_en_i;
 
   // disable iff samples the asynchronous reset as data, which is intended here
   /* verilator lint_off SYNCASYNCNET */
@@ -186,9 +190,15 @@ module dpk_dma_chk
   sweep_in_drain_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_sweep != '0 |-> drain_q);
 
+  // An alarm the unit has not taken opens the gate for the next edge, and the drain starts at the
+  // first edge the gate passes. The first edge after reset only brings the unit out of reset, so
+  // there the drain starts one edge later.
+  alarm_gate_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alarm_pending |=> gate_open);
+
   alarm_drains_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alarm_i && !alarm_seen_q && seq_dma_en_i |=> drain_q);
+      alarm_pending && gate_open && gate_passed_q |=> drain_q);
 
   // clock gate
   buffer_gate_open_a :
