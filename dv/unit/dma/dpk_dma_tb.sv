@@ -1005,11 +1005,12 @@ module dpk_dma_tb;
     $display("enable: %0d commands done", commands_done);
   endtask
 
-  // An alarm raised while the unit is held in reset is seen in its first enabled cycle, and the
-  // drain it starts zeroes what earlier reads left in the read buffer rams. The gate is opened
-  // ahead of the enable, as the sequencer does for the zeroization after reset.
-  task automatic phase_alarm_reset();
-    int unsigned ram_used, ram_left, busy_cycles, ar_at, aw_at;
+  // Raises the alarm with the read buffer rams holding words and the unit's gate shut, then checks
+  // that a drain follows, zeroes the rams and issues no request, and that the unit works afterwards.
+  // The drain start is counted in edges from the first one that sees both the alarm and the enable.
+  task automatic alarm_shut_gate(input string name, input bit in_reset,
+                                 input int unsigned enable_delay);
+    int unsigned ram_used, ram_left, busy_cycles, ar_at, aw_at, edges, drain_edge;
     u_mem.stall_pct = 0;
     rd_ready_pct = 100;
     wr_valid_pct = 100;
@@ -1018,55 +1019,102 @@ module dpk_dma_tb;
     wait_idle();
     ram_used = read_ram_words();
     if (ram_used == 0) begin
-      $error("no read buffer ram word to zero before the reset");
+      $error("%s: no read buffer ram word to zero", name);
       errors++;
     end
 
-    #1;
-    rst_n = 1'b0;
-    en = 1'b0;
-    alarm = 1'b1;
-    repeat (3) @(posedge clk);
     ar_at = u_mem.ar_count;
     aw_at = u_mem.aw_count;
     #1;
-    rst_n = 1'b1;
-    gate_next <= 1'b1;
-    repeat (3) @(posedge clk);
-    en <= 1'b1;
+    if (in_reset || (enable_delay != 0)) en = 1'b0;
+    alarm = 1'b1;
+    if (in_reset) begin
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      #1;
+      rst_n = 1'b1;
+    end
+    repeat (enable_delay) @(posedge clk);
+    #1;
+    en = 1'b1;
+    if (u_dma.gate_q) begin
+      $error("%s: gate open when the alarm meets the enable", name);
+      errors++;
+    end
 
     busy_cycles = 0;
-    repeat (300) begin
+    drain_edge  = 0;
+    for (edges = 1; edges <= 300; edges++) begin
       @(posedge clk);
-      if (busy) busy_cycles++;
+      #1;
+      if (busy) begin
+        if (drain_edge == 0) drain_edge = edges;
+        busy_cycles++;
+      end
     end
     ram_left = read_ram_words();
     if (busy_cycles == 0) begin
-      $error("no drain for an alarm raised in reset");
+      $error("%s: no drain", name);
       errors++;
     end
     if (busy) begin
-      $error("drain for an alarm raised in reset did not finish");
+      $error("%s: drain did not finish", name);
       errors++;
     end
     if (ram_left != 0) begin
-      $error("%0d of %0d read buffer ram words not zeroed for an alarm raised in reset", ram_left,
-             ram_used);
+      $error("%s: %0d of %0d read buffer ram words not zeroed", name, ram_left, ram_used);
       errors++;
     end
     if ((u_mem.ar_count != ar_at) || (u_mem.aw_count != aw_at)) begin
-      $error("requests issued under an alarm raised in reset");
+      $error("%s: requests issued under the alarm", name);
       errors++;
     end
 
     alarm <= 1'b0;
-    gate_next <= 1'b0;
     repeat (2) @(posedge clk);
     random_commands(10);
     wait_idle();
-    check_memory("after an alarm raised in reset");
-    $display("alarm in reset: %0d drain cycles, %0d read buffer ram words, %0d commands done",
-             busy_cycles, ram_used, commands_done);
+    check_memory(name);
+    $display("%s: drain from edge %0d for %0d cycles, %0d read buffer ram words, %0d commands done",
+             name, drain_edge, busy_cycles, ram_used, commands_done);
+  endtask
+
+  // An alarm of one cycle that meets the gate shut has fallen by the first edge the gate passes, so
+  // the unit does not take it. The sequencer clears the unit after an alarm, so no drain is checked
+  // here, only that the unit stays quiet and works afterwards.
+  task automatic alarm_pulse_shut_gate();
+    int unsigned ar_at, aw_at;
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+    queue_cmd(1'b0, 1'b1, ReadRegion + 32'h2800, 64);
+    wait_idle();
+    ar_at = u_mem.ar_count;
+    aw_at = u_mem.aw_count;
+    if (u_dma.gate_q) begin
+      $error("alarm pulse: gate open ahead of the alarm");
+      errors++;
+    end
+    alarm <= 1'b1;
+    @(posedge clk);
+    alarm <= 1'b0;
+    repeat (20) @(posedge clk);
+    if ((u_mem.ar_count != ar_at) || (u_mem.aw_count != aw_at) || busy) begin
+      $error("alarm pulse: unit not idle after the alarm");
+      errors++;
+    end
+    random_commands(10);
+    wait_idle();
+    check_memory("alarm pulse");
+    $display("alarm pulse: %0d commands done", commands_done);
+  endtask
+
+  // alarms raised in reset or between jobs, each meeting the gate shut
+  task automatic phase_alarm_gate();
+    alarm_shut_gate("alarm in reset, enable with the reset", 1'b1, 0);
+    alarm_shut_gate("alarm in reset, enable 3 cycles later", 1'b1, 3);
+    alarm_shut_gate("alarm between jobs", 1'b0, 0);
+    alarm_shut_gate("alarm between jobs, enable 3 cycles later", 1'b0, 3);
+    alarm_pulse_shut_gate();
   endtask
 
   task automatic check_cover();
@@ -1149,7 +1197,7 @@ module dpk_dma_tb;
     for (int i = 0; i < 24; i++) phase_drain(i[0], i[1], i % 3, i[2]);
     phase_reset();
     phase_enable();
-    phase_alarm_reset();
+    phase_alarm_gate();
 
     check_cover();
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
