@@ -614,6 +614,32 @@ module dpk_dma_fv
     end
   end
 
+  // Alarm drain start. The gate model passes every edge, so the unit leaves reset at its first edge
+  // even with the gate shut, and the later drain start after reset is seen in simulation only.
+  logic gate_passed_q, alarm_open_q, alarm_drain_q, alarm_shut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_passed_q <= 1'b0;
+      alarm_open_q  <= 1'b0;
+      alarm_drain_q <= 1'b0;
+      alarm_shut_q  <= 1'b0;
+    end else begin
+      if (u_dut.gate_q) gate_passed_q <= 1'b1;
+      alarm_open_q  <= alarm_in && !u_dut.alarm_seen_q;
+      alarm_drain_q <= alarm_in && !u_dut.alarm_seen_q && u_dut.gate_q && gate_passed_q;
+      alarm_shut_q  <= alarm_in && !u_dut.alarm_seen_q && !u_dut.gate_q;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && CheckDrain) begin
+      if (alarm_open_q) assert (u_dut.gate_q);
+      if (alarm_drain_q) assert (u_dut.drain_q);
+      if (gate_passed_q) assert (u_dut.live_q);
+    end
+  end
+
   // read buffer rams: a sweep zeroes the words below its pointer, and a drain past its sweep, or
   // its end, finds every word and the read register at zero
   for (genvar d = 0; d < 2; d++) begin : g_sweep
@@ -656,6 +682,7 @@ module dpk_dma_fv
     if (rst_ni) begin
       cover (drain_end_q && drain_reads_q && drain_writes_q);
       cover (drain_end_q && alarm_in && drain_reads_q);
+      cover (alarm_shut_q && alarm_in && !u_dut.alarm_seen_q && u_dut.gate_q && gate_passed_q);
       if (RdDepth >= MaxReads) cover (reads_q == FlightW'(MaxReads));
       cover (ar_new && ar_any_q && (arid[0] != ar_id_q));
       cover (rd_take[1] && rd_data[1][0] && watch_beat_q == SeqW'(RdDepth));
