@@ -291,8 +291,12 @@ DMA and AXI
        memory (R2)
      - 8 reads in flight, each change of ID, back-to-back share loads
    * - ``unit_dma_drain``
-     - On alarm or stop, read data is discarded and write bursts finish with WDATA and WSTRB zero
-     - drain with reads only, writes only, both
+     - On alarm or stop, read data is discarded and write bursts finish with WDATA and WSTRB zero.
+       An alarm that meets the DMA with its gate shut drains the unit, zeroes the read buffer RAMs
+       and lets no request out, and the unit completes commands afterwards
+     - drain with reads only, writes only, both, alarm with the gate shut in reset (enable with the
+       reset and 3 cycles later) and between jobs (enable high and rising 3 cycles later), alarm of
+       one cycle with the gate shut
    * - ``unit_dma_window``
      - A request outside the window is refused before it is issued and reported as a window error
      - low end, high end, request ending at WIN_END
@@ -1332,8 +1336,11 @@ Idle power
      - each operation at each lane count, an abort part way
    * - DMA checker (every test with the DMA)
      - The DMA's gate is open whenever a read or write buffer holds a word and while a drain runs,
-       and nothing is handshaken while it is closed. At the end of every drain, after each job and
-       after an alarm, the read buffer RAMs, their output stages and the capture registers hold zero.
+       and nothing is handshaken while it is closed. An alarm that the DMA has not taken opens the
+       gate for the next edge, and the drain starts at the first edge the gate passes, except the
+       first passed edge after reset, which only takes the unit out of reset. At the end of every
+       drain, after each job and after an alarm, the read buffer RAMs, their output stages and the
+       capture registers hold zero.
      - ``kem_reads``, 40-cycle read latency with eight bursts in flight
    * - Clock gate enables (``make synth``, ``make pnr``)
      - Static timing traces the enable of every gate cell in the synthesized netlist and in the
@@ -1413,9 +1420,10 @@ cover task per proof shows that the antecedent of each property is reached from 
        written before it is released, and each word leaving its stream once and in arrival order,
        for one symbolic watched beat, across drains (k-induction). W beats follow the offered AW bursts
        with WLAST on the last beat, W idle between domains, and each B response taken once by the
-       tracker of its ID (k-induction). In the write proof the commands of one domain, chosen freely
-       at reset, are key writes. The key strobes equal WSTRB on each W beat of that domain that the
-       bus takes, are zero in every other cycle, and carry the beat's domain (k-induction)
+       tracker of its ID (k-induction). An alarm starts its drain as the DMA checker requires
+       (k-induction). In the write proof the commands of one domain, chosen freely at reset, are key
+       writes. The key strobes equal WSTRB on each W beat of that domain that the bus takes, are
+       zero in every other cycle, and carry the beat's domain (k-induction)
      - k-induction, length 12 for the flight and drain rules, 6 for the read order and 4 for the
        write bursts. Covers to depth 24 and, at the 2-word buffer, 20. A partial key beat is
        covered on the last beat of a burst
@@ -1702,8 +1710,11 @@ in runs of up to 12 minutes before these invariants were added.
 The covers reach every case of the properties from reset. At the 8-word buffer the word held in a
 reused slot leaves its stream at step 19, and with a 2-word buffer at step 16, after a full buffer
 and a change of read ID at step 9. A drain that took read beats and W beats ends at step 17, and a
-drain under the alarm at step 16. Disabling the unit while it is busy is excluded because the
-sequencer never does it (its checker asserts so).
+drain under the alarm at step 16. An alarm that met the gate shut is still untaken when the gate
+opens at step 5. Disabling the unit while it is busy is excluded because the sequencer never does
+it (its checker asserts so). The gate model passes every edge, so in the proof
+the unit leaves reset at its first edge even with its gate shut. The later drain start after reset
+is therefore checked in simulation only.
 
 Every assertion of a harness has a concurrent counterpart in the checker bound to its unit, with the
 exceptions given below the table. A property that the proof states for one symbolic watched beat,
@@ -1723,7 +1734,8 @@ environment assumptions are asserted too, where the environment exists in simula
        ``write_beats_with_aw_a``, ``write_domain_apart_a``, ``write_idle_zero_a``,
        ``write_response_counted_a``, ``write_responses_owed_a``, ``write_bursts_open_a``,
        ``write_queue_count_a``, ``drain_end_quiet_a``, ``drain_end_zero_a``, ``sweep_in_drain_a``,
-       ``drain_gate_open_a``, ``alarm_held_empty_a``, ``key_strb_taken_beat_a``, ``key_share_a``
+       ``drain_gate_open_a``, ``alarm_held_empty_a``, ``alarm_gate_open_a``, ``alarm_drains_a``,
+       ``key_strb_taken_beat_a``, ``key_share_a``
    * - ``formal-cmp``
      - ``key_quiet_a``, ``disabled_quiet_a``, ``key_share1_owed_a``,
        ``key_none_after_withdrawal_a``, ``key_offer_between_words_a``, ``key_gap_zero_a``,
@@ -1788,7 +1800,8 @@ burst tracker and the reservation, and the watched bit to each held word. Its dr
 each RAM word, output stage slot and write buffer slot. The checker states these rules through
 ``write_queue_count_a``, through ``read_in_order_a`` and ``read_words_kept_a`` for every beat at
 once, and at the end of a drain through ``drain_end_zero_a`` and the zero count of every read
-buffer word.
+buffer word. The alarm drain rule also uses the invariant that the unit is out of reset once its
+gate has passed an edge.
 The multiplier harness asserts, for every token still in the five pipeline stages of a
 sweep, its kind, read and write positions and flags, and the branch read addresses and checker
 counts that follow from them. These are not written as concurrent assertions, and the sweep rule
