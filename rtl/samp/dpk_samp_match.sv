@@ -92,9 +92,19 @@ module dpk_samp_match #(
 
   // running or of every match, as not(not seen and not match)
   logic seen0, seen1, keep0, keep1;
+  logic restart_q, restart;
 
-  assign keep0 = restart_i ? 1'b1 : seen0;
-  assign keep1 = restart_i ? 1'b0 : seen1;
+  // The restart is held for one more enabled cycle because the gadget takes b one cycle ahead of
+  // a. A restart of one cycle would otherwise be anded with a stale b, which after a clear is a
+  // sharing of a match.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) restart_q <= 1'b0;
+    else if (en_i || clear_i) restart_q <= !clear_i && restart_i;
+  end
+
+  assign restart = restart_i || restart_q;
+  assign keep0   = restart ? 1'b1 : seen0;
+  assign keep1   = restart ? 1'b0 : seen1;
 
   dpk_hpc2_and #(
       .Width(1)
