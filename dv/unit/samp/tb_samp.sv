@@ -228,6 +228,8 @@ module tb_samp;
   int errors;
   int key_cases, word_runs;
   int chunk_cases, be_cases, pad_odd_cases;
+  int one_cases, one_from_clear;
+  bit from_clear;
   int word_cycles[string];
   longint unsigned word_trace[string];
   int timing_pairs;
@@ -315,6 +317,10 @@ module tb_samp;
     if (chunk) chunk_cases++;
     if (be) be_cases++;
     if (pad && weight[0]) pad_odd_cases++;
+    if (mode != 2'd2 && weight == 8'd1) begin
+      one_cases++;
+      if (from_clear) one_from_clear++;
+    end
     @(negedge clk);
     stream_restart = 1'b1;
     @(negedge clk);
@@ -358,6 +364,7 @@ module tb_samp;
         $error("%s: state left after the clear", dir);
       end
       $display("case %s: cleared after %0d cycles", dir, cycles);
+      from_clear = 1'b1;
       return;
     end
     if (!done) $fatal(1, "FAIL samp: %s did not finish", dir);
@@ -398,7 +405,8 @@ module tb_samp;
       end
     end
     // zeroize after every other case; the stream source stops either way
-    stream_on = 1'b0;
+    stream_on  = 1'b0;
+    from_clear = with_clear;
     if (with_clear) begin
       clear = 1'b1;
       @(negedge clk);
@@ -432,6 +440,9 @@ module tb_samp;
     be_cases = 0;
     pad_odd_cases = 0;
     timing_pairs = 0;
+    one_cases = 0;
+    one_from_clear = 0;
+    from_clear = 1'b1;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -472,6 +483,9 @@ module tb_samp;
     $display(
         "chunk fills %0d, samples dropped at a vector start %0d, skips %0d and %0d, be cases %0d",
         chunk_fills, chunk_drops, key_skips, word_skips, be_cases);
+    // a weight one bank right after a clear meets the compare registers in their cleared state
+    if (one_cases != 0 && one_from_clear == 0)
+      $fatal(1, "FAIL samp: no weight one case started from a clear");
     if (en_gap && en_low == 0) $fatal(1, "FAIL samp: the unit enable never dropped");
     if (errors != 0) $fatal(1, "FAIL samp: %0d mismatches", errors);
     $display("PASS samp: %0d cases", cases);
