@@ -468,6 +468,12 @@ Samplers
        ones. With every bit clear each old case gives the same cycle count as before.
      - each bit alone and together, y ending at and inside a chunk, a rejection or repeat at a
        chunk edge, a vector over three chunks, fwr_pad with odd and even omega_r
+   * - ``unit_samp_weight_one``
+     - SampleFixedWeightVect$ at omega = 1 and SampleFixedWeightVect at omega_r = 1 against the
+       model, so that every bank holds one member. Some cases start right after a clear, while the
+       duplicate check still holds its cleared registers, and the testbench fails if none does.
+     - y alone and with x, fw_be and fw_chunk, one and three word mode vectors, fwr_pad, a
+       one-member bank right after a clear
 
 Multiplier
 ----------
