@@ -426,7 +426,7 @@ Offsets are relative to 0x100 + 0x40 * c. Ring indices are 16 bits wide.
      - DESC_HEAD
      - RO
      - 0
-     - [15:0] consumer index, advanced by the block when it fetches a descriptor
+     - [15:0] consumer index, advanced by the block once a descriptor's fetch has ended
    * - 0x10
      - CPL_BASE
      - RW
@@ -530,9 +530,10 @@ RESEED_LIMIT for the whole job. It then checks that the descriptor slot
 the window. If either does not, a ring fault is raised. Nothing is fetched, DESC_HEAD is unchanged,
 ENABLE is cleared, STATUS.RING_FAULT and IRQ.FAULT are set, and no completion record is written.
 
-Otherwise the descriptor is fetched as one 16-beat burst with ID 0, and DESC_HEAD advances to
-next(DESC_HEAD). A SLVERR or DECERR on this fetch ends the job with BUS, and its completion record
-carries tag and opcode zero because the descriptor cannot be trusted.
+Otherwise the descriptor is fetched as one 16-beat burst with ID 0. DESC_HEAD advances to
+next(DESC_HEAD) when the fetch has ended, after its last beat or its error response. A SLVERR or
+DECERR on this fetch ends the job with BUS, and its completion record carries tag and opcode zero
+because the descriptor cannot be trusted.
 
 The window check used everywhere is base <= addr and addr + bytes <= end, computed without
 wrapping. A window with WIN_END at or below WIN_BASE contains nothing.
@@ -2010,12 +2011,13 @@ cycles after it rises. When it is seen:
   (STATUS.ZEROIZING),
 * the key port drops its beat as described under Key port.
 
-The interrupted job completes with ALARM. So does every job whose completion record has not had
-its write response when the alarm is seen, including one that failed an admission check. Its record
-is written to the slot fixed at admission once the drain is over and the synchronized ``alarm_i`` is
-low again, and CPL_TAIL advances once. A descriptor not yet fetched when the alarm is seen stays in
-its ring. Admission is refused until ``alarm_i`` is low and firmware writes 1 to ALARM_CLEAR. Context
-registers keep their values.
+A job whose descriptor has arrived completes with ALARM. So does every job whose completion record
+has not had its write response when the alarm is seen, including one that failed an admission
+check. Its record is written to the slot fixed at admission once the drain is over and the
+synchronized ``alarm_i`` is low again, and CPL_TAIL advances once. A descriptor whose 16 beats have
+not all arrived when the alarm is seen stays in its ring. Its job ends without a record, DESC_HEAD
+keeps its value, and the descriptor runs after ALARM_CLEAR. Admission is refused until ``alarm_i``
+is low and firmware writes 1 to ALARM_CLEAR. Context registers keep their values.
 
 Ordering
 --------

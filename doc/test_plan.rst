@@ -244,6 +244,16 @@ Alarm
        and each job without a completed record write gets an ALARM record after the drain.
      - alarm in each step, during a write burst, during the record write before and after its
        response, after a failed admission check
+   * - ``unit_host_alarm_fetch``
+     - In the dpk_host testbench, context 1 with DESC_SIZE 4 and CPL_SIZE 8 meets the alarm after
+       its descriptor fetch was accepted and before all 16 beats have arrived. No record is written,
+       DESC_HEAD and CPL_TAIL keep their values and the sequencer is not started. After ALARM_CLEAR
+       the descriptor runs and completes with OK at its own index. An alarm after the last beat and
+       before the fetch's done gives an ALARM record with the descriptor's tag and opcode, and
+       DESC_HEAD advances. The bound checker asserts that DESC_HEAD advances only once the 16 beats
+       are in or the read failed (``fetch_whole_a``), and never after an alarm seen before the last
+       beat (``fetch_after_short_alarm_a``).
+     - alarm before the first beat and after 1, 5, 8, 12 and 16 beats
    * - ``top_align_stop``
      - Encapsulations at the small set are stopped in the ek read, once the byte aligner has held a
        word for three cycles while the sponge permutes. Aborts and alarms alternate until each has
@@ -1460,20 +1470,22 @@ cover task per proof shows that the antecedent of each property is reached from 
      - dpk_host_job alone, 16 contexts, no reduction (``admit``). dpk_host_regs with its 16
        dpk_host_ctx and dpk_host_job, register writes driven freely, ring sizes of at most 8 entries
        (``rings``)
-     - A context that stays eligible is admitted within 15 admissions of others. One job at a
-       time. Each descriptor is fetched once per admission, each fetched descriptor gets exactly one
+     - A context that stays eligible is admitted within 15 admissions of others. One job at a time.
+       Each descriptor is fetched once per admission, each fetched descriptor gets exactly one
        completion record (or the ring fault of its record write) before the next admission, events
-       carry the context of the job, and an abort reaches only the job of its own context.
-       With the rings, for one symbolic watched context, descriptor slot and record slot: a fetch
-       takes the slot at DESC_HEAD of the job's own ring, at DESC_BASE + 128 * DESC_HEAD, only while
-       the ring holds a posted descriptor, and DESC_HEAD then moves to next(DESC_HEAD). The watched
-       slot is fetched only after a doorbell posted it and stays between DESC_HEAD and DESC_TAIL
-       until then, so each posted descriptor is fetched exactly once and in ring order. No fetch
-       follows an abort of the context seen since its admission, and the descriptor stays in the
-       ring. The record is written to CPL_BASE + 16 * CPL_TAIL of the job's own ring, carries the
-       index of the fetched slot, and CPL_TAIL moves to next(CPL_TAIL) only on its write response.
-       A record is never written while the ring is full, and never to the watched slot while it
-       holds a record that firmware has not consumed through CPL_HEAD
+       carry the context of the job, and an abort reaches only the job of its own context. With the
+       rings, for one symbolic watched context, descriptor slot and record slot: a fetch takes the
+       slot at DESC_HEAD of the job's own ring, at DESC_BASE + 128 * DESC_HEAD, only while the ring
+       holds a posted descriptor, and DESC_HEAD then moves to next(DESC_HEAD). The watched slot is
+       fetched only after a doorbell posted it and stays between DESC_HEAD and DESC_TAIL until then,
+       so each posted descriptor is fetched exactly once and in ring order. No fetch is requested
+       after an abort of the context seen since its admission, and the descriptor stays in the ring.
+       A descriptor is taken only once its 16 beats are in or its read failed, and never after an
+       alarm seen before its last beat (``admit``). The record is written to CPL_BASE + 16 *
+       CPL_TAIL of the job's own ring, carries the index of the fetched slot, and CPL_TAIL moves to
+       next(CPL_TAIL) only on its write response. A record is never written while the ring is full,
+       and never to the watched slot while it holds a record that firmware has not consumed through
+       CPL_HEAD
      - k-induction, length 8 (``admit``) and 2 (``rings``). Covers to depth 30 and 20
    * - ``formal-seq``
      - dpk_seq with sweeps of 4 words after a job and 8 words after reset or alarm (1,024 and 2,048
@@ -1744,7 +1756,8 @@ environment assumptions are asserted too, where the environment exists in simula
    * - ``formal-host``
      - ``admit_within_bound_a``, ``start_single_a``, ``engine_owner_a``, ``desc_taken_once_a``,
        ``record_written_once_a``, ``record_before_idle_a``, ``job_events_own_ctx_a``,
-       ``abort_own_ctx_a``, ``start_once_a`` (``admit``). ``fetch_posted_a``, ``fetch_head_slot_a``,
+       ``abort_own_ctx_a``, ``start_once_a``, ``fetch_whole_a``, ``fetch_after_short_alarm_a``
+       (``admit``). ``fetch_posted_a``, ``fetch_head_slot_a``,
        ``fetch_not_aborted_a``, ``desc_head_step_a``, ``desc_head_next_a``, ``record_slot_a``,
        ``record_room_a``, ``record_index_a``, ``cpl_tail_step_a``, ``cpl_tail_next_a``,
        ``fetch_after_record_a``, ``record_for_fetch_a`` (``rings``). These names were matched to the

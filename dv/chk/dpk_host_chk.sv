@@ -61,6 +61,11 @@ module dpk_host_chk
     input logic                ka_lock_i,
     input logic                desc_check_i,
     input logic                param_cmd_i,
+    input logic                desc_cmd_i,
+    input logic                rd_valid_i,
+    input logic                rd_ready_i,
+    input logic                dma_done_i,
+    input logic [         1:0] dma_err_i,
 
     input logic [StrbW-1:0] key_strb_i,
     input logic             key_share_i,
@@ -263,13 +268,14 @@ module dpk_host_chk
   end
 
   // ring bases of the running job, taken as the job snapshots them a cycle after admission
-  logic snap_q, fetched_q, cut_q;
+  logic snap_q, requested_q, fetched_q, cut_q;
   logic [AxiAddrW-1:0] desc_base_q, cpl_base_q;
   dpk_host_ctx_t job_state;
-  logic record_cmd;
+  logic record_cmd, desc_request;
 
-  assign job_state  = ctx_state_i[ctx_i];
+  assign job_state = ctx_state_i[ctx_i];
   assign record_cmd = cmd_valid_i && cmd_ready_i && cmd_i.write;
+  assign desc_request = desc_cmd_i && cmd_valid_i && cmd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) snap_q <= 1'b0;
@@ -286,35 +292,70 @@ module dpk_host_chk
     end
   end
 
-  // an abort of the job's context seen before its fetch
+  // an abort of the job's context seen before its descriptor was requested
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      requested_q <= 1'b0;
       fetched_q <= 1'b0;
       cut_q <= 1'b0;
     end else if (admit_i) begin
+      requested_q <= 1'b0;
       fetched_q <= 1'b0;
       cut_q <= ctx_state_i[admit_ctx_i].abort_req;
     end else begin
+      if (desc_request) requested_q <= 1'b1;
       if (fetch_i) fetched_q <= 1'b1;
-      if (job_busy_i && !fetched_q && job_state.abort_req) cut_q <= 1'b1;
+      if (job_busy_i && !requested_q && job_state.abort_req) cut_q <= 1'b1;
     end
   end
 
-  // a posted descriptor is fetched from the head of its own ring, never after an abort
+  // beats of the descriptor read, its bus error, and an alarm seen before the last beat
+  int unsigned desc_beats_q;
+  logic desc_reading, desc_err_q, alarm_short, alarm_short_q;
+
+  assign desc_reading = requested_q && !fetched_q && job_busy_i;
+  assign alarm_short  = desc_reading && alarm_sync_i && desc_beats_q < DescWords;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_beats_q <= 0;
+      desc_err_q <= 1'b0;
+      alarm_short_q <= 1'b0;
+    end else if (desc_request) begin
+      desc_beats_q <= 0;
+      desc_err_q <= 1'b0;
+      alarm_short_q <= 1'b0;
+    end else if (desc_reading) begin
+      if (rd_valid_i && rd_ready_i) desc_beats_q <= desc_beats_q + 1;
+      if (dma_done_i && dma_err_i != '0) desc_err_q <= 1'b1;
+      if (alarm_short) alarm_short_q <= 1'b1;
+    end
+  end
+
+  // a posted descriptor is requested from the head of its own ring, never after an abort, and
+  // leaves the ring once all its beats are in or its read failed
   fetch_posted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_i |-> event_ctx_i == ctx_i && job_state.desc_head != job_state.desc_tail &&
-      desc_slot_i == job_state.desc_head);
+      desc_slot_i == job_state.desc_head && requested_q);
 
   fetch_head_slot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_i |-> cmd_i.addr == desc_base_q + (AxiAddrW'(job_state.desc_head) << $clog2(
+      desc_request |-> cmd_i.addr == desc_base_q + (AxiAddrW'(job_state.desc_head) << $clog2(
       DescBytes
   )));
 
   fetch_not_aborted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_i |-> !cut_q && !job_state.abort_req);
+      desc_request |-> !cut_q && !job_state.abort_req);
+
+  fetch_whole_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_i |-> desc_beats_q >= DescWords || desc_err_q);
+
+  fetch_after_short_alarm_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_i |-> !alarm_short && !alarm_short_q);
 
   // a record goes to the next slot of its own ring, which is free
   record_slot_a :
@@ -529,6 +570,11 @@ bind dpk_host dpk_host_chk u_host_chk (
     .ka_lock_i       (u_regs.ka_lock_q),
     .desc_check_i    (u_job.state_q == dpk_host_pkg::JobDescCheck),
     .param_cmd_i     (u_job.state_q == dpk_host_pkg::JobParamCmd),
+    .desc_cmd_i      (u_job.state_q == dpk_host_pkg::JobDescCmd),
+    .rd_valid_i      (dma_host_strm_i.valid),
+    .rd_ready_i      (host_dma_ready_o),
+    .dma_done_i      (dma_host_done_i),
+    .dma_err_i       (dma_host_err_i),
     .key_strb_i      (dma_host_key_strb_i),
     .key_share_i     (dma_host_key_share_i),
     .port_give_i     (key_host_give_i),

@@ -176,7 +176,7 @@ module dpk_host_job
   end
 
   // reads are counted in words, so last and strobes are not needed
-  logic read_end, unused_strm;
+  logic read_end, desc_whole, unused_strm;
 
   assign unused_strm = ^{dma_host_strm_i.last, dma_host_strm_i.strb};
 
@@ -204,6 +204,7 @@ module dpk_host_job
 
   assign read_end = done_q && !word_valid_q &&
       ((err_q != '0) || (words_q == WordCountBits'(DescWords)));
+  assign desc_whole = words_q == WordCountBits'(DescWords);
 
   // descriptor words
   logic [WordW-1:0] desc_head_q;
@@ -455,9 +456,9 @@ module dpk_host_job
     written_event = 1'b0;
     fault_event = 1'b0;
     unique case (state_q)
-      JobIdle: if (admit) state_d = JobSnap;
-      JobSnap: state_d = (abort_any || alarm_any) ? JobSettle : JobSlot;
-      JobSlot: state_d = (abort_any || alarm_any) ? JobSettle : JobRing;
+      JobIdle:   if (admit) state_d = JobSnap;
+      JobSnap:   state_d = (abort_any || alarm_any) ? JobSettle : JobSlot;
+      JobSlot:   state_d = (abort_any || alarm_any) ? JobSettle : JobRing;
       JobRing: begin
         if (abort_any || alarm_any) begin
           state_d = JobSettle;
@@ -473,10 +474,19 @@ module dpk_host_job
           state_d = JobSettle;
         end else if (cmd_take) begin
           state_d = JobDescRead;
+        end
+      end
+      JobDescRead: begin
+        // The descriptor leaves its ring only once all its beats are in. An alarm before that
+        // ends the job without a record, because the drain may have discarded the beats or never
+        // requested them on the bus.
+        if (alarm_any && !desc_whole) begin
+          state_d = JobSettle;
+        end else if (read_end || alarm_any) begin
+          state_d = JobDescCheck;
           fetch_event = 1'b1;
         end
       end
-      JobDescRead: if (read_end || alarm_any) state_d = JobDescCheck;
       JobDescCheck: begin
         status_en = 1'b1;
         state_d   = JobCplWait;
@@ -548,7 +558,7 @@ module dpk_host_job
           status_en = 1'b1;
           status_d  = alarm_any ? StAlarm
               : ((seq_host_status_i == StOk) && key_job_bad_i) ? StKey : seq_host_status_i;
-          state_d   = JobCplWait;
+          state_d = JobCplWait;
         end
       end
       JobCplWait: begin
@@ -588,7 +598,7 @@ module dpk_host_job
         end
       end
       JobSettle: state_d = JobIdle;
-      default: state_d = JobIdle;
+      default:   state_d = JobIdle;
     endcase
   end
 

@@ -158,11 +158,10 @@ module dpk_host_fv
       if (busy) assert (u_dut.ctx_q == owner_q);
       if (!any_q) assert (!busy && u_dut.ctx_q == CtxW'(NumCtx - 1) && !fetched_q && !recorded_q);
       if (u_dut.state_q == JobSnap || u_dut.state_q == JobSlot || u_dut.state_q == JobRing
-          || u_dut.state_q == JobDescCmd) begin
+          || u_dut.state_q == JobDescCmd || u_dut.state_q == JobDescRead) begin
         assert (!fetched_q && !recorded_q && !started_q);
       end
-      if (u_dut.state_q == JobDescRead || u_dut.state_q == JobDescCheck
-          || u_dut.state_q == JobParamCmd || u_dut.state_q == JobParamRead
+      if (u_dut.state_q == JobDescCheck || u_dut.state_q == JobParamCmd || u_dut.state_q == JobParamRead
           || u_dut.state_q == JobParamCheck || u_dut.state_q == JobBufCheck
           || u_dut.state_q == JobStart || u_dut.state_q == JobRun
           || u_dut.state_q == JobCplWait || u_dut.state_q == JobCplCmd
@@ -189,6 +188,52 @@ module dpk_host_fv
 
   always @(posedge clk_i) begin
     if (dma_done_in || dma_strm_in.valid) assume (open_q);
+  end
+
+  // beats of the descriptor read up to the 16 the host takes, its bus error, and an alarm seen
+  // before the last beat
+  logic desc_request, desc_reading, desc_err_q, alarm_short, alarm_short_q;
+  logic [WordCountBits-1:0] desc_beats_q;
+
+  assign desc_request = u_dut.state_q == JobDescCmd && cmd_valid && cmd_ready_in;
+  assign desc_reading = u_dut.state_q == JobDescRead;
+  assign alarm_short = desc_reading && (sync_alarm_in || u_dut.alarm_seen_q) &&
+      desc_beats_q != WordCountBits'(DescWords);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_beats_q <= '0;
+      desc_err_q <= 1'b0;
+      alarm_short_q <= 1'b0;
+    end else if (desc_request) begin
+      desc_beats_q <= '0;
+      desc_err_q <= 1'b0;
+      alarm_short_q <= 1'b0;
+    end else if (desc_reading) begin
+      if (dma_strm_in.valid && dma_ready && desc_beats_q != WordCountBits'(DescWords)) begin
+        desc_beats_q <= desc_beats_q + 1'b1;
+      end
+      if (dma_done_in && dma_err_in != '0) desc_err_q <= 1'b1;
+      if (alarm_short) alarm_short_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // a descriptor leaves its ring only with all its beats in or a failed read, and never after
+      // an alarm that came before its last beat
+      if (event_now.desc_fetch) begin
+        assert (desc_beats_q == WordCountBits'(DescWords) || desc_err_q);
+        assert (!alarm_short && !alarm_short_q);
+      end
+
+      // step-by-step form
+      if (desc_reading) begin
+        assert (desc_beats_q == u_dut.words_q);
+        assert (desc_err_q == (u_dut.done_q && u_dut.err_q != '0));
+        assert (alarm_short_q == 1'b0);
+      end
+    end
   end
 
   // the known-answer enable of the job's context as the descriptor check saw it

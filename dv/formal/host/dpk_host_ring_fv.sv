@@ -137,7 +137,8 @@ module dpk_host_ring_fv
 
   dpk_host_ctx_t ring;
   logic [RingIdxW-1:0] desc_head, desc_tail, desc_size, cpl_head, cpl_tail, cpl_size;
-  logic mine, write_mine, admit_mine, fetch_mine, written_mine, fault_mine, cpl_cmd_mine;
+  logic mine, write_mine, admit_mine, request_mine, fetch_mine, written_mine, fault_mine;
+  logic cpl_cmd_mine;
   logic [3:0] woffset;
 
   assign ring = u_regs.ctx_state[watch_q];
@@ -152,6 +153,7 @@ module dpk_host_ring_fv
   assign write_mine = write_in && waddr_in[RegAddrW-1:8] != '0 &&
       CtxW'(waddr_in[RegAddrW-1:6] - 6'(CtxBlockFirst)) == watch_q;
   assign admit_mine = event_now.admit && u_dut.grant == watch_q;
+  assign request_mine = mine && u_dut.state_q == JobDescCmd && cmd_valid && cmd_ready_in;
   assign fetch_mine = event_now.desc_fetch && event_now.ctx == watch_q;
   assign written_mine = event_now.cpl_written && event_now.ctx == watch_q;
   assign fault_mine = event_now.ring_fault && event_now.ctx == watch_q;
@@ -229,8 +231,9 @@ module dpk_host_ring_fv
     else if (landing || consuming) unread_q <= landing;
   end
 
-  // the job of the watched context: ring bases at admission, its fetch, its record and its aborts
-  logic snap_q, fetched_q, recorded_q, cut_q, any_q;
+  // the job of the watched context: ring bases at admission, its request and fetch, its record and
+  // its aborts
+  logic snap_q, requested_q, fetched_q, recorded_q, cut_q, any_q;
   logic [AxiAddrW-1:0] desc_base_q, cpl_base_q;
   logic [RingIdxW-1:0] fetched_index_q;
 
@@ -252,22 +255,25 @@ module dpk_host_ring_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       any_q <= 1'b0;
+      requested_q <= 1'b0;
       fetched_q <= 1'b0;
       recorded_q <= 1'b0;
       cut_q <= 1'b0;
       fetched_index_q <= '0;
     end else if (admit_mine) begin
       any_q <= 1'b1;
+      requested_q <= 1'b0;
       fetched_q <= 1'b0;
       recorded_q <= 1'b0;
       cut_q <= abort[watch_q];
     end else begin
+      if (request_mine) requested_q <= 1'b1;
       if (fetch_mine) begin
         fetched_q <= 1'b1;
         fetched_index_q <= desc_head;
       end
       if (written_mine || (fault_mine && fetched_q)) recorded_q <= 1'b1;
-      if (mine && !fetched_q && abort[watch_q]) cut_q <= 1'b1;
+      if (mine && !requested_q && abort[watch_q]) cut_q <= 1'b1;
     end
   end
 
@@ -295,13 +301,16 @@ module dpk_host_ring_fv
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      // each posted descriptor is fetched once, from the head of its own ring, and stays there
-      // until then
+      // each posted descriptor is requested from the head of its own ring and taken once, and
+      // stays there until then
+      if (request_mine) begin
+        assert (desc_head != desc_tail);
+        assert (cmd.addr == desc_base_q + (AxiAddrW'(desc_head) << $clog2(DescBytes)));
+      end
       if (fetch_mine) begin
-        assert (mine && desc_head != desc_tail);
+        assert (mine && requested_q && desc_head != desc_tail);
         assert (desc_head != desc_watch_q || posted_q);
         assert (u_dut.desc_index_q == desc_head);
-        assert (cmd.addr == desc_base_q + (AxiAddrW'(desc_head) << $clog2(DescBytes)));
       end
       if (posted_q) begin
         assert (desc_watch_q < desc_size);
@@ -311,8 +320,8 @@ module dpk_host_ring_fv
         assert (fetch_mine_q && desc_head == ring_next(desc_head_last_q, desc_size_last_q));
       end
 
-      // an abort of the context before its fetch leaves the descriptor in the ring
-      if (fetch_mine) assert (!cut_q && !abort[watch_q]);
+      // an abort of the context before the request leaves the descriptor in the ring
+      if (request_mine) assert (!cut_q && !abort[watch_q]);
 
       // each fetched descriptor gets one record, at the next slot of its own completion ring
       if (written_mine) assert (mine && fetched_q && !recorded_q);
@@ -362,12 +371,13 @@ module dpk_host_ring_fv
       if (mine && !fetched_q) assert (desc_head != desc_tail);
       if (mine && !recorded_q) assert (ring_next(cpl_tail, cpl_size) != cpl_head);
       if (mine) assert (desc_size >= 16'd2 && cpl_size >= 16'd2);
-      if (mine && cut_q && !fetched_q) assert (u_dut.abort_seen_q);
+      if (mine && cut_q && !requested_q) assert (u_dut.abort_seen_q);
       if (mine && (u_dut.state_q == JobSnap || u_dut.state_q == JobSlot || u_dut.state_q == JobRing
                    || u_dut.state_q == JobDescCmd)) begin
-        assert (!fetched_q && !recorded_q);
+        assert (!requested_q && !fetched_q && !recorded_q);
       end
-      if (mine && (u_dut.state_q == JobDescRead || u_dut.state_q == JobDescCheck
+      if (mine && u_dut.state_q == JobDescRead) assert (requested_q && !fetched_q && !recorded_q);
+      if (mine && (u_dut.state_q == JobDescCheck
                    || u_dut.state_q == JobParamCmd || u_dut.state_q == JobParamRead
                    || u_dut.state_q == JobParamCheck || u_dut.state_q == JobBufCheck
                    || u_dut.state_q == JobStart || u_dut.state_q == JobRun

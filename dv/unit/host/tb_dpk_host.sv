@@ -571,6 +571,7 @@ module tb_dpk_host;
     test_admission_steps();
     test_withdrawals();
     test_alarm();
+    test_alarm_fetch();
     test_supplied_desc();
     test_supplied_param();
     test_supplied_window();

@@ -1009,7 +1009,7 @@ task automatic test_alarm();
   u_dma.extra_latency = 0;
   write_reg(RegAlarmClear, 32'h1);
 
-  // alarm while the host fetches the descriptor, before its first word, so tag and opcode are zero
+  // alarm after the fetch is accepted and before its first word, the descriptor stays in its ring
   u_dma.extra_latency = 40;
   fetched = commands();
   first = starts();
@@ -1019,12 +1019,14 @@ task automatic test_alarm();
   alarm <= 1'b1;
   wait_cycles(10);
   alarm <= 1'b0;
-  wait_record(c);
-  check_record(c, StAlarm, 32'h0, 8'h00, 3);
+  wait_idle();
+  check_reg(ctx_reg(c, CtxDescHead), 32'h3);
+  check_reg(ctx_reg(c, CtxCplTail), 32'h3);
   expect_no_start("no start after an alarm in admission", first);
   u_dma.extra_latency = 0;
   write_reg(RegAlarmClear, 32'h1);
   check_alarm_status(1'b0, 1'b0);
+  expect_job(c, d[3], StOk, 3);
 
   // alarm before the fetch is accepted, the descriptor stays in its ring
   u_dma.ready_pct = 0;
@@ -1045,6 +1047,78 @@ task automatic test_alarm();
   check_reg(ctx_reg(c, CtxDescHead), 32'h4);
   write_reg(RegAlarmClear, 32'h1);
   expect_job(c, d[4], StOk, 4);
+endtask
+
+// beats of the running read taken by the host
+task automatic wait_beats(input int count);
+  int taken, guard;
+  taken = 0;
+  guard = 0;
+  while (taken < count) begin
+    @(posedge clk);
+    if (rd_strm.valid && rd_ready) taken++;
+    guard++;
+    if (guard > Timeout) $fatal(1, "only %0d of %0d beats arrived", taken, count);
+  end
+endtask
+
+// alarm at points of the descriptor fetch: before all 16 beats are in, the descriptor stays and
+// runs after ALARM_CLEAR, after them it completes with ALARM
+task automatic test_alarm_fetch();
+  int c, first, fetched, index;
+  int beats[5] = '{0, 1, 5, 8, 12};
+  logic [31:0] slot;
+  desc_t d;
+  reset_dut(3);
+  wait_idle();
+  c = 1;
+  setup_ctx(c, 4, 8);
+  put_param(region(c) + ParamOffset, small_param());
+  index = 0;
+
+  foreach (beats[i]) begin
+    u_dma.extra_latency = (beats[i] == 0) ? 40 : 0;
+    fetched = commands();
+    first = starts();
+    slot = region(c) + DescOffset + 32'(DescBytes * tail_tb[c]);
+    d = make_desc(c, OpKeygen, 8'h00, 32'hA2A2_0000 + 32'(i));
+    submit(c, d);
+    wait_command(1'b0, slot, fetched);
+    wait_beats(beats[i]);
+    alarm <= 1'b1;
+    wait_cycles(30);
+    alarm <= 1'b0;
+    wait_idle();
+    wait_cycles(50);
+    check_reg(ctx_reg(c, CtxDescHead), 32'(index));
+    check_reg(ctx_reg(c, CtxCplTail), 32'(cpl_read_tb[c]));
+    expect_no_start($sformatf("no start after an alarm at beat %0d", beats[i]), first);
+    u_dma.extra_latency = 0;
+    write_reg(RegAlarmClear, 32'h1);
+    check_alarm_status(1'b0, 1'b0);
+    expect_job(c, d, StOk, index);
+    check_reg(ctx_reg(c, CtxDescHead), 32'(ring_step(index, 4)));
+    index = ring_step(index, 4);
+  end
+
+  // every beat in and the fetch not yet done
+  u_dma.extra_latency = 30;
+  fetched = commands();
+  first = starts();
+  slot = region(c) + DescOffset + 32'(DescBytes * tail_tb[c]);
+  d = make_desc(c, OpEncaps, 8'h10, 32'hA2A2_0010);
+  submit(c, d);
+  wait_command(1'b0, slot, fetched);
+  wait_beats(DescWords);
+  alarm <= 1'b1;
+  wait_cycles(30);
+  alarm <= 1'b0;
+  expect_job(c, d, StAlarm, index);
+  expect_no_start("no start after an alarm past the last beat", first);
+  check_reg(ctx_reg(c, CtxDescHead), 32'(ring_step(index, 4)));
+  u_dma.extra_latency = 0;
+  write_reg(RegAlarmClear, 32'h1);
+  check_alarm_status(1'b0, 1'b0);
 endtask
 
 // reset in the middle of a job and of a register write, then an access in the first cycle
