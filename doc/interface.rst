@@ -41,7 +41,7 @@ All ports are synchronous to ``clk_i`` except ``rst_ni`` and ``alarm_i``.
    * - ``alarm_i``
      - in
      - 1
-     - Asynchronous alarm, active high, synchronized inside the block
+     - Asynchronous alarm, active high, of any width, caught and synchronized inside the block
    * - ``irq_o``
      - out
      - 1
@@ -2000,8 +2000,13 @@ these bits feed no result, so hiding changes only the cycle count.
 Alarm
 -----
 
-``alarm_i`` is asynchronous and passes through a two-flop synchronizer. It is seen two or three
-cycles after it rises. When it is seen:
+``alarm_i`` is asynchronous. It sets a catch flop directly, without a clock edge, and a two-flop
+synchronizer follows the catch flop. The alarm is seen two or three cycles after it rises, and no
+minimum width applies. A pulse that falls before the next rising edge of ``clk_i`` is seen as well,
+and a pulse that comes while the clock is stopped is seen two or three cycles after the clock
+starts. The catch flop is cleared once the synchronized level is high and the input is low, so the
+synchronized level falls three or four cycles after the input falls. A pulse that comes while the
+synchronized level is high is part of the alarm already seen. When the alarm is seen:
 
 * the alarm is latched (STATUS.ALARM, IRQ_STATUS bit 16, ``irq_o``),
 * all units stop,

@@ -254,6 +254,17 @@ Alarm
        are in or the read failed (``fetch_whole_a``), and never after an alarm seen before the last
        beat (``fetch_after_short_alarm_a``).
      - alarm before the first beat and after 1, 5, 8, 12 and 16 beats
+   * - ``unit_host_alarm_pulse``
+     - In the dpk_host testbench, ``alarm_i`` pulses rise 1 to 7 time units after a rising edge of
+       a 10-unit clock and fall before the next rising edge. Each is seen at the second or third
+       edge after it rises and latches STATUS.ALARM, IRQ_STATUS bit 16 and ``irq_o``. A pulse in a
+       running job ends it with ALARM, and a pulse while the clock is stopped is seen at the second
+       or third edge after the clock starts. The catcher's bound checker asserts that a pulse is
+       held by the time it falls (``pulse_held_a``), that the catch flop is cleared only after the
+       synchronizer has passed it on (``caught_until_seen_a``), and that the synchronized level
+       rises two edges after the catch flop and never without it (``caught_seen_a``,
+       ``level_from_caught_a``).
+     - pulse at each odd offset from 1 to 7, pulse in a job, pulse with the clock stopped
    * - ``top_align_stop``
      - Encapsulations at the small set are stopped in the ek read, once the byte aligner has held a
        word for three cycles while the sponge permutes. Aborts and alarms alternate until each has

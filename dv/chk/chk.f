@@ -6,6 +6,7 @@ dv/chk/dpk_dma_order_chk.sv
 dv/chk/dpk_fifo_chk.sv
 dv/chk/dpk_handshake_chk.sv
 dv/chk/dpk_host_chk.sv
+dv/chk/dpk_pulse_catch_chk.sv
 dv/chk/dpk_hpc3_chk.sv
 dv/chk/dpk_keccak_chk.sv
 dv/chk/dpk_mul_chk.sv

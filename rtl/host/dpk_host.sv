@@ -68,11 +68,13 @@ module dpk_host
       .rst_no(rst_sync_n)
   );
 
-  dpk_sync2 u_alarm_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_sync_n),
-      .d_i   (alarm_i),
-      .q_o   (alarm_sync)
+  // the catcher's own flop runs on the port reset, so a pulse during the reset release is kept
+  dpk_pulse_catch u_alarm_catch (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .sync_rst_ni(rst_sync_n),
+      .pulse_i    (alarm_i),
+      .level_o    (alarm_sync)
   );
 
   assign host_all_rst_n_o = rst_sync_n;

@@ -10,9 +10,10 @@ module tb_dpk_host;
   logic clk;
   logic rst_n = 1'b0;
   logic alarm = 1'b0;
+  logic clk_run = 1'b1;
 
   initial clk = 1'b0;
-  always #5 clk = !clk;
+  always #5 if (clk_run) clk = !clk;
 
   // dut
   logic awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready;
@@ -572,6 +573,7 @@ module tb_dpk_host;
     test_withdrawals();
     test_alarm();
     test_alarm_fetch();
+    test_alarm_pulse();
     test_supplied_desc();
     test_supplied_param();
     test_supplied_window();

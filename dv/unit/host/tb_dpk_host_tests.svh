@@ -1121,6 +1121,84 @@ task automatic test_alarm_fetch();
   check_alarm_status(1'b0, 1'b0);
 endtask
 
+// one alarm pulse inside a clock period, rising offset units after the edge
+task automatic pulse_alarm(input int offset, input int width);
+  @(posedge clk);
+  #(offset);
+  alarm = 1'b1;
+  #(width);
+  alarm = 1'b0;
+endtask
+
+// edges from the pulse until the synchronized level is high
+task automatic expect_seen(input string what);
+  int edges;
+  edges = 0;
+  do begin
+    @(posedge clk);
+    #1;
+    edges++;
+  end while (alarm_sync !== 1'b1 && edges < 8);
+  checks++;
+  if (edges != 2 && edges != 3) begin
+    errors++;
+    $error("%s: alarm level high after %0d edges", what, edges);
+  end
+endtask
+
+// alarm pulses shorter than a clock period, while idle, in a job and while the clock is stopped
+task automatic test_alarm_pulse();
+  int c, first;
+  desc_t d;
+  c = 5;
+  setup_ctx(c, 4, 8);
+  put_param(region(c) + ParamOffset, small_param());
+
+  // idle, no edge inside the pulse
+  for (int offset = 1; offset < 9; offset += 2) begin
+    pulse_alarm(offset, 9 - offset);
+    expect_seen($sformatf("pulse at %0d", offset));
+    wait_cycles(10);
+    check_alarm_status(1'b1, 1'b0);
+    expect_eq("irq after a short pulse", 64'(irq), 64'd1);
+    write_reg(RegAlarmClear, 32'h1);
+    check_alarm_status(1'b0, 1'b0);
+    expect_eq("irq after clear", 64'(irq), 64'd0);
+  end
+
+  // running job stops and completes with ALARM
+  u_seq.run_cycles = 2000;
+  first = starts();
+  d = make_desc(c, OpKeygen, 8'h00, 32'hA3A3_0000);
+  submit(c, d);
+  wait_starts(first + 1);
+  wait_cycles(20);
+  pulse_alarm(3, 1);
+  expect_seen("pulse in a job");
+  expect_job(c, d, StAlarm, 0);
+  check_alarm_status(1'b1, 1'b0);
+  u_seq.run_cycles = 40;
+  write_reg(RegAlarmClear, 32'h1);
+  d = make_desc(c, OpKeygen, 8'h00, 32'hA3A3_0001);
+  submit(c, d);
+  expect_job(c, d, StOk, 1);
+
+  // pulse while the clock stands, seen once it runs
+  @(negedge clk);
+  clk_run = 1'b0;
+  #20;
+  alarm = 1'b1;
+  #2;
+  alarm = 1'b0;
+  #20;
+  clk_run = 1'b1;
+  expect_seen("pulse with the clock stopped");
+  wait_cycles(10);
+  check_alarm_status(1'b1, 1'b0);
+  write_reg(RegAlarmClear, 32'h1);
+  check_alarm_status(1'b0, 1'b0);
+endtask
+
 // reset in the middle of a job and of a register write, then an access in the first cycle
 task automatic test_reset_in_traffic();
   int c, first;
