@@ -1,12 +1,16 @@
+`timescale 1ns / 10ps
+
 module tb_dpk_xstart
   import dpk_pkg::*;
 ;
 
   localparam int unsigned ResetCycles = 16;
   localparam int unsigned RunCycles = 64;
+  localparam int unsigned AlarmCycles = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic alarm = 1'b0;
 
   logic axil_awready, axil_wready, axil_bvalid, axil_arready, axil_rvalid;
   logic [1:0] axil_bresp, axil_rresp;
@@ -36,7 +40,7 @@ module tb_dpk_xstart
   dpk_top u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .alarm_i         (1'b0),
+      .alarm_i         (alarm),
       .s_axil_awvalid_i(1'b0),
       .s_axil_awready_o(axil_awready),
       .s_axil_awaddr_i ('0),
@@ -141,7 +145,22 @@ module tb_dpk_xstart
       @(negedge clk);
       check_known("run", c);
     end
-    if (errors == 0) $display("PASS x-start: control outputs known in reset and for %0d cycles after", RunCycles);
+
+    // an alarm pulse between two rising edges still reaches the interrupt
+    if (irq !== 1'b0) begin
+      errors++;
+      $display("ERROR irq_o is %b before the alarm", irq);
+    end
+    @(posedge clk);
+    #0.3 alarm = 1'b1;
+    #0.5 alarm = 1'b0;
+    for (int unsigned c = 0; c < AlarmCycles && irq !== 1'b1; c++) @(negedge clk);
+    if (irq !== 1'b1) begin
+      errors++;
+      $display("ERROR irq_o stays %b after an alarm pulse shorter than the clock period", irq);
+    end
+
+    if (errors == 0) $display("PASS x-start: control outputs known in reset and for %0d cycles after, short alarm seen", RunCycles);
     else $error("x-start: %0d errors", errors);
     $finish;
   end
