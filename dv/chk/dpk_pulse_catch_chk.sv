@@ -22,9 +22,11 @@ module dpk_pulse_catch_chk (
   caught_until_seen_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(caught_q) |-> $past(level_o));
 
-  // a held pulse reaches the output two edges later, and nothing else raises it
+  // A held pulse reaches the output two edges later, and nothing else raises it. The edge that
+  // releases the synchronizer's reset still finds it in reset, so that edge starts no check.
   caught_seen_a :
-  assert property (@(posedge clk_i) disable iff (!sync_rst_ni) caught_q |-> ##2 level_o);
+  assert property (@(posedge clk_i) disable iff (!sync_rst_ni)
+      sync_rst_ni && caught_q |-> ##2 level_o);
 
   level_from_caught_a :
   assert property (@(posedge clk_i) disable iff (!sync_rst_ni) $rose(
