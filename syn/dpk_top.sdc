@@ -4,10 +4,7 @@ set clock_port [get_ports clk_i]
 create_clock -name clk -period $clock_period $clock_port
 
 # system bus ports take 30 percent of the period outside the block, and need a hold margin
-set alarm_port [get_ports alarm_i]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
-# alarm_i has no clock, so it takes no input delay
-set data_inputs [lsearch -inline -all -not -exact $data_inputs $alarm_port]
 set_input_delay -max [expr {0.3 * $clock_period}] -clock clk $data_inputs
 set_input_delay -min 50 -clock clk $data_inputs
 set_output_delay -max [expr {0.3 * $clock_period}] -clock clk [all_outputs]
@@ -19,7 +16,7 @@ set_false_path -from [get_ports rst_ni]
 # alarm_i reaches only the asynchronous set of the alarm catcher, which the synchronizer behind it
 # samples, so neither the set nor its release (recovery and removal) is timed. The catcher's reset
 # comes from rst_ni and is released while the flop's data input equals its reset value.
-set_false_path -from $alarm_port
+set_false_path -from [get_ports alarm_i]
 
 # The synchronized reset reaches every register unbuffered until placement builds its tree, so
 # recovery and removal are timed only when TIME_RESET_PINS is set in the environment.
