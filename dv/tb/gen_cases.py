@@ -60,6 +60,7 @@ def main():
         "top_param_hqc1.hex": block(17669, 66, 75, 46, 16, 15, 3),
         "top_param_small.hex": block(960, 10, 10, 3, 1, 1, 1),
         "top_param_k8.hex": block(1283, 10, 10, 10, 8, 1, 1),
+        "top_param_n1200.hex": block(1200, 10, 10, 3, 1, 1, 1),
     }
     args.outdir.mkdir(parents=True, exist_ok=True)
     for name, words in sets.items():
