@@ -252,6 +252,36 @@ Alarm
        agrees with the model. ``align_within_step_a`` allows the route's enable to fall under the
        held word only in the drain.
      - abort and alarm with an aligner word held for the sponge
+   * - ``top_alarm_fetch``
+     - A key generation at the small set on context 1 (DESC_SIZE 4, CPL_SIZE 8) meets an alarm that
+       rises in the middle of a cycle and stays high for 30 cycles. The rise is swept over every
+       cycle from the B handshake of the doorbell to 8 cycles past the descriptor's last R beat,
+       once with zero-wait memory and once with a read latency of 12 cycles and R beats offered
+       40% of the time. Because the alarm is seen two or three cycles after it rises, a last beat
+       at most one cycle after the rise must give an ALARM record with the job's own tag, opcode
+       and index, and a later beat, or none, must leave DESC_HEAD unchanged, write no record and
+       fetch nothing until ALARM_CLEAR, after which the job completes with OK and agrees with the
+       model. Either outcome passes only for a last beat two or three cycles after the rise. Each
+       sweep must see rises before the fetch request, with beats in flight and after the last
+       beat. STATUS, IRQ_STATUS bit 16, ``irq_o``, CPL_TAIL and DESC_HEAD are checked at every
+       point.
+     - alarm seen with the descriptor's beats in flight
+   * - ``top_alarm_pulse``
+     - Pulses of ``alarm_i`` that rise 1 to 3 time units (260 to 780 ps in silicon) after a rising
+       edge of ``clk_i`` and fall before the next one, six shapes, one of them across the falling
+       edge. Each is given with no job running and at a quarter, a half and three quarters of a
+       key generation at the small set. ``irq_o`` must rise within a cycle of where it rises for
+       a long alarm at the same offset, and STATUS.ALARM and IRQ_STATUS bit 16 must be set. The
+       running job completes with ALARM and zeroized RAMs, a descriptor posted afterwards is not
+       fetched before ALARM_CLEAR, and then completes with OK and agrees with the model.
+     - pulse with no job running, pulse in a job
+   * - ``top_alarm_dma``
+     - Key generations at n = 1,200 (``top_param_n1200.hex``). Alarms 0, 1 and 2 cycles after the
+       doorbell's B handshake leave the descriptor in its ring, and alarms 5 and 31 to 50 cycles
+       after its last R beat give an ALARM record, with the checks of ``top_alarm_fetch`` at each
+       point. A checked job follows every alarm. ``alarm_drains_a`` of the DMA checker must hold
+       throughout.
+     - alarm with the DMA idle right after a doorbell, alarm 5 to 50 cycles after the last beat
 
 Reset
 -----
