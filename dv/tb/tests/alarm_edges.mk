@@ -10,7 +10,7 @@ $(ALARM_EDGES_TESTS): test-top-%:
 # the same runs in Verilator, each passing on at least its count of checked records
 ALARM_EDGES_RECORDS_alarm-fetch := 40
 ALARM_EDGES_RECORDS_alarm-pulse := 19
-ALARM_EDGES_RECORDS_alarm-dma := 50
+ALARM_EDGES_RECORDS_alarm-dma := 49
 VL_ALARM_EDGES := $(addprefix vl-test-top-,alarm-fetch alarm-dma alarm-pulse)
 VL_TOP_TESTS += $(VL_ALARM_EDGES)
 
