@@ -53,6 +53,7 @@ def block(n, omega, omega_r, n1, k, delta, rm_dup):
 
 
 def main():
+    """The .hex files of dv/tests/cases named here are generated, by make top-cases."""
     parser = argparse.ArgumentParser()
     parser.add_argument("outdir", type=pathlib.Path)
     args = parser.parse_args()
@@ -60,6 +61,8 @@ def main():
         "top_param_hqc1.hex": block(17669, 66, 75, 46, 16, 15, 3),
         "top_param_small.hex": block(960, 10, 10, 3, 1, 1, 1),
         "top_param_k8.hex": block(1283, 10, 10, 10, 8, 1, 1),
+        # y and x of one sample each, the smallest weight the PARAM check admits
+        "top_param_weight_one.hex": block(1200, 1, 3, 3, 1, 1, 3),
     }
     args.outdir.mkdir(parents=True, exist_ok=True)
     for name, words in sets.items():
