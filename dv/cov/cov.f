@@ -11,3 +11,4 @@ dv/cov/dpk_cov_kat.sv
 dv/cov/dpk_cov_keysafe.sv
 dv/cov/dpk_cov_plan_a.sv
 dv/cov/dpk_cov_plan_b.sv
+dv/cov/dpk_cov_weight_one.sv
