@@ -6,6 +6,8 @@
   localparam int unsigned EdgeQuiet = 300;
   localparam int unsigned EdgeBudget = 200000;
   localparam int unsigned EdgeLatchLimit = 20;
+  // rising edges from a beat's R handshake to its arrival past the read buffer
+  localparam int unsigned EdgeArrival = 4;
 
   // outcome of a descriptor met by an alarm
   localparam int unsigned EdgeStays = 0;
@@ -186,10 +188,10 @@
     edge_raise_at(edge_fetches[fetches].last + delay, rise);
   endtask
 
-  // One descriptor met by an alarm. Its last beat against the rise gives the outcome: the alarm is
-  // seen two or three cycles after the rise, so a last beat one cycle or less after it must leave
-  // an ALARM record, one four cycles or more after it (or none) must leave the descriptor in its
-  // ring, and only the two cycles between may go either way.
+  // One descriptor met by an alarm. The arrival of its last beat against the rise gives the
+  // outcome: the alarm is seen two or three cycles after the rise, so an arrival one cycle or less
+  // after it must leave an ALARM record, one four cycles or more after it (or none) must leave the
+  // descriptor in its ring, and only the two cycles between may go either way.
   task automatic edge_point(input int unsigned delay, input bit from_beat, input bit follow,
                             output int unsigned outcome, output longint unsigned rise,
                             output longint unsigned request, output longint unsigned last);
@@ -218,8 +220,8 @@
     wait_cycles(20);
     request = edge_fetches.size() > fetches ? edge_fetches[fetches].request : 0;
     last = edge_fetches.size() > fetches ? edge_fetches[fetches].last : 0;
-    if (last != 0 && last <= rise + 1) expected = EdgeConsumed;
-    else if (last != 0 && last <= rise + 3) expected = EdgeEither;
+    if (last != 0 && last + EdgeArrival <= rise + 1) expected = EdgeConsumed;
+    else if (last != 0 && last + EdgeArrival <= rise + 3) expected = EdgeEither;
     else expected = EdgeStays;
     what = $sformatf("alarm %0d cycles after the %s (rise %0d, request %0d, last beat %0d)",
                      delay, from_beat ? "last beat" : "doorbell", rise, request, last);
@@ -296,8 +298,8 @@
       edge_point(delay, 1'b0, 1'b0, outcome, rise, request, last);
       counts[outcome]++;
       if (request == 0 || request > rise + 3) ahead++;
-      else if (request <= rise + 1 && (last == 0 || last >= rise + 4)) in_flight++;
-      if (last != 0 && last <= rise + 1) after++;
+      else if (request <= rise + 1 && (last == 0 || last + EdgeArrival >= rise + 4)) in_flight++;
+      if (last != 0 && last + EdgeArrival <= rise + 1) after++;
       if (last != 0 && rise >= last + EdgePast) break;
       if (delay == EdgeMaxRise)
         fail($sformatf("%s: no rise came %0d cycles past the last beat", what, EdgePast));
