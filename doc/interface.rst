@@ -2039,8 +2039,9 @@ check. Its record is written to the slot fixed at admission once the drain is ov
 synchronized ``alarm_i`` is low again, and CPL_TAIL advances once. A descriptor whose 16 beats have
 not all arrived when the alarm is seen stays in its ring. A beat has arrived once it has passed the
 DMA's read buffer, at the fourth rising edge after its R handshake. The job of such a descriptor
-ends without a record, DESC_HEAD keeps its value, and the descriptor runs after ALARM_CLEAR. Admission is refused until ``alarm_i``
-is low and firmware writes 1 to ALARM_CLEAR. Context registers keep their values.
+ends without a record, DESC_HEAD keeps its value, and the descriptor runs after ALARM_CLEAR.
+Admission is refused until ``alarm_i`` is low and firmware writes 1 to ALARM_CLEAR. Context
+registers keep their values.
 
 Ordering
 --------
