@@ -828,10 +828,23 @@ module dpk_seq
     endcase
   end
 
-  assign seq_prng_reseed_o   = (state_q == StSeed) || (state_q == StEarly);
-  // a due reseed opens at the boundary before a step that draws, never before a step without the
-  // prng, where it would take an entropy word and then wait
-  assign seq_prng_boundary_o = (state_q == StLoad) && step_next_q.en[UnitPrng] && !early;
+  assign seq_prng_reseed_o = (state_q == StSeed) || (state_q == StEarly);
+
+  // A due reseed opens at the boundary before a step that draws, never before a step without the
+  // prng, where it would take an entropy word and then wait. After a step without the prng, the
+  // prng is disabled and its clock gated off in the load cycle, so the boundary is given in the
+  // issue cycle instead, the first in which the coming step has enabled it.
+  logic boundary, boundary_at_issue_d, boundary_at_issue_q;
+  assign boundary = (state_q == StLoad) && step_next_q.en[UnitPrng] && !early;
+  assign boundary_at_issue_d = boundary && !step_q.en[UnitPrng];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) boundary_at_issue_q <= 1'b0;
+    else if (boundary_at_issue_d != boundary_at_issue_q) boundary_at_issue_q <= boundary_at_issue_d;
+  end
+
+  assign seq_prng_boundary_o = (boundary && step_q.en[UnitPrng])
+      || ((state_q == StIssue) && boundary_at_issue_q);
 
   // unit commands
   function automatic logic [CoefAddrW-1:0] coef_base(
