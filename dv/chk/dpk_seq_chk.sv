@@ -10,6 +10,8 @@ module dpk_seq_chk
     input logic                                       seq_host_done_o,
     input logic                                       seq_host_ready_o,
     input logic                                       host_seq_start_i,
+    input logic                                       seq_prng_reseed_o,
+    input logic                                       seq_prng_boundary_o,
     input logic                        [         4:0] state_q,
     input logic                                       sweep_all_q,
     input logic                                       seq_dma_cmd_valid_o,
@@ -57,6 +59,16 @@ module dpk_seq_chk
   a_gate_covers_en :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (seq_all_en_o & ~seq_all_gate_o & ~(dpk_unit_vec_t'(1) << UnitDma)) == '0);
+
+  // A disabled prng has no clock and would drop a reseed request or boundary, which therefore come
+  // only while it is enabled. The multiplier marks its chunk boundaries only while enabled itself,
+  // and it is never enabled without the prng.
+  a_prng_pulse_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_prng_reseed_o || seq_prng_boundary_o |-> seq_all_en_o[UnitPrng]);
+  a_mul_with_prng :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_all_en_o[UnitMul] |-> seq_all_en_o[UnitPrng]);
 
   // starts and clears reach enabled units only
   a_start_enabled :

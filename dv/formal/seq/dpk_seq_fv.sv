@@ -186,6 +186,14 @@ module dpk_seq_fv
     end
   end
 
+  // prng requests only while the prng is enabled and clocked, and the multiplier only with it
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (reseed || boundary) assert (unit_en[UnitPrng] && u_dut.gate_q[UnitPrng]);
+      if (unit_en[UnitMul]) assert (unit_en[UnitPrng]);
+    end
+  end
+
   // a job ends, the sweep runs and the next job is admitted; an alarm during a job
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -195,8 +203,7 @@ module dpk_seq_fv
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{host_done, reseed, boundary, dma_valid, flush, param, unit_start,
-                            keccak_cmd, samp_cmd, mul_cmd, rm_cmd, rs_cmd, cmp_cmd, draw_cmd,
-                            dma_cmd, route_cfg};
+  assign unused_outputs = ^{host_done, dma_valid, flush, param, unit_start, keccak_cmd, samp_cmd,
+                            mul_cmd, rm_cmd, rs_cmd, cmp_cmd, draw_cmd, dma_cmd, route_cfg};
 
 endmodule
