@@ -1130,8 +1130,9 @@ salt the first salt_bytes bytes of its words. Any further bytes are discarded.
 Words are numbered from e0, the first word the job receives.
 
 Further reseeds of 24 words each are taken when RESEED_LIMIT PRNG steps have passed since the last
-one, at the next step or multiplier chunk boundary. Before a multiplication starts, the sequencer
-also compares the steps left before RESEED_LIMIT with an upper bound on the multiplication's steps,
+one, at the next multiplier chunk boundary or at the start of the next step that uses the PRNG.
+Before a multiplication starts, the sequencer also compares the steps left before RESEED_LIMIT
+with an upper bound on the multiplication's steps,
 
   B = ceil(w / C) * (m + 16 + 5 * hiding) + 4 * C + 40,
 

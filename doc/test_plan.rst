@@ -61,9 +61,7 @@ pairs of the masked HQC paper and the same pairs with each weight raised by one.
 Each test below is run by the make target of the same name, with ``test-`` in front and dashes for
 underscores, unless its section names another target. A test named ``unit_`` and a unit is a case
 of that unit's testbench and runs in ``make test-`` and the unit (``unit_dma_bursts`` in
-``make test-dma``). ``top_reseed_stall`` fails on the current design and runs only in
-``make test-known-fail`` (see the README's known issues), so its cover points are not among those
-that coverage requires.
+``make test-dma``).
 dpk_rm and dpk_rs are tested as units.
 
 Registers
@@ -341,11 +339,11 @@ Entropy
        ``top_reseed_stall`` run as well.
      - stall of 256 cycles in the reseed, in a draw, in a sweep
    * - ``top_reseed_stall``
-     - Fails: the reseed due in the last chunk of an encapsulation's first product is taken only
-       ahead of the second product, past the step boundaries of the encode, the write of v and the
-       sampling of h. Key generations at HQC-1 at RESEED_LIMIT 5, 16, one to three chunks' worth of steps,
+     - Key generations at HQC-1 at RESEED_LIMIT 5, 16, one to three chunks' worth of steps,
        1,000 to 3,000 and 0, then two encapsulations on the last keys at 16 and at one to three
-       chunks' worth. The source is valid 30% to 60% of the time and stops for 300 to 1,500
+       chunks' worth. At 16 the last chunk of the first product always passes the limit, and the
+       encode and the write of v that follow do not enable the PRNG, so the sampling of h must open
+       with the reseed. The source is valid 30% to 60% of the time and stops for 300 to 1,500
        cycles inside reseeds of each sweep, or through the whole sweep at limit 0. Three jobs
        rewrite RESEED_LIMIT after admission and must keep their snapshot. The testbench counts
        the PRNG steps since the last reseed. In a sweep a reseed opens only at a chunk boundary,
@@ -1481,7 +1479,9 @@ cover task per proof shows that the antecedent of each property is reached from 
      - No admission before the sweep has zeroed every address since the last admission, and the
        first admission after reset waits for the full sweep. A step that writes a RAM resets the
        zeroed marks, so the rule covers writes after the zeroization inside the program, and no
-       step writes a RAM while that zeroization holds (``sweep``). In a decapsulation dpk_cmp is
+       step writes a RAM while that zeroization holds. A reseed request or a PRNG boundary comes
+       only in a cycle in which the PRNG is enabled and its gate is open, and the multiplier is
+       never enabled without the PRNG (``sweep``). In a decapsulation dpk_cmp is
        cleared before its first command. The key writes and the key port start only after the
        select and after every address has been zeroed, and only when ``cmp_seq_key_ok_i`` (a free
        input of the harness) was high in the cycle in which the step was read from the program.
@@ -1751,11 +1751,11 @@ environment assumptions are asserted too, where the environment exists in simula
        harnesses by their comments, not compared assertion by assertion as for the other rows
    * - ``formal-seq``
      - ``admit_after_sweep_a``, ``sweep_in_range_a``, ``sweep_counter_a``, ``sweep_upwards_a``,
-       ``swept_when_ready_a``, ``first_job_after_sweep_a``, ``zeroed_stays_zero_a``
-       (``sweep``). ``cmp_cleared_first_a``, ``key_after_select_and_zero_a``,
-       ``decaps_no_scratch_key_a``, ``key_holders_cleared_a``, ``key_steps_need_count_a``
-       (``keys``, in ``dpk_seq_key_chk``). Assumption:
-       ``a_start_when_ready``
+       ``swept_when_ready_a``, ``first_job_after_sweep_a``, ``zeroed_stays_zero_a``,
+       ``a_prng_pulse_enabled`` with ``a_gate_covers_en``, ``a_mul_with_prng`` (``sweep``).
+       ``cmp_cleared_first_a``, ``key_after_select_and_zero_a``, ``decaps_no_scratch_key_a``,
+       ``key_holders_cleared_a``, ``key_steps_need_count_a`` (``keys``, in ``dpk_seq_key_chk``).
+       Assumption: ``a_start_when_ready``
    * - ``formal-route``
      - ``align_within_step_a`` (at the top level), ``start_when_empty_a`` (``steps``).
        ``output_held_a``, ``disabled_quiet_a`` (``hold``)
@@ -2366,11 +2366,12 @@ without failing on one with no hit. The exhaustive 4-bit SubModN runs are left o
 runs, which take the full-width ones, because they take over 40 minutes there.
 
 ``make coverage`` runs in ``make ci``. On the final RTL of release 1.2.1 the shipped design reaches
-4,959 of its 4,965 lines (99.9%) and 5,514 of its 5,520 branches (99.9%), and all 174 required cover
-points are hit. The three points of ``top_reseed_stall``, which fails and runs only in
-``make test-known-fail``, are listed with the word ``known-fail`` in ``dv/cov/points.txt``, so the
-report prints them without requiring a hit. Two of them were hit by other tests in that run, and
-``cov_reseed_limit_zero`` was not. Every unit but dpk_host, dpk_cmp and the sequencer is at 100% of
+4,959 of its 4,965 lines (99.9%) and 5,514 of its 5,520 branches (99.9%), and all 174 cover points
+that were then required are hit. The three points of ``top_reseed_stall`` were reported without
+being required, because the test failed at the time. Two of them were hit by other tests in that
+run, and ``cov_reseed_limit_zero`` was not. Since the test passes, its Verilator run is part of
+coverage and its three points are required too (177 in all), and coverage has not been run again
+since that change. Every unit but dpk_host, dpk_cmp and the sequencer is at 100% of
 both. The sequencer keeps
 the arms for an opcode without a program and for a DMA window error in the middle of a job, which
 the admission checks rule out, a length code that no step of the step ROM uses, and a stop that
