@@ -80,7 +80,9 @@ CMP_GROUPS = [
     ("cmp control", r""),
 ]
 
-YOSYS_SCRIPT = """read_slang -f rtl/dpk.f --top dpk_top
+# Yosys cannot read the alarm catch flop, which has two asynchronous controls, so it is read as a
+# box. Only the flops under dpk_cmp are listed.
+YOSYS_SCRIPT = """read_slang -f rtl/dpk.f --top dpk_top --blackboxed-module dpk_pulse_catch
 hierarchy -top dpk_top
 select -set keep t:$*dff* t:$*dlatch* t:$*sr* t:$mem* %u %u %u
 select -set nets @keep %co1 w:* %i

@@ -82,7 +82,7 @@ enable is a single flop, which static timing checks on the synthesized and route
 
 | unit | contents |
 |---|---|
-| dpk_host | registers, 16 contexts with rings, windows and interrupt enables, round robin, DESC, PARAM (layout included) and WINDOW checks, records, abort, alarm, the known-answer enable mask and lock, the key delivery count and the KEY status |
+| dpk_host | registers, 16 contexts with rings, windows and interrupt enables, round robin, DESC, PARAM (layout included) and WINDOW checks, records, abort, alarm with an asynchronous catch flop ahead of its synchronizer, so a pulse of any width is seen, the known-answer enable mask and lock, the key delivery count and the KEY status |
 | dpk_dma | 64-bit AXI4 manager, INCR bursts of up to 16 beats split at 4 KB, a 128-word read buffer per share domain, eight reads in flight, byte strobes from the write stream, a clock gate enabled by one flop and held open while it holds work |
 | dpk_seq | key-generation (both key schedules), encapsulation and decapsulation programs with their known-answer reads, registered step commands, per-step unit enables and clock gate enables, an early reseed ahead of a multiplication, zeroization after reset, at job end, on error, abort and alarm and before a decapsulation's key leaves, and a clear of dpk_cmp as every job starts |
 | dpk_prng | six Keccak-p[400] instances, reseed per job, health test, secret and salt draws with a spacer word between the shares, the decoder's draw as three windows of a step, ended at once when dpk_keccak or dpk_mul waits, so every draw is served within one cycle |
@@ -97,7 +97,7 @@ enable is a single flop, which static timing checks on the synthesized and route
 Unit testbenches exist for the multiplier, the decoders, the conversions, the samplers, Keccak, the
 PRNG, the DMA, the compare unit and the host, with expected values from Python (hashlib, galois,
 reedsolo, NumPy) or from a model written from the specification. One top-level testbench,
-`tb_dpk_top`, runs every top-level test in the simulator and 78 runs in Verilator. One scoreboard
+`tb_dpk_top`, runs every top-level test in the simulator and 84 runs in Verilator. One scoreboard
 checks every completion record and runs every finished job in the C reference model over DPI, and
 the job dumps are recomputed in Python, with every bound checker on, from random initial register
 state. Each operation at each of the six parameter sets and each tampered ciphertext class also
@@ -205,16 +205,7 @@ final RTL with no forbidden output.
 
 ## Known issues
 
-`make test-known-fail` runs the one failing check, `top_reseed_stall`, which stays out of CI.
-
-- In an encapsulation, a reseed that falls due in the last chunk of the first product is taken
-  only ahead of the second product, so the sampling of h runs on the old seed. The specification
-  asks for the reseed at the next step boundary, and `top_reseed_stall` fails on it (at RESEED_LIMIT
-  16, 290 steps were due when h started and 1,922 steps passed between two reseeds). The steps
-  between the two products (the encode and the write of v) do not enable the PRNG, so its clock
-  gate is shut in the cycle in which the sequencer marks the boundary before h. At the reset value of
-  RESEED_LIMIT no reseed falls due there in the tested jobs. Its three cover points are not among
-  those that coverage requires.
+No check is known to fail, so `make test-known-fail` has nothing to run and says so.
 
 Release 1.1's netlist view of `make synth` missed the clock by 8.8 ps from the job engine's window
 register into the window check of dk share 1. The window checks of the seven buffers are now worked
@@ -286,10 +277,21 @@ Weaknesses found by review and by the tests:
 - One mutant, M33, is waived, proved equivalent by `make mutants-eq` at dpk_host_param_check (a
   miter of the whole dpk_host gave no answer in 25 minutes). M18 is killed by a reset-state check of
   the Barrett pipelines, not by a difference at a valid slot, whose equivalence run gave no answer.
-- The DMA checker's `alarm_drains_a` expects a drain one cycle after the alarm. With the alarm high
-  in the first enabled cycle after reset and the DMA's clock gate still shut, the drain starts two
-  to three cycles later (it still runs and zeroes the read buffers). The DMA testbench opens the gate
-  ahead of the enable in that case, so the checker was not changed.
+- The alarm catch flop is checked by its bound checker, the host's unit tests, the top-level alarm
+  tests and the netlist X-start run, not by a proof. If `alarm_i` is still high when `rst_ni` is
+  released, the cell sets at once and the RTL at the next edge. The synchronizer behind it stays in
+  reset two edges longer, so nothing downstream can tell them apart, and synthesis elaboration warns
+  about it.
+- A descriptor beat counts as arrived once it has passed the DMA's read buffer, four edges after its
+  R handshake, as the specification states. An alarm seen between the last R handshake and that
+  edge leaves the descriptor in its ring although the bus delivered all its beats.
+- The DMA takes an alarm only in a cycle that its clock gate passes. In the DMA testbench a
+  one-cycle alarm that meets the gate shut is not taken and starts no drain. At the top level the
+  synchronized alarm stays high for at least three cycles, which opens the gate in time.
+- The PRNG's bound checker runs on its gated clock and cannot see an input that arrives while the
+  gate is shut. The rule that reseed requests and PRNG boundaries come only while the PRNG is
+  enabled is asserted by the sequencer checker and proved in `formal-seq`, and no top-level rule
+  covers PRNG inputs from other units.
 - A flip of the select's draw counter in dpk_cmp from 0 to 1 in the select's first cycle skips the
   first draw but still loads four words, so the load count cannot see it. The key is then delivered
   with OK, turned by one word, with one word of K_bar in place of a word of K' for a valid
@@ -386,7 +388,7 @@ are named only in `tools/`; `tools/README.rst` gives their versions and which st
 | `make test-hqc-interop` | interoperation with pqcrypto 1.0.0 through the real ports at the three levels with the conformant blocks, outside CI (`make test-hqc-interop-quick` runs in `make test`) |
 | `make test-cmp-fault` | the unit fault campaign on an instrumented copy of dpk_cmp, in `make test` |
 | `make test-top-fault`, `make test-top-skip` | the top-level fault campaign at HQC-1 and HQC-5 and the skip of every decapsulation step, outside CI (`make test-top-fault-sample`, `make test-top-skip-sample` and `make test-top-fault-keysel` run in CI) |
-| `make test-known-fail` | the failing check listed under known issues (`top_reseed_stall`) |
+| `make test-known-fail` | the failing checks listed under known issues (none at present) |
 | `make synth` | synthesis and timing of the whole design, outside CI |
 | `make pnr` | synthesis, then place and route of the whole design under the stock flow for ASAP7, sign-off timing at WC and BC and the report check, outside CI |
 | `make pnr-bc-hold` | the routed netlist's hold at BC timed with the fast library files alone, outside CI |
