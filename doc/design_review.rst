@@ -77,7 +77,7 @@ First review
      - medium
      - The checks keep a bank of candidates in flops (eight in this build) and compare the whole
        bank against each RAM word read. The budget rows were recomputed.
-     - ``make test-samp`` (r2, e and r1 at the smallest pair in 3,420 cycles). The decapsulation cycle
+     - ``make test-samp`` (r2, e and r1 at the smallest pair in 3,422 cycles). The decapsulation cycle
        count at the smallest pair is measured against 75,000 by ``make test-kem-cycles``.
    * - R7
      - The reset and alarm synchronizers sat outside dpk_host and are clocked while the block is

@@ -2457,20 +2457,15 @@ its reason. ``make coverage-lines`` takes the same runs and thresholds and repor
 without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
 runs, which take the full-width ones, because they take over 40 minutes there.
 
-``make coverage`` runs in ``make ci``. On the final RTL of release 1.2.1 the shipped design reaches
-4,959 of its 4,965 lines (99.9%) and 5,514 of its 5,520 branches (99.9%), and all 174 cover points
-that were then required are hit. The three points of ``top_reseed_stall`` were reported without
-being required, because the test failed at the time. Two of them were hit by other tests in that
-run, and ``cov_reseed_limit_zero`` was not. Since the test passes, its Verilator run is part of
-coverage and its three points are required too (177 in all), and coverage has not been run again
-since that change. Every unit but dpk_host, dpk_cmp and the sequencer is at 100% of
-both. The sequencer keeps
-the arms for an opcode without a program and for a DMA window error in the middle of a job, which
-the admission checks rule out, a length code that no step of the step ROM uses, and a stop that
-lands in the clear or flush cycles of the in-program zeroization or in the cycle between two steps. dpk_host keeps an
-abort that lands in the cycle of the buffer window check, and dpk_cmp the saturation of a pass's
-byte count, which a count off by more than its width would need. They are left in the count rather
-than excluded.
+``make coverage`` runs in ``make ci``. On the final RTL of release 1.2.2 the shipped design reaches
+4,973 of its 4,979 lines (99.9%) and 5,528 of its 5,534 branches (99.9%), and all 190 cover points
+are hit, the three of ``top_reseed_stall`` among them. Every unit but dpk_host, dpk_cmp and the
+sequencer is at 100% of both. The sequencer keeps the arms for an opcode without a program and for a
+DMA window error in the middle of a job, which the admission checks rule out, a length code that no
+step of the step ROM uses, and a stop that lands in the clear or flush cycles of the in-program
+zeroization or in the cycle between two steps. dpk_host keeps an abort that lands in the cycle of
+the buffer window check, and dpk_cmp the saturation of a pass's byte count, which a count off by
+more than its width would need. They are left in the count rather than excluded.
 
 Checkers on a gated clock skip the first tick after an asynchronous reset, because Verilator tests
 ``disable iff`` only at the property's clock ticks and a gated clock has none during the reset. An
