@@ -147,13 +147,13 @@ Each figure names the make target that measured it. Targets are the requirements
 | unit fault campaign on dpk_cmp: every one of its 4,006 register bits flipped for one cycle and stuck at 0 and at 1 from each of the 88 cycles of a compare, select and key delivery (v and u of 2 words), on a word differing at each of the four positions and on equal inputs, a zero key forbidden: faults injected, changed outputs (of them ending with KEY), hangs, forbidden outputs | 5,287,920, 1,648,331 (9,820), 6,360, 0 | 0 forbidden | `make test-cmp-fault` |
 | top-level samples in CI on the final RTL, faults injected, changed outputs, hangs, forbidden outputs: 24 sampled faults at HQC-1, 66 select-bit flips in the key steps, 10 step skips (two of them two-job cases across contexts), and the 11 directed cases of `top_key_status` (skips of the select and each key step, the load enable stuck, the select cut short) | 24, 7, 5, 0; 66, 17, 17, 0; 10, 7, 0, 0; 11, 9, 0, 0 | 0 forbidden | `make test-top-fault-sample`, `make test-top-fault-keysel`, `make test-top-skip-sample`, `make test-top-key-status` |
 | top-level fault campaign on tampered ciphertexts, release 1.2's RTL, faults sampled over the twelve place groups of the model (30 per group at HQC-1, 6 at HQC-5), faults injected, changed outputs, hangs, forbidden outputs | HQC-1: 360, 106, 59, 0; HQC-5: 72, 18, 8, 0 | 0 forbidden | `make test-top-fault` |
-| the same campaign on this release's RTL, with the new forbidden outputs and the compare-step draws, as far as it ran (6 HQC-1 shards of 60 faults each, 13 faults complete in each; the HQC-5 shards had completed none) | HQC-1: 78, 18, 7, 0 | 0 forbidden | `make test-top-fault` |
-| top-level skip campaign at HQC-1, release 1.2's RTL (not finished on this release's): every one of the 40 decapsulation steps skipped once and the two two-job cases across contexts, faults injected, changed outputs, hangs, forbidden outputs | 42, 23, 10, 0 | 0 forbidden | `make test-top-skip` |
+| the same campaign on release 1.2.1's RTL, with the new forbidden outputs and the compare-step draws, as far as it ran (6 HQC-1 shards of 60 faults each, 13 faults complete in each; the HQC-5 shards had completed none) | HQC-1: 78, 18, 7, 0 | 0 forbidden | `make test-top-fault` |
+| top-level skip campaign at HQC-1, release 1.2's RTL (not finished on the RTL of release 1.2.1 or run on this release's): every one of the 40 decapsulation steps skipped once and the two two-job cases across contexts, faults injected, changed outputs, hangs, forbidden outputs | 42, 23, 10, 0 | 0 forbidden | `make test-top-skip` |
 | interoperation with pqcrypto 1.0.0 through the real ports, conformant blocks: every K, ek and dk compared (jobs in the two simulator runs of each level) | pass at HQC-1 (54 and 6 jobs, 1, 2 and 4 lanes, hiding on and off), HQC-3 (27 and 3) and HQC-5 (27 and 3) | pass | `make test-hqc-interop` |
 | the C model and the Python reference against pqcrypto 1.0.0, and the package's sizes at the three levels | pass, pass | pass | `make test-conformance`, `make test-hqc-sizes` |
 | multiplier latency at C = 4, the three HQC pairs, multiplier testbench | 5,001 / 14,412 / 30,216 cycles | 4,954 / 14,358 / 30,154 within 2% | `make test-mul` |
-| multiplier latency at C = 4, top level, RESEED_LIMIT at its reset value, average of three jobs | 4,999.3 / 14,413.7 / 30,215.0 cycles (+0.96%, +0.40%, +0.21% against the formula's 4,952 / 14,356 / 30,152), 4,999 to 5,000 per job at HQC-1 | as above | `make test-top-mul-latency` |
-| multiplier latency at C = 4, top level, reseeding off | 4,999.3 / 14,413.7 / 30,215.0 cycles | as above | `make test-top-mul-latency-noreseed` |
+| multiplier latency at C = 4, top level, RESEED_LIMIT at its reset value, average of three jobs | 5,000.7 / 14,412.0 / 30,215.3 cycles (+0.98%, +0.39%, +0.21% against the formula's 4,952 / 14,356 / 30,152), 4,999 to 5,002 per job at HQC-1 | as above | `make test-top-mul-latency` |
+| multiplier latency at C = 4, top level, reseeding off | 5,000.7 / 14,412.0 / 30,215.0 cycles | as above | `make test-top-mul-latency-noreseed` |
 | reseeds that open inside a multiplier sweep at the reset RESEED_LIMIT, six parameter sets, four lanes, hiding on and off, key generation and encapsulation (36 sweeps) | 0, with the early reseed taken ahead of a sweep wherever fewer steps are left than its bound | 0 | `make test-top-mul-reseed-sweeps` |
 | multiplier latency at C = 1, n = 17,669, omega = 66 | 19,150 cycles (+0.51%) | 19,052 within 2% | `make test-mul` |
 | cycles that hiding adds per chunk | 4.35 / 4.36 / 4.21 | at most 5 | `make test-mul` |
@@ -165,43 +165,52 @@ Each figure names the make target that measured it. Targets are the requirements
 | sixteen-beat reads in flight at the top level, 40 cycles of read latency, all three operations | 8 | 8 | `make test-kem-reads` |
 | Reed-Muller decode of 46 codewords at rm_dup 3 | 6,472 cycles | 9,000 (budget) | `make test-rm` |
 | Reed-Solomon decode at (46, 16, 15) | 1,294 cycles, the same for every error count | 3,000 (budget) | `make test-rs` |
-| r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,420 cycles | 4,000 (budget) | `make test-samp` |
-| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | +74.6 / +0.4 / +509.9 and +42.5 ps | 0 or more | `make synth` |
-| cells, cell area, flops, clock gate cells | 528,363 cells, 108,440 um2, 97,366 flops (4,006 in dpk_cmp), 30 clock gates | none set | `make synth` |
-| clock gate enables: gates whose enable is one register through buffers or inverters alone, worst enable slack (synthesized netlist; routed netlist over WC and BC) | 30 of 30; setup +2,435.6 and hold +103.1 ps; setup +1,713.5 and hold +94.1 ps | every gate, no negative slack | `make synth`, `make pnr` |
-| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 633,780 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
-| layout: instance area, utilization | 115,506 um2, 42.4% | none set | `make pnr` |
-| layout: worst setup and hold slack after extraction, WC and BC | WC +246.9 and +49.9 ps, BC +1,128.9 and +22.2 ps | no negative slack | `make pnr` |
-| layout: worst BC hold slack with the fast library files alone (release 1.2's synthesized netlist gave +12.6 ps in the same check, which was not re-run on this release's) | +22.8 ps | no negative slack | `make pnr-bc-hold` |
-| layout: clock skew (setup) and clock latency spread over register and RAM clock pins, WC and BC | 433.1 and 228.4 ps; 117.5 and 78.0 ps | reported | `make pnr` |
-| equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off, 897 s; the second register for register, 47 s) | proved | `make eq` (`eq-synth`, `eq-route`) |
-| synthesized and routed netlists started from X: every control output known in reset and after | pass, pass | pass | `make gate-xstart` |
+| r2, e and r1 by SampleFixedWeightVect at omega_r = 75 | 3,422 cycles | 4,000 (budget) | `make test-samp` |
+| synthesis at the ASAP7 slow corner, 384 MHz, worst slack (netlist / layout estimate / static timing without wires, setup and hold) | +37.5 / +4.8 / +523.1 and +42.0 ps | 0 or more | `make synth` |
+| cells, cell area, flops, clock gate cells | 523,904 cells, 108,452 um2, 97,376 flops (4,006 in dpk_cmp), 30 clock gates | none set | `make synth` |
+| clock gate enables: gates whose enable is one register through buffers or inverters alone, worst enable slack (synthesized netlist; routed netlist over WC and BC) | 30 of 30; setup +2,435.5 and hold +103.1 ps; setup +1,842.3 and hold +89.4 ps | every gate, no negative slack | `make synth`, `make pnr` |
+| layout of the whole design under the stock flow at 384 MHz: nets, unrouted nets, router DRC violations | 626,597 nets, 0 unrouted, 0 violations | every net routed, no violation | `make pnr` |
+| layout: instance area, utilization | 115,226 um2, 42.3% | none set | `make pnr` |
+| layout: worst setup and hold slack after extraction, WC and BC | WC +312.0 and +50.6 ps, BC +1,143.6 and +18.1 ps | no negative slack | `make pnr` |
+| layout: worst BC hold slack with the fast library files alone (release 1.2's synthesized netlist gave +12.6 ps in the same check, which was not re-run since) | +19.6 ps | no negative slack | `make pnr-bc-hold` |
+| layout: clock skew (setup) and clock latency spread over register and RAM clock pins, WC and BC | 413.2 and 217.8 ps; 79.8 and 51.3 ps | reported | `make pnr` |
+| equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off, 442 s; the second register for register, 39 s) | proved | `make eq` (`eq-synth`, `eq-route`) |
+| synthesized and routed netlists started from X: every control output known in reset and after, and an alarm pulse between two clock edges raising irq_o | pass, pass | pass | `make gate-xstart` |
 | synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 142,617 cycles each | pass | `make gate-test` |
-| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator, in the final CI run | 99.9% of lines (4,959 of 4,965), 99.9% of branches (5,514 of 5,520), 174 of the 174 required cover points (the three of the failing `top_reseed_stall` are listed and not required, two of them hit by other tests) | 90%, 90%, every point | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator, in the final CI run | 99.9% of lines (4,973 of 4,979), 99.9% of branches (5,528 of 5,534), 190 of the 190 cover points | 90%, 90%, every point | `make coverage` |
 
 `make synth` runs outside CI and prints the twenty worst paths, the area and the flops per unit.
 
 ## Release
 
-This is release 1.2.1: release 1.2 with no known key after a skipped select or key step. The
-output register of dpk_cmp counts its word loads, the decapsulation's key steps deliver only after
-exactly one complete select, and the host counts the key bytes written to each K buffer and the key
-port's beats, turning OK into the new status KEY when they differ from the descriptor's request. A
-fault-free job gives release 1.2's outputs and cycles at every parameter block (the netlist runs
-take the same 142,617 cycles). The seven planned top-level tests are built, one of which
-(`top_reseed_stall`) fails on a reseed that comes later than the specification asks and is listed
-below. Two of the three mutants waived by reading had counterexamples in their equivalence runs
-and are now killed by new unit checks; the third is proved equivalent (`make mutants-eq`). The
-scratch slots SlotKey and SlotTheta are gone. `make ci` starts all its stages at once and builds the
-top-level testbench in half the CPU time. On the final RTL, `make synth` meets the clock (netlist
-view +74.6 ps, layout estimate +0.4 ps), `make pnr` lays the design out with every net routed, no
-router DRC violation and no negative slack at WC and BC, the routed netlist is proved equal to the
-synthesized one and that one to the RTL (`make eq`), and both netlists pass `make gate-xstart` and
-`make gate-test`. The full top-level fault and skip campaigns were started on
-the final RTL but had not finished when this release was cut: 78 of the 360 faults at HQC-1 were
-complete (18 changed outputs, 7 hangs, no forbidden output), and neither the HQC-5 part nor the skip
-campaign had completed a job. The CI samples, `top_key_status` and the unit campaign passed on the
-final RTL with no forbidden output.
+This is release 1.2.2: release 1.2.1 with five defects mended, each with a test that failed before
+the mend.
+
+- SampleFixedWeightVect$ at omega = 1 took y from the second accepted sample. The duplicate check's
+  restart now spans the operand lead of its gadget, which also mends SampleFixedWeightVect at
+  omega_r = 1 on a one-vector command (`make test-samp`, `make test-top-weight-one-keygen`,
+  `make test-top-weight-one-kem`).
+- A descriptor whose 16 beats have not all arrived when the alarm is seen stays in its ring, with no
+  record, and runs after ALARM_CLEAR. DESC_HEAD now advances when the fetch ends
+  (`make test-host`, `make test-top-alarm-fetch`).
+- An alarm pulse shorter than a clock period, or one that comes while the clock is stopped, is held
+  by an asynchronous catch flop ahead of the synchronizer (`make test-host`,
+  `make test-top-alarm-pulse`, `make gate-xstart`).
+- A reseed that falls due before a step that follows a step without the PRNG is taken at the start
+  of that step, so `top_reseed_stall` passes and is part of `make test` and coverage.
+- The DMA checker requires the alarm drain from the first edge its clock gate passes, so an alarm
+  that meets the DMA with its gate shut no longer stops a run (`make test-dma`,
+  `make test-top-alarm-dma`).
+
+A fault-free job at omega of 2 or more gives release 1.2.1's outputs and cycles at every parameter
+block tested, unless a reseed falls due just before a step that follows one without the PRNG, where
+the reseed now comes earlier (the reset RESEED_LIMIT and 4,096 give the same decapsulation cycles).
+The netlist runs take the same 142,617 cycles. On the final RTL, `make synth` meets the clock
+(netlist view +37.5 ps, layout estimate +4.8 ps), `make pnr` lays the design out with every net
+routed, no router DRC violation and no negative slack at WC and BC, the routed netlist is proved
+equal to the synthesized one and that one to the RTL (`make eq`), and both netlists pass `make
+gate-xstart` and `make gate-test`. The full top-level fault and skip campaigns were not run on this
+release's RTL (see Known issues).
 
 ## Known issues
 
@@ -212,7 +221,7 @@ register into the window check of dk share 1. The window checks of the seven buf
 out over two registered steps while the parameter block is read, with no change of cycles. The first
 attempt, a registered subtract of 33 bits, missed by 13.4 ps in its own carry chain. The second met
 the clock (+107.6 ps) and was kept. On the final RTL of this release the netlist view meets the clock
-by 79.8 ps and the layout estimate by 26.8 ps (`make synth`).
+by 37.5 ps and the layout estimate by 4.8 ps (`make synth`).
 
 Limits of what was built:
 
@@ -234,8 +243,9 @@ Limits of what was built:
   the drawn bits reach a gadget, and the rest are discarded. A draw sized to each cycle's use would
   take about 681 steps per decapsulation instead of 2,979, but needs a width signal from the decoder
   to the PRNG and a compaction network.
-- The full top-level fault and skip campaigns were not finished on this release's RTL (see Release).
-  Their complete figures in the results are from release 1.2's RTL, before the key delivery count.
+- The full top-level fault and skip campaigns were not run to the end on the RTL of release 1.2.1
+  or of this release. Their complete figures in the results are from release 1.2's RTL, before the
+  key delivery count. The CI samples of both run on this release's RTL.
 - The top-level fault campaign samples 432 faults over the model's places, bits and cycles, a small
   part of them. The faults of dpk_cmp's passes and input streams now fall in the compare steps, but
   in a 72-fault run at HQC-1 in the simulator none of the 18 that landed there changed an output.
@@ -304,15 +314,14 @@ Weaknesses found by review and by the tests:
 - The jobs of `make test-kem-split` run on keys and ciphertexts that the C model made, so a fault
   shared by the model and the RTL would hide there. The Python recomputation of every dump and the
   full key-generation and KEM runs limit that risk.
-- The layout report gives a clock skew of 463.7 ps at WC and 244.7 ps at BC after routing. It is
+- The layout report gives a clock skew of 413.2 ps at WC and 217.8 ps at BC after routing. It is
   the clock gating check of a unit's gate cell (u_route_gate on this layout and release 1.1's,
   u_rm_gate on release 1.0.1's), between the gate cell's clock pin and the sequencer register that
   drives its enable (u_seq/gate_q). Every gate cell is reached ahead of the branch it drives, and
   the deepest branches, whose flops and RAMs spread over most of the die, put their gate cell
-  furthest ahead. The register and RAM clock pins, gated or not, are reached within 106.6 ps of each
-  other at WC and 76.0 ps at BC (release 1.1: 79.0 and 49.3 ps), and the RAM models add no clock
-  insertion delay. Every timing check includes the skew and the gating checks keep +1,736.8 ps of
-  setup slack, so the clock-tree settings were left unchanged.
+  furthest ahead. The register and RAM clock pins, gated or not, are reached within 79.8 ps of each
+  other at WC and 51.3 ps at BC, and the RAM models add no clock insertion delay. Every timing
+  check includes the skew and the gating checks keep +1,842.3 ps of setup slack, so the clock-tree settings were left unchanged.
 - On release 1.1's layout the resizer put a clock inverter (CKINVDCx20) after the QN register that
   enables the PRNG's and the route's gate cells. The layout report's enable check named inverters by
   the INV prefix only and failed those two gates, so it counts the clock inverters as inverters too.
@@ -329,10 +338,11 @@ Weaknesses found by review and by the tests:
   two releases share is timed at BC with the FF figures, and only the extra arc is left out, which is
   the more pessimistic one for hold. From the tables it can move a hold figure by at most 0.5 ps per
   XOR2x2, 6.2 ps per XNOR2x2 and 13 ps per x1 cell at the slews and loads of the design (xp5 and
-  HAxp5 cells are not used). On the synthesized netlist at BC, timing with the FF files alone gives
-  the same worst hold slack (+12.6 ps), and 1,006 endpoints lose at most 4.4 ps, keeping 52.9 ps or
-  more. Reading BC first would time the extra arc at WC with FF figures, so the order was kept. The
-  routed BC hold figure was not timed with the FF files alone.
+  HAxp5 cells are not used). On release 1.2's synthesized netlist at BC, timing with the FF files
+  alone gave the same worst hold slack (+12.6 ps), and 1,006 endpoints lost at most 4.4 ps, keeping
+  52.9 ps or more. On this release's routed netlist it gives +19.6 ps against the report's +18.1 ps
+  (`make pnr-bc-hold`). Reading BC first would time the extra arc at WC with FF figures, so the order
+  was kept.
 - The compare and key select resist the faults of the specification's model only. Faults in other
   units, two faults in one job and faults that only delay or hang a job are outside it. A detected
   fault shows only as a random key, with status OK.
