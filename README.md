@@ -376,10 +376,12 @@ at once in one make with as many job slots as the machine has cores: lint and el
 when it is done, counted from the start. The Verilator build compiles the files that hold a test
 body at `-O0` and the design, checkers and cover points at `-O1`, which halves its CPU time with the
 same run times. One `.ci/run` on a clean clone of the final tree passed on an 8-core
-development machine in 1,579 s (`make ci` 1,562 s), with the full top-level campaigns running beside
-it at the lowest priority. The stages were done at: lint and elab 64 s, formal 674 s, mutants 963 s,
-test 1,282 s and coverage 1,562 s. The Verilator build inside the coverage stage took 537 s (949 s
-of CPU). Release 1.2's last run took 4,756 s.
+development machine in 3,539 s (`make ci` 3,518 s), with the layout's static timing, the
+equivalence checks and the netlist runs beside it for its first 25 minutes. The stages were done
+at: lint and elab 112 s, formal 1,597 s, mutants 1,753 s, test 3,300 s (the last job was
+`kem_reject_hqc5`) and coverage 3,518 s. The Verilator build inside the coverage stage took 851 s
+(1,542 s of CPU). Release 1.2.1's run, with only the campaigns at the lowest priority beside it,
+took 1,579 s, so the half-hour aim was not shown again on this release.
 Every campaign keeps a sample in CI that can fail: 24 faults of the top-level campaign at HQC-1
 (`FAULT_SAMPLE_FAULTS`), 66 select-flip jobs (`FAULT_KEYSEL_JOBS`), 8 step skips and the two
 two-job cases (`SKIP_SAMPLE_STEPS`, `SKIP_SAMPLE_PAIRS`), all in the coverage stage, and the whole
