@@ -85,16 +85,26 @@ module dpk_seq_chk
   a_done_not_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seq_host_done_o |-> !seq_host_ready_o);
 
-  // zeroization at job end stays within the 1,100 cycles of the architecture's budget, and the
-  // sweep of every ram after reset or alarm covers the 2,048 words of the ciphertext ram
+  // A zeroization at job end stays within the 1,100 cycles of the architecture's budget, and one
+  // that sweeps every ram within the 2,100 cycles of the 2,048-word sweep. The kind is read in
+  // every cycle rather than at the start, because an alarm seen in the clear turns the job-end
+  // sweep into the full sweep. Once the sweep runs no alarm changes its kind.
+  localparam int unsigned ZeroizeBudget = 1100;
+  localparam int unsigned ZeroizeAllBudget = 2100;
+
+  logic [11:0] zeroize_cycles_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) zeroize_cycles_q <= '0;
+    else if (!zeroizing) zeroize_cycles_q <= '0;
+    else if (zeroize_cycles_q != '1) zeroize_cycles_q <= zeroize_cycles_q + 1'b1;
+  end
+
   a_zeroize_budget :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-      zeroizing
-  ) && !sweep_all_q |-> ##[1:1100] !zeroizing);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    zeroizing && !sweep_all_q |-> 32'(zeroize_cycles_q) < ZeroizeBudget);
   a_zeroize_all_budget :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-      zeroizing
-  ) && sweep_all_q |-> ##[1:2100] !zeroizing);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    zeroizing && sweep_all_q |-> 32'(zeroize_cycles_q) < ZeroizeAllBudget);
 
   // every dma command of a job covers whole words inside its buffer, whose extent is its layout
   // size rounded up to whole words
