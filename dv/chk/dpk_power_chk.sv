@@ -8,6 +8,9 @@ module dpk_power_chk
     input dpk_desc_t        host_seq_desc,
     input logic             seq_host_ready,
     input logic             seq_host_done,
+    input logic             seq_route_zero,
+    input logic             seq_route_flush,
+    input logic             seq_route_zero_all,
     input dpk_unit_vec_t    seq_all_unit_en,
     input logic             ram_any_cs,
     input dpk_dense_req_t   dense_req       [MaxLanes],
@@ -52,6 +55,7 @@ module dpk_power_chk
     string         name;
     dpk_unit_vec_t unit_set;
     ram_vec_t      ram_set;
+    bit            after_alarm;
   } step_t;
 
   function automatic dpk_unit_vec_t units_of(input int unsigned list[$]);
@@ -101,10 +105,29 @@ module dpk_power_chk
 
   function automatic void add_step(input string name, input int unsigned unit_list[$],
                                    input int unsigned ram_list[$], input int unsigned lanes);
-    table_q.push_back('{name, units_of(unit_list), rams_of(ram_list, lanes)});
+    table_q.push_back('{name, units_of(unit_list), rams_of(ram_list, lanes), 1'b0});
+  endfunction
+
+  // a row that only a job in which the alarm was seen may take
+  function automatic void add_alarm_step(input string name, input int unsigned unit_list[$],
+                                         input int unsigned ram_list[$], input int unsigned lanes);
+    table_q.push_back('{name, units_of(unit_list), rams_of(ram_list, lanes), 1'b1});
   endfunction
 
   function automatic void build_table(input int unsigned opcode, input int unsigned lanes);
+    int unsigned every_unit[$];
+    every_unit = '{
+        UnitDma,
+        UnitPrng,
+        UnitKeccak,
+        UnitConv,
+        UnitSamp,
+        UnitMul,
+        UnitRm,
+        UnitRs,
+        UnitCmp,
+        UnitRoute
+    };
     table_q.delete();
     add_step("reseed", '{UnitPrng}, '{NoRam}, lanes);
     // dpk_cmp is cleared as every job starts
@@ -166,40 +189,18 @@ module dpk_power_chk
                  '{RamCoef, RamAcc, RamScratch, RamDense0, RamCt}, MaxLanes);
         add_step("write K, clear dpk_cmp, the write buffers and the aligner",
                  '{UnitDma, UnitCmp, UnitRoute}, '{NoRam}, lanes);
-        add_step("clear",
-                 '{
-                     UnitDma,
-                     UnitPrng,
-                     UnitKeccak,
-                     UnitConv,
-                     UnitSamp,
-                     UnitMul,
-                     UnitRm,
-                     UnitRs,
-                     UnitCmp,
-                     UnitRoute
-                 },
-                 '{RamCoef, RamAcc, RamScratch}, lanes);
+        add_step("clear", every_unit, '{RamCoef, RamAcc, RamScratch}, lanes);
       end else begin
-        add_step("clear",
-                 '{
-                     UnitDma,
-                     UnitPrng,
-                     UnitKeccak,
-                     UnitConv,
-                     UnitSamp,
-                     UnitMul,
-                     UnitRm,
-                     UnitRs,
-                     UnitCmp,
-                     UnitRoute
-                 },
-                 '{RamCoef, RamAcc, RamScratch}, lanes);
+        add_step("clear", every_unit, '{RamCoef, RamAcc, RamScratch}, lanes);
       end
     end
 
     // a job stopped early drains its bursts first
     add_step("drain", '{UnitDma}, '{NoRam}, lanes);
+
+    // Once the alarm is seen, the clear takes every unit, also in a key generation, which
+    // otherwise leaves the decoders and dpk_cmp alone. The alarm can come after the table is built.
+    add_alarm_step("clear", every_unit, '{RamCoef, RamAcc, RamScratch}, lanes);
 
     // the last write responses of the job may return during the sweep
     add_step("zeroize", '{UnitDma, UnitRoute}, '{RamCoef, RamAcc, RamScratch}, lanes);
@@ -249,8 +250,17 @@ module dpk_power_chk
     return s == "" ? "none" : s;
   endfunction
 
-  // a job runs from its start to the cycle the sequencer is ready again. The sweep of every ram
-  // after reset runs with no job and is left to the idle test.
+  // the sweep of every ram and the flush of its read stages
+  logic sweep_all;
+  assign sweep_all = (seq_route_zero || seq_route_flush) && seq_route_zero_all;
+
+  // the alarm seen in this job, its first cycle included
+  function automatic bit alarm_seen();
+    return alarm_job_q || (job_q && alarm);
+  endfunction
+
+  // A job runs from its start to its report. The sweep of every ram after reset, and the one that
+  // an alarm seen just after the report starts, run with no job and are left to the idle test.
   string last_error;
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,11 +271,10 @@ module dpk_power_chk
         job_q <= 1'b1;
         lanes_q = 1 << host_seq_desc.lanes_log2;
         build_table(host_seq_desc.opcode, lanes_q);
-      end else if (seq_host_ready) begin
+      end else if (seq_host_done || seq_host_ready) begin
         job_q <= 1'b0;
       end
 
-      // an alarm clears every ram, the public ones included
       if (job_q && alarm) alarm_job_q <= 1'b1;
       else if (!job_q) alarm_job_q <= 1'b0;
 
@@ -278,10 +287,13 @@ module dpk_power_chk
         found = (seq_all_unit_en == '0) && (ram_cs == '0);
         units_known = found;
         foreach (table_q[i]) begin
+          if (table_q[i].after_alarm && !alarm_seen()) continue;
           if (table_q[i].unit_set == seq_all_unit_en) begin
             units_known = 1'b1;
             allowed = table_q[i].ram_set;
-            if (alarm_job_q && table_q[i].name == "zeroize") allowed = '1;
+            // The sweep of every ram follows an alarm seen before the job-end sweep began, and
+            // also one seen at the end of the job before, so it is read from the sequencer.
+            if (sweep_all && table_q[i].name == "zeroize") allowed = '1;
             if ((ram_cs & ~allowed) == '0) found = 1'b1;
           end
         end
@@ -356,8 +368,10 @@ module dpk_power_chk
       string ram_names;
       unit_names = units_name(units_prev_q);
       ram_names  = rams_name(rams_seen_q);
-      // the last permutation of a hash whose squeeze goes into dpk_cmp falls in that squeeze
+      // The last permutation of a hash whose squeeze goes into dpk_cmp falls in that squeeze. A
+      // step that an abort or alarm cuts short, which the drain follows, may end before its draw.
       if (check_steps && job_q && units_prev_q[UnitPrng] && draws_seen_q == '0 && !entropy_seen_q
+          && (seq_all_unit_en != (dpk_unit_vec_t'(1) << UnitDma))
           && !prng_idle_allowed(
               units_prev_q
           ) && !(units_prev_q[UnitKeccak]
@@ -437,6 +451,7 @@ module dpk_power_chk
   // a unit set can belong to a step and to the zeroization as well (dma and route)
   function automatic bit all_open_row(input dpk_unit_vec_t unit_set);
     foreach (table_q[i]) begin
+      if (table_q[i].after_alarm && !alarm_seen()) continue;
       if ((table_q[i].unit_set == unit_set) && ((table_q[i].name == "clear")
           || (table_q[i].name == "drain") || (table_q[i].name == "zeroize")))
         return 1'b1;

@@ -64,9 +64,9 @@ TOP_TESTS_KAT := test-top-kat-mix test-top-kat-lock test-top-kat-desc test-top-k
 TOP_TESTS += $(TOP_TESTS_KAT)
 
 TOP_TESTS_MODEL := test-top-ctx-mix test-top-ctx-abort-steps test-top-keyport test-top-keyport-stop \
-  test-top-reset-ports test-top-secret-word test-top-abort-offsets test-top-mul-abort-offsets \
+  test-top-reset-ports test-top-secret-word test-top-mul-abort-offsets \
   test-top-align-stop $(TOP_TESTS_KAT)
-TOP_TESTS_POWER := test-top-power test-top-power-steps
+TOP_TESTS_POWER := test-top-power test-top-power-steps test-top-abort-offsets
 TOP_TESTS_SEEDED := test-top-ctx-abort-seed8
 
 .PHONY: test-known-fail top-cases $(filter test-top-%,$(TOP_TESTS) $(TOP_TESTS_KNOWN_FAIL))
@@ -100,13 +100,19 @@ test-top-ctx-abort-seed8:
 	$(SIM) $(TB_OUT)/ctx-abort-seed8 tb_dpk_top 8 $(TB_SOURCES) \
 	  +test=top_ctx_abort_steps
 
-# tests with the power checker on, the step table compared only by test-top-power-steps
+# tests with the power checker on, the step table compared by test-top-power-steps and
+# test-top-abort-offsets
 test-top-power:
 	$(SIM) $(TB_OUT)/power tb_dpk_top $(SEED) $(TB_SOURCES) +power_check +test=top_power
 
 test-top-power-steps:
 	$(SIM) $(TB_OUT)/power-steps tb_dpk_top $(SEED) $(TB_SOURCES) +power_check +power_steps \
 	  +test=top_power_steps
+
+# the step table also holds while aborts and alarms cut jobs short
+test-top-abort-offsets:
+	$(SIM) $(TB_OUT)/abort-offsets tb_dpk_top $(SEED) $(TB_SOURCES) +power_check +power_steps \
+	  +test=top_abort_offsets
 
 top-cases: venv
 	$(PYTHON) dv/tb/gen_cases.py dv/tests/cases
