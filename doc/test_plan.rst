@@ -301,6 +301,25 @@ Alarm
        point. A checked job follows every alarm. ``alarm_drains_a`` of the DMA checker must hold
        throughout.
      - alarm with the DMA idle right after a doorbell, alarm 5 to 50 cycles after the last beat
+   * - ``top_alarm_clear``
+     - Key generations at n = 1,200 (``top_param_n1200.hex``) on one lane, with zero-wait memory
+       and entropy offered in every cycle. A CTRL write with ABORT set and ENABLE clear lands 0 to
+       400 cycles after the job's first entropy word, and ``alarm_i`` rises 0 to 3 cycles after its
+       B handshake and stays high for 20 cycles. An encapsulation and a decapsulation of the same
+       block meet the same four alarms. A run of the abort alone, made twice and required to give
+       the same cycle, finds the record write, and alarms that rise from 14 cycles before it to 4
+       cycles after it meet the end of the job-end sweep, the flush, the record write and its
+       response. In every run the drain leaves no transaction open, and no request but the record
+       and no entropy word comes later than 8 cycles after the write handshake. The record carries
+       the job's tag, opcode and index with ALARM, or with ABORT where its write response returned
+       at most one cycle after the rise. Either status passes for a response two or three cycles
+       after the rise. An ALARM record is written after ``alarm_i`` falls, at most twice and only to
+       the job's slot, and CPL_TAIL advances once. STATUS.ZEROIZING must be read set after the rise
+       and clear again, ENABLE ends cleared, and a job posted after the context is enabled again is
+       not fetched before ALARM_CLEAR, after which it completes with OK and agrees with the model.
+       The sequencer checker's zeroization budgets and the power checker's step table must hold
+       throughout.
+     - alarm seen in the clear, the sweep and the flush of the zeroization at a job's end
 
 Reset
 -----
@@ -1402,12 +1421,17 @@ Idle power
        over 10,000 cycles. Between jobs only the DMA's clock may run, for the host's transfers.
        Every enabled unit has its clock edge in every cycle.
      - 1, 2 and 4 lanes, each operation
-   * - ``top_power_steps`` (``make test-top-power-steps``)
-     - In every cycle of a job the enables and RAM selects match a row of the step table, and the
-       gated clocks that have an edge are exactly the row's units, with the active lanes for the
-       multiplier, or every unit and lane in the drain, clear and zeroization rows. The DMA may also
-       run on its own gate.
-     - each operation at each lane count, an abort part way
+   * - ``top_power_steps`` (``make test-top-power-steps``), with the same checks in
+       ``top_abort_offsets`` and ``top_alarm_clear``
+     - In every cycle of a job, from its start to its report, the enables and RAM selects match a
+       row of the step table, and the gated clocks that have an edge are exactly the row's units,
+       with the active lanes for the multiplier, or every unit and lane in the drain, clear and
+       zeroization rows. The DMA may also run on its own gate. Once the alarm is seen the clear takes
+       every unit, in a key generation too, and the zeroization may select every RAM while the
+       sequencer sweeps every RAM. A step that enables the PRNG draws from it, unless the drain
+       follows it because an abort or alarm cut it short.
+     - each operation at each lane count, an abort part way, aborts and alarms in each one-cycle
+       state and at the end of the closing sweep
    * - DMA checker (every test with the DMA)
      - The DMA's gate is open whenever a read or write buffer holds a word and while a drain runs,
        and nothing is handshaken while it is closed. An alarm that the DMA has not taken opens the
@@ -2510,6 +2534,11 @@ are counted from the Verilator data only, because the simulator writes no covera
    * - ``dpk_cov_top.cov_alarm_in_sweep``
      - The synchronized alarm rises between the setup and the end of a multiplier sweep
      - ``kg_alarm``, ``top_mul_sweep``
+   * - ``dpk_cov_alarm_clear.cov_alarm_in_end_clear``, ``cov_alarm_in_end_sweep``,
+       ``cov_alarm_in_end_flush``
+     - The synchronized alarm rises in the clear, the sweep and the flush of the zeroization at a
+       job's end, while that zeroization is still the job-end kind
+     - ``top_alarm_clear``
    * - ``dpk_cov_top.cov_entropy_stall_in_sweep``
      - The PRNG asks for an entropy word that is not offered during a multiplier sweep
      - ``top_mul_stall``

@@ -13,3 +13,4 @@ dv/cov/dpk_cov_plan_a.sv
 dv/cov/dpk_cov_plan_b.sv
 dv/cov/dpk_cov_alarm_edges.sv
 dv/cov/dpk_cov_weight_one.sv
+dv/cov/dpk_cov_alarm_clear.sv

@@ -77,4 +77,5 @@
 `include "tests/top_plan_b_list.svh"
 `include "tests/top_alarm_edges_list.svh"
 `include "tests/top_weight_one_list.svh"
+`include "tests/top_alarm_clear_list.svh"
 `include "kem_interop_list.svh"

@@ -160,6 +160,7 @@ module tb_dpk_top;
   `include "tests/top_plan_b.svh"
   `include "tests/top_alarm_edges.svh"
   `include "tests/top_weight_one.svh"
+  `include "tests/top_alarm_clear.svh"
   `include "kem_interop.svh"
 
   initial begin
