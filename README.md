@@ -183,8 +183,22 @@ Each figure names the make target that measured it. Targets are the requirements
 
 ## Release
 
-This is release 1.2.2: release 1.2.1 with five defects mended, each with a test that failed before
-the mend.
+This is release 1.2.3. Its RTL is release 1.2.2's, so the synthesis, layout, equivalence and
+netlist figures above stand for it. Two bound checkers now allow what an alarm seen after a job
+has started legally changes:
+
+- The sequencer checker reads the kind of a zeroization's sweep in every cycle and holds the sweep
+  at a job's end to 1,100 cycles and the sweep of every RAM to 2,100. An alarm seen in the clear
+  that opens the job-end zeroization makes that sweep cover every RAM, so the longer budget applies
+  (`make test-top-alarm-clear`).
+- The power checker's step table has the clear of every unit that follows an alarm in a key
+  generation, lets the zeroization select every RAM while the sequencer sweeps every RAM, passes a
+  step that an abort or alarm cuts short before its draw, and ends a job at its report, so the sweep
+  that an alarm starts after the report is left to the idle check. `make test-top-abort-offsets`
+  and `make test-top-alarm-clear` run with the step table on.
+
+Release 1.2.2 was release 1.2.1 with five defects mended, each with a test that failed before the
+mend.
 
 - SampleFixedWeightVect$ at omega = 1 took y from the second accepted sample. The duplicate check's
   restart now spans the operand lead of its gadget, which also mends SampleFixedWeightVect at
@@ -205,16 +219,28 @@ the mend.
 A fault-free job at omega of 2 or more gives release 1.2.1's outputs and cycles at every parameter
 block tested, unless a reseed falls due just before a step that follows one without the PRNG, where
 the reseed now comes earlier (the reset RESEED_LIMIT and 4,096 give the same decapsulation cycles).
-The netlist runs take the same 142,617 cycles. On the final RTL, `make synth` meets the clock
+The netlist runs take the same 142,617 cycles. On this RTL, `make synth` meets the clock
 (netlist view +37.5 ps, layout estimate +4.8 ps), `make pnr` lays the design out with every net
 routed, no router DRC violation and no negative slack at WC and BC, the routed netlist is proved
 equal to the synthesized one and that one to the RTL (`make eq`), and both netlists pass `make
 gate-xstart` and `make gate-test`. The full top-level fault and skip campaigns were not run on this
-release's RTL (see Known issues).
+RTL (see Known issues).
 
 ## Known issues
 
 No check is known to fail, so `make test-known-fail` has nothing to run and says so.
+
+An alarm first seen in the sweep at a job's end, in the flush after it or in the report cycle is
+not followed by the sweep of every RAM that the specification's Alarm section gives. The sweep under
+way finishes over the coefficient, accumulator and scratch RAMs, and STATUS.ZEROIZING clears with
+it. The dense RAMs and the ciphertext RAM keep what the job left there, which is public (h or s,
+and the ciphertext of a stopped decapsulation), until a later job writes them. After an alarm in
+the flush or the report cycle, the next job's zeroization sweeps every RAM. The secret RAMs were
+zero in every case. This was found by reading the sequencer and by probe runs in the simulator
+(key generation, encapsulation and decapsulation at n = 1,200 and at HQC-1, each ended normally and
+by ABORT, with the alarm seen in each state of the job-end zeroization), which were not kept as
+tests. `make test-top-alarm-clear` meets these cases and checks the ports and the secret RAMs, not
+the public ones.
 
 Release 1.1's netlist view of `make synth` missed the clock by 8.8 ps from the job engine's window
 register into the window check of dk share 1. The window checks of the seven buffers are now worked
@@ -360,6 +386,19 @@ Weaknesses found by review and by the tests:
   length and command arithmetic is the part that would move into a module of its own. The cut was
   not made in this release, because it would need every sign-off run again.
 - The accumulator read data passes a 16-to-1 select after the 64-word register files.
+- The key-safety tests' zero check (`top_keysafe`) takes which RAMs must be zero from the first stop
+  it sees, an abort or an alarm. An alarm after an abort leaves the dense and ciphertext RAMs
+  unchecked, and a decapsulation stopped by a bus, window or entropy error before its key leaves
+  would be required to leave them zero, which the job-end sweep does not do. No test drives such a
+  stop under that check.
+- The fault campaign's hang detector (`top_fault.svh`) allows each step twice its fault-free length
+  from the last change of the program counter. A fault that stops the job holds the counter through
+  the drain, the clear and the 1,024-word sweep, so by reading such a job can be counted as hung
+  although it ends with a record. The hang figures of the fault and skip campaigns can include such
+  jobs. This was not run.
+- The draw proofs of the Keccak and multiplier harnesses assume an entropy offer in the cycle after
+  an unmet want, with none of the PRNG's exceptions (clear, disable, health failure, reseed), so the
+  second stall cycle after a failed health test is not proved there.
 
 ## Build and test
 
