@@ -177,7 +177,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | equivalence of the synthesized netlist with the RTL, and of the routed netlist with the synthesized one, whole design | both proved (the first with the control rule off, 442 s; the second register for register, 39 s) | proved | `make eq` (`eq-synth`, `eq-route`) |
 | synthesized and routed netlists started from X: every control output known in reset and after, and an alarm pulse between two clock edges raising irq_o | pass, pass | pass | `make gate-xstart` |
 | synthesized and routed netlists: key generation, encapsulation and decapsulation at HQC-1 against the model | pass, 142,617 cycles each | pass | `make gate-test` |
-| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator, in the final CI run | 99.9% of lines (4,973 of 4,979), 99.9% of branches (5,528 of 5,534), 190 of the 190 cover points | 90%, 90%, every point | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over the unit and top-level runs in Verilator, in the final CI run | 99.9% of lines (4,973 of 4,979), 99.9% of branches (5,528 of 5,534), 193 of the 193 cover points | 90%, 90%, every point | `make coverage` |
 
 `make synth` runs outside CI and prints the twenty worst paths, the area and the flops per unit.
 
@@ -414,13 +414,12 @@ at once in one make with as many job slots as the machine has cores: lint and el
 `make formal` and `make mutants`. The longest jobs of each stage start first, and each stage prints
 when it is done, counted from the start. The Verilator build compiles the files that hold a test
 body at `-O0` and the design, checkers and cover points at `-O1`, which halves its CPU time with the
-same run times. One `.ci/run` on a clean clone of the final tree passed on an 8-core
-development machine in 3,539 s (`make ci` 3,518 s), with the layout's static timing, the
-equivalence checks and the netlist runs beside it for its first 25 minutes. The stages were done
-at: lint and elab 112 s, formal 1,597 s, mutants 1,753 s, test 3,300 s (the last job was
-`kem_reject_hqc5`) and coverage 3,518 s. The Verilator build inside the coverage stage took 851 s
-(1,542 s of CPU). Release 1.2.1's run, with only the campaigns at the lowest priority beside it,
-took 1,579 s, so the half-hour aim was not shown again on this release.
+same run times. One `.ci/run` on a clean clone of the final tree passed on an 8-core development
+machine in 1,446 s (`make ci` 1,433 s), with nothing else running. The stages were done at: lint and
+elab 39 s, formal 558 s, mutants 718 s, test 1,185 s and coverage 1,433 s. The Verilator build
+inside the coverage stage took 434 s (820 s of CPU). Release 1.2.2's run took 3,539 s with the
+layout's static timing, the equivalence checks and the netlist runs beside it for its first 25
+minutes.
 Every campaign keeps a sample in CI that can fail: 24 faults of the top-level campaign at HQC-1
 (`FAULT_SAMPLE_FAULTS`), 66 select-flip jobs (`FAULT_KEYSEL_JOBS`), 8 step skips and the two
 two-job cases (`SKIP_SAMPLE_STEPS`, `SKIP_SAMPLE_PAIRS`), all in the coverage stage, and the whole
