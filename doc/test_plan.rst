@@ -2481,9 +2481,9 @@ its reason. ``make coverage-lines`` takes the same runs and thresholds and repor
 without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
 runs, which take the full-width ones, because they take over 40 minutes there.
 
-``make coverage`` runs in ``make ci``. On the final RTL of release 1.2.2 the shipped design reaches
-4,973 of its 4,979 lines (99.9%) and 5,528 of its 5,534 branches (99.9%), and all 190 cover points
-are hit, the three of ``top_reseed_stall`` among them. Every unit but dpk_host, dpk_cmp and the
+``make coverage`` runs in ``make ci``. On the final tree of release 1.2.3 the shipped design
+reaches 4,973 of its 4,979 lines (99.9%) and 5,528 of its 5,534 branches (99.9%), and all 193 cover
+points are hit, the three of ``top_alarm_clear`` among them. Every unit but dpk_host, dpk_cmp and the
 sequencer is at 100% of both. The sequencer keeps the arms for an opcode without a program and for a
 DMA window error in the middle of a job, which the admission checks rule out, a length code that no
 step of the step ROM uses, and a stop that lands in the clear or flush cycles of the in-program
