@@ -2034,6 +2034,9 @@ synchronized level is high is part of the alarm already seen. When the alarm is 
   (STATUS.ZEROIZING),
 * the key port drops its beat as described under Key port.
 
+An alarm first seen from the start of the sweep at a job's end until the sequencer is ready again
+lets that sweep finish, and the dense and ciphertext RAMs keep their public contents.
+
 A job whose descriptor has arrived completes with ALARM. So does every job whose completion record
 has not had its write response when the alarm is seen, including one that failed an admission
 check. Its record is written to the slot fixed at admission once the drain is over and the
@@ -2320,7 +2323,8 @@ unselected. The testbench's step checker compares every cycle with this table.
    * -
      - Zeroization at job end
      - dma, route
-     - coefficient, accumulator, scratch, and every RAM after an alarm
+     - coefficient, accumulator, scratch, and every RAM after an alarm seen earlier in the job, or
+       at the end of the previous job after its sweep had ended
 
 Key generation uses dpk_dma, dpk_prng, dpk_keccak, dpk_conv, dpk_samp, dpk_mul and dpk_route.
 Encapsulation and decapsulation use every unit.
@@ -2351,6 +2355,6 @@ starts to leave (see Decapsulation):
 Every word of the coefficient and accumulator RAMs and of the scratch is zero at that point, and so
 is the read data output of each of these RAMs (``rdata_o`` of the coefficient and scratch RAMs,
 ``rd_data_o`` of the accumulator RAMs). The dense and ciphertext RAMs hold public data. They are
-cleared after reset, after an alarm and in a decapsulation before its key leaves, so in a
-decapsulation their words and ``rdata_o`` are zero too from the point at which the key starts to
-leave.
+cleared after reset, after an alarm except in the case that Alarm gives, and in a decapsulation
+before its key leaves, so in a decapsulation their words and ``rdata_o`` are zero too from the
+point at which the key starts to leave.
