@@ -183,9 +183,13 @@ Each figure names the make target that measured it. Targets are the requirements
 
 ## Release
 
-This is release 1.2.3. Its RTL is release 1.2.2's, so the synthesis, layout, equivalence and
-netlist figures above stand for it. Two bound checkers now allow what an alarm seen after a job
-has started legally changes:
+This is release 1.2.4. Its RTL is release 1.2.2's, so the synthesis, layout, equivalence and
+netlist figures above stand for it. Release 1.2.4 is release 1.2.3 with one change to the
+specification alone: what an alarm seen in the zeroization at a job's end clears (doc/interface.rst,
+Alarm, the step table under Power and observability, and the RAM storage for verification).
+
+Release 1.2.3 was release 1.2.2 with two bound checkers made to allow what an alarm seen after a
+job has started legally changes:
 
 - The sequencer checker reads the kind of a zeroization's sweep in every cycle and holds the sweep
   at a job's end to 1,100 cycles and the sweep of every RAM to 2,100. An alarm seen in the clear
@@ -229,18 +233,6 @@ RTL (see Known issues).
 ## Known issues
 
 No check is known to fail, so `make test-known-fail` has nothing to run and says so.
-
-An alarm first seen in the sweep at a job's end, in the flush after it or in the report cycle is
-not followed by the sweep of every RAM that the specification's Alarm section gives. The sweep under
-way finishes over the coefficient, accumulator and scratch RAMs, and STATUS.ZEROIZING clears with
-it. The dense RAMs and the ciphertext RAM keep what the job left there, which is public (h or s,
-and the ciphertext of a stopped decapsulation), until a later job writes them. After an alarm in
-the flush or the report cycle, the next job's zeroization sweeps every RAM. The secret RAMs were
-zero in every case. This was found by reading the sequencer and by probe runs in the simulator
-(key generation, encapsulation and decapsulation at n = 1,200 and at HQC-1, each ended normally and
-by ABORT, with the alarm seen in each state of the job-end zeroization), which were not kept as
-tests. `make test-top-alarm-clear` meets these cases and checks the ports and the secret RAMs, not
-the public ones.
 
 Release 1.1's netlist view of `make synth` missed the clock by 8.8 ps from the job engine's window
 register into the window check of dk share 1. The window checks of the seven buffers are now worked
