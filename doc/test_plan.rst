@@ -2481,7 +2481,7 @@ its reason. ``make coverage-lines`` takes the same runs and thresholds and repor
 without failing on one with no hit. The exhaustive 4-bit SubModN runs are left out of the Verilator
 runs, which take the full-width ones, because they take over 40 minutes there.
 
-``make coverage`` runs in ``make ci``. On the final tree of release 1.2.3 the shipped design
+``make coverage`` runs in ``make ci``. On the final tree of release 1.2.4 the shipped design
 reaches 4,973 of its 4,979 lines (99.9%) and 5,528 of its 5,534 branches (99.9%), and all 193 cover
 points are hit, the three of ``top_alarm_clear`` among them. Every unit but dpk_host, dpk_cmp and the
 sequencer is at 100% of both. The sequencer keeps the arms for an opcode without a program and for a

@@ -407,9 +407,12 @@ at once in one make with as many job slots as the machine has cores: lint and el
 when it is done, counted from the start. The Verilator build compiles the files that hold a test
 body at `-O0` and the design, checkers and cover points at `-O1`, which halves its CPU time with the
 same run times. One `.ci/run` on a clean clone of the final tree passed on an 8-core development
-machine in 1,446 s (`make ci` 1,433 s), with nothing else running. The stages were done at: lint and
-elab 39 s, formal 558 s, mutants 718 s, test 1,185 s and coverage 1,433 s. The Verilator build
-inside the coverage stage took 434 s (820 s of CPU). Release 1.2.2's run took 3,539 s with the
+machine in 3,105 s (`make ci` 3,080 s), with nothing else running. The stages were done at: lint and
+elab 84 s, formal 1,305 s, mutants 1,627 s, test 2,610 s and coverage 3,080 s. The Verilator build
+inside the coverage stage took 968 s (1,853 s of CPU). This misses the half hour that CI aims at.
+Release 1.2.3's run, on a tree with the same RTL, tests and scripts, passed on the same machine in
+1,446 s (`make ci` 1,433 s, Verilator build 434 s and 820 s of CPU), so the same work took about
+2.2 times the CPU time, and the cause was not found. Release 1.2.2's run took 3,539 s with the
 layout's static timing, the equivalence checks and the netlist runs beside it for its first 25
 minutes.
 Every campaign keeps a sample in CI that can fail: 24 faults of the top-level campaign at HQC-1
